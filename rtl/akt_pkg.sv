@@ -1,0 +1,257 @@
+// akeley-tm shared widths, fields and states
+package akt_pkg;
+
+  // Field widths. Parameters of a build (NUM_LINKS, RING_DEPTH, MAX_TRIG)
+  // pick how much of each field is used, so the widths hold the largest build.
+  localparam int MaxLinks = 16;
+  localparam int LinkIdxW = 4;
+  localparam int HitW = 32;
+  localparam int HeaderBcidW = 8;
+  localparam int BcidW = 12;
+  localparam int OrbitW = 32;
+  localparam int XingW = 32;
+  localparam int XingLowW = 16;
+  localparam int BankCells = 2048;
+  localparam int CellW = 11;
+  localparam int ListCountW = 12;
+  localparam int DropW = 12;
+  localparam int UsedCellsW = 16;
+  localparam int MaxRingDepth = 1024;
+  localparam int MaxSlotW = 10;
+  localparam int DirTagW = 8;
+  localparam int BlockedW = 3;
+  localparam int MaxTrig = 16;
+  localparam int TrigIdxW = 4;
+  localparam int TrigCountW = 5;
+  localparam int TrigIdW = 32;
+  localparam int WindowW = 4;
+  localparam int OffsetW = 4;
+  localparam int QueueDepth = 128;
+  localparam int MarginW = 5;
+  localparam int LatencyW = 12;
+  localparam int WeightW = 5;
+  localparam int PoliceRateW = 9;
+  localparam int PoliceBurstW = 12;
+  localparam int QuotaW = 16;
+  localparam int WalkTagW = 6;
+
+  // Link word
+  typedef logic [HitW-1:0] hit_word_t;
+
+  typedef struct packed {
+    logic [3:0] chip;
+    logic [8:0] column;
+    logic [9:0] row;
+    logic [3:0] tot;
+    logic [4:0] flags;
+  } hit_t;
+
+  typedef logic [XingW-1:0] xing_t;
+  typedef logic [XingLowW-1:0] xing_low_t;
+  typedef logic [BcidW-1:0] bcid_t;
+  typedef logic [OrbitW-1:0] orbit_t;
+  typedef logic [CellW-1:0] cell_t;
+  typedef logic [LinkIdxW-1:0] link_idx_t;
+  typedef logic [MaxSlotW-1:0] slot_t;
+  typedef logic [TrigIdxW-1:0] trig_idx_t;
+
+  // List flags, carried by markers, directory entries and link words
+  typedef struct packed {
+    logic lost;
+    logic error;
+    logic late;
+    logic truncated;
+  } list_flags_t;
+
+  // Close of one run of crossings, from the lane's open crossing up to xing.
+  // The first crossing of the run takes dropped and flags. The later ones
+  // are empty, and take the flags too only when run_flagged is set.
+  typedef struct packed {
+    logic run_flagged;
+    list_flags_t flags;
+    logic [DropW-1:0] dropped;
+  } close_info_t;
+
+  // Lane stream from the link ingress to the ingress queues
+  typedef enum logic {
+    LANE_HIT   = 1'b0,
+    LANE_CLOSE = 1'b1
+  } lane_kind_e;
+
+  typedef struct packed {
+    lane_kind_e kind;
+    xing_t xing;
+    logic [HitW-1:0] data;
+  } lane_entry_t;
+
+  // Marker payload in a network word
+  typedef struct packed {
+    logic [HitW-DropW-$bits(list_flags_t)-1:0] reserved;
+    list_flags_t flags;
+    logic [DropW-1:0] dropped;
+  } marker_t;
+
+  typedef enum logic {
+    NET_HIT    = 1'b0,
+    NET_MARKER = 1'b1
+  } net_kind_e;
+
+  typedef struct packed {
+    link_idx_t bank;
+    link_idx_t link;
+    net_kind_e kind;
+    xing_low_t xing;
+    logic [HitW-1:0] data;
+    logic [BlockedW-1:0] blocked;
+  } net_word_t;
+
+  // Directory entry of one list
+  typedef struct packed {
+    logic [DirTagW-1:0] tag;
+    list_flags_t flags;
+    logic [DropW-1:0] dropped;
+    logic [ListCountW-1:0] count;
+    cell_t tail;
+    cell_t head;
+  } dir_entry_t;
+
+  // Command stream
+  localparam int CmdOpcodeLsb = 60;
+  localparam int CmdClassBit = 59;
+  localparam int CmdBcidLsb = 32;
+
+  typedef enum logic [3:0] {
+    CMD_ACCEPT = 4'h1
+  } cmd_opcode_e;
+
+  typedef enum logic {
+    CLASS_PHYS = 1'b0,
+    CLASS_SPY  = 1'b1
+  } trig_class_e;
+
+  localparam int NumClasses = 2;
+
+  // Trigger handed to the matcher
+  typedef struct packed {
+    trig_idx_t slot;
+    logic [TrigIdW-1:0] id;
+    orbit_t orbit;
+    bcid_t bcid;
+    xing_t first;
+    logic [WindowW-1:0] window;
+    logic [OffsetW-1:0] offset;
+    trig_class_e trig_class;
+    logic expired;
+    logic cmd_error;
+  } trig_rec_t;
+
+  // Fragment words
+  localparam logic [3:0] FragMagic = 4'hA;
+
+  typedef struct packed {
+    logic [3:0] magic;
+    logic [4:0] reserved;
+    logic cmd_error;
+    logic expired;
+    trig_class_e trig_class;
+    logic [OffsetW-1:0] offset;
+    logic [WindowW-1:0] window;
+    bcid_t bcid;
+  } frag_info_t;
+
+  typedef struct packed {
+    logic [7:0] reserved;
+    logic [7:0] num_links;
+    logic [15:0] hits;
+  } frag_size_t;
+
+  typedef struct packed {
+    link_idx_t link;
+    list_flags_t flags;
+    logic [DropW-1:0] dropped;
+    logic [ListCountW-1:0] count;
+  } link_word_t;
+
+  // Per-link counters
+  typedef enum logic [2:0] {
+    LINK_CNT_STORED,
+    LINK_CNT_QUOTA_DROP,
+    LINK_CNT_POLICE_DROP,
+    LINK_CNT_OVERFLOW_DROP,
+    LINK_CNT_LATE,
+    LINK_CNT_ERROR,
+    LINK_CNT_UNLOCKED_DROP
+  } link_counter_e;
+
+  localparam int NumLinkCounters = 7;
+
+  // Global counters
+  typedef enum logic [2:0] {
+    GLB_CNT_ACCEPT,
+    GLB_CNT_FRAG_PHYS,
+    GLB_CNT_FRAG_SPY,
+    GLB_CNT_EXPIRED,
+    GLB_CNT_CMD_ERROR,
+    GLB_CNT_CMD_UNKNOWN,
+    GLB_CNT_ORBIT_ERROR
+  } global_counter_e;
+
+  localparam int NumGlobalCounters = 7;
+
+  // Register map, byte addresses
+  localparam int RegAddrW = 12;
+  localparam logic [RegAddrW-1:0] RegId = 12'h000;
+  localparam logic [RegAddrW-1:0] RegBuild = 12'h004;
+  localparam logic [RegAddrW-1:0] RegCtrl = 12'h008;
+  localparam logic [RegAddrW-1:0] RegResync = 12'h00C;
+  localparam logic [RegAddrW-1:0] RegStatus = 12'h010;
+  localparam logic [RegAddrW-1:0] RegLocked = 12'h014;
+  localparam logic [RegAddrW-1:0] RegBcid = 12'h018;
+  localparam logic [RegAddrW-1:0] RegOrbit = 12'h01C;
+  localparam logic [RegAddrW-1:0] RegNow = 12'h020;
+  localparam logic [RegAddrW-1:0] RegHorizon = 12'h024;
+  localparam logic [RegAddrW-1:0] RegSealed = 12'h028;
+  localparam logic [RegAddrW-1:0] RegCollect = 12'h02C;
+  localparam logic [RegAddrW-1:0] RegUsedCells = 12'h030;
+  localparam logic [RegAddrW-1:0] RegInFlight = 12'h034;
+  localparam logic [RegAddrW-1:0] RegEnableXing = 12'h038;
+  localparam logic [RegAddrW-1:0] RegOrbitLen = 12'h040;
+  localparam logic [RegAddrW-1:0] RegLatency = 12'h044;
+  localparam logic [RegAddrW-1:0] RegWindow = 12'h048;
+  localparam logic [RegAddrW-1:0] RegLateMargin = 12'h04C;
+  localparam logic [RegAddrW-1:0] RegSpyWeight = 12'h050;
+  localparam logic [RegAddrW-1:0] RegPoliceRate = 12'h054;
+  localparam logic [RegAddrW-1:0] RegPoliceBurst = 12'h058;
+  localparam logic [RegAddrW-1:0] RegTrigBusyLevel = 12'h05C;
+  localparam logic [RegAddrW-1:0] RegBufBusyLevel = 12'h060;
+  localparam logic [RegAddrW-1:0] RegLinkReserveBase = 12'h080;
+  localparam logic [RegAddrW-1:0] RegLinkCapBase = 12'h0C0;
+  localparam logic [RegAddrW-1:0] RegGlobalCounterBase = 12'h100;
+  localparam logic [RegAddrW-1:0] RegLinkCounterBase = 12'h200;
+  localparam int LinkCounterStride = 32;
+
+  localparam logic [31:0] BlockId = 32'h414B_5401;
+
+  // Register limits
+  localparam int OrbitLenMax = 4095;
+  localparam int LateMarginMax = 24;
+  localparam int WindowMax = 15;
+  localparam int RingGuardSlack = 8;
+  localparam int SpyWeightMax = 16;
+  localparam int PoliceRateMax = 256;
+
+  // Reset values
+  localparam int OrbitLenReset = 3564;
+  localparam int LatencyReset = 400;
+  localparam int WindowReset = 3;
+  localparam int OffsetReset = 1;
+  localparam int LateMarginReset = 16;
+  localparam int SpyWeightReset = 2;
+  localparam int PoliceRateReset = 256;
+  localparam int PoliceBurstReset = 64;
+
+  // AXI response codes
+  localparam logic [1:0] AxiRespOkay = 2'b00;
+  localparam logic [1:0] AxiRespSlvErr = 2'b10;
+
+endpackage

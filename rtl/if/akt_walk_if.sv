@@ -1,0 +1,37 @@
+// Matcher walk reads of list cells, answered two cycles after acceptance
+interface akt_walk_if #(
+    parameter int NUM_BANKS = 16
+);
+  import akt_pkg::*;
+
+  logic [NUM_BANKS-1:0] req_valid;
+  logic [NUM_BANKS-1:0] req_ready;
+  cell_t [NUM_BANKS-1:0] req_cell;
+  logic [NUM_BANKS-1:0][WalkTagW-1:0] req_tag;
+  logic [NUM_BANKS-1:0] rsp_valid;
+  hit_word_t [NUM_BANKS-1:0] rsp_hit;
+  cell_t [NUM_BANKS-1:0] rsp_next;
+  logic [NUM_BANKS-1:0][WalkTagW-1:0] rsp_tag;
+
+  modport matcher(
+      output req_valid,
+      output req_cell,
+      output req_tag,
+      input req_ready,
+      input rsp_valid,
+      input rsp_hit,
+      input rsp_next,
+      input rsp_tag
+  );
+
+  modport bank(
+      input req_valid,
+      input req_cell,
+      input req_tag,
+      output req_ready,
+      output rsp_valid,
+      output rsp_hit,
+      output rsp_next,
+      output rsp_tag
+  );
+endinterface
