@@ -34,6 +34,7 @@ package akt_pkg;
   localparam int PoliceBurstW = 12;
   localparam int QuotaW = 16;
   localparam int WalkTagW = 6;
+  localparam int SealSpan = 32;
 
   // Link word
   typedef logic [HitW-1:0] hit_word_t;

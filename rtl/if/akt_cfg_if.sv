@@ -5,7 +5,8 @@ interface akt_cfg_if #(
   import akt_pkg::*;
 
   logic run;
-  logic clear;
+  logic active;
+  logic [XingW-1:0] enable_xing;
   logic [BcidW-1:0] orbit_len;
   logic orbit_len_written;
   logic [LatencyW-1:0] latency;
@@ -23,7 +24,8 @@ interface akt_cfg_if #(
 
   modport regs(
       output run,
-      output clear,
+      output active,
+      output enable_xing,
       output orbit_len,
       output orbit_len_written,
       output latency,
@@ -42,7 +44,8 @@ interface akt_cfg_if #(
 
   modport unit(
       input run,
-      input clear,
+      input active,
+      input enable_xing,
       input orbit_len,
       input orbit_len_written,
       input latency,

@@ -8,7 +8,6 @@ interface akt_xing_if;
   bcid_t bcid;
   orbit_t orbit;
   xing_t now;
-  xing_t enable_xing;
   xing_t horizon;
 
   // From the crossing directory
@@ -23,7 +22,6 @@ interface akt_xing_if;
       output bcid,
       output orbit,
       output now,
-      output enable_xing,
       output horizon,
       input sealed,
       input collect
@@ -35,7 +33,6 @@ interface akt_xing_if;
       input bcid,
       input orbit,
       input now,
-      input enable_xing,
       input horizon,
       output sealed,
       input collect
@@ -47,7 +44,6 @@ interface akt_xing_if;
       input bcid,
       input orbit,
       input now,
-      input enable_xing,
       input horizon,
       input sealed,
       output collect
@@ -59,7 +55,6 @@ interface akt_xing_if;
       input bcid,
       input orbit,
       input now,
-      input enable_xing,
       input horizon,
       input sealed,
       input collect
