@@ -1,0 +1,154 @@
+Design review
+=============
+
+The plan was reviewed before design by working concrete cases through it:
+operations that meet on the same state, full queues, errors and resets in
+mid-operation, and its budgets. A second review of the plan added cases 14 to
+19. Each row gives the failing case, its severity, what was changed, and the
+test or run that covers it. "No test yet" means the case is not yet covered
+and is listed among the known issues in the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 32 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A slow link that unlocks can never relock. The horizon moves to the
+       slowest locked link and every later header of the unlocked link is
+       older than h. A link silent for 256 crossings aliases.
+     - high
+     - An unlocked link counts as NOW - LATE_MARGIN in the horizon, and a
+       locked link that h passes unlocks and relocks by the locking rule.
+     - No test yet
+   * - 2
+     - A relock goes back to a crossing already closed, so a second marker
+       leaks a list or files hits under a later crossing.
+     - high
+     - A link relocks only on a crossing after every crossing it has closed.
+     - No test yet
+   * - 3
+     - Pin counts alias across laps while a stalled port holds the collector,
+       and a later trigger waits for a crossing the ring guard never lets in.
+     - high
+     - A window is pinned only once its last crossing is below
+       g + RING_DEPTH. The trigger waits unpinned in order and is tested for
+       expiry when it pins. An accept with bcid not below ORBIT_LEN is a
+       command error with an expired fragment.
+     - No test yet
+   * - 4
+     - Without an orbit reference the bcid is unrelated to the machine's, so
+       after a disable and enable no link locks.
+     - high
+     - BC0 with the strobe loads bcid 0, the counter runs through disable, a
+       misplaced BC0 is counted, and before the first BC0 no link locks and
+       every accept is expired.
+     - No test yet
+   * - 5
+     - Disable in mid-traffic cuts a fragment without tlast and loses
+       accepts.
+     - medium
+     - Disable drains: commands stop, links close, triggers finish, ports stop
+       after tlast, then the data path resets. STATUS.IDLE gates geometry
+       writes.
+     - No test yet
+   * - 6
+     - The pipelined horizon moves back when a link locks below a value it
+       already published, so a hit reaches its bank after its marker.
+     - high
+     - The registered h only moves forward, and lock, late, deskew and close
+       decisions use that one value.
+     - No test yet
+   * - 7
+     - A stalled spy port stops physics once the collector is held.
+     - medium
+     - None in the architecture. The specification states the effect, and
+       busy rises while a pin holds the collector past its retention.
+     - No test yet
+   * - 8
+     - The 2048 x 11 link RAM has no macro with two ports.
+     - medium
+     - Four pointers per 64-bit row of four 128x64 register files, written
+       through the bit mask, with a same-row bypass.
+     - No test yet
+   * - 9
+     - Crossings before enable are stored behind the collector and their
+       cells leak.
+     - medium
+     - The horizon never falls below e, and headers before e do not lock.
+     - No test yet
+   * - 10
+     - At 4 and 8 links a marker for an empty crossing overtakes hits of an
+       older crossing bound for the same bank.
+     - high
+     - Markers travel in the link's stream in crossing order, under the
+       deskew test and the same-bank rule of the head window.
+     - No test yet
+   * - 11
+     - A close races a hit still inside the ingress, so the hit reaches the
+       queue after its marker.
+     - high
+     - The ingress decides every close at its late-check stage with the same
+       h and passes it in order with the words.
+     - No test yet
+   * - 12
+     - Per-list truncation breaks the prefix rule across a window.
+     - medium
+     - A link's part of a fragment ends at its first flagged list, and the
+       later lists' stored counts go to its dropped count.
+     - No test yet
+   * - 13
+     - A LATE_MARGIN above about 31 overflows the queues of healthy links
+       while one link is silent.
+     - medium
+     - LATE_MARGIN is at most 24 and a larger write gets SLVERR.
+     - No test yet
+   * - 14
+     - ORBIT_LEN written after the first BC0 leaves the counter out of phase
+       for good, so no link locks and accepts expire.
+     - high
+     - While ENABLE is clear every BC0 reloads bcid 0, and a write to
+       ORBIT_LEN clears LOADED until the next BC0.
+     - No test yet
+   * - 15
+     - Hits lost between an unlock and a quick relock show as a clean empty
+       crossing.
+     - medium
+     - On relock every crossing the link had not closed below the locking
+       crossing is closed with the error and truncated flags, and the first
+       takes the count of hits dropped while unlocked.
+     - No test yet
+   * - 16
+     - A long stall of a port needs unbounded storage for close records, or
+       loses them.
+     - high
+     - A close that meets a full queue waits in one pending close per link,
+       and later closes merge into it with the lost flag. Merged crossings
+       still get one marker each.
+     - No test yet
+   * - 17
+     - An accept held for most of an orbit by a low cmd_tready extends to
+       the next orbit's crossing and returns its hits.
+     - medium
+     - An accept taken after cmd_tready was low for ORBIT_LEN - LATENCY
+       strobes in a row is expired.
+     - No test yet
+   * - 18
+     - 16-bit crossing counts alias after a stall of about 0.8 ms, and the
+       block stores hits under crossings 65,536 later.
+     - high
+     - Crossing counts that are compared are 32 bits (NOW, h, S, g, link and
+       trigger crossings). Queue and network words carry 16 bits, which only
+       name a ring slot. The limit moves to 2\ :sup:`31` crossings (53 s).
+     - No test yet
+   * - 19
+     - A link that locks near the end of an orbit whose length is close to a
+       multiple of 256 stores hits under the wrong crossing.
+     - high
+     - A link does not lock on a header whose low bits match two crossings
+       between h and NOW.
+     - No test yet

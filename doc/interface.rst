@@ -1,0 +1,769 @@
+akeley-tm interface specification
+==================================
+
+akeley-tm is a trigger matcher for the off-detector readout of a hybrid pixel
+tracker. It takes hits from up to 16 links, keeps every hit for the last
+RING_DEPTH bunch crossings, and for each trigger accept on its command stream
+sends one fragment with the hits of the accept's crossing window. Physics
+accepts leave on one AXI4-Stream port and spy accepts on another.
+
+This document says what is seen at the ports and registers. It is the
+reference for the testbench and the reference model. Internal structure is in
+``doc/architecture.rst``, and it only matters here where it shows at the ports.
+
+Build parameters
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Values
+     - Default
+     - Meaning
+   * - NUM_LINKS
+     - 4, 8, 16
+     - 16
+     - Links, and banks of 2048 hits each (total cells = 2048 x NUM_LINKS)
+   * - RING_DEPTH
+     - 64 to 1024, a power of two
+     - 512
+     - Crossings the buffer can hold
+   * - MAX_TRIG
+     - 2 to 16
+     - 16
+     - Triggers in flight
+
+Ports
+-----
+
+Every port is synchronous to ``clk``. The links, the command stream, the
+register port and both fragment ports are in this one clock domain.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - clk
+     - in
+     - 1
+     - Core clock, 400 MHz
+   * - rst
+     - in
+     - 1
+     - Synchronous reset, active high
+   * - xing_strobe
+     - in
+     - 1
+     - One-cycle pulse at the start of each bunch crossing
+   * - xing_bc0
+     - in
+     - 1
+     - With xing_strobe, marks the crossing as bcid 0 (orbit start)
+   * - link_valid
+     - in
+     - NUM_LINKS
+     - A link word is present
+   * - link_header
+     - in
+     - NUM_LINKS
+     - The word is a header
+   * - link_error
+     - in
+     - NUM_LINKS
+     - The link reports a decoding error for this word
+   * - link_data
+     - in
+     - NUM_LINKS x 32
+     - The word. Link l uses bits ``32*l+31`` to ``32*l``
+   * - cmd_tvalid, cmd_tready, cmd_tdata
+     - in, out, in
+     - 1, 1, 64
+     - Command stream (AXI4-Stream slave, no tlast or tkeep)
+   * - s_axil_*
+     - 
+     - 
+     - AXI4-Lite slave, 12-bit byte address, 32-bit data. awprot and arprot
+       are ignored
+   * - phys_tvalid, phys_tready, phys_tdata, phys_tkeep, phys_tlast
+     - out, in, out, out, out
+     - 1, 1, 64, 8, 1
+     - Physics fragments (AXI4-Stream master)
+   * - spy_tvalid, spy_tready, spy_tdata, spy_tkeep, spy_tlast
+     - out, in, out, out, out
+     - 1, 1, 64, 8, 1
+     - Spy fragments (AXI4-Stream master)
+   * - busy
+     - out
+     - 1
+     - Throttle request to the central trigger
+
+Reset
+-----
+
+The block has one clock domain, so a reset of the domain is a reset of the
+whole block. While ``rst`` is high every ready and valid output is low, no
+port accepts a transfer, link words are ignored and ``busy`` is low. Reset
+clears every register to its reset value, every counter to zero, and drops the
+crossing counter's lock on BC0 (``STATUS.LOADED`` = 0). RAM contents are not
+initialized and are never read before they are written.
+
+In the first cycle after ``rst`` falls, the register port accepts an access
+and the block is idle (``STATUS.IDLE`` = 1). The links and the command stream
+are ignored until ``CTRL.ENABLE`` is set.
+
+Crossing numbering
+------------------
+
+The block counts crossings from ``xing_strobe``. It never assumes the strobe
+period, which is ten cycles at nominal rates.
+
+``NOW`` is a 32-bit linear count of strobes since reset. It increments at the
+clock edge that samples ``xing_strobe`` high, wraps modulo 2\ :sup:`32`, and
+every crossing comparison in the block is modular (crossing a is before b when
+``a - b``, read as a signed 32-bit number, is negative). The specification
+assumes that no two crossings that are compared lie more than 2\ :sup:`31`
+crossings apart.
+
+The crossing also has a bcid (0 to ORBIT_LEN - 1) and an orbit number.
+``STATUS.LOADED`` tells whether they are valid. A strobe with ``xing_bc0``
+loads bcid 0 when the counter is not loaded or when ``CTRL.ENABLE`` is clear.
+The orbit number is then set to 0 if the counter was not loaded, and
+incremented otherwise. While loaded and enabled, the bcid increments at every
+strobe and wraps from ORBIT_LEN - 1 to 0 with the orbit number incremented. A
+BC0 that arrives while loaded and enabled but not at the wrap is counted in
+``ORBIT_ERRORS`` and changes nothing. A write to ORBIT_LEN clears LOADED, so
+the counter waits for the next BC0. Reset clears LOADED.
+
+For example, with ORBIT_LEN 3000 the bcids run ..., 2998, 2999, 0, 1, ... and
+the orbit number increments at the step to 0.
+
+Enable crossing
+   Setting ``CTRL.ENABLE`` captures the enable crossing e = NOW + 1, where NOW
+   is its value in the cycle of the write. No crossing before e is stored, and
+   every trigger whose window starts before e is expired. ``ENABLE_XING``
+   reads e.
+
+Link words
+----------
+
+A link delivers decoded words in the core clock domain, at most one per cycle,
+with no flow control. A header word (``link_header`` = 1) starts a crossing.
+Its bits 7:0 are the low eight bits of the crossing's bcid, and bits 31:8 are
+ignored. The hits that follow belong to that crossing, until the next header.
+A hit is 32 bits and is stored and delivered unchanged.
+
+.. list-table:: Hit word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 31:28
+     - chip
+   * - 27:19
+     - column
+   * - 18:9
+     - row
+   * - 8:5
+     - time over threshold
+   * - 4:0
+     - flags
+
+Every link word with ``link_error`` set is dropped, counted in the link's
+``ERRORS`` counter, and unlocks the link (below). Link words are ignored and
+not counted while ``CTRL.ENABLE`` is clear or ``rst`` is high.
+
+Lock and header extension
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each link is locked or unlocked, as ``LOCKED`` shows. Every link is unlocked
+after enable. An unlocked link drops every hit and counts it in
+``UNLOCKED_DROPS`` (except late hits, below), and tries to lock on each
+header.
+
+Locking extension
+   An unlocked link's header is extended to the latest crossing, not after
+   NOW, whose bcid has the header's low eight bits. The link locks on it when
+   the counter is loaded, the crossing is not before e, not before the close
+   horizon h (below), after every crossing the link has already closed, and
+   not ambiguous. Otherwise the header is dropped like a hit.
+
+Ambiguity
+   At a non-power-of-two orbit the low bits can match two crossings close
+   together. Let r = ORBIT_LEN mod 256 and let cb be the candidate's bcid. The
+   previous crossing with the same low bits is 256 crossings back when
+   cb >= 256, r back when cb < r, and r + 256 back otherwise. When that
+   previous crossing is not before h, the header is ambiguous and the link
+   stays unlocked. For example, with ORBIT_LEN 2820 (r = 4) and h at bcid
+   2812, a header with low bits 1 at bcid 4 matches both bcid 1 and bcid 2817,
+   and is refused.
+
+Successor extension
+   A locked link's header is extended to the first crossing after the link's
+   current crossing whose bcid has the header's low bits, stepping into the
+   next orbit past ORBIT_LEN - 1. With ORBIT_LEN 3000 a link at bcid 2999
+   that sends low bits 0 moves to bcid 0 of the next orbit, and one at bcid
+   2990 that sends 0 also moves there, skipping nine crossings. Skipped
+   crossings are empty lists.
+
+Order error
+   A locked link's header whose successor extension is after NOW is an order
+   error. It is counted in ``ERRORS`` and unlocks the link.
+
+Resync
+   Writing 1 to bit l of ``RESYNC`` unlocks link l.
+
+The close horizon
+~~~~~~~~~~~~~~~~~
+
+The close horizon h is the oldest crossing that can still receive hits. It is
+computed as the maximum of e, NOW - LATE_MARGIN, and the minimum over the links
+of their current crossing, where an unlocked link (every link while
+``CTRL.ENABLE`` is clear or the counter is not loaded) counts as
+NOW - LATE_MARGIN. The computation is pipelined, so h lags the links and NOW
+by a few cycles (at most 8 cycles behind the strobe or header that moves it),
+and h never moves back. ``HORIZON`` reads it.
+
+Every crossing before h is closed. With all links locked and skew below
+LATE_MARGIN crossings, h is the crossing of the slowest link, so a crossing
+closes once every link has sent its next header.
+
+Closes, late hits and list flags
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each link keeps one list per crossing from e on, and every list is closed
+exactly once. A list has a stored count, a dropped count (12 bits, saturating
+at 4095) and four flags.
+
+.. list-table:: List flags
+   :header-rows: 1
+
+   * - Flag
+     - Set when
+   * - truncated
+     - A hit of the list was dropped (policer, full queue or buffer quota), or
+       the list lies in a run closed while the link was unlocked
+   * - late
+     - The list was closed by the horizon while the link was locked
+   * - error
+     - The list was closed while the link was unlocked (link error, order
+       error, resync, silence, or not yet locked)
+   * - lost
+     - The list's close was merged with others while the link's queue was
+       full, so its dropped count is not exact
+
+Closes happen in these ways:
+
+* The link's next header moves past the list's crossing. This is the normal
+  close. Crossings that the header skips are closed as empty lists with no
+  flags.
+* h passes the crossing of a locked link. The list is closed with the late
+  flag and the link unlocks. Hits that follow before the link's next header
+  are late: they are counted in ``LATE_HITS`` and stored nowhere.
+* h passes a crossing that an unlocked link has not closed. The list is
+  closed, empty, with the error flag.
+* An unlocked link locks on crossing L. Every crossing below L that it has not
+  closed is closed, empty, with the error and truncated flags, and the first
+  of them takes as its dropped count the hits dropped while the link was
+  unlocked.
+
+Only the order at one point inside the block decides between a hit and the
+close of its crossing, so a hit presented in the same cycle as the strobe or
+header that closes its crossing is either stored in its list or counted late,
+never both, and is never stored after its list was closed.
+
+Truncation is sticky. After the first dropped hit of a list, for any of the
+reasons below, every later hit of that list is dropped and counted under the
+same reason. The stored hits of a list are therefore always a prefix of what
+the link sent for that crossing, and when no late, error or lost flag is set,
+stored + dropped equals the hits sent.
+
+Policer
+   Each link has a token bucket. Every cycle it gains POLICE_RATE / 256
+   tokens, up to POLICE_BURST tokens. A hit takes one token, and a hit that
+   finds less than one token is dropped and counted in ``POLICE_DROPS``.
+   Headers take no token. At the reset rate (256) every hit gets a token.
+
+Queue overflow
+   Each link has a queue of 128 words ahead of the buffer. A hit that finds it
+   full is dropped and counted in ``OVERFLOW_DROPS``. The queue fills only
+   when the buffer is blocked (see Buffer retention) or under sustained
+   overload. Closes are never lost. When several closes meet a full queue they
+   are merged, and the merged lists carry the lost flag.
+
+Buffer quota
+   Each bank of 2048 cells gives each link a reserve of LINK_RESERVE /
+   NUM_LINKS cells and a cap of LINK_CAP / NUM_LINKS cells. A hit of link l
+   that reaches its bank is stored when the link holds fewer cells in that
+   bank than its reserve, or fewer than its cap while the bank's shared pool
+   (2048 less the sum of the reserves in that bank) has a free cell.
+   Otherwise it is dropped and counted in ``QUOTA_DROPS``. A hit of link l at
+   crossing c lives in bank (c + l) mod NUM_LINKS.
+
+Buffer retention and collection
+-------------------------------
+
+A crossing is collected, and its cells freed, once three things hold: NOW has
+reached c + R, where R = LATENCY + WINDOW + LATE_MARGIN is the retention; the
+crossing is sealed, meaning every link has closed it and its lists are in the
+buffer; and no trigger in flight has it in its window. Crossings are collected
+in order. ``COLLECT`` reads the oldest crossing not yet collected (g) and
+``SEALED`` the oldest crossing not yet sealed (S).
+
+The buffer holds at most RING_DEPTH crossings, so a link holds words of
+crossing c in its queue until c - g < RING_DEPTH. A port stalled for a long
+time keeps its trigger's crossings, holds g, and after about RING_DEPTH - R
+crossings stops all storage: queues fill, hits are dropped and flagged, and
+``busy`` rises first (below). When the stall ends, collection and storage
+resume in order.
+
+Commands
+--------
+
+A command is one 64-bit beat. ``cmd_tready`` is high while the block is
+enabled, out of reset, and fewer than MAX_TRIG triggers are in flight.
+
+.. list-table:: Command word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 63:60
+     - opcode, 1 = accept
+   * - 59
+     - class, 0 = physics, 1 = spy
+   * - 58:44
+     - ignored
+   * - 43:32
+     - bcid
+   * - 31:0
+     - trigger id
+
+A command with another opcode is dropped and counted in ``CMD_UNKNOWN``. It
+takes no place in trigger order.
+
+An accept is counted in ``ACCEPTS`` and becomes a trigger, which is in flight
+from its transfer until its fragment's last beat. Its bcid is extended to t,
+the latest crossing not after NOW whose bcid equals it. The orbit number of t
+is the current orbit, or the previous one if the bcid is above the current
+bcid. The window is the WINDOW crossings from t - OFFSET to
+t - OFFSET + WINDOW - 1.
+
+A trigger is expired, and its fragment carries the expired flag and no data,
+when any of these holds:
+
+* the counter was not loaded when it was taken;
+* its bcid is not below ORBIT_LEN (it also carries the command-error flag and
+  counts in ``CMD_ERRORS``);
+* it was taken after ``cmd_tready`` had been low for at least
+  ORBIT_LEN - LATENCY strobes in a row, so its extension could pick a
+  crossing of the next orbit;
+* its window's first crossing was collected, or is before e, when the trigger
+  is admitted.
+
+Triggers are admitted in trigger order. A trigger is admitted as soon as the
+older ones are and its window's last crossing is less than g + RING_DEPTH.
+Admission and collection are decided in one place in the same cycle, so a
+trigger whose window starts at or before the crossing being collected in that
+cycle is expired. A trigger whose first crossing f satisfies f + R > NOW when
+it is admitted is never expired by collection. Every expired trigger is
+counted in ``EXPIRED``.
+
+Two triggers may share crossings, and each gets every hit of its window. The
+order in which their fragments are built is free across the two ports, and is
+trigger order on each port.
+
+Window-complete and readout time
+--------------------------------
+
+A trigger's window is complete when its last crossing is sealed. In port
+terms, this is no later than the first strobe at which NOW - LATE_MARGIN
+passes the window's last crossing, plus the time for the link queues to
+deliver their closes. For measurement, the readout time of a trigger is the
+number of cycles from the later of its accept's transfer and that strobe to
+the transfer of its fragment's last beat. With LATENCY above LATE_MARGIN +
+WINDOW, which every consistent configuration of the shipped tests has, the
+accept comes later, so the readout time runs from the accept.
+
+Fragments
+---------
+
+Each trigger gives exactly one fragment, on the physics port for a physics
+trigger and on the spy port for a spy trigger. Each port carries its
+fragments in trigger order. A fragment is a sequence of 32-bit words: four
+header words, then for each link from 0 to NUM_LINKS - 1 one link word
+followed by that link's hits. An expired fragment is the four header words
+only.
+
+.. list-table:: Header word 0
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 31:28
+     - 0xA
+   * - 27:23
+     - zero
+   * - 22
+     - command error
+   * - 21
+     - expired
+   * - 20
+     - class (0 physics, 1 spy)
+   * - 19:16
+     - OFFSET
+   * - 15:12
+     - WINDOW
+   * - 11:0
+     - bcid of t
+
+Header word 1 is the trigger id. Header word 2 is the orbit number of t.
+Header word 3 holds the number of hit words in the fragment in bits 15:0 and
+NUM_LINKS in bits 23:16, with bits 31:24 zero. The window, offset and bcid
+are the values in force when the trigger was accepted. When the counter was
+not loaded, or the bcid is not below ORBIT_LEN, the bcid field carries the
+accept's bcid and the orbit word is zero.
+
+.. list-table:: Link word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 31:28
+     - link number
+   * - 27
+     - lost
+   * - 26
+     - error
+   * - 25
+     - late
+   * - 24
+     - truncated
+   * - 23:12
+     - dropped count
+   * - 11:0
+     - stored count, the number of hit words that follow
+
+The hits of a link are its lists' stored hits in window order (first crossing
+first) and, within a crossing, in arrival order. So that they are always a
+prefix of what the link sent in the window, a link's part ends after the
+first of its lists that carries any flag. The stored counts of the lists
+after it are added to the dropped count. A link's part also ends at 4095
+hits, with the rest added to the dropped count. The link word's dropped
+count is the sum of its lists' dropped counts and these additions, saturating
+at 4095. Its flags are the OR of its lists' flags, and truncated is also set
+when anything was added this way.
+
+For example, a window of three crossings in which link 4 sent 3, 2 and 5 hits,
+and the second list lost one hit to the quota, gives link word
+``{link 4, truncated, dropped 1 + 5 = 6, count 3 + 1 = 4}`` followed by the
+three hits of the first crossing and the first hit of the second.
+
+Packing
+~~~~~~~
+
+Two words make a 64-bit beat, the earlier word in bits 31:0. ``tkeep`` is
+0xFF on every beat except a last beat that holds one word, where it is 0x0F.
+``tlast`` marks the fragment's last beat. While ``tvalid`` is high and
+``tready`` low, the beat stays unchanged. A stall on one port stalls only that
+port in the short term.
+
+busy
+----
+
+``busy`` is high while any of these holds: triggers in flight reach
+TRIG_BUSY_LEVEL; used cells (``USED_CELLS``) reach BUF_BUSY_LEVEL; or a
+trigger's pin holds g while g + R is before NOW, that is, a stalled port is
+holding the buffer past its retention.
+
+Registers
+---------
+
+The registers are 32 bits wide at 4-byte aligned addresses. A write must have
+all four strobes set; any other strobe pattern gets SLVERR and changes
+nothing. Reserved bits read 0 and are ignored on write. A read or write of an
+unmapped address gets SLVERR, and a read returns 0 with it. Writes to
+read-only registers get SLVERR. A write of an out-of-range value gets SLVERR
+and changes nothing. Geometry registers can be written only while
+``STATUS.IDLE`` is set; a write at any other time gets SLVERR and changes
+nothing. Responses come in request order.
+
+.. list-table:: Register map
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields and range
+   * - 0x000
+     - ID
+     - RO
+     - 0x414B5401
+     - Block identifier
+   * - 0x004
+     - BUILD
+     - RO
+     - build
+     - 7:0 NUM_LINKS, 15:8 MAX_TRIG, 31:16 RING_DEPTH
+   * - 0x008
+     - CTRL
+     - RW
+     - 0
+     - 0 ENABLE. 1 COUNTER_CLEAR, write 1 to clear every counter, reads 0
+   * - 0x00C
+     - RESYNC
+     - WO
+     - 0
+     - Bit l unlocks link l. Reads 0
+   * - 0x010
+     - STATUS
+     - RO
+     - 0x1
+     - 0 IDLE, 1 LOADED, 2 BUSY, 3 DRAINING
+   * - 0x014
+     - LOCKED
+     - RO
+     - 0
+     - Bit l set while link l is locked
+   * - 0x018
+     - BCID
+     - RO
+     - 0
+     - Current bcid
+   * - 0x01C
+     - ORBIT
+     - RO
+     - 0
+     - Current orbit number
+   * - 0x020
+     - NOW
+     - RO
+     - 0
+     - Linear crossing count
+   * - 0x024
+     - HORIZON
+     - RO
+     - 0
+     - h
+   * - 0x028
+     - SEALED
+     - RO
+     - 0
+     - S
+   * - 0x02C
+     - COLLECT
+     - RO
+     - 0
+     - g
+   * - 0x030
+     - USED_CELLS
+     - RO
+     - 0
+     - Cells holding hits
+   * - 0x034
+     - IN_FLIGHT
+     - RO
+     - 0
+     - Triggers in flight
+   * - 0x038
+     - ENABLE_XING
+     - RO
+     - 0
+     - e
+   * - 0x040
+     - ORBIT_LEN
+     - geometry
+     - 3564
+     - 1 to 4095
+   * - 0x044
+     - LATENCY
+     - geometry
+     - 400
+     - 1 to 4095
+   * - 0x048
+     - WINDOW
+     - geometry
+     - 0x103
+     - 3:0 WINDOW, 1 to 15. 11:8 OFFSET, 0 to 15
+   * - 0x04C
+     - LATE_MARGIN
+     - geometry
+     - 16
+     - 0 to 24
+   * - 0x050
+     - SPY_WEIGHT
+     - RW
+     - 2
+     - 0 to 16, spy share in sixteenths
+   * - 0x054
+     - POLICE_RATE
+     - RW
+     - 256
+     - 0 to 256, tokens per cycle in 1/256
+   * - 0x058
+     - POLICE_BURST
+     - RW
+     - 64
+     - 1 to 4095 tokens
+   * - 0x05C
+     - TRIG_BUSY_LEVEL
+     - RW
+     - MAX_TRIG
+     - 0 to MAX_TRIG
+   * - 0x060
+     - BUF_BUSY_LEVEL
+     - RW
+     - 1536 x NUM_LINKS
+     - 0 to 2048 x NUM_LINKS
+   * - 0x080 + 4l
+     - LINK_RESERVE[l]
+     - geometry
+     - 1024
+     - 0 to 32768, cells over all banks
+   * - 0x0C0 + 4l
+     - LINK_CAP[l]
+     - geometry
+     - 4096
+     - 0 to 32768, cells over all banks
+   * - 0x100 + 4k
+     - global counter k
+     - RO
+     - 0
+     - See below
+   * - 0x200 + 32l + 4k
+     - link l counter k
+     - RO
+     - 0
+     - See below
+
+LATE_MARGIN is limited to 24 because a lane at full rate must hold
+LATE_MARGIN + 1 crossings of hits in its 128-word queue while a silent link
+holds h back.
+
+Setting ENABLE while IDLE checks the geometry as a set. When any of these
+holds, the write gets SLVERR and the block stays disabled:
+
+* OFFSET >= WINDOW;
+* LATENCY < WINDOW;
+* LATENCY + WINDOW + LATE_MARGIN > RING_DEPTH - 8;
+* ORBIT_LEN <= LATENCY + WINDOW + LATE_MARGIN;
+* the sum of LINK_RESERVE over the build's links is above 2048 x NUM_LINKS.
+
+Writing ENABLE = 1 while DRAINING gets SLVERR. Writing ENABLE = 1 while
+already enabled, or 0 while idle, is accepted and changes nothing.
+
+Counters
+~~~~~~~~
+
+Counters are 32 bits and saturate at 0xFFFFFFFF. COUNTER_CLEAR sets every
+counter to 0; an event in the same cycle as the clear is lost, so the counter
+reads 0.
+
+.. list-table:: Global counters (0x100 + 4k)
+   :header-rows: 1
+
+   * - k
+     - Name
+     - Counts
+   * - 0
+     - ACCEPTS
+     - Accept commands taken
+   * - 1
+     - FRAGMENTS_PHYS
+     - Physics fragments sent (last beat transferred)
+   * - 2
+     - FRAGMENTS_SPY
+     - Spy fragments sent
+   * - 3
+     - EXPIRED
+     - Expired triggers
+   * - 4
+     - CMD_ERRORS
+     - Accepts with bcid not below ORBIT_LEN
+   * - 5
+     - CMD_UNKNOWN
+     - Commands with an unknown opcode
+   * - 6
+     - ORBIT_ERRORS
+     - BC0 not at the orbit wrap
+
+.. list-table:: Per-link counters (0x200 + 32l + 4k)
+   :header-rows: 1
+
+   * - k
+     - Name
+     - Counts
+   * - 0
+     - HITS_STORED
+     - Hits stored in the buffer
+   * - 1
+     - QUOTA_DROPS
+     - Hits dropped by the buffer quota
+   * - 2
+     - POLICE_DROPS
+     - Hits dropped by the policer
+   * - 3
+     - OVERFLOW_DROPS
+     - Hits dropped at a full queue
+   * - 4
+     - LATE_HITS
+     - Hits of a crossing already closed
+   * - 5
+     - ERRORS
+     - Words with link_error set, and order errors
+   * - 6
+     - UNLOCKED_DROPS
+     - Words dropped while unlocked
+
+Enable and the disable drain
+----------------------------
+
+The block leaves reset idle. Software writes the geometry, then sets
+``CTRL.ENABLE``. From the next cycle the block takes link words and commands.
+
+Clearing ENABLE drains the block rather than cutting it. In the cycle after
+the write, ``cmd_tready`` falls and link words are ignored. Every link counts
+as unlocked, so h moves on with NOW and every pending window seals. Triggers
+in flight finish, expired where their window cannot complete, and each port
+stops after a ``tlast``. ``STATUS.DRAINING`` is set from the write until the
+last fragment has left, and then the data path returns to its reset state and
+``STATUS.IDLE`` is set. A geometry write during the drain gets SLVERR. A
+stalled port keeps the block draining until it takes its last beat.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - A hit in the cycle of the strobe or header that closes its crossing
+     - Either stored in its list or counted late, never both
+   * - An accept in the cycle the collector frees its first crossing
+     - The trigger is expired
+   * - A counter clear and an increment in one cycle
+     - The counter reads 0
+   * - A geometry write during the drain
+     - SLVERR, no change
+   * - Two accepts whose windows share crossings
+     - Both fragments carry every hit of the shared crossings
+   * - A write and a read on the register port in one cycle
+     - Order between them is free; each sees the register either before or
+       after the write
+   * - Fragments of the two ports
+     - Order between the ports is free
+
+Limits of the specification
+---------------------------
+
+* ORBIT_LEN up to 4095 crossings.
+* A header every crossing is expected. A link that skips crossings across the
+  orbit end at an ORBIT_LEN whose low byte is under 25 can be extended to the
+  wrong crossing.
+* Crossings more than 2\ :sup:`31` apart alias.
+* The 12-bit stored and dropped counts saturate at 4095.
