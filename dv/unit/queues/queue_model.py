@@ -1,0 +1,173 @@
+"""Reference model of one ingress lane queue, checked against the network words."""
+from collections import deque
+from dataclasses import dataclass
+
+QUEUE_DEPTH = 128
+SEAL_SPAN = 32
+DROP_MAX = 4095
+XING_MASK = 0xFFFF_FFFF
+
+FLAG_TRUNCATED = 1
+FLAG_LATE = 2
+FLAG_ERROR = 4
+FLAG_LOST = 8
+
+KIND_HIT = 0
+KIND_CLOSE = 1
+
+
+def wrap(value):
+    return value & XING_MASK
+
+
+def distance(a, b):
+    """a - b as a signed 32-bit number."""
+    diff = wrap(a - b)
+    return diff - (1 << 32) if diff >> 31 else diff
+
+
+@dataclass
+class LaneEntry:
+    kind: int
+    xing: int
+    data: int
+
+
+@dataclass
+class Close:
+    start: int
+    end: int
+    dropped: int
+    flags: int
+    run_flagged: bool
+
+
+@dataclass
+class Hit:
+    xing: int
+    data: int
+
+
+def close_info(data):
+    return data & 0xFFF, (data >> 12) & 0xF, bool((data >> 16) & 1)
+
+
+class LaneModel:
+    """Admission, overflow and marker expansion of one lane, cycle by cycle.
+
+    An entry presented at the lane port in cycle t is judged in cycle t + 1
+    against the entries held at the start of that cycle (accepted earlier and
+    not yet sent to the end). Its overflow event is seen in cycle t + 2.
+    """
+
+    def __init__(self, lane, num_links, enable_xing):
+        self.lane = lane
+        self.num_links = num_links
+        self.reset(enable_xing)
+
+    def reset(self, enable_xing):
+        self.held = 0
+        self.pending = None
+        self.open_dropped = 0
+        self.open_truncated = False
+        self.close_cursor = enable_xing
+        self.staged = None
+        self.entries = deque()
+        self.marker_xing = enable_xing
+        self.run_started = False
+        self.drop_seen_next = False
+        self.drops = 0
+        self.merges = 0
+        self.pending_count = 0
+        self.accepted_this_cycle = 0
+        self.popped_this_cycle = 0
+
+    # Admission of the staged entry, first step of a cycle
+    def admit(self):
+        full = self.held >= QUEUE_DEPTH
+        pending_before = self.pending is not None
+        accepted = 0
+        drop = False
+        if pending_before and not full:
+            self.entries.append(self.pending)
+            self.pending = None
+            accepted = 1
+        entry = self.staged
+        self.staged = None
+        if entry is not None and entry.kind == KIND_HIT:
+            if entry.xing != self.close_cursor:
+                raise AssertionError(f"lane {self.lane}: stimulus hit of {entry.xing:#x} "
+                                     f"outside open crossing {self.close_cursor:#x}")
+            if not full and not pending_before and not self.open_truncated:
+                self.entries.append(Hit(entry.xing, entry.data))
+                accepted = 1
+            else:
+                drop = True
+                self.drops += 1
+                self.open_dropped = min(DROP_MAX, self.open_dropped + 1)
+                self.open_truncated = True
+        elif entry is not None:
+            dropped, flags, run_flagged = close_info(entry.data)
+            dropped = min(DROP_MAX, dropped + self.open_dropped)
+            if self.open_truncated:
+                flags |= FLAG_TRUNCATED
+            self.open_dropped = 0
+            self.open_truncated = False
+            close = Close(self.close_cursor, entry.xing, dropped, flags, run_flagged)
+            self.close_cursor = wrap(entry.xing + 1)
+            if pending_before and full:
+                self.pending.end = close.end
+                self.pending.dropped = min(DROP_MAX, self.pending.dropped + close.dropped)
+                self.pending.flags |= close.flags | FLAG_LOST
+                self.pending.run_flagged = True
+                self.merges += 1
+            elif pending_before or full:
+                self.pending = close
+                self.pending_count += 1
+            else:
+                self.entries.append(close)
+                accepted = 1
+        self.accepted_this_cycle = accepted
+        self.popped_this_cycle = 0
+        return drop
+
+    def expected_word(self):
+        """(kind, crossing, data, pops) of the next word this lane must send."""
+        if not self.entries:
+            return None
+        head = self.entries[0]
+        if isinstance(head, Hit):
+            return KIND_HIT, head.xing, head.data, True
+        if not self.run_started and head.start != self.marker_xing:
+            raise AssertionError(f"lane {self.lane}: close run starts at {head.start:#x}, "
+                                 f"marker due for {self.marker_xing:#x}")
+        first = not self.run_started
+        dropped = head.dropped if first else 0
+        flags = head.flags if (first or head.run_flagged) else 0
+        return KIND_CLOSE, self.marker_xing, (flags << 12) | dropped, self.marker_xing == head.end
+
+    def sent(self):
+        """The DUT sent the expected word."""
+        head = self.entries[0]
+        if isinstance(head, Hit):
+            self.entries.popleft()
+            self.popped_this_cycle += 1
+            return
+        last = self.marker_xing == head.end
+        self.marker_xing = wrap(self.marker_xing + 1)
+        if last:
+            self.entries.popleft()
+            self.run_started = False
+            self.popped_this_cycle += 1
+        else:
+            self.run_started = True
+
+    def end_cycle(self, staged):
+        self.held += self.accepted_this_cycle - self.popped_this_cycle
+        self.staged = staged
+
+    def idle(self):
+        return not self.entries and self.pending is None and self.staged is None
+
+    def bank(self, xing):
+        return (xing + self.lane) % self.num_links

@@ -1,0 +1,535 @@
+"""Unit tests of the ingress queues against the lane reference model."""
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from queue_model import (DROP_MAX, KIND_CLOSE, KIND_HIT, SEAL_SPAN, Hit, LaneEntry, LaneModel,
+                         distance, wrap)
+
+ENTRY_W = 65
+WORD_W = 60
+LATE_MARGIN = 16
+MAX_SKEW = 8
+
+
+def pack_entry(entry):
+    return (entry.kind << 64) | (entry.xing << 32) | entry.data
+
+
+def unpack_word(bits):
+    value = int(bits, 2)
+    return {
+        "bank": (value >> 56) & 0xF,
+        "link": (value >> 52) & 0xF,
+        "kind": (value >> 51) & 1,
+        "xing": (value >> 35) & 0xFFFF,
+        "data": (value >> 3) & 0xFFFF_FFFF,
+        "blocked": value & 0x7,
+    }
+
+
+class LaneSource:
+    """Lane stream as the link ingress sends it: hits of the open crossing,
+    then a close of a run that starts at the open crossing."""
+
+    def __init__(self, rng, enable_xing):
+        self.rng = rng
+        self.open = enable_xing
+        self.skew = 0
+        self.silent_until = 0
+
+    def next_entry(self, now, horizon, cycle, rate, close_prob, run_prob, flag_prob):
+        rng = self.rng
+        if distance(horizon, self.open) > 0:
+            # Forced close of every crossing the horizon has passed
+            return self.close(wrap(horizon - 1), flag_prob)
+        if cycle < self.silent_until or rng.random() >= rate:
+            return None
+        newest = wrap(now - self.skew)
+        span = distance(newest, self.open)
+        if span >= 1 and rng.random() < close_prob:
+            length = 0
+            if span > 1 and rng.random() < run_prob:
+                length = rng.randint(1, min(span - 1, 70))
+            return self.close(wrap(self.open + length), flag_prob)
+        if span >= 0:
+            return LaneEntry(KIND_HIT, self.open, rng.getrandbits(32))
+        return None
+
+    def close(self, end, flag_prob):
+        rng = self.rng
+        dropped = 0
+        flags = 0
+        run_flagged = 0
+        if rng.random() < flag_prob:
+            dropped = rng.choice([rng.randint(0, 20), rng.randint(0, DROP_MAX), DROP_MAX])
+            flags = rng.randint(0, 15)
+            run_flagged = rng.randint(0, 1)
+        self.open = wrap(end + 1)
+        return LaneEntry(KIND_CLOSE, end, (run_flagged << 16) | (flags << 12) | dropped)
+
+
+class Phase:
+    def __init__(self, **settings):
+        self.cycles = 1000
+        self.rate = 0.4
+        self.close_prob = 0.3
+        self.run_prob = 0.1
+        self.flag_prob = 0.2
+        self.ready_prob = 1.0
+        self.strobe_period = 10
+        self.horizon = "follow"
+        self.seal_prob = 0.5
+        self.collect_prob = 0.5
+        self.generate = True
+        self.__dict__.update(settings)
+
+
+class Bench:
+    def __init__(self, dut, seed, enable_xing=None):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.num_links = len(dut.net_valid)
+        self.ring_depth = int(dut.RING_DEPTH.value)
+        self.msb = (self.num_links // 2).bit_length() - 1
+        self.cycle = 0
+        self.sent = [0] * self.num_links
+        self.markers = [0] * self.num_links
+        self.both_offered = 0
+        self.bank_log = {}
+        if enable_xing is None:
+            enable_xing = self.rng.choice([self.rng.getrandbits(32), 0xFFFF_FF00, 5])
+        self.start(enable_xing)
+
+    def start(self, enable_xing):
+        self.enable_xing = enable_xing
+        self.now = enable_xing
+        self.horizon = enable_xing
+        self.collect = enable_xing
+        self.sealed = enable_xing
+        self.strobe_count = 0
+        self.sources = [LaneSource(self.rng, enable_xing) for _ in range(self.num_links)]
+        for source in self.sources:
+            source.skew = self.rng.randint(0, MAX_SKEW)
+        self.models = [LaneModel(lane, self.num_links, enable_xing)
+                       for lane in range(self.num_links)]
+        self.lane_entries = [None] * self.num_links
+        self.ready = 0
+        self.rst = 0
+        self.bank_log = {}
+
+    def drive(self):
+        dut = self.dut
+        dut.rst.value = self.rst
+        dut.enable_xing.value = self.enable_xing
+        dut.horizon.value = self.horizon
+        dut.collect.value = self.collect
+        dut.sealed.value = self.sealed
+        valid = 0
+        packed = 0
+        for lane, entry in enumerate(self.lane_entries):
+            if entry is not None:
+                valid |= 1 << lane
+                packed |= pack_entry(entry) << (lane * ENTRY_W)
+        dut.lane_valid.value = valid
+        dut.lane_entry.value = packed
+        dut.net_ready.value = self.ready
+
+    def observe(self):
+        dut = self.dut
+        valid = int(dut.net_valid.value)
+        drops = int(dut.overflow_drop.value)
+        if self.rst:
+            assert valid == 0, f"cycle {self.cycle}: word offered in reset"
+            assert drops == 0, f"cycle {self.cycle}: overflow event in reset"
+            for model in self.models:
+                model.reset(self.enable_xing)
+            return
+        bits = str(dut.net_word.value)
+        total = len(bits)
+        words = {}
+        for lane in range(self.num_links):
+            if valid >> lane & 1:
+                low = lane * WORD_W
+                words[lane] = unpack_word(bits[total - low - WORD_W:total - low])
+
+        for lane, model in enumerate(self.models):
+            seen = bool(drops >> lane & 1)
+            assert seen == model.drop_seen_next, (
+                f"cycle {self.cycle} lane {lane}: overflow event {seen}, "
+                f"model {model.drop_seen_next}")
+            model.drop_seen_next = model.admit()
+
+        half = self.num_links // 2
+        for pair in range(half):
+            if pair in words and pair + half in words:
+                self.both_offered += 1
+                assert (words[pair]["bank"] >> self.msb) != (words[pair + half]["bank"] >> self.msb), (
+                    f"cycle {self.cycle}: pair {pair} offers banks {words[pair]['bank']} and "
+                    f"{words[pair + half]['bank']}")
+
+        for lane, word in words.items():
+            model = self.models[lane]
+            expected = model.expected_word()
+            assert expected is not None, f"cycle {self.cycle} lane {lane}: word offered {word}, none due"
+            kind, xing, data, _ = expected
+            assert word["kind"] == kind and word["xing"] == xing & 0xFFFF and word["data"] == data, (
+                f"cycle {self.cycle} lane {lane}: offered {word}, expected kind {kind} "
+                f"crossing {xing:#x} data {data:#x}")
+            assert word["bank"] == model.bank(xing) and word["link"] == lane and word["blocked"] == 0, (
+                f"cycle {self.cycle} lane {lane}: address {word}, crossing {xing:#x}")
+            assert distance(xing, self.horizon) <= 0, (
+                f"cycle {self.cycle} lane {lane}: crossing {xing:#x} offered before horizon "
+                f"{self.horizon:#x}")
+            assert wrap(xing - self.collect) < self.ring_depth, (
+                f"cycle {self.cycle} lane {lane}: crossing {xing:#x} offered with collect "
+                f"{self.collect:#x}")
+            assert wrap(xing - self.sealed) < SEAL_SPAN, (
+                f"cycle {self.cycle} lane {lane}: crossing {xing:#x} offered with sealed "
+                f"{self.sealed:#x}")
+            if self.ready >> lane & 1:
+                self.log_bank(lane, kind, xing)
+                model.sent()
+                self.sent[lane] += 1
+                if kind == KIND_CLOSE:
+                    self.markers[lane] += 1
+
+        for lane, model in enumerate(self.models):
+            model.end_cycle(self.lane_entries[lane])
+
+    def log_bank(self, lane, kind, xing):
+        """Per bank and link, crossings only move forward and a marker ends its crossing."""
+        key = (self.models[lane].bank(xing), lane)
+        last = self.bank_log.get(key)
+        if last is not None:
+            last_xing, last_kind = last
+            if last_kind == KIND_CLOSE:
+                assert distance(xing, last_xing) > 0, (
+                    f"bank {key[0]} link {lane}: crossing {xing:#x} after the marker of "
+                    f"{last_xing:#x}")
+            else:
+                assert xing == last_xing, (
+                    f"bank {key[0]} link {lane}: crossing {xing:#x} before the marker of "
+                    f"{last_xing:#x}")
+        self.bank_log[key] = (xing, kind)
+
+    def plan(self, phase):
+        rng = self.rng
+        self.strobe_count += 1
+        if self.strobe_count >= phase.strobe_period:
+            self.strobe_count = 0
+            self.now = wrap(self.now + 1)
+
+        for lane, source in enumerate(self.sources):
+            if phase.generate:
+                self.lane_entries[lane] = source.next_entry(
+                    self.now, self.horizon, self.cycle, phase.rate, phase.close_prob, phase.run_prob,
+                    phase.flag_prob)
+            else:
+                self.lane_entries[lane] = None
+            if phase.generate and rng.random() < 0.0005:
+                source.silent_until = self.cycle + rng.randint(50, 600)
+
+        if phase.horizon == "follow":
+            oldest = min((source.open for source in self.sources),
+                         key=lambda xing: distance(xing, self.now))
+            target = oldest if distance(oldest, wrap(self.now - LATE_MARGIN)) > 0 else wrap(
+                self.now - LATE_MARGIN)
+            if distance(target, self.horizon) > 0 and rng.random() < 0.5:
+                self.horizon = wrap(self.horizon + 1)
+        elif phase.horizon == "ahead":
+            target = wrap(self.now - MAX_SKEW)
+            if distance(target, self.horizon) > 0:
+                self.horizon = target
+
+        frontier = min((model.marker_xing for model in self.models),
+                       key=lambda xing: distance(xing, self.now))
+        if distance(frontier, self.sealed) > 0 and rng.random() < phase.seal_prob:
+            self.sealed = wrap(self.sealed + rng.randint(1, distance(frontier, self.sealed)))
+        if distance(self.sealed, self.collect) > 0 and rng.random() < phase.collect_prob:
+            self.collect = wrap(self.collect + rng.randint(1, distance(self.sealed, self.collect)))
+
+        ready = 0
+        for lane in range(self.num_links):
+            if rng.random() < phase.ready_prob:
+                ready |= 1 << lane
+        self.ready = ready
+
+    async def step(self):
+        await RisingEdge(self.dut.clk)
+        self.drive()
+        await ReadOnly()
+        self.observe()
+        self.cycle += 1
+
+    async def run_phase(self, phase):
+        for _ in range(phase.cycles):
+            self.plan(phase)
+            await self.step()
+
+    async def reset(self, cycles, enable_xing):
+        self.start(enable_xing)
+        self.rst = 1
+        for _ in range(cycles):
+            await self.step()
+        self.rst = 0
+
+    async def drain(self, limit=20000):
+        """Close every lane up to now, open all frontiers and wait until all is sent."""
+        last = wrap(self.now - 1)
+        for lane, source in enumerate(self.sources):
+            source.silent_until = 0
+            entry = None
+            if distance(last, source.open) >= 0:
+                entry = source.close(last, 0.2)
+            self.lane_entries[lane] = entry
+        self.ready = (1 << self.num_links) - 1
+        if distance(last, self.horizon) > 0:
+            self.horizon = last
+        await self.step()
+        self.lane_entries = [None] * self.num_links
+        quiet = Phase(generate=False, horizon="hold", seal_prob=1.0, collect_prob=1.0,
+                      strobe_period=1 << 30)
+        for _ in range(limit):
+            if all(model.idle() for model in self.models):
+                break
+            self.plan(quiet)
+            await self.step()
+        for lane, model in enumerate(self.models):
+            assert model.idle(), (
+                f"lane {lane}: {len(model.entries)} entries still queued after the drain, "
+                f"pending {model.pending}")
+            assert model.marker_xing == self.sources[lane].open, (
+                f"lane {lane}: markers up to {model.marker_xing:#x}, closed up to "
+                f"{self.sources[lane].open:#x}")
+        for _ in range(4):
+            self.plan(quiet)
+            await self.step()
+
+    def summary(self):
+        return (f"{self.cycle} cycles, {sum(self.sent)} words, {sum(self.markers)} markers, "
+                f"{sum(m.drops for m in self.models)} overflow drops, "
+                f"{sum(m.pending_count for m in self.models)} pending closes, "
+                f"{sum(m.merges for m in self.models)} merges, "
+                f"{self.both_offered} cycles with both lanes of a pair offered")
+
+
+async def setup(dut, enable_xing=None):
+    seed = cocotb.RANDOM_SEED if hasattr(cocotb, "RANDOM_SEED") else 1
+    bench = Bench(dut, seed, enable_xing)
+    cocotb.start_soon(Clock(dut.clk, 2500, unit="ps").start())
+    await bench.reset(4, bench.enable_xing)
+    return bench
+
+
+def random_phase(rng):
+    return Phase(
+        cycles=rng.randint(300, 1500),
+        rate=rng.choice([0.1, 0.4, 0.4, 0.7, 1.0]),
+        close_prob=rng.choice([0.1, 0.3, 0.6]),
+        run_prob=rng.choice([0.0, 0.1, 0.4]),
+        flag_prob=rng.choice([0.0, 0.2, 0.8]),
+        ready_prob=rng.choice([1.0, 1.0, 0.8, 0.5, 0.1]),
+        strobe_period=rng.choice([2, 5, 10]),
+        horizon=rng.choice(["follow", "follow", "hold", "ahead"]),
+        seal_prob=rng.choice([1.0, 0.3, 0.05, 0.0]),
+        collect_prob=rng.choice([1.0, 0.3, 0.02, 0.0]),
+    )
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    """Random lane streams, frontiers and backpressure, checked word by word."""
+    bench = await setup(dut)
+    for _ in range(10):
+        await bench.run_phase(random_phase(bench.rng))
+    await bench.drain()
+    dut._log.info(bench.summary())
+    assert sum(bench.markers) > 0
+
+
+@cocotb.test()
+async def overflow_and_pending_close(dut):
+    """A held horizon fills the queues, drops hits and parks and merges closes."""
+    bench = await setup(dut)
+    await bench.run_phase(Phase(cycles=200, rate=0.4))
+    flood = Phase(cycles=1500, rate=1.0, close_prob=0.05, run_prob=0.3, flag_prob=0.5,
+                  strobe_period=3, horizon="hold")
+    await bench.run_phase(flood)
+    await bench.run_phase(Phase(cycles=200, rate=0.9, close_prob=0.8, strobe_period=2,
+                                horizon="hold"))
+    await bench.run_phase(Phase(cycles=600, rate=0.6, ready_prob=0.5))
+    await bench.drain()
+    dut._log.info(bench.summary())
+    assert sum(m.drops for m in bench.models) > 0, "no hit met a full queue"
+    assert sum(m.merges for m in bench.models) > 0, "no close merged into a pending close"
+
+
+@cocotb.test()
+async def frontiers_hold(dut):
+    """Collect and sealed held back stop the lanes at the ring guard and the seal span."""
+    bench = await setup(dut)
+    for _ in range(4):
+        await bench.run_phase(Phase(cycles=800, rate=0.3, strobe_period=2, horizon="ahead",
+                                    seal_prob=0.02, collect_prob=0.01, run_prob=0.3))
+        await bench.run_phase(Phase(cycles=300, rate=0.3, strobe_period=2, horizon="ahead"))
+    await bench.drain()
+    dut._log.info(bench.summary())
+
+
+@cocotb.test()
+async def full_rate(dut):
+    """A backlog of one crossing drains at one word a cycle on every port, and a
+    run of closes expands at one marker a cycle. The crossings wrap at 2^32."""
+    bench = await setup(dut, 0xFFFF_FFF0)
+    depth = 100
+    first = bench.enable_xing
+    bench.horizon = first
+    # One crossing closed, then a backlog of the next crossing
+    for lane, source in enumerate(bench.sources):
+        bench.lane_entries[lane] = source.close(first, 0.0)
+    bench.ready = (1 << bench.num_links) - 1
+    await bench.step()
+    for _ in range(depth):
+        for lane, source in enumerate(bench.sources):
+            bench.lane_entries[lane] = LaneEntry(KIND_HIT, source.open, bench.rng.getrandbits(32))
+        await bench.step()
+    bench.lane_entries = [None] * bench.num_links
+    for _ in range(10):
+        await bench.step()
+    assert all(len(model.entries) == depth for model in bench.models)
+
+    bench.horizon = wrap(first + 1)
+    start = bench.cycle
+    while any(model.entries for model in bench.models):
+        await bench.step()
+        assert bench.cycle - start < depth + 10, "backlog drains slower than a word a cycle"
+    hit_cycles = bench.cycle - start
+
+    # A close run of 40 crossings on every lane, frontiers following
+    run = 40
+    for lane, source in enumerate(bench.sources):
+        bench.lane_entries[lane] = source.close(wrap(first + run), 0.5)
+    await bench.step()
+    bench.lane_entries = [None] * bench.num_links
+    bench.horizon = wrap(first + run)
+    start = bench.cycle
+    while not all(model.idle() for model in bench.models):
+        frontier = min((model.marker_xing for model in bench.models),
+                       key=lambda xing: distance(xing, first))
+        bench.sealed = frontier
+        bench.collect = frontier
+        await bench.step()
+        assert bench.cycle - start < run + 12, "close run expands slower than a marker a cycle"
+    marker_cycles = bench.cycle - start
+    dut._log.info(f"{depth} hits in {hit_cycles} cycles, {run - 1} markers in {marker_cycles} cycles")
+    bench.now = wrap(first + run + 1)
+    await bench.drain()
+
+
+@cocotb.test()
+async def reset_under_traffic(dut):
+    """Data-path reset in mid-traffic, with a lane entry in the first cycle after it."""
+    bench = await setup(dut)
+    for round_index in range(3):
+        await bench.run_phase(random_phase(bench.rng))
+        enable_xing = wrap(bench.now + bench.rng.randint(1, 1000))
+        await bench.reset(bench.rng.randint(1, 4), enable_xing)
+        for lane, source in enumerate(bench.sources):
+            bench.lane_entries[lane] = LaneEntry(KIND_HIT, source.open, bench.rng.getrandbits(32))
+        await bench.step()
+        await bench.run_phase(Phase(cycles=400))
+    await bench.drain()
+    dut._log.info(bench.summary())
+
+
+@cocotb.test()
+async def skew_without_loss(dut):
+    """Lanes skewed by up to 8 crossings at 0.4 words a cycle, with silent lanes,
+    lose nothing."""
+    bench = await setup(dut)
+    await bench.run_phase(Phase(cycles=6000, rate=0.4, close_prob=0.3, run_prob=0.05,
+                                flag_prob=0.1, ready_prob=0.9, strobe_period=10,
+                                horizon="follow", seal_prob=0.5, collect_prob=0.5))
+    await bench.drain()
+    dut._log.info(bench.summary())
+    assert sum(m.drops for m in bench.models) == 0, "hits dropped below the queue budget"
+    assert sum(m.pending_count for m in bench.models) == 0
+
+
+@cocotb.test()
+async def latency(dut):
+    """An entry into an empty lane is offered two cycles after it is presented,
+    and a word held by the horizon two cycles after the horizon passes it."""
+    bench = await setup(dut)
+    first = bench.enable_xing
+    bench.ready = (1 << bench.num_links) - 1
+    lanes = range(bench.num_links)
+    for lane in lanes:
+        bench.lane_entries[lane] = LaneEntry(KIND_HIT, first, lane)
+    await bench.step()
+    bench.lane_entries = [None] * bench.num_links
+    await bench.step()
+    assert int(dut.net_valid.value) == 0, "word offered one cycle after the lane port"
+    await bench.step()
+    assert int(dut.net_valid.value) == (1 << bench.num_links) - 1, "word not offered after two cycles"
+
+    for lane, source in enumerate(bench.sources):
+        bench.lane_entries[lane] = source.close(first, 0.0)
+    await bench.step()
+    for lane, source in enumerate(bench.sources):
+        bench.lane_entries[lane] = LaneEntry(KIND_HIT, source.open, lane)
+    await bench.step()
+    bench.lane_entries = [None] * bench.num_links
+    for _ in range(6):
+        await bench.step()
+    assert int(dut.net_valid.value) == 0, "word offered past the horizon"
+    bench.horizon = wrap(first + 1)
+    await bench.step()
+    await bench.step()
+    assert int(dut.net_valid.value) == 0, "word offered one cycle after the horizon moved"
+    await bench.step()
+    assert int(dut.net_valid.value) == (1 << bench.num_links) - 1, (
+        "word not offered two cycles after the horizon moved")
+    bench.now = wrap(first + 2)
+    await bench.drain()
+
+
+@cocotb.test()
+async def pair_alternates(dut):
+    """Two lanes of a pair with hits for one bank take turns at the element."""
+    bench = await setup(dut)
+    half = bench.num_links // 2
+    depth = 60
+    first = bench.enable_xing
+    bench.ready = (1 << bench.num_links) - 1
+    # Lane l + N/2 runs N/2 crossings ahead, so both lanes' hits go to one bank
+    for lane, source in enumerate(bench.sources):
+        bench.lane_entries[lane] = source.close(wrap(first + (half if lane >= half else 0)), 0.0)
+    await bench.step()
+    for _ in range(depth):
+        for lane, source in enumerate(bench.sources):
+            bench.lane_entries[lane] = LaneEntry(KIND_HIT, source.open, bench.rng.getrandbits(32))
+        await bench.step()
+    bench.lane_entries = [None] * bench.num_links
+    bench.horizon = wrap(first + half + 1)
+
+    shares = [[0, 0] for _ in range(half)]
+    while not all(model.idle() for model in bench.models):
+        both = [all(bench.models[lane].entries and
+                    isinstance(bench.models[lane].entries[0], Hit) for lane in (pair, pair + half))
+                for pair in range(half)]
+        before = list(bench.sent)
+        await bench.step()
+        for pair in range(half):
+            if both[pair]:
+                shares[pair][0] += bench.sent[pair] - before[pair]
+                shares[pair][1] += bench.sent[pair + half] - before[pair + half]
+    for pair, (low, high) in enumerate(shares):
+        assert low + high > depth // 2, f"pair {pair}: only {low + high} contested sends"
+        assert abs(low - high) <= 2, f"pair {pair}: lanes sent {low} and {high} words in turn"
+    dut._log.info(f"contested sends per pair: {shares}")
+    bench.now = wrap(first + half + 2)
+    await bench.drain()
