@@ -9,8 +9,8 @@ import xml.etree.ElementTree as ElementTree
 
 
 def cocotb_config(*args):
-    return subprocess.run(["cocotb-config", *args], check=True, capture_output=True,
-                          text=True).stdout.strip()
+    return subprocess.run([sys.executable, "-m", "cocotb_tools.config", *args], check=True,
+                          capture_output=True, text=True).stdout.strip()
 
 
 def main():
@@ -68,12 +68,12 @@ def main():
         run = subprocess.run(command, cwd=build, env=env, timeout=args.timeout)
     except subprocess.TimeoutExpired:
         print(f"{args.module}: wall-clock time-out after {args.timeout} s")
-        print("0 passed, 1 failed")
+        print(f"{args.module}: 0 passed, 1 failed")
         return 1
 
     if not results.exists():
         print(f"{args.module}: simulator exited {run.returncode} without results")
-        print("0 passed, 1 failed")
+        print(f"{args.module}: 0 passed, 1 failed")
         return 1
 
     passed = failed = 0
