@@ -1,0 +1,175 @@
+// Flat-port wrapper of akt_regs for the cocotb testbench
+module akt_regs_tb
+  import akt_pkg::*;
+#(
+    parameter int NUM_LINKS  = 16,
+    parameter int RING_DEPTH = 512,
+    parameter int MAX_TRIG   = 16
+) (
+    input logic clk,
+    input logic rst,
+
+    input  logic        s_axil_awvalid,
+    output logic        s_axil_awready,
+    input  logic [11:0] s_axil_awaddr,
+    input  logic [ 2:0] s_axil_awprot,
+    input  logic        s_axil_wvalid,
+    output logic        s_axil_wready,
+    input  logic [31:0] s_axil_wdata,
+    input  logic [ 3:0] s_axil_wstrb,
+    output logic        s_axil_bvalid,
+    input  logic        s_axil_bready,
+    output logic [ 1:0] s_axil_bresp,
+    input  logic        s_axil_arvalid,
+    output logic        s_axil_arready,
+    input  logic [11:0] s_axil_araddr,
+    input  logic [ 2:0] s_axil_arprot,
+    output logic        s_axil_rvalid,
+    input  logic        s_axil_rready,
+    output logic [31:0] s_axil_rdata,
+    output logic [ 1:0] s_axil_rresp,
+
+    // Crossing time base
+    input logic        xing_loaded,
+    input logic [11:0] xing_bcid,
+    input logic [31:0] xing_orbit,
+    input logic [31:0] xing_now,
+    input logic [31:0] xing_horizon,
+    input logic [31:0] xing_sealed,
+    input logic [31:0] xing_collect,
+
+    // Unit events and status
+    input logic [         NUM_LINKS-1:0] stat_late_hit,
+    input logic [         NUM_LINKS-1:0] stat_police_drop,
+    input logic [         NUM_LINKS-1:0] stat_unlocked_drop,
+    input logic [         NUM_LINKS-1:0] stat_link_error,
+    input logic [         NUM_LINKS-1:0] stat_locked,
+    input logic                          stat_orbit_error,
+    input logic [         NUM_LINKS-1:0] stat_overflow_drop,
+    input logic [         NUM_LINKS-1:0] stat_stored,
+    input logic [NUM_LINKS*LinkIdxW-1:0] stat_stored_link,
+    input logic [         NUM_LINKS-1:0] stat_quota_drop,
+    input logic [NUM_LINKS*LinkIdxW-1:0] stat_quota_drop_link,
+    input logic                          stat_accept,
+    input logic                          stat_expired,
+    input logic                          stat_cmd_error,
+    input logic                          stat_cmd_unknown,
+    input logic [        TrigCountW-1:0] stat_in_flight,
+    input logic                          stat_busy,
+    input logic [        NumClasses-1:0] stat_fragment,
+    input logic [        NumClasses-1:0] stat_port_idle,
+    input logic [          UsedCellsW:0] quota_used_cells,
+
+    // Configuration
+    output logic                            cfg_run,
+    output logic                            cfg_active,
+    output logic [                    31:0] cfg_enable_xing,
+    output logic [                    11:0] cfg_orbit_len,
+    output logic                            cfg_orbit_len_written,
+    output logic [            LatencyW-1:0] cfg_latency,
+    output logic [             WindowW-1:0] cfg_window,
+    output logic [             OffsetW-1:0] cfg_offset,
+    output logic [             MarginW-1:0] cfg_late_margin,
+    output logic [             WeightW-1:0] cfg_spy_weight,
+    output logic [         PoliceRateW-1:0] cfg_police_rate,
+    output logic [        PoliceBurstW-1:0] cfg_police_burst,
+    output logic [          TrigCountW-1:0] cfg_trig_busy_level,
+    output logic [            UsedCellsW:0] cfg_buf_busy_level,
+    output logic [NUM_LINKS*(QuotaW+1)-1:0] cfg_link_reserve,
+    output logic [NUM_LINKS*(QuotaW+1)-1:0] cfg_link_cap,
+    output logic [           NUM_LINKS-1:0] cfg_resync
+);
+
+  akt_cfg_if #(.NUM_LINKS(NUM_LINKS)) cfg ();
+  akt_xing_if xing ();
+  akt_stat_if #(.NUM_LINKS(NUM_LINKS)) stat ();
+  akt_quota_if #(.NUM_BANKS(NUM_LINKS)) quota ();
+
+  assign xing.strobe = 1'b0;
+  assign xing.loaded = xing_loaded;
+  assign xing.bcid = xing_bcid;
+  assign xing.orbit = xing_orbit;
+  assign xing.now = xing_now;
+  assign xing.horizon = xing_horizon;
+  assign xing.sealed = xing_sealed;
+  assign xing.collect = xing_collect;
+
+  assign stat.late_hit = stat_late_hit;
+  assign stat.police_drop = stat_police_drop;
+  assign stat.unlocked_drop = stat_unlocked_drop;
+  assign stat.link_error = stat_link_error;
+  assign stat.locked = stat_locked;
+  assign stat.orbit_error = stat_orbit_error;
+  assign stat.overflow_drop = stat_overflow_drop;
+  assign stat.stored = stat_stored;
+  assign stat.stored_link = stat_stored_link;
+  assign stat.quota_drop = stat_quota_drop;
+  assign stat.quota_drop_link = stat_quota_drop_link;
+  assign stat.accept = stat_accept;
+  assign stat.expired = stat_expired;
+  assign stat.cmd_error = stat_cmd_error;
+  assign stat.cmd_unknown = stat_cmd_unknown;
+  assign stat.in_flight = stat_in_flight;
+  assign stat.busy = stat_busy;
+  assign stat.fragment = stat_fragment;
+  assign stat.port_idle = stat_port_idle;
+
+  assign quota.used_cells = quota_used_cells;
+  assign quota.acquire_valid = '0;
+  assign quota.acquire_link = '0;
+  assign quota.acquire_grant = '0;
+  assign quota.release_valid = '0;
+  assign quota.release_link = '0;
+  assign quota.release_count = '0;
+
+  assign cfg_run = cfg.run;
+  assign cfg_active = cfg.active;
+  assign cfg_enable_xing = cfg.enable_xing;
+  assign cfg_orbit_len = cfg.orbit_len;
+  assign cfg_orbit_len_written = cfg.orbit_len_written;
+  assign cfg_latency = cfg.latency;
+  assign cfg_window = cfg.window;
+  assign cfg_offset = cfg.offset;
+  assign cfg_late_margin = cfg.late_margin;
+  assign cfg_spy_weight = cfg.spy_weight;
+  assign cfg_police_rate = cfg.police_rate;
+  assign cfg_police_burst = cfg.police_burst;
+  assign cfg_trig_busy_level = cfg.trig_busy_level;
+  assign cfg_buf_busy_level = cfg.buf_busy_level;
+  assign cfg_link_reserve = cfg.link_reserve;
+  assign cfg_link_cap = cfg.link_cap;
+  assign cfg_resync = cfg.resync;
+
+  akt_regs #(
+      .NUM_LINKS (NUM_LINKS),
+      .RING_DEPTH(RING_DEPTH),
+      .MAX_TRIG  (MAX_TRIG)
+  ) u_regs (
+      .clk(clk),
+      .rst(rst),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr(s_axil_awaddr),
+      .s_axil_awprot(s_axil_awprot),
+      .s_axil_wvalid(s_axil_wvalid),
+      .s_axil_wready(s_axil_wready),
+      .s_axil_wdata(s_axil_wdata),
+      .s_axil_wstrb(s_axil_wstrb),
+      .s_axil_bvalid(s_axil_bvalid),
+      .s_axil_bready(s_axil_bready),
+      .s_axil_bresp(s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr(s_axil_araddr),
+      .s_axil_arprot(s_axil_arprot),
+      .s_axil_rvalid(s_axil_rvalid),
+      .s_axil_rready(s_axil_rready),
+      .s_axil_rdata(s_axil_rdata),
+      .s_axil_rresp(s_axil_rresp),
+      .cfg(cfg),
+      .xing(xing),
+      .stat(stat),
+      .quota(quota)
+  );
+
+endmodule

@@ -1,0 +1,116 @@
+/* Prints the register map of sw/akt_regs.h for one build, one register a line:
+ * family name offset access reset min max (a '-' where a column does not apply).
+ */
+#include <stdio.h>
+#include <stdlib.h>
+
+#include "akt_regs.h"
+
+#define NONE (-1L)
+
+static void row(const char *family, const char *name, unsigned offset, const char *access,
+                long reset, long min, long max) {
+  printf("%s %s 0x%03X %s", family, name, offset, access);
+  if (reset == NONE) {
+    printf(" -");
+  } else {
+    printf(" 0x%08lX", reset);
+  }
+  if (min == NONE) {
+    printf(" - -\n");
+  } else {
+    printf(" %ld %ld\n", min, max);
+  }
+}
+
+static void plain(const char *name, unsigned offset, const char *access, long reset, long min,
+                  long max) {
+  row(name, name, offset, access, reset, min, max);
+}
+
+int main(int argc, char **argv) {
+  static const char *const global_names[AKT_NUM_GLOBAL_COUNTERS] = {
+      [AKT_CNT_ACCEPT] = "ACCEPT",           [AKT_CNT_FRAG_PHYS] = "FRAG_PHYS",
+      [AKT_CNT_FRAG_SPY] = "FRAG_SPY",       [AKT_CNT_EXPIRED] = "EXPIRED",
+      [AKT_CNT_CMD_ERROR] = "CMD_ERROR",     [AKT_CNT_CMD_UNKNOWN] = "CMD_UNKNOWN",
+      [AKT_CNT_ORBIT_ERROR] = "ORBIT_ERROR",
+  };
+  static const char *const link_names[AKT_NUM_LINK_COUNTERS] = {
+      [AKT_LINK_CNT_STORED] = "STORED",
+      [AKT_LINK_CNT_QUOTA_DROP] = "QUOTA_DROP",
+      [AKT_LINK_CNT_POLICE_DROP] = "POLICE_DROP",
+      [AKT_LINK_CNT_OVERFLOW_DROP] = "OVERFLOW_DROP",
+      [AKT_LINK_CNT_LATE] = "LATE",
+      [AKT_LINK_CNT_ERROR] = "ERROR",
+      [AKT_LINK_CNT_UNLOCKED_DROP] = "UNLOCKED_DROP",
+  };
+  char name[64];
+  unsigned num_links;
+  unsigned max_trig;
+  unsigned ring_depth;
+
+  if (argc != 4) {
+    fprintf(stderr, "usage: %s NUM_LINKS MAX_TRIG RING_DEPTH\n", argv[0]);
+    return 2;
+  }
+  num_links = (unsigned)strtoul(argv[1], NULL, 0);
+  max_trig = (unsigned)strtoul(argv[2], NULL, 0);
+  ring_depth = (unsigned)strtoul(argv[3], NULL, 0);
+
+  plain("ID", AKT_ID_OFFSET, "RO", AKT_ID_VALUE, NONE, NONE);
+  plain("BUILD", AKT_BUILD_OFFSET, "RO", AKT_BUILD_VALUE(num_links, max_trig, ring_depth), NONE,
+        NONE);
+  plain("CTRL", AKT_CTRL_OFFSET, "CTRL", AKT_CTRL_RESET, NONE, NONE);
+  plain("RESYNC", AKT_RESYNC_OFFSET, "WO", AKT_RESYNC_RESET, 0, (1L << num_links) - 1);
+  plain("STATUS", AKT_STATUS_OFFSET, "RO", NONE, NONE, NONE);
+  plain("LOCKED", AKT_LOCKED_OFFSET, "RO", NONE, NONE, NONE);
+  plain("BCID", AKT_BCID_OFFSET, "RO", NONE, NONE, NONE);
+  plain("ORBIT", AKT_ORBIT_OFFSET, "RO", NONE, NONE, NONE);
+  plain("NOW", AKT_NOW_OFFSET, "RO", NONE, NONE, NONE);
+  plain("HORIZON", AKT_HORIZON_OFFSET, "RO", NONE, NONE, NONE);
+  plain("SEALED", AKT_SEALED_OFFSET, "RO", NONE, NONE, NONE);
+  plain("COLLECT", AKT_COLLECT_OFFSET, "RO", NONE, NONE, NONE);
+  plain("USED_CELLS", AKT_USED_CELLS_OFFSET, "RO", NONE, NONE, NONE);
+  plain("IN_FLIGHT", AKT_IN_FLIGHT_OFFSET, "RO", NONE, NONE, NONE);
+  plain("ENABLE_XING", AKT_ENABLE_XING_OFFSET, "RO", AKT_ENABLE_XING_RESET, NONE, NONE);
+
+  plain("ORBIT_LEN", AKT_ORBIT_LEN_OFFSET, "IDLE", AKT_ORBIT_LEN_RESET, AKT_ORBIT_LEN_MIN,
+        AKT_ORBIT_LEN_MAX);
+  plain("LATENCY", AKT_LATENCY_OFFSET, "IDLE", AKT_LATENCY_RESET, AKT_LATENCY_MIN,
+        AKT_LATENCY_MAX);
+  plain("WINDOW", AKT_WINDOW_OFFSET, "IDLE", AKT_WINDOW_RESET, NONE, NONE);
+  plain("LATE_MARGIN", AKT_LATE_MARGIN_OFFSET, "IDLE", AKT_LATE_MARGIN_RESET, 0,
+        AKT_LATE_MARGIN_MAX);
+  for (unsigned link = 0; link < num_links; link++) {
+    snprintf(name, sizeof name, "LINK_RESERVE%u", link);
+    row("LINK_RESERVE", name, AKT_LINK_RESERVE_OFFSET(link), "IDLE", AKT_LINK_RESERVE_RESET, 0,
+        AKT_LINK_QUOTA_MAX);
+    snprintf(name, sizeof name, "LINK_CAP%u", link);
+    row("LINK_CAP", name, AKT_LINK_CAP_OFFSET(link), "IDLE", AKT_LINK_CAP_RESET, 0,
+        AKT_LINK_QUOTA_MAX);
+  }
+
+  plain("SPY_WEIGHT", AKT_SPY_WEIGHT_OFFSET, "RW", AKT_SPY_WEIGHT_RESET, 0, AKT_SPY_WEIGHT_MAX);
+  plain("POLICE_RATE", AKT_POLICE_RATE_OFFSET, "RW", AKT_POLICE_RATE_RESET, 0,
+        AKT_POLICE_RATE_MAX);
+  plain("POLICE_BURST", AKT_POLICE_BURST_OFFSET, "RW", AKT_POLICE_BURST_RESET,
+        AKT_POLICE_BURST_MIN, AKT_POLICE_BURST_MAX);
+  plain("TRIG_BUSY_LEVEL", AKT_TRIG_BUSY_LEVEL_OFFSET, "RW", AKT_TRIG_BUSY_LEVEL_RESET(max_trig),
+        0, AKT_TRIG_BUSY_LEVEL_MAX(max_trig));
+  plain("BUF_BUSY_LEVEL", AKT_BUF_BUSY_LEVEL_OFFSET, "RW", AKT_BUF_BUSY_LEVEL_RESET(num_links),
+        0, AKT_BUF_BUSY_LEVEL_MAX(num_links));
+
+  for (unsigned index = 0; index < AKT_NUM_GLOBAL_COUNTERS; index++) {
+    snprintf(name, sizeof name, "CNT_%s", global_names[index]);
+    row("GLOBAL_COUNTER", name, AKT_GLOBAL_COUNTER_OFFSET(index), "RO", AKT_COUNTER_RESET, NONE,
+        NONE);
+  }
+  for (unsigned link = 0; link < num_links; link++) {
+    for (unsigned index = 0; index < AKT_NUM_LINK_COUNTERS; index++) {
+      snprintf(name, sizeof name, "LINK%u_CNT_%s", link, link_names[index]);
+      row("LINK_COUNTER", name, AKT_LINK_COUNTER_OFFSET(link, index), "RO", AKT_COUNTER_RESET,
+          NONE, NONE);
+    }
+  }
+  return 0;
+}

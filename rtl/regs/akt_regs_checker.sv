@@ -1,0 +1,200 @@
+// AXI4-Lite handshakes and run control of the register block
+module akt_regs_checker
+  import akt_pkg::*;
+(
+    input logic clk,
+    input logic rst,
+
+    input logic        s_axil_awvalid,
+    input logic        s_axil_awready,
+    input logic [11:0] s_axil_awaddr,
+    input logic        s_axil_wvalid,
+    input logic        s_axil_wready,
+    input logic [31:0] s_axil_wdata,
+    input logic [ 3:0] s_axil_wstrb,
+    input logic        s_axil_bvalid,
+    input logic        s_axil_bready,
+    input logic [ 1:0] s_axil_bresp,
+    input logic        s_axil_arvalid,
+    input logic        s_axil_arready,
+    input logic [11:0] s_axil_araddr,
+    input logic        s_axil_rvalid,
+    input logic        s_axil_rready,
+    input logic [31:0] s_axil_rdata,
+    input logic [ 1:0] s_axil_rresp,
+
+    input logic                   run,
+    input logic                   active,
+    input xing_t                  enable_xing,
+    input logic  [TrigCountW-1:0] in_flight,
+    input logic  [NumClasses-1:0] port_idle
+);
+
+  // A write answer can wait for the consistency check, a read answers at once
+  localparam int WriteWaitMax = 8;
+  localparam int ReadWaitMax = 2;
+  localparam int OpenW = 3;
+  localparam int WaitW = 4;
+
+  logic aw_fire;
+  logic w_fire;
+  logic b_fire;
+  logic ar_fire;
+  logic r_fire;
+  logic [OpenW-1:0] aw_open;
+  logic [OpenW-1:0] w_open;
+  logic [OpenW-1:0] ar_open;
+  logic [WaitW-1:0] write_wait;
+  logic [WaitW-1:0] read_wait;
+
+  assign aw_fire = s_axil_awvalid && s_axil_awready;
+  assign w_fire  = s_axil_wvalid && s_axil_wready;
+  assign b_fire  = s_axil_bvalid && s_axil_bready;
+  assign ar_fire = s_axil_arvalid && s_axil_arready;
+  assign r_fire  = s_axil_rvalid && s_axil_rready;
+
+  // Requests taken and not yet answered
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      aw_open <= '0;
+      w_open <= '0;
+      ar_open <= '0;
+      write_wait <= '0;
+      read_wait <= '0;
+    end else begin
+      aw_open <= aw_open + OpenW'(aw_fire) - OpenW'(b_fire);
+      w_open <= w_open + OpenW'(w_fire) - OpenW'(b_fire);
+      ar_open <= ar_open + OpenW'(ar_fire) - OpenW'(r_fire);
+      write_wait <= (aw_open != '0 && w_open != '0 && !s_axil_bvalid) ? write_wait + 1'b1 : '0;
+      read_wait <= (ar_open != '0 && !s_axil_rvalid) ? read_wait + 1'b1 : '0;
+    end
+  end
+
+  // Nothing moves in reset
+  a_quiet_in_reset :
+  assert property (@(posedge clk) rst |-> !s_axil_awready && !s_axil_wready && !s_axil_arready
+      && !s_axil_bvalid && !s_axil_rvalid);
+
+  a_known_handshakes :
+  assert property (@(posedge clk) disable iff (rst) !$isunknown(
+      {s_axil_awready, s_axil_wready, s_axil_arready, s_axil_bvalid, s_axil_rvalid}
+  ));
+
+  // Master side holds its requests
+  a_aw_held :
+  assert property (@(posedge clk) disable iff (rst) s_axil_awvalid && !s_axil_awready |=>
+      s_axil_awvalid && $stable(
+      s_axil_awaddr
+  ));
+
+  a_w_held :
+  assert property (@(posedge clk) disable iff (rst) s_axil_wvalid && !s_axil_wready |=>
+      s_axil_wvalid && $stable(
+      s_axil_wdata
+  ) && $stable(
+      s_axil_wstrb
+  ));
+
+  a_ar_held :
+  assert property (@(posedge clk) disable iff (rst) s_axil_arvalid && !s_axil_arready |=>
+      s_axil_arvalid && $stable(
+      s_axil_araddr
+  ));
+
+  // Responses hold until taken
+  a_b_held :
+  assert property (@(posedge clk) disable iff (rst) s_axil_bvalid && !s_axil_bready |=>
+      s_axil_bvalid && $stable(
+      s_axil_bresp
+  ));
+
+  a_r_held :
+  assert property (@(posedge clk) disable iff (rst) s_axil_rvalid && !s_axil_rready |=>
+      s_axil_rvalid && $stable(
+      s_axil_rdata
+  ) && $stable(
+      s_axil_rresp
+  ));
+
+  a_b_known :
+  assert property (@(posedge clk) disable iff (rst) s_axil_bvalid |-> !$isunknown(
+      s_axil_bresp
+  ) && s_axil_bresp inside {AxiRespOkay, AxiRespSlvErr});
+
+  a_r_known :
+  assert property (@(posedge clk) disable iff (rst) s_axil_rvalid |-> !$isunknown(
+      {s_axil_rdata, s_axil_rresp}
+  ) && s_axil_rresp inside {AxiRespOkay, AxiRespSlvErr});
+
+  // Every answer has its request, and no request waits for ever
+  a_b_has_request :
+  assert property (@(posedge clk) disable iff (rst) s_axil_bvalid |-> aw_open != '0 && w_open != '0);
+
+  a_r_has_request :
+  assert property (@(posedge clk) disable iff (rst) s_axil_rvalid |-> ar_open != '0);
+
+  a_open_bounded :
+  assert property (@(posedge clk) disable iff (rst) aw_open <= 2 && w_open <= 2 && ar_open <= 2);
+
+  a_write_answered :
+  assert property (@(posedge clk) disable iff (rst) write_wait <= WaitW'(WriteWaitMax));
+
+  a_read_answered :
+  assert property (@(posedge clk) disable iff (rst) read_wait <= WaitW'(ReadWaitMax));
+
+  // Run control. The drain condition is registered, so it is checked two
+  // cycles before active falls. A fall caused by reset is told apart by the
+  // sampled reset, because the testbench may release rst in the same step.
+  a_run_in_active :
+  assert property (@(posedge clk) disable iff (rst) run |-> active);
+
+  a_active_ends_drained :
+  assert property (@(posedge clk) disable iff (rst) $fell(
+      active
+  ) && !$past(
+      rst
+  ) |-> $past(
+      in_flight == '0 && &port_idle && !run, 2
+  ));
+
+  a_no_enable_in_drain :
+  assert property (@(posedge clk) disable iff (rst) active && !run |=> !run);
+
+  a_enable_xing_stable :
+  assert property (@(posedge clk) disable iff (rst) active && $past(
+      active
+  ) |-> $stable(
+      enable_xing
+  ));
+
+  c_drain :
+  cover property (@(posedge clk) disable iff (rst) $fell(active));
+
+endmodule
+
+bind akt_regs akt_regs_checker u_akt_regs_checker (
+    .clk(clk),
+    .rst(rst),
+    .s_axil_awvalid(s_axil_awvalid),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_awaddr(s_axil_awaddr),
+    .s_axil_wvalid(s_axil_wvalid),
+    .s_axil_wready(s_axil_wready),
+    .s_axil_wdata(s_axil_wdata),
+    .s_axil_wstrb(s_axil_wstrb),
+    .s_axil_bvalid(s_axil_bvalid),
+    .s_axil_bready(s_axil_bready),
+    .s_axil_bresp(s_axil_bresp),
+    .s_axil_arvalid(s_axil_arvalid),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_araddr(s_axil_araddr),
+    .s_axil_rvalid(s_axil_rvalid),
+    .s_axil_rready(s_axil_rready),
+    .s_axil_rdata(s_axil_rdata),
+    .s_axil_rresp(s_axil_rresp),
+    .run(run_q),
+    .active(active_q),
+    .enable_xing(enable_xing_q),
+    .in_flight(stat.in_flight),
+    .port_idle(stat.port_idle)
+);

@@ -1,0 +1,1 @@
+akt_regs_checker.sv

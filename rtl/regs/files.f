@@ -1,0 +1,2 @@
+akt_regs_counters.sv
+akt_regs.sv
