@@ -1,0 +1,167 @@
+# akeley-tm build flow: lint, tests, elaboration check and protocol models
+
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+.DEFAULT_GOAL := all
+
+BUILD ?= build/main
+VERILATOR ?= verilator
+SLANG ?= slang
+RUMUR ?= rumur
+CC ?= cc
+TEST_TIMEOUT ?= 600
+MODEL_TIMEOUT ?= 300
+
+include tools/tools.mk
+
+UNITS := ingress queues network bank directory matcher regs
+PRESENT_UNITS := $(foreach unit,$(UNITS),$(if $(wildcard rtl/$(unit)/files.f),$(unit)))
+BUILDS := 16 8 4
+
+COMMON_SOURCES := -F rtl/akt_common.f -F rtl/macro_models/models.f
+unit_sources = $(COMMON_SOURCES) -F rtl/$(1)/files.f -F rtl/$(1)/checkers.f
+top_sources = -F rtl/build_$(1).f -F rtl/sim.f
+
+# Modules of a unit (its files.f may also hold interfaces)
+unit_files = $(addprefix rtl/$(1)/,$(shell sed -e 's://.*::' -e '/^[[:space:]]*-/d' rtl/$(1)/files.f))
+unit_modules = $(shell sed -n -e 's/^[[:space:]]*module[[:space:]][[:space:]]*\([A-Za-z0-9_]*\).*/\1/p' \
+  $(call unit_files,$(1)))
+
+# Every file that a file list names, through nested -F and -f, must exist.
+# The tools skip a missing nested list without a word.
+define check_lists
+check_list() { \
+  local list=$$1 base=$${1%/*} word rest; \
+  [ -f "$$list" ] || { echo "missing file list: $$list"; return 1; }; \
+  while read -r word rest; do \
+    case "$$word" in \
+      -F) check_list "$$base/$$rest" || return 1 ;; \
+      -f) check_list "$$rest" || return 1 ;; \
+      -v) [ -f "$$base/$$rest" ] || { echo "$$list: missing $$base/$$rest"; return 1; } ;; \
+      ""|-*|+*) ;; \
+      *) [ -f "$$base/$$word" ] || { echo "$$list: missing $$base/$$word"; return 1; } ;; \
+    esac; \
+  done < <(sed -e 's://.*::' "$$list"); \
+}; \
+for list in $(1); do check_list $$list || exit 1; done
+endef
+
+VERILATOR_LINT := $(VERILATOR) --lint-only -Wall --quiet rtl/lint/verilator.vlt
+SLANG_LINT := $(SLANG) --quiet -Wextra -Werror -F rtl/lint/slang.f
+
+.PHONY: all lint lint-units lint-top elab elab-units elab-top test model help
+
+all: lint test elab
+
+help:
+	@echo "make lint    Verilator and slang on every unit and on the $(BUILDS)-link builds"
+	@echo "make test    every test folder with a run list (TEST_DIRS=dv/unit/NAME/ for one)"
+	@echo "make elab    synthesis front-end check of every unit and of the 16-link build"
+	@echo "make model   the Murphi protocol models"
+	@echo "Output goes to $(BUILD) (set BUILD=build/NAME to keep your own)."
+
+# Lint. A unit alone is linted at its default parameters, because the
+# interfaces at its ports keep theirs. The builds lint the whole design.
+lint: lint-units lint-top
+lint-units: $(addprefix lint-unit-,$(PRESENT_UNITS))
+lint-top: $(addprefix lint-top-,$(BUILDS))
+
+lint-unit-%:
+	@$(call check_lists,rtl/akt_common.f rtl/macro_models/models.f rtl/$*/files.f rtl/$*/checkers.f)
+	$(VERILATOR_LINT) rtl/lint/verilator_unit.vlt $(call unit_sources,$*)
+	$(SLANG_LINT) --allow-toplevel-iface-ports $(call unit_sources,$*)
+
+lint-top-%:
+	@$(call check_lists,rtl/build_$*.f rtl/sim.f)
+	$(VERILATOR_LINT) --top-module akt_top $(call top_sources,$*)
+	$(SLANG_LINT) --top akt_top $(call top_sources,$*)
+
+# Elaboration check of each unit's roots (modules that no other file of the
+# unit names), then of the 16-link build. A module that drives one slice of
+# an interface array is checked inside its parent, never alone.
+elab: elab-units elab-top
+elab-units: $(addprefix elab-unit-,$(PRESENT_UNITS))
+
+elab-unit-%:
+	@$(call check_lists,rtl/akt_common.f rtl/$*/files.f)
+	@status=0; files="$(call unit_files,$*)"; \
+	for top in $(call unit_modules,$*); do \
+	  [ $$(grep -l -w -- "$$top" $$files | wc -l) -gt 1 ] && continue; \
+	  echo "elab $$top"; \
+	  $(call elab_check,$$top,-F rtl/akt_common.f -F rtl/$*/files.f) || status=1; \
+	done; exit $$status
+
+elab-top:
+	@$(call check_lists,rtl/build_16.f)
+	$(call elab_check,akt_top,-F rtl/build_16.f)
+
+# Tests. A test folder holds sim.f (its sources, relative to sim.f) and
+# runs.txt, one run a line: name, top, cocotb module, then runner options
+# (paths relative to the repository). dv/top/ must have one.
+TEST_DIRS ?= $(sort $(dir $(wildcard dv/unit/*/runs.txt))) dv/top/
+test_folder = $(notdir $(patsubst %/,%,$(1)))
+test_lines = $(shell sed -e 's/\#.*//' -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$$//' -e '/^$$/d' \
+  -e 's/[[:space:]][[:space:]]*/|/g' $(1)runs.txt)
+line_word = $(word $(2),$(subst |, ,$(1)))
+line_rest = $(wordlist 4,999,$(subst |, ,$(1)))
+
+TEST_RUNS :=
+
+define test_run
+TEST_RUNS += $(1)/$(call line_word,$(3),1)
+.PHONY: run/$(1)/$(call line_word,$(3),1)
+run/$(1)/$(call line_word,$(3),1):
+	@mkdir -p $(BUILD)/test/$(1)/$(call line_word,$(3),1)
+	@rm -f $(BUILD)/test/$(1)/$(call line_word,$(3),1)/{log,rc}.txt
+	@{ ( $$(call check_lists,$(2)sim.f) ) && \
+	  $(COCOTB_RUN) --top $(call line_word,$(3),2) --module $(call line_word,$(3),3) \
+	  --module-dir $(2) --build $(BUILD)/test/$(1)/$(call line_word,$(3),1) -f $(2)sim.f \
+	  --timeout $(TEST_TIMEOUT) $(call line_rest,$(3)); } \
+	  > $(BUILD)/test/$(1)/$(call line_word,$(3),1)/log.txt 2>&1; \
+	  echo $$$$? > $(BUILD)/test/$(1)/$(call line_word,$(3),1)/rc.txt
+	@echo "$(1)/$(call line_word,$(3),1): $$$$(tail -n 1 $(BUILD)/test/$(1)/$(call line_word,$(3),1)/log.txt)"
+endef
+
+define missing_runs
+TEST_RUNS += $(1)/runs
+.PHONY: run/$(1)/runs
+run/$(1)/runs:
+	@mkdir -p $(BUILD)/test/$(1)/runs
+	@echo "$(2)runs.txt: missing" | tee $(BUILD)/test/$(1)/runs/log.txt
+	@echo "$(1): 0 passed, 1 failed" >> $(BUILD)/test/$(1)/runs/log.txt
+	@echo 1 > $(BUILD)/test/$(1)/runs/rc.txt
+endef
+
+$(foreach dir,$(addsuffix /,$(patsubst %/,%,$(TEST_DIRS))),$(if $(wildcard $(dir)runs.txt),\
+  $(foreach line,$(call test_lines,$(dir)),$(eval $(call test_run,$(call test_folder,$(dir)),$(dir),$(line)))),\
+  $(eval $(call missing_runs,$(call test_folder,$(dir)),$(dir)))))
+
+test: $(addprefix run/,$(TEST_RUNS))
+	@mkdir -p $(BUILD)/test
+	@passed=0; failed=0; \
+	for run in $(TEST_RUNS); do \
+	  line=$$(grep -E '^[^ ]+: [0-9]+ passed, [0-9]+ failed$$' $(BUILD)/test/$$run/log.txt 2>/dev/null | tail -n 1); \
+	  rc=$$(cat $(BUILD)/test/$$run/rc.txt 2>/dev/null || echo 1); \
+	  if [ -z "$$line" ]; then p=0; f=1; \
+	  else p=$$(sed -E 's/.*: ([0-9]+) passed.*/\1/' <<< "$$line"); f=$$(sed -E 's/.* ([0-9]+) failed$$/\1/' <<< "$$line"); fi; \
+	  if [ "$$rc" != 0 ] && [ "$$f" = 0 ]; then f=1; fi; \
+	  echo "$$run: $$p passed, $$f failed"; \
+	  passed=$$((passed + p)); failed=$$((failed + f)); \
+	done; \
+	echo "$$passed passed, $$failed failed" | tee $(BUILD)/test/summary.txt; \
+	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
+
+# Protocol models, outside CI
+MODELS := $(wildcard model/*.m)
+
+model: $(addprefix murphi-,$(basename $(notdir $(MODELS))))
+	@test -n "$(MODELS)" || { echo "model: no Murphi model in model/"; exit 1; }
+
+murphi-%: model/%.m
+	@mkdir -p $(BUILD)/model
+	$(RUMUR) --output $(BUILD)/model/$*.c $<
+	$(CC) -std=c11 -O2 -mcx16 -o $(BUILD)/model/$* $(BUILD)/model/$*.c -lpthread
+	@status=0; timeout $(MODEL_TIMEOUT) $(BUILD)/model/$* > $(BUILD)/model/$*.log 2>&1 || status=$$?; \
+	tail -n 12 $(BUILD)/model/$*.log; \
+	if [ $$status = 124 ]; then echo "model $*: cut off after $(MODEL_TIMEOUT) s"; fi; \
+	exit $$status

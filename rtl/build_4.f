@@ -1,0 +1,2 @@
+-F akt.f
+-GNUM_LINKS=4
