@@ -1,0 +1,492 @@
+// Front end of one matcher context. We take the class's triggers in order,
+// read each window's directory entries one crossing a cycle and apply the
+// truncation rule per link, keeping the lists to walk and the link words in
+// one of two table buffers. The sequencer turns a full buffer into fragment
+// items (header words, link words and one item per list to walk) and gives
+// every list a walk slot, at most one list and one link word a cycle.
+module akt_match_frontend
+  import akt_pkg::*;
+#(
+    parameter int NUM_LINKS = 16,
+    parameter int LIST_SLOTS = 8,
+    parameter int ITEM_DEPTH = 16,
+    localparam int SlotW = $clog2(LIST_SLOTS),
+    localparam int LinkW = $clog2(NUM_LINKS)
+) (
+    input logic clk,
+    input logic rst,
+
+    // Triggers of this class
+    input  logic      trig_valid,
+    output logic      trig_ready,
+    input  trig_rec_t trig_rec,
+
+    // Directory reads, answered in order with the entries by link
+    output logic                       dir_req_valid,
+    output xing_t                      dir_req_xing,
+    input  logic                       dir_req_accept,
+    input  logic                       list_valid,
+    input  dir_entry_t [NUM_LINKS-1:0] list_entry,
+
+    // Items to the walker, item 0 first
+    output logic [1:0]           item_valid,
+    output logic [1:0]           item_list,
+    output logic [1:0]           item_end,
+    output logic [1:0][HitW-1:0] item_data,
+
+    // Walk slot of a new list
+    output logic                   alloc_valid,
+    output logic  [     SlotW-1:0] alloc_slot,
+    output logic  [     LinkW-1:0] alloc_bank,
+    output cell_t                  alloc_head,
+    output logic  [ListCountW-1:0] alloc_count,
+
+    // Last item of a trigger
+    output logic      trig_end_valid,
+    output trig_idx_t trig_end_slot,
+    output logic      trig_end_expired,
+
+    // Walker progress, counts of 0 to 2
+    input logic [1:0] items_popped,
+    input logic [1:0] slots_retired,
+    input logic       done_room,
+
+    output logic busy
+);
+
+  localparam int WindowRows = 1 << WindowW;
+  localparam int RowW = WindowW + 1;
+  localparam int TableW = CellW + ListCountW;
+  localparam int ItemCountW = $clog2(ITEM_DEPTH + 1);
+  localparam int NumGroups = (NUM_LINKS + 3) / 4;
+  localparam int GroupSumW = ListCountW + 2;
+  localparam int TotalW = 16;
+
+  typedef enum logic [1:0] {
+    FE_IDLE,
+    FE_READ,
+    FE_TOTAL,
+    FE_STORE
+  } fe_state_e;
+
+  typedef enum logic [1:0] {
+    SEQ_HEAD0,
+    SEQ_HEAD1,
+    SEQ_LINKS
+  } seq_phase_e;
+
+  function automatic logic [DropW-1:0] add_saturate(input logic [DropW-1:0] a,
+                                                    input logic [DropW-1:0] b);
+    logic [DropW:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return sum[DropW] ? '1 : sum[DropW-1:0];
+  endfunction
+
+  // Buffers
+  logic [1:0] buffer_full;
+  logic write_buffer;
+  logic read_buffer;
+  trig_rec_t [1:0] meta;
+  logic [1:0][TotalW-1:0] total_hits;
+  link_word_t [1:0][NUM_LINKS-1:0] link_words;
+  logic [1:0][NUM_LINKS-1:0][WindowRows-1:0] list_mask;
+
+  // Directory pass
+  fe_state_e fe_state;
+  xing_t window_first;
+  logic [WindowW-1:0] window_size;
+  logic [WindowW-1:0] issue_index;
+  logic [WindowW-1:0] response_index;
+  logic trig_fire;
+  logic list_write;
+  logic last_response;
+
+  // Per-link accumulators
+  logic [NUM_LINKS-1:0][ListCountW-1:0] acc_count;
+  logic [NUM_LINKS-1:0][DropW-1:0] acc_dropped;
+  logic [NUM_LINKS-1:0][DropW-1:0] acc_cut;
+  list_flags_t [NUM_LINKS-1:0] acc_flags;
+  logic [NUM_LINKS-1:0] acc_ended;
+  logic [NUM_LINKS-1:0] acc_truncated;
+  logic [NUM_LINKS-1:0][ListCountW-1:0] list_take;
+  logic [NumGroups-1:0][GroupSumW-1:0] group_sum;
+
+  // List tables, one RAM a link
+  logic [NUM_LINKS-1:0] table_re;
+  logic [RowW-1:0] table_raddr;
+  logic [NUM_LINKS-1:0][TableW-1:0] table_rdata;
+
+  assign trig_ready = fe_state == FE_IDLE && !buffer_full[write_buffer] && !rst;
+  assign trig_fire = trig_valid && trig_ready;
+  assign dir_req_valid = fe_state == FE_READ && issue_index != window_size && !rst;
+  assign dir_req_xing = window_first + xing_t'(issue_index);
+  assign list_write = list_valid && fe_state == FE_READ;
+  assign last_response = response_index == window_size - 1'b1;
+
+  // Truncation rule
+  for (genvar link = 0; link < NUM_LINKS; link++) begin : g_link
+    logic [ListCountW-1:0] room;
+    logic [ListCountW-1:0] count;
+    logic [ListCountW-1:0] excess;
+
+    assign count = list_entry[link].count;
+    assign room = ~acc_count[link];
+    assign list_take[link] = acc_ended[link] ? '0 : (count > room ? room : count);
+    assign excess = count - list_take[link];
+
+    always_ff @(posedge clk) begin
+      if (trig_fire) begin
+        acc_count[link] <= '0;
+        acc_dropped[link] <= '0;
+        acc_cut[link] <= '0;
+        acc_flags[link] <= '0;
+        acc_ended[link] <= 1'b0;
+        acc_truncated[link] <= 1'b0;
+      end else if (list_write) begin
+        acc_count[link] <= acc_count[link] + list_take[link];
+        acc_dropped[link] <= add_saturate(acc_dropped[link], list_entry[link].dropped);
+        acc_cut[link] <= add_saturate(acc_cut[link], excess);
+        acc_flags[link] <= acc_flags[link] | list_entry[link].flags;
+        acc_ended[link] <= acc_ended[link] || list_entry[link].flags != '0 ||
+            list_take[link] != count;
+        acc_truncated[link] <= acc_truncated[link] || list_take[link] != count;
+      end
+    end
+
+    akt_ram_1r1w #(
+        .DEPTH(2 * WindowRows),
+        .WIDTH(TableW)
+    ) u_table (
+        .clk(clk),
+        .re(table_re[link]),
+        .raddr(table_raddr),
+        .rdata(table_rdata[link]),
+        .we(list_write),
+        .waddr({write_buffer, response_index}),
+        .wdata({list_entry[link].head, list_take[link]}),
+        .wmask('1)
+    );
+  end
+
+  // Partial sums of the delivered counts
+  for (genvar group = 0; group < NumGroups; group++) begin : g_group
+    always_ff @(posedge clk) begin
+      if (fe_state == FE_TOTAL) begin
+        group_sum[group] <= GroupSumW'(acc_count[4*group]) +
+            GroupSumW'(4 * group + 1 < NUM_LINKS ? acc_count[4*group+1] : '0) +
+            GroupSumW'(4 * group + 2 < NUM_LINKS ? acc_count[4*group+2] : '0) +
+            GroupSumW'(4 * group + 3 < NUM_LINKS ? acc_count[4*group+3] : '0);
+      end
+    end
+  end
+
+  logic [TotalW-1:0] total_sum;
+
+  always_comb begin
+    total_sum = '0;
+    for (int group = 0; group < NumGroups; group++) begin
+      total_sum = total_sum + TotalW'(group_sum[group]);
+    end
+  end
+
+  // Directory pass control
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      fe_state <= FE_IDLE;
+      write_buffer <= 1'b0;
+      issue_index <= '0;
+      response_index <= '0;
+    end else begin
+      case (fe_state)
+        FE_IDLE: begin
+          if (trig_fire) begin
+            issue_index <= '0;
+            response_index <= '0;
+            if (trig_rec.expired) begin
+              write_buffer <= !write_buffer;
+            end else if (trig_rec.window == '0) begin
+              fe_state <= FE_TOTAL;
+            end else begin
+              fe_state <= FE_READ;
+            end
+          end
+        end
+        FE_READ: begin
+          if (dir_req_valid && dir_req_accept) begin
+            issue_index <= issue_index + 1'b1;
+          end
+          if (list_write) begin
+            response_index <= response_index + 1'b1;
+            if (last_response) begin
+              fe_state <= FE_TOTAL;
+            end
+          end
+        end
+        FE_TOTAL: fe_state <= FE_STORE;
+        default: begin
+          write_buffer <= !write_buffer;
+          fe_state <= FE_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // Buffer contents
+  always_ff @(posedge clk) begin
+    if (trig_fire) begin
+      meta[write_buffer] <= trig_rec;
+      window_first <= trig_rec.first;
+      window_size <= trig_rec.window;
+      list_mask[write_buffer] <= '0;
+      total_hits[write_buffer] <= '0;
+    end
+    if (list_write) begin
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        list_mask[write_buffer][link][response_index] <= list_take[link] != '0;
+      end
+    end
+    if (fe_state == FE_TOTAL) begin
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        link_words[write_buffer][link] <= '{
+            link: link_idx_t'(link),
+            flags: acc_flags[link] | {3'b000, acc_truncated[link]},
+            dropped: add_saturate(acc_dropped[link], acc_cut[link]),
+            count: acc_count[link]
+        };
+      end
+    end
+    if (fe_state == FE_STORE) begin
+      total_hits[write_buffer] <= total_sum;
+    end
+  end
+
+  // Sequencer
+  seq_phase_e seq_phase;
+  logic [LinkW-1:0] seq_link;
+  logic link_started;
+  logic [WindowRows-1:0] link_mask;
+  logic [ItemCountW-1:0] item_reserved;
+  logic [SlotW:0] slot_reserved;
+  logic [SlotW-1:0] alloc_pointer;
+
+  trig_rec_t seq_meta;
+  frag_info_t seq_info;
+  frag_size_t seq_size;
+  logic room_two;
+  logic room_one;
+  logic slot_room;
+  logic [WindowW-1:0] pick_index;
+  logic [WindowRows-1:0] mask_rest;
+  logic last_link;
+
+  logic step;
+  logic link_done;
+  logic pick;
+  logic seq_trig_end;
+  logic [1:0] next_valid;
+  logic [1:0] next_list;
+  logic [1:0] next_end;
+  logic [1:0][HitW-1:0] next_data;
+
+  assign seq_meta  = meta[read_buffer];
+  assign room_two  = item_reserved <= ItemCountW'(ITEM_DEPTH - 2);
+  assign room_one  = item_reserved <= ItemCountW'(ITEM_DEPTH - 1);
+  assign slot_room = slot_reserved < (SlotW + 1)'(LIST_SLOTS);
+  assign mask_rest = link_mask & (link_mask - 1'b1);
+  assign last_link = seq_link == LinkW'(NUM_LINKS - 1);
+
+  always_comb begin
+    pick_index = '0;
+    for (int row = WindowRows - 1; row >= 0; row--) begin
+      if (link_mask[row]) begin
+        pick_index = WindowW'(row);
+      end
+    end
+  end
+
+  always_comb begin
+    seq_info = '{
+        magic: FragMagic,
+        reserved: '0,
+        cmd_error: seq_meta.cmd_error,
+        expired: seq_meta.expired,
+        trig_class: seq_meta.trig_class,
+        offset: seq_meta.offset,
+        window: seq_meta.window,
+        bcid: seq_meta.bcid
+    };
+    seq_size = '{reserved: '0, num_links: 8'(NUM_LINKS), hits: total_hits[read_buffer]};
+  end
+
+  always_comb begin
+    step = 1'b0;
+    link_done = 1'b0;
+    pick = 1'b0;
+    seq_trig_end = 1'b0;
+    next_valid = '0;
+    next_list = '0;
+    next_end = '0;
+    next_data = '0;
+
+    case (seq_phase)
+      SEQ_HEAD0: begin
+        if (buffer_full[read_buffer] && room_two && done_room) begin
+          step = 1'b1;
+          next_valid = 2'b11;
+          next_data = {seq_meta.id, HitW'(seq_info)};
+        end
+      end
+      SEQ_HEAD1: begin
+        if (room_two) begin
+          step = 1'b1;
+          next_valid = 2'b11;
+          next_data = {HitW'(seq_size), HitW'(seq_meta.orbit)};
+          next_end[1] = seq_meta.expired;
+          seq_trig_end = seq_meta.expired;
+        end
+      end
+      default: begin
+        if (!link_started) begin
+          if (room_two) begin
+            step = 1'b1;
+            pick = link_mask != '0 && slot_room;
+            link_done = link_mask == '0 || (pick && mask_rest == '0);
+            next_valid = {pick, 1'b1};
+            next_list = {pick, 1'b0};
+            next_data = {HitW'(alloc_pointer), HitW'(link_words[read_buffer][seq_link])};
+            next_end[pick] = link_done && last_link;
+          end
+        end else if (room_one && slot_room) begin
+          step = 1'b1;
+          pick = 1'b1;
+          link_done = mask_rest == '0;
+          next_valid = 2'b01;
+          next_list = 2'b01;
+          next_data = {{HitW{1'b0}}, HitW'(alloc_pointer)};
+          next_end[0] = link_done && last_link;
+        end
+        seq_trig_end = link_done && last_link;
+      end
+    endcase
+  end
+
+  always_comb begin
+    table_re = '0;
+    table_re[seq_link] = pick;
+  end
+  assign table_raddr = {read_buffer, pick_index};
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      seq_phase <= SEQ_HEAD0;
+      read_buffer <= 1'b0;
+      seq_link <= '0;
+      link_started <= 1'b0;
+      link_mask <= '0;
+      item_reserved <= '0;
+      slot_reserved <= '0;
+      alloc_pointer <= '0;
+    end else begin
+      item_reserved <= item_reserved + ItemCountW'(next_valid[0]) +
+          ItemCountW'(next_valid[1]) - ItemCountW'(items_popped);
+      slot_reserved <= slot_reserved + (SlotW + 1)'(pick) - (SlotW + 1)'(slots_retired);
+      if (pick) begin
+        alloc_pointer <= alloc_pointer + 1'b1;
+      end
+
+      if (step) begin
+        case (seq_phase)
+          SEQ_HEAD0: seq_phase <= SEQ_HEAD1;
+          SEQ_HEAD1: begin
+            seq_phase <= SEQ_LINKS;
+            seq_link <= '0;
+            link_started <= 1'b0;
+            link_mask <= list_mask[read_buffer][0];
+          end
+          default: begin
+            if (link_done) begin
+              seq_link <= seq_link + 1'b1;
+              link_started <= 1'b0;
+              link_mask <= list_mask[read_buffer][LinkW'(seq_link+1'b1)];
+            end else begin
+              link_started <= 1'b1;
+              if (pick) begin
+                link_mask <= mask_rest;
+              end
+            end
+          end
+        endcase
+        if (seq_trig_end) begin
+          seq_phase   <= SEQ_HEAD0;
+          read_buffer <= !read_buffer;
+        end
+      end
+    end
+  end
+
+  // Buffer ownership: the directory pass fills, the sequencer empties
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      buffer_full <= '0;
+    end else begin
+      for (int buffer = 0; buffer < 2; buffer++) begin
+        if (step && seq_trig_end && read_buffer == buffer[0]) begin
+          buffer_full[buffer] <= 1'b0;
+        end
+        if (write_buffer == buffer[0] &&
+            ((trig_fire && trig_rec.expired) || fe_state == FE_STORE)) begin
+          buffer_full[buffer] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Stage B: items, slot and trigger end leave with the table data
+  logic [1:0] b_valid;
+  logic [1:0] b_list;
+  logic [1:0] b_end;
+  logic [1:0][HitW-1:0] b_data;
+  logic b_alloc;
+  logic [SlotW-1:0] b_slot;
+  logic [LinkW-1:0] b_bank;
+  logic [LinkW-1:0] b_link;
+  logic b_trig_end;
+  trig_idx_t b_trig_slot;
+  logic b_expired;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      b_valid <= '0;
+      b_alloc <= 1'b0;
+      b_trig_end <= 1'b0;
+    end else begin
+      b_valid <= next_valid;
+      b_alloc <= pick;
+      b_trig_end <= step && seq_trig_end;
+    end
+    b_list <= next_list;
+    b_end <= next_end;
+    b_data <= next_data;
+    b_slot <= alloc_pointer;
+    b_bank <= seq_meta.first[LinkW-1:0] + LinkW'(pick_index) + seq_link;
+    b_link <= seq_link;
+    b_trig_slot <= seq_meta.slot;
+    b_expired <= seq_meta.expired;
+  end
+
+  assign item_valid = b_valid;
+  assign item_list = b_list;
+  assign item_end = b_end;
+  assign item_data = b_data;
+  assign alloc_valid = b_alloc;
+  assign alloc_slot = b_slot;
+  assign alloc_bank = b_bank;
+  assign alloc_head = table_rdata[b_link][TableW-1-:CellW];
+  assign alloc_count = table_rdata[b_link][ListCountW-1:0];
+  assign trig_end_valid = b_trig_end;
+  assign trig_end_slot = b_trig_slot;
+  assign trig_end_expired = b_expired;
+
+  assign busy = fe_state != FE_IDLE || buffer_full != '0 || b_valid != '0 || b_trig_end;
+
+endmodule

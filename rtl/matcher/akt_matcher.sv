@@ -1,0 +1,284 @@
+// Trigger matcher with a physics and a spy context. Each context reads its
+// triggers' windows from the crossing directory, walks the lists in fragment
+// order and passes the fragment words to the builder two at a time. The two
+// contexts share the directory read port, the bank walk ports and read_done,
+// and the weighted scheduler limits spy to SPY_WEIGHT of every 16 cycles in
+// which both have walk reads ready.
+module akt_matcher
+  import akt_pkg::*;
+#(
+    parameter int NUM_LINKS  = 16,
+    parameter int RING_DEPTH = 512
+) (
+    input logic                clk,
+    input logic                rst,
+          akt_cfg_if.unit      cfg,
+          akt_trig_if.matcher  trig,
+          akt_dir_rd_if.client dir_rd,
+          akt_walk_if.matcher  walk,
+          akt_frag_if.matcher  frag
+);
+
+  localparam int ListSlots = 16;
+  localparam int HitDepth = 8;
+  localparam int ItemDepth = 32;
+  localparam int DoneDepth = 4;
+  localparam int DirCredits = 8;
+  localparam int SlotW = $clog2(ListSlots);
+  localparam int LinkW = $clog2(NUM_LINKS);
+  localparam int RingW = $clog2(RING_DEPTH);
+  localparam int CreditW = $clog2(DirCredits + 1);
+  localparam int CreditPtrW = $clog2(DirCredits);
+  localparam int HistoryLen = SpyWeightMax - 1;
+  localparam int RecentW = $clog2(HistoryLen + 1);
+
+  // Context signals, indexed by class
+  logic [NumClasses-1:0] fe_dir_req_valid;
+  xing_t [NumClasses-1:0] fe_dir_req_xing;
+  logic [NumClasses-1:0] fe_dir_accept;
+  logic [NumClasses-1:0] list_valid;
+  dir_entry_t [NUM_LINKS-1:0] list_entry;
+
+  logic [NumClasses-1:0][1:0] item_valid;
+  logic [NumClasses-1:0][1:0] item_list;
+  logic [NumClasses-1:0][1:0] item_end;
+  logic [NumClasses-1:0][1:0][HitW-1:0] item_data;
+  logic [NumClasses-1:0] alloc_valid;
+  logic [NumClasses-1:0][SlotW-1:0] alloc_slot;
+  logic [NumClasses-1:0][LinkW-1:0] alloc_bank;
+  cell_t [NumClasses-1:0] alloc_head;
+  logic [NumClasses-1:0][ListCountW-1:0] alloc_count;
+  logic [NumClasses-1:0] trig_end_valid;
+  trig_idx_t [NumClasses-1:0] trig_end_slot;
+  logic [NumClasses-1:0] trig_end_expired;
+  logic [NumClasses-1:0][1:0] items_popped;
+  logic [NumClasses-1:0][1:0] slots_retired;
+  logic [NumClasses-1:0] done_room;
+
+  logic [NumClasses-1:0] has_work;
+  logic [NumClasses-1:0][NUM_LINKS-1:0] bank_req_valid;
+  logic [NumClasses-1:0][NUM_LINKS-1:0][SlotW-1:0] bank_req_slot;
+  cell_t [NumClasses-1:0][NUM_LINKS-1:0] bank_req_cell;
+  logic [NumClasses-1:0][NUM_LINKS-1:0] bank_accept;
+
+  logic [NumClasses-1:0] done_req;
+  trig_idx_t [NumClasses-1:0] done_slot;
+  logic [NumClasses-1:0] done_ack;
+  logic [NumClasses-1:0] frontend_busy;
+  logic [NumClasses-1:0] walker_busy;
+
+  logic [NUM_LINKS-1:0] walk_rsp_valid;
+  hit_word_t [NUM_LINKS-1:0] walk_rsp_hit;
+  cell_t [NUM_LINKS-1:0] walk_rsp_next;
+  logic [NUM_LINKS-1:0][WalkTagW-1:0] walk_rsp_tag;
+
+  for (genvar bank = 0; bank < NUM_LINKS; bank++) begin : g_rsp
+    assign walk_rsp_valid[bank] = walk.rsp_valid[bank];
+    assign walk_rsp_hit[bank]   = walk.rsp_hit[bank];
+    assign walk_rsp_next[bank]  = walk.rsp_next[bank];
+    assign walk_rsp_tag[bank]   = walk.rsp_tag[bank];
+  end
+
+  // Contexts
+  for (genvar context_index = 0; context_index < NumClasses; context_index++) begin : g_context
+    akt_match_frontend #(
+        .NUM_LINKS (NUM_LINKS),
+        .LIST_SLOTS(ListSlots),
+        .ITEM_DEPTH(ItemDepth)
+    ) u_frontend (
+        .clk(clk),
+        .rst(rst),
+        .trig_valid(trig.valid[context_index]),
+        .trig_ready(trig.ready[context_index]),
+        .trig_rec(trig.rec[context_index]),
+        .dir_req_valid(fe_dir_req_valid[context_index]),
+        .dir_req_xing(fe_dir_req_xing[context_index]),
+        .dir_req_accept(fe_dir_accept[context_index]),
+        .list_valid(list_valid[context_index]),
+        .list_entry(list_entry),
+        .item_valid(item_valid[context_index]),
+        .item_list(item_list[context_index]),
+        .item_end(item_end[context_index]),
+        .item_data(item_data[context_index]),
+        .alloc_valid(alloc_valid[context_index]),
+        .alloc_slot(alloc_slot[context_index]),
+        .alloc_bank(alloc_bank[context_index]),
+        .alloc_head(alloc_head[context_index]),
+        .alloc_count(alloc_count[context_index]),
+        .trig_end_valid(trig_end_valid[context_index]),
+        .trig_end_slot(trig_end_slot[context_index]),
+        .trig_end_expired(trig_end_expired[context_index]),
+        .items_popped(items_popped[context_index]),
+        .slots_retired(slots_retired[context_index]),
+        .done_room(done_room[context_index]),
+        .busy(frontend_busy[context_index])
+    );
+
+    akt_match_walker #(
+        .NUM_LINKS (NUM_LINKS),
+        .LIST_SLOTS(ListSlots),
+        .HIT_DEPTH (HitDepth),
+        .ITEM_DEPTH(ItemDepth),
+        .DONE_DEPTH(DoneDepth),
+        .CONTEXT   (1'(context_index))
+    ) u_walker (
+        .clk(clk),
+        .rst(rst),
+        .item_valid(item_valid[context_index]),
+        .item_list(item_list[context_index]),
+        .item_end(item_end[context_index]),
+        .item_data(item_data[context_index]),
+        .alloc_valid(alloc_valid[context_index]),
+        .alloc_slot(alloc_slot[context_index]),
+        .alloc_bank(alloc_bank[context_index]),
+        .alloc_head(alloc_head[context_index]),
+        .alloc_count(alloc_count[context_index]),
+        .trig_end_valid(trig_end_valid[context_index]),
+        .trig_end_slot(trig_end_slot[context_index]),
+        .trig_end_expired(trig_end_expired[context_index]),
+        .items_popped(items_popped[context_index]),
+        .slots_retired(slots_retired[context_index]),
+        .done_room(done_room[context_index]),
+        .has_work(has_work[context_index]),
+        .bank_req_valid(bank_req_valid[context_index]),
+        .bank_req_slot(bank_req_slot[context_index]),
+        .bank_req_cell(bank_req_cell[context_index]),
+        .bank_accept(bank_accept[context_index]),
+        .rsp_valid(walk_rsp_valid),
+        .rsp_hit(walk_rsp_hit),
+        .rsp_next(walk_rsp_next),
+        .rsp_tag(walk_rsp_tag),
+        .out_valid(frag.valid[context_index]),
+        .out_ready(frag.ready[context_index]),
+        .out_data(frag.data[context_index]),
+        .out_pair(frag.pair[context_index]),
+        .out_last(frag.last[context_index]),
+        .done_req(done_req[context_index]),
+        .done_slot(done_slot[context_index]),
+        .done_ack(done_ack[context_index]),
+        .busy(walker_busy[context_index])
+    );
+
+    assign frag.busy[context_index] = frontend_busy[context_index] || walker_busy[context_index];
+  end
+
+  // Directory reads: alternate between the contexts, and remember whose each
+  // read is, because the answers come back in order after a fixed latency
+  logic dir_turn;
+  logic dir_pick;
+  logic dir_fire;
+  logic [DirCredits-1:0] dir_owner;
+  logic [CreditPtrW-1:0] dir_owner_write;
+  logic [CreditPtrW-1:0] dir_owner_read;
+  logic [CreditW-1:0] dir_outstanding;
+  logic rsp_owner;
+
+  assign dir_pick = fe_dir_req_valid[1] && (!fe_dir_req_valid[0] || dir_turn);
+  assign dir_rd.req_valid = fe_dir_req_valid != '0 &&
+      dir_outstanding != CreditW'(DirCredits) && !rst;
+  assign dir_rd.req_xing = fe_dir_req_xing[dir_pick];
+  assign dir_fire = dir_rd.req_valid && dir_rd.req_ready;
+  assign fe_dir_accept[0] = dir_fire && !dir_pick;
+  assign fe_dir_accept[1] = dir_fire && dir_pick;
+  assign rsp_owner = dir_owner[dir_owner_read];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      dir_turn <= 1'b0;
+      dir_owner_write <= '0;
+      dir_owner_read <= '0;
+      dir_outstanding <= '0;
+    end else begin
+      if (dir_fire) begin
+        dir_turn <= !dir_pick;
+        dir_owner_write <= dir_owner_write + 1'b1;
+      end
+      if (dir_rd.rsp_valid) begin
+        dir_owner_read <= dir_owner_read + 1'b1;
+      end
+      dir_outstanding <= dir_outstanding + CreditW'(dir_fire) - CreditW'(dir_rd.rsp_valid);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dir_fire) begin
+      dir_owner[dir_owner_write] <= dir_pick;
+    end
+  end
+
+  // Entries by link, checked against the crossing's tag. An entry whose tag
+  // does not match is taken as an empty list with the error flag, so the
+  // link's part ends there rather than walk a list of another lap.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      list_valid <= '0;
+    end else begin
+      list_valid[0] <= dir_rd.rsp_valid && !rsp_owner;
+      list_valid[1] <= dir_rd.rsp_valid && rsp_owner;
+    end
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      dir_entry_t entry;
+      entry = dir_rd.rsp_entry[LinkW'(dir_rd.rsp_xing[LinkW-1:0]+LinkW'(link))];
+      if (entry.tag == DirTagW'(dir_rd.rsp_xing >> RingW)) begin
+        list_entry[link] <= entry;
+      end else begin
+        list_entry[link] <= '{flags: '{error: 1'b1, default: 1'b0}, default: '0};
+      end
+    end
+  end
+
+  // Walk scheduler. A cycle in which both contexts have reads ready goes to
+  // spy only while fewer than SPY_WEIGHT of the last 15 such cycles did.
+  logic contention;
+  logic grant_spy;
+  logic [HistoryLen-1:0] spy_history;
+  logic [RecentW-1:0] spy_recent;
+
+  assign contention = has_work[0] && has_work[1];
+  assign grant_spy  = has_work[1] && (!has_work[0] || WeightW'(spy_recent) < cfg.spy_weight);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      spy_history <= '0;
+      spy_recent  <= '0;
+    end else if (contention) begin
+      spy_history <= {spy_history[HistoryLen-2:0], grant_spy};
+      spy_recent  <= spy_recent + RecentW'(grant_spy) - RecentW'(spy_history[HistoryLen-1]);
+    end
+  end
+
+  for (genvar bank = 0; bank < NUM_LINKS; bank++) begin : g_walk
+    assign walk.req_valid[bank] = bank_req_valid[grant_spy][bank] && !rst;
+    assign walk.req_cell[bank]  = bank_req_cell[grant_spy][bank];
+    assign walk.req_tag[bank]   = {grant_spy, (WalkTagW - 1)'(bank_req_slot[grant_spy][bank])};
+    assign bank_accept[0][bank] = !grant_spy && walk.req_valid[bank] && walk.req_ready[bank];
+    assign bank_accept[1][bank] = grant_spy && walk.req_valid[bank] && walk.req_ready[bank];
+  end
+
+  // read_done, one trigger a cycle
+  logic done_turn;
+  logic done_pick;
+  logic read_done;
+  trig_idx_t read_done_slot;
+
+  assign done_pick   = done_req[1] && (!done_req[0] || done_turn);
+  assign done_ack[0] = done_req[0] && !done_pick;
+  assign done_ack[1] = done_req[1] && done_pick;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      done_turn <= 1'b0;
+      read_done <= 1'b0;
+    end else begin
+      read_done <= done_req != '0;
+      if (done_req != '0) begin
+        done_turn <= !done_pick;
+      end
+    end
+    read_done_slot <= done_slot[done_pick];
+  end
+
+  assign trig.read_done = read_done && !rst;
+  assign trig.read_done_slot = read_done_slot;
+
+endmodule

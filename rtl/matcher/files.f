@@ -1,0 +1,5 @@
+akt_frag_if.sv
+akt_match_frontend.sv
+akt_match_walker.sv
+akt_matcher.sv
+akt_fragment_builder.sv
