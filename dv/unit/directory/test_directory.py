@@ -1,0 +1,1078 @@
+"""Directory, collector and trigger unit together, checked against a Python model."""
+import collections
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly
+
+MASK32 = (1 << 32) - 1
+SEAL_SPAN = 32
+ENTRY_W = 58
+REC_W = 123
+CELL_W = 11
+COUNT_W = 12
+LINK_W = 4
+CMD_ACCEPT = 1
+NUM_CLASSES = 2
+
+# Cycles the sealed frontier may take to follow the last close
+SEAL_SETTLE = 60
+
+# Cycles the test goes on after its first error, for context, before it stops
+ERROR_TAIL = 1000
+
+
+def wrap(value):
+    return value & MASK32
+
+
+def sdiff(a, b):
+    """a - b as a signed 32-bit crossing distance."""
+    d = (a - b) & MASK32
+    return d - (1 << 32) if d >= 1 << 31 else d
+
+
+def bus(signal):
+    """A bus whose idle lanes may be unknown, read with those bits as zero."""
+    text = str(signal.value).lower().replace("x", "0").replace("z", "0")
+    return int(text, 2)
+
+
+def field(value, lsb, width):
+    return (value >> lsb) & ((1 << width) - 1)
+
+
+class Config:
+    """Build parameters from the top, register values from plusargs."""
+
+    def __init__(self, dut):
+        args = cocotb.plusargs
+        self.banks = int(dut.NUM_BANKS.value)
+        self.ring = int(dut.RING_DEPTH.value)
+        self.max_trig = int(dut.MAX_TRIG.value)
+        self.orbit_len = int(args.get("orbit_len", 500))
+        self.latency = int(args.get("latency", 400))
+        self.window = int(args.get("window", 3))
+        self.offset = int(args.get("offset", 1))
+        self.margin = int(args.get("margin", 16))
+        self.period = int(args.get("period", 6))
+        self.enable = int(args.get("enable", "0xFFFFFFC0"), 0)
+        self.retention = self.latency + self.window + self.margin
+        self.ring_bits = self.ring.bit_length() - 1
+        self.stall_limit = self.orbit_len - self.latency
+
+
+class Entry:
+    def __init__(self, head, tail, count, dropped, flags, tag):
+        self.head = head
+        self.tail = tail
+        self.count = count
+        self.dropped = dropped
+        self.flags = flags
+        self.tag = tag
+
+    def pack(self):
+        return (self.head | self.tail << 11 | self.count << 22 | self.dropped << 34
+                | self.flags << 46 | self.tag << 50)
+
+
+class Trigger:
+    def __init__(self, ident, cls, bcid):
+        self.ident = ident
+        self.cls = cls
+        self.bcid = bcid
+        self.want_expired = None
+        self.hold_read_done = False
+        self.hold_frag_done = False
+        self.accept_cycle = None
+        self.accept_expired = False
+        self.stall = None
+        self.error = False
+        self.loaded = False
+        self.first = None
+        self.last = None
+        self.orbit = None
+        self.collect_after_accept = None
+        self.slot = None
+        self.expired = None
+        self.hand_cycle = None
+        self.reads_left = 0
+        self.read_done_sent = False
+        self.frag_due = None
+        self.done = False
+
+    def window_slots(self, cfg):
+        return [wrap(self.first + i) % cfg.ring for i in range(cfg.window)]
+
+    def __repr__(self):
+        return f"trigger {self.ident:#x} class {self.cls} bcid {self.bcid}"
+
+
+class Command:
+    def __init__(self, tdata, trigger=None, at_cycle=None):
+        self.tdata = tdata
+        self.trigger = trigger
+        self.at_cycle = at_cycle
+        self.taken_cycle = None
+
+
+class Bench:
+    def __init__(self, dut, cfg, rng):
+        self.dut = dut
+        self.cfg = cfg
+        self.rng = rng
+        self.log = dut._log
+        self.cycle = 0
+        self.errors = []
+        self.first_error = 0
+        self.rst = True
+        self.run_on = True
+
+        # Time base
+        self.now = wrap(cfg.enable - 1)
+        self.bcid = 0
+        self.orbit = 0
+        self.loaded = False
+        self.anchor = None
+        self.bc0_pending = False
+        self.next_strobe = 0
+        self.strobe = False
+        self.strobe_cycle = {}
+        self.strobes_on = True
+
+        # Bank closes and the directory contents
+        self.closes_on = True
+        self.close_prob = [0.35] * cfg.banks
+        self.next_open = [cfg.enable] * cfg.banks
+        self.closed_ahead = [set() for _ in range(cfg.banks)]
+        self.entries = {}
+        self.driven_closes = []
+        self.model_sealed_last = cfg.enable
+        self.model_sealed_since = 0
+
+        # DUT frontiers, as sampled
+        self.sealed = cfg.enable
+        self.collect = cfg.enable
+        self.collect_history = {}
+        self.prev_now = self.now
+        self.prev_sealed = cfg.enable
+
+        # Commands
+        self.cmd_queue = collections.deque()
+        self.cmd_current = None
+        self.stall = 0
+        self.in_flight = 0
+        self.next_ident = 0x5000
+        self.triggers = []
+        self.after_accept = []
+        self.waiting = [collections.deque() for _ in range(NUM_CLASSES)]
+        self.handed = [collections.deque() for _ in range(NUM_CLASSES)]
+        self.live_slots = {}
+        self.frag_pulses = []
+        self.trig_ready_prob = 0.7
+
+        # Matcher stand-in
+        self.read_queue = collections.deque()
+        self.rsp_expect = collections.deque()
+        self.read_done_queue = collections.deque()
+        self.read_done_pulse = None
+        self.read_driven = False
+        self.unpin_expect = collections.deque()
+
+        # Collector side
+        self.splice_ready_prob = 0.6
+        self.splice_ready = 0
+        self.splice_expect = [collections.deque() for _ in range(cfg.banks)]
+        self.release_expect = [collections.deque() for _ in range(cfg.banks)]
+        self.freed = []
+        self.commit_delay = collections.deque(maxlen=6)
+        self.latencies = []
+        self.pinned_until = {}
+        self.sealed_history = {}
+        self.backlog_gaps = []
+        self.last_commit = None
+        self.admission = None
+
+        # Pins
+        self.pins = collections.Counter()
+        self.prev_pins = collections.Counter()
+        self.prev_inc = None
+        self.inc_run = []
+        self.inc_runs = []
+        self.dec_run = []
+        self.held_seen = 0
+        self.pins_recent = 0
+
+        # Events and busy
+        self.counts = collections.Counter()
+        self.used_cells = 0
+        self.buf_busy_level = 1500
+        self.trig_busy_level = max(cfg.max_trig - 1, 0)
+        self.prev_busy_inputs = None
+
+    # Checks
+    def error(self, message):
+        text = f"cycle {self.cycle}: {message}"
+        if not self.errors:
+            self.first_error = self.cycle
+        self.errors.append(text)
+        self.log.error(text)
+
+    # Helpers for scenarios
+    def bcid_of(self, crossing):
+        return sdiff(crossing, self.anchor) % self.cfg.orbit_len
+
+    def model_sealed(self):
+        return min(self.next_open, key=lambda c: sdiff(c, self.cfg.enable))
+
+    def new_trigger(self, bcid, cls):
+        trigger = Trigger(self.next_ident, cls, bcid)
+        self.next_ident += 1
+        return trigger
+
+    def queue_accept(self, bcid, cls=0, at_cycle=None, want_expired=None):
+        trigger = self.new_trigger(bcid, cls)
+        trigger.want_expired = want_expired
+        tdata = CMD_ACCEPT << 60 | cls << 59 | (bcid & 0xFFF) << 32 | trigger.ident
+        # Bits the unit ignores
+        tdata |= self.rng.getrandbits(15) << 44
+        self.cmd_queue.append(Command(tdata, trigger, at_cycle))
+        return trigger
+
+    def queue_unknown(self, opcode):
+        assert opcode != CMD_ACCEPT
+        tdata = opcode << 60 | self.rng.getrandbits(60)
+        self.cmd_queue.append(Command(tdata))
+
+    def cycle_of_now(self, crossing):
+        """Cycle in which the time base will show this crossing."""
+        ahead = sdiff(crossing, self.now)
+        assert ahead >= 1
+        return self.next_strobe + (ahead - 1) * self.cfg.period
+
+    async def tick(self):
+        if self.errors and self.cycle - self.first_error > ERROR_TAIL:
+            raise AssertionError(f"{len(self.errors)} errors, first: {self.errors[0]}")
+        await FallingEdge(self.dut.clk)
+        self.drive()
+        await ReadOnly()
+        self.sample()
+        self.cycle += 1
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.tick()
+
+    async def wait_until(self, condition, limit, what):
+        for _ in range(limit):
+            if condition():
+                return True
+            await self.tick()
+        self.error(f"timed out waiting for {what}")
+        return False
+
+    async def run_crossings(self, crossings):
+        end = wrap(self.now + crossings)
+        while sdiff(end, self.now) > 0:
+            await self.tick()
+
+    async def wait_commands(self, limit=20000):
+        return await self.wait_until(
+            lambda: not self.cmd_queue and self.cmd_current is None, limit, "command queue")
+
+    # Inputs
+    def drive(self):
+        dut = self.dut
+        cfg = self.cfg
+        rng = self.rng
+
+        self.strobe = False
+        if self.strobes_on and not self.rst and self.cycle >= self.next_strobe:
+            self.next_strobe = self.cycle + cfg.period
+            self.strobe = True
+            self.now = wrap(self.now + 1)
+            self.strobe_cycle[self.now] = self.cycle
+            if self.bc0_pending:
+                self.bc0_pending = False
+                self.loaded = True
+                self.bcid = 0
+                self.orbit = 0
+                self.anchor = self.now
+            elif self.loaded:
+                self.bcid += 1
+                if self.bcid == cfg.orbit_len:
+                    self.bcid = 0
+                    self.orbit += 1
+        dut.xing_strobe.value = int(self.strobe)
+        dut.xing_now.value = self.now
+        dut.xing_bcid.value = self.bcid
+        dut.xing_orbit.value = self.orbit & MASK32
+        dut.xing_loaded.value = int(self.loaded)
+        dut.cfg_run.value = int(self.run_on)
+        dut.rst.value = int(self.rst)
+
+        # Closes, in any order within a bank's seal span
+        valid = 0
+        xings = 0
+        entries = 0
+        self.driven_closes = []
+        if self.closes_on and not self.rst:
+            horizon = wrap(self.now - 1)
+            for bank in range(cfg.banks):
+                if rng.random() >= self.close_prob[bank]:
+                    continue
+                candidates = []
+                for step in range(8):
+                    crossing = wrap(self.next_open[bank] + step)
+                    if sdiff(crossing, horizon) > 0:
+                        break
+                    if sdiff(crossing, self.collect) >= cfg.ring:
+                        break
+                    if sdiff(crossing, self.sealed) >= SEAL_SPAN:
+                        break
+                    if crossing not in self.closed_ahead[bank]:
+                        candidates.append(crossing)
+                if not candidates:
+                    continue
+                crossing = rng.choice(candidates)
+                count = 0 if rng.random() < 0.35 else rng.randint(1, 60)
+                entry = Entry(rng.getrandbits(CELL_W), rng.getrandbits(CELL_W), count,
+                              rng.choice([0, 0, 0, rng.getrandbits(12)]),
+                              rng.choice([0, 0, 0, rng.getrandbits(4)]),
+                              (crossing >> cfg.ring_bits) & 0xFF)
+                self.entries[(bank, crossing)] = entry
+                self.driven_closes.append((bank, crossing))
+                valid |= 1 << bank
+                xings |= (crossing & 0xFFFF) << (16 * bank)
+                entries |= entry.pack() << (ENTRY_W * bank)
+        dut.dir_wr_valid.value = valid
+        dut.dir_wr_xing.value = xings
+        dut.dir_wr_entry.value = entries
+
+        # Command stream
+        if self.cmd_current is None and self.cmd_queue:
+            head = self.cmd_queue[0]
+            if head.at_cycle is None or head.at_cycle <= self.cycle:
+                if head.at_cycle is not None and head.at_cycle != self.cycle:
+                    self.error(f"command meant for cycle {head.at_cycle} presented late")
+                self.cmd_current = self.cmd_queue.popleft()
+        if self.cmd_current is not None:
+            dut.cmd_tvalid.value = 1
+            dut.cmd_tdata.value = self.cmd_current.tdata
+        else:
+            dut.cmd_tvalid.value = 0
+            dut.cmd_tdata.value = rng.getrandbits(64)
+
+        ready = 0
+        for cls in range(NUM_CLASSES):
+            if rng.random() < self.trig_ready_prob:
+                ready |= 1 << cls
+        dut.trig_ready.value = ready
+        self.trig_ready = ready
+
+        # Directory reads of the matcher stand-in
+        self.read_driven = bool(self.read_queue) and not self.rst
+        if self.read_driven:
+            dut.match_req_valid.value = 1
+            dut.match_req_xing.value = self.read_queue[0][1]
+        else:
+            dut.match_req_valid.value = 0
+            dut.match_req_xing.value = rng.getrandbits(32)
+
+        self.read_done_pulse = None
+        if self.read_done_queue and self.read_done_queue[0][0] <= self.cycle:
+            self.read_done_pulse = self.read_done_queue.popleft()[1]
+        if self.read_done_pulse is not None:
+            dut.read_done.value = 1
+            dut.read_done_slot.value = self.read_done_pulse.slot
+        else:
+            dut.read_done.value = 0
+            dut.read_done_slot.value = rng.getrandbits(4)
+
+        self.frag_pulses = []
+        frag = 0
+        for cls in range(NUM_CLASSES):
+            if not self.handed[cls]:
+                continue
+            head = self.handed[cls][0]
+            if head.hold_frag_done or head.frag_due is None or head.frag_due > self.cycle:
+                continue
+            self.handed[cls].popleft()
+            head.done = True
+            self.frag_pulses.append(head)
+            frag |= 1 << cls
+        dut.frag_done.value = frag
+
+        self.splice_ready = 0
+        for bank in range(cfg.banks):
+            if rng.random() < self.splice_ready_prob:
+                self.splice_ready |= 1 << bank
+        dut.splice_ready.value = self.splice_ready
+
+        if self.cycle % 50 == 0:
+            self.used_cells = rng.randint(0, 2 * self.buf_busy_level)
+        dut.used_cells.value = self.used_cells
+        dut.cfg_trig_busy_level.value = self.trig_busy_level
+        dut.cfg_buf_busy_level.value = self.buf_busy_level
+
+    # Outputs
+    def sample(self):
+        dut = self.dut
+        cfg = self.cfg
+
+        if self.rst:
+            if str(dut.cmd_tready.value) != "0":
+                self.error("cmd_tready not low in reset")
+            if self.cycle > 2:
+                if (int(dut.xing_sealed.value) != cfg.enable
+                        or int(dut.xing_collect.value) != cfg.enable):
+                    self.error("frontiers do not reset to the enable crossing")
+            self.stall = 0
+            return
+
+        sealed = int(dut.xing_sealed.value)
+        collect = int(dut.xing_collect.value)
+        tready = int(dut.cmd_tready.value)
+
+        self.check_sealed(sealed)
+        if collect != self.collect:
+            self.on_commit(collect)
+        if self.admission is not None:
+            self.check_admission(collect)
+        if int(dut.pin_admit_valid.value):
+            self.admission = (int(dut.pin_admit_first.value), int(dut.pin_admit_expired.value),
+                              collect, self.now)
+        self.collect_history[self.cycle] = collect
+        self.sealed_history[self.cycle] = sealed
+        for trigger in self.after_accept:
+            trigger.collect_after_accept = collect
+        self.after_accept = []
+
+        self.check_splices()
+        self.check_command(tready)
+        self.check_handoffs(collect)
+        self.check_reads(collect)
+        self.check_pins(collect)
+        self.check_events()
+
+        for bank, crossing in self.driven_closes:
+            if crossing == self.next_open[bank]:
+                crossing = wrap(crossing + 1)
+                while crossing in self.closed_ahead[bank]:
+                    self.closed_ahead[bank].discard(crossing)
+                    crossing = wrap(crossing + 1)
+                self.next_open[bank] = crossing
+            else:
+                self.closed_ahead[bank].add(crossing)
+
+        self.sealed = sealed
+        self.collect = collect
+        self.prev_now = self.now
+        self.prev_sealed = sealed
+
+    def check_sealed(self, sealed):
+        model = self.model_sealed()
+        if model != self.model_sealed_last:
+            self.model_sealed_last = model
+            self.model_sealed_since = self.cycle
+        if sdiff(sealed, model) > 0:
+            self.error(f"sealed {sealed:#x} passes the closed crossings (model {model:#x})")
+        if sdiff(sealed, self.sealed) < 0:
+            self.error("sealed moved back")
+        if self.cycle - self.model_sealed_since > SEAL_SETTLE and sealed != model:
+            self.error(f"sealed {sealed:#x} stuck below {model:#x}")
+
+    def check_admission(self, collect):
+        """Expired when the first crossing is freed, or committed in that cycle."""
+        first, expired, was_collect, now = self.admission
+        self.admission = None
+        committed = collect != was_collect
+        expect = sdiff(first, was_collect) < 0 or (first == was_collect and committed)
+        if expired != expect:
+            self.error(f"admission of first {first:#x} at g {was_collect:#x}: expired {expired}")
+        # Windows that start before e are expired too, but not by collection
+        if (expired and sdiff(wrap(first + self.cfg.retention), now) > 0
+                and sdiff(first, self.cfg.enable) >= 0):
+            self.error(f"first {first:#x} expired at NOW {now:#x}, inside the retention")
+        if first == was_collect and committed:
+            self.counts["admit_same_cycle"] += 1
+        self.counts["admissions"] += 1
+
+    def on_commit(self, collect):
+        cfg = self.cfg
+        crossing = self.collect
+        if collect != wrap(crossing + 1):
+            self.error(f"collect jumped from {crossing:#x} to {collect:#x}")
+            return
+        if sdiff(self.prev_now, crossing) < cfg.retention:
+            self.error(f"crossing {crossing:#x} freed before its retention age")
+        if sdiff(crossing, self.prev_sealed) >= 0:
+            self.error(f"crossing {crossing:#x} freed before it was sealed")
+        slot = crossing % cfg.ring
+        if self.prev_pins[slot] != 0 or self.prev_inc == slot:
+            self.error(f"crossing {crossing:#x} freed while pinned")
+        # Free latency from the strobe that made the crossing old enough, and
+        # commit spacing while the collector works through a backlog of
+        # crossings that were old enough, sealed and unpinned
+        reached = self.strobe_cycle.get(wrap(crossing + cfg.retention))
+        commit_cycle = self.cycle - 1
+        if reached is not None:
+            if self.last_commit is not None and reached < self.last_commit:
+                free = (self.pinned_until.get(slot, -1) < self.last_commit and
+                        sdiff(crossing, self.sealed_history.get(self.last_commit, crossing)) < 0)
+                if free:
+                    self.backlog_gaps.append(commit_cycle - self.last_commit)
+            elif self.pinned_until.get(slot, -1) < reached:
+                self.commit_delay.append(commit_cycle - reached)
+                self.latencies.append(commit_cycle - reached)
+        self.last_commit = commit_cycle
+        self.freed.append(crossing)
+        for bank in range(cfg.banks):
+            entry = self.entries.pop((bank, crossing), None)
+            if entry is None:
+                self.error(f"crossing {crossing:#x} freed with bank {bank} never closed")
+                continue
+            if entry.count:
+                link = (bank - crossing) % cfg.banks
+                self.splice_expect[bank].append((crossing, entry.head, entry.tail, entry.count,
+                                                 link))
+
+    def check_splices(self):
+        cfg = self.cfg
+        valid = int(self.dut.splice_valid.value)
+        released = int(self.dut.release_valid.value)
+        if released:
+            links = bus(self.dut.release_link)
+            counts = bus(self.dut.release_count)
+        if valid:
+            heads = bus(self.dut.splice_head)
+            tails = bus(self.dut.splice_tail)
+            counts_now = bus(self.dut.splice_count)
+        for bank in range(cfg.banks):
+            if released >> bank & 1:
+                if not self.release_expect[bank]:
+                    self.error(f"bank {bank} release without a splice")
+                else:
+                    link, count = self.release_expect[bank].popleft()
+                    got = (field(links, LINK_W * bank, LINK_W), field(counts, COUNT_W * bank, COUNT_W))
+                    if got != (link, count):
+                        self.error(f"bank {bank} release {got}, expected {(link, count)}")
+            if valid >> bank & 1 and self.splice_ready >> bank & 1:
+                got = (field(heads, CELL_W * bank, CELL_W), field(tails, CELL_W * bank, CELL_W),
+                       field(counts_now, COUNT_W * bank, COUNT_W))
+                if not self.splice_expect[bank]:
+                    self.error(f"bank {bank} splice {got} not expected")
+                    continue
+                crossing, head, tail, count, link = self.splice_expect[bank].popleft()
+                if got != (head, tail, count):
+                    self.error(f"bank {bank} splice of crossing {crossing:#x} is {got}, "
+                               f"expected {(head, tail, count)}")
+                self.release_expect[bank].append((link, count))
+                self.counts["splices"] += 1
+
+    def check_command(self, tready):
+        cfg = self.cfg
+        self.in_flight_start = self.in_flight
+        model_ready = int(self.run_on and self.in_flight < cfg.max_trig)
+        if tready != model_ready:
+            self.error(f"cmd_tready {tready}, model {model_ready}")
+        if self.cmd_current is not None and tready:
+            command = self.cmd_current
+            self.cmd_current = None
+            command.taken_cycle = self.cycle
+            if command.at_cycle is not None and command.at_cycle != self.cycle:
+                self.error(f"command meant for cycle {command.at_cycle} taken at {self.cycle}")
+            if command.trigger is None:
+                self.counts["unknown"] += 1
+            else:
+                self.accept(command.trigger)
+        for trigger in self.frag_pulses:
+            self.in_flight -= 1
+            del self.live_slots[trigger.slot]
+        if model_ready:
+            self.stall = 0
+        elif self.strobe:
+            self.stall = min(self.stall + 1, 4095)
+
+    def accept(self, trigger):
+        cfg = self.cfg
+        trigger.accept_cycle = self.cycle
+        trigger.loaded = self.loaded
+        trigger.stall = self.stall
+        trigger.error = trigger.bcid >= cfg.orbit_len
+        trigger.accept_expired = (not self.loaded or trigger.error
+                                  or self.stall >= cfg.stall_limit)
+        if self.loaded and not trigger.error:
+            back = (self.bcid - trigger.bcid) % cfg.orbit_len
+            t = wrap(self.now - back)
+            trigger.orbit = (self.orbit - (1 if trigger.bcid > self.bcid else 0)) & MASK32
+            trigger.first = wrap(t - cfg.offset)
+            trigger.last = wrap(trigger.first + cfg.window - 1)
+        self.in_flight += 1
+        self.counts["accepts"] += 1
+        if trigger.error:
+            self.counts["cmd_errors"] += 1
+        self.triggers.append(trigger)
+        self.waiting[trigger.cls].append(trigger)
+        self.after_accept.append(trigger)
+
+    def check_handoffs(self, collect):
+        cfg = self.cfg
+        valid = int(self.dut.trig_valid.value)
+        if not valid & self.trig_ready:
+            return
+        recs = bus(self.dut.trig_rec)
+        for cls in range(NUM_CLASSES):
+            if not (valid & self.trig_ready) >> cls & 1:
+                continue
+            rec = field(recs, REC_W * cls, REC_W)
+            got = {
+                "cmd_error": field(rec, 0, 1), "expired": field(rec, 1, 1),
+                "class": field(rec, 2, 1), "offset": field(rec, 3, 4),
+                "window": field(rec, 7, 4), "first": field(rec, 11, 32),
+                "bcid": field(rec, 43, 12), "orbit": field(rec, 55, 32),
+                "id": field(rec, 87, 32), "slot": field(rec, 119, 4),
+            }
+            if not self.waiting[cls]:
+                self.error(f"class {cls} handoff of id {got['id']:#x} with nothing accepted")
+                continue
+            trigger = self.waiting[cls].popleft()
+            expect = {"id": trigger.ident, "class": cls, "bcid": trigger.bcid,
+                      "cmd_error": int(trigger.error), "window": cfg.window,
+                      "offset": cfg.offset}
+            if trigger.loaded and not trigger.error:
+                expect["first"] = trigger.first
+                expect["orbit"] = trigger.orbit
+            for key, value in expect.items():
+                if got[key] != value:
+                    self.error(f"{trigger}: handoff {key} {got[key]:#x}, expected {value:#x}")
+            expired = bool(got["expired"])
+            if trigger.accept_expired and not expired:
+                self.error(f"{trigger}: expired at accept, handed off live")
+            if (not trigger.accept_expired and trigger.collect_after_accept is not None
+                    and sdiff(trigger.first, trigger.collect_after_accept) < 0 and not expired):
+                self.error(f"{trigger}: first crossing freed by its accept, handed off live")
+            if expired and not trigger.accept_expired and sdiff(trigger.first, collect) >= 0:
+                self.error(f"{trigger}: expired although its first crossing is held")
+            if not expired:
+                if sdiff(trigger.first, collect) < 0:
+                    self.error(f"{trigger}: live with its first crossing freed")
+                if sdiff(trigger.last, self.model_sealed()) >= 0:
+                    self.error(f"{trigger}: handed off before its window was sealed")
+            if trigger.want_expired is not None and expired != trigger.want_expired:
+                self.error(f"{trigger}: expired {expired}, scenario expects {trigger.want_expired}")
+            if got["slot"] in self.live_slots:
+                self.error(f"{trigger}: slot {got['slot']} already in use")
+            self.live_slots[got["slot"]] = trigger
+            trigger.slot = got["slot"]
+            trigger.expired = expired
+            trigger.hand_cycle = self.cycle
+            self.handed[cls].append(trigger)
+            self.counts["handoffs"] += 1
+            if expired:
+                self.counts["expired"] += 1
+                # The matcher may report read_done for an expired trigger too,
+                # and the fragment then ends after it
+                if self.rng.random() < 0.3:
+                    self.read_done_queue.append((self.cycle + 1, trigger))
+                else:
+                    trigger.frag_due = self.cycle + self.rng.randint(2, 20)
+            else:
+                trigger.reads_left = cfg.window
+                for step in range(cfg.window):
+                    self.read_queue.append((trigger, wrap(trigger.first + step)))
+
+    def check_reads(self, collect):
+        cfg = self.cfg
+        dut = self.dut
+        if self.read_driven and int(dut.match_req_ready.value):
+            trigger, crossing = self.read_queue.popleft()
+            self.rsp_expect.append((self.cycle + 2, trigger, crossing))
+        if int(dut.match_rsp_valid.value):
+            if not self.rsp_expect or self.rsp_expect[0][0] != self.cycle:
+                self.error("directory response at an unexpected cycle")
+                return
+            _, trigger, crossing = self.rsp_expect.popleft()
+            got_xing = int(dut.match_rsp_xing.value)
+            if got_xing != crossing:
+                self.error(f"directory response for {got_xing:#x}, expected {crossing:#x}")
+            entries = int(dut.match_rsp_entry.value)
+            for bank in range(cfg.banks):
+                entry = self.entries.get((bank, crossing))
+                got = field(entries, ENTRY_W * bank, ENTRY_W)
+                if entry is None or got != entry.pack():
+                    self.error(f"{trigger}: bank {bank} entry of {crossing:#x} is {got:#x}")
+            trigger.reads_left -= 1
+            if trigger.reads_left == 0 and not trigger.hold_read_done:
+                self.read_done_queue.append((self.cycle + self.rng.randint(0, 12), trigger))
+        elif self.rsp_expect and self.rsp_expect[0][0] <= self.cycle:
+            self.error("directory response missing")
+            self.rsp_expect.popleft()
+
+        # Pinned windows hold the collector until their read_done
+        for trigger in self.live_slots.values():
+            if (trigger.expired is False and not trigger.read_done_sent
+                    and sdiff(trigger.first, collect) < 0):
+                self.error(f"{trigger}: collector passed a pinned window")
+
+        if self.read_done_pulse is not None:
+            trigger = self.read_done_pulse
+            trigger.read_done_sent = True
+            if not trigger.expired:
+                self.unpin_expect.append(trigger)
+            trigger.frag_due = self.cycle + self.rng.randint(1, 40)
+
+    def check_pins(self, collect):
+        cfg = self.cfg
+        dut = self.dut
+        self.prev_pins = collections.Counter(self.pins)
+        self.prev_inc = None
+        if int(dut.pin_inc_valid.value):
+            slot = int(dut.pin_inc_slot.value)
+            self.prev_inc = slot
+            self.pins[slot] += 1
+            if not self.inc_run:
+                self.inc_run_start = (self.cycle, collect)
+            self.inc_run.append(slot)
+            if len(self.inc_run) == cfg.window:
+                self.inc_runs.append((self.inc_run_start, self.inc_run))
+                self.inc_run = []
+        if int(dut.pin_dec_valid.value):
+            slot = int(dut.pin_dec_slot.value)
+            self.pins[slot] -= 1
+            if self.pins[slot] < 0:
+                self.error(f"slot {slot} unpinned below zero")
+            self.dec_run.append(slot)
+            if len(self.dec_run) == cfg.window:
+                if not self.unpin_expect:
+                    self.error("unpin without a read_done")
+                else:
+                    trigger = self.unpin_expect.popleft()
+                    if self.dec_run != trigger.window_slots(cfg):
+                        self.error(f"{trigger}: unpinned {self.dec_run}")
+                self.dec_run = []
+        self.pins = +self.pins
+        if self.pins:
+            self.pins_recent = self.cycle
+        for slot in self.pins:
+            self.pinned_until[slot] = self.cycle
+
+    def check_events(self):
+        dut = self.dut
+        for name, signal in (("stat_accept", dut.stat_accept), ("stat_expired", dut.stat_expired),
+                             ("stat_cmd_error", dut.stat_cmd_error),
+                             ("stat_cmd_unknown", dut.stat_cmd_unknown)):
+            self.counts[name] += int(signal.value)
+        in_flight = int(dut.stat_in_flight.value)
+        held = int(dut.pin_held.value)
+        busy = int(dut.stat_busy.value)
+        if held:
+            self.held_seen += 1
+            if self.cycle - self.pins_recent > 3:
+                self.error("held with nothing pinned")
+        if self.prev_busy_inputs is not None:
+            was_in_flight, was_used, was_held = self.prev_busy_inputs
+            expect = int(was_in_flight >= self.trig_busy_level or was_used >= self.buf_busy_level
+                         or was_held)
+            if busy != expect:
+                self.error(f"busy {busy}, expected {expect}")
+        self.prev_busy_inputs = (in_flight, self.used_cells, held)
+        if in_flight != self.in_flight_start:
+            self.error(f"in_flight {in_flight}, model {self.in_flight_start}")
+
+    # Whole-run checks
+    def final_checks(self):
+        cfg = self.cfg
+        live = [t for t in self.triggers if t.expired is False]
+        if len(live) != len(self.inc_runs):
+            self.error(f"{len(live)} live triggers but {len(self.inc_runs)} pin runs")
+        for trigger, ((cycle, collect), slots) in zip(live, self.inc_runs):
+            trigger.pin_cycle = cycle
+            if slots != trigger.window_slots(cfg):
+                self.error(f"{trigger}: pinned {slots}")
+            if sdiff(trigger.last, collect) >= cfg.ring:
+                self.error(f"{trigger}: pinned at cycle {cycle} more than a lap past g")
+        for trigger in self.triggers:
+            if not trigger.done:
+                self.error(f"{trigger}: never finished")
+        if self.pins:
+            self.error(f"pins left: {dict(self.pins)}")
+        if self.unpin_expect or self.dec_run or self.inc_run:
+            self.error("unpins missing")
+        for bank in range(cfg.banks):
+            if self.splice_expect[bank] or self.release_expect[bank]:
+                self.error(f"bank {bank} splices {list(self.splice_expect[bank])} or releases "
+                           f"{list(self.release_expect[bank])} missing")
+        checks = (("stat_accept", "accepts"), ("stat_cmd_unknown", "unknown"),
+                  ("stat_cmd_error", "cmd_errors"), ("stat_expired", "expired"))
+        for event, model in checks:
+            if self.counts[event] != self.counts[model]:
+                self.error(f"{event} pulsed {self.counts[event]} times, model {self.counts[model]}")
+        if self.counts["handoffs"] != len(self.triggers):
+            self.error(f"{self.counts['handoffs']} handoffs for {len(self.triggers)} accepts")
+        freed = self.freed
+        for index in range(1, len(freed)):
+            if freed[index] != wrap(freed[index - 1] + 1):
+                self.error("crossings not freed once each in order")
+                break
+        if freed and freed[0] != cfg.enable:
+            self.error("first crossing freed is not the enable crossing")
+
+
+async def start(dut, cfg, seed):
+    rng = random.Random(seed)
+    bench = Bench(dut, cfg, rng)
+    dut.rst.value = 1
+    dut.cfg_run.value = 1
+    dut.cmd_tvalid.value = 0
+    dut.dir_wr_valid.value = 0
+    dut.match_req_valid.value = 0
+    dut.read_done.value = 0
+    dut.frag_done.value = 0
+    dut.xing_strobe.value = 0
+    dut.cfg_enable_xing.value = cfg.enable
+    dut.cfg_orbit_len.value = cfg.orbit_len
+    dut.cfg_latency.value = cfg.latency
+    dut.cfg_window.value = cfg.window
+    dut.cfg_offset.value = cfg.offset
+    dut.cfg_late_margin.value = cfg.margin
+    cocotb.start_soon(Clock(dut.clk, 2.5, unit="ns").start())
+    await bench.run(6)
+    bench.rst = False
+    bench.next_strobe = bench.cycle + 3
+    return bench
+
+
+async def drain(bench, limit=40000):
+    for trigger in bench.triggers:
+        trigger.hold_frag_done = False
+        if trigger.hold_read_done:
+            trigger.hold_read_done = False
+            if trigger.reads_left == 0 and not trigger.expired and not trigger.read_done_sent:
+                bench.read_done_queue.append((bench.cycle, trigger))
+    bench.trig_ready_prob = 0.7
+    bench.splice_ready_prob = 0.6
+    bench.close_prob = [0.35] * bench.cfg.banks
+    await bench.wait_commands()
+    await bench.wait_until(lambda: all(t.done for t in bench.triggers) and not bench.pins
+                           and not bench.unpin_expect, limit, "all triggers done")
+    # Let the collector catch up with the retention age
+    target = wrap(bench.now - bench.cfg.retention + 1)
+    await bench.wait_until(lambda: sdiff(bench.collect, target) >= 0, limit, "collector")
+    await bench.run(SEAL_SETTLE + 20)
+    bench.closes_on = False
+    bench.strobes_on = False
+    await bench.run(SEAL_SETTLE + 20)
+    if bench.sealed != bench.model_sealed():
+        bench.error("sealed frontier does not match the closes")
+
+
+async def random_traffic(bench, crossings, rate=0.02):
+    cfg = bench.cfg
+    rng = bench.rng
+    end = wrap(bench.now + crossings)
+    while sdiff(end, bench.now) > 0:
+        if not bench.cmd_queue and bench.cmd_current is None and rng.random() < rate:
+            kind = rng.random()
+            if kind < 0.05:
+                bench.queue_unknown(rng.choice([0, 2, 3, 7, 15]))
+            elif kind < 0.15:
+                # Around the collector, where admission decides
+                crossing = wrap(bench.collect + cfg.offset + rng.randint(-4, 4))
+                bench.queue_accept(bench.bcid_of(crossing), rng.randint(0, 1))
+            else:
+                base = wrap(bench.now - cfg.latency + rng.randint(-3, 3))
+                for step in range(rng.choice([1, 1, 2, 3])):
+                    crossing = wrap(base + step)
+                    if sdiff(crossing, bench.now) > 0:
+                        break
+                    bench.queue_accept(bench.bcid_of(crossing), rng.randint(0, 1))
+        await bench.tick()
+
+
+async def same_cycle_accept(bench, delta):
+    """Accept whose first crossing is committed delta cycles before the accept."""
+    cfg = bench.cfg
+    def steady():
+        delays = list(bench.commit_delay)[-4:]
+        return (bench.in_flight == 0 and not bench.pins and len(delays) == 4
+                and len(set(delays)) == 1)
+
+    if not await bench.wait_until(steady, 20000, "steady commits"):
+        return
+    delay = bench.commit_delay[-1]
+    target = wrap(bench.now - cfg.retention + 4)
+    strobe = bench.cycle_of_now(wrap(target + cfg.retention))
+    accept_cycle = strobe + delay + delta
+    trigger = bench.queue_accept(bench.bcid_of(wrap(target + cfg.offset)), 0, at_cycle=accept_cycle)
+    if delta >= 0:
+        trigger.want_expired = True
+    await bench.wait_until(lambda: trigger.done, 5000, "timed trigger")
+    # An accept ahead of the commit may pin the crossing and hold it, so only
+    # the accepts at or after the commit have a commit cycle to check.
+    if delta >= 0:
+        history = bench.collect_history
+        commit_cycle = next((c for c in range(accept_cycle - 10, accept_cycle + 10)
+                             if history.get(c) == target and
+                             history.get(c + 1) == wrap(target + 1)), None)
+        if commit_cycle != accept_cycle - delta:
+            bench.error(f"crossing {target:#x} committed at {commit_cycle}, "
+                        f"accept at {accept_cycle} (delta {delta})")
+    bench.counts[f"same_cycle_{delta}"] = int(bool(trigger.expired))
+
+
+async def pin_wait(bench):
+    """A held window stops g; a newer window waits unpinned for a lap."""
+    cfg = bench.cfg
+    await bench.wait_until(lambda: bench.in_flight == 0, 20000, "idle unit")
+    holder = bench.queue_accept(bench.bcid_of(wrap(bench.now - cfg.latency)), 1,
+                                want_expired=False)
+    holder.hold_read_done = True
+    await bench.wait_commands()
+    await bench.wait_until(lambda: holder.reads_left == 0 and holder.hand_cycle is not None and
+                           holder.expired is False, 20000, "holder read")
+    await bench.run_crossings(cfg.ring - cfg.latency + 12)
+    if sdiff(bench.collect, holder.first) != 0:
+        bench.error(f"collector at {bench.collect:#x}, not held at {holder.first:#x}")
+    waiter = bench.queue_accept(bench.bcid_of(wrap(bench.now - 2)), 0, want_expired=False)
+    await bench.wait_commands()
+    runs = len(bench.inc_runs)
+    await bench.run(10)
+    if sdiff(waiter.last, bench.collect) < cfg.ring:
+        bench.error("waiter is within a lap of g, the case is not covered")
+    await bench.run_crossings(4)
+    if len(bench.inc_runs) != runs:
+        bench.error("waiter pinned more than a lap past g")
+    if not bench.held_seen or not int(bench.dut.pin_held.value):
+        bench.error("held not asserted while the collector is held")
+    if not int(bench.dut.stat_busy.value):
+        bench.error("busy not asserted while the collector is held")
+    bench.counts["pin_wait_covered"] = 1
+    holder.hold_read_done = False
+    bench.read_done_queue.append((bench.cycle, holder))
+    await bench.wait_until(lambda: waiter.done and holder.done, 40000, "waiter")
+
+
+async def stall_accept(bench, strobes, crossing_ahead, want_expired):
+    """Accept held back by a full trigger queue for a number of strobes."""
+    cfg = bench.cfg
+    await bench.wait_until(lambda: bench.in_flight == 0, 20000, "idle unit")
+    holders = []
+    for _ in range(cfg.max_trig):
+        holder = bench.queue_accept(bench.bcid_of(wrap(bench.now - cfg.latency)), 0)
+        holder.hold_frag_done = True
+        holders.append(holder)
+    await bench.wait_commands()
+    await bench.wait_until(lambda: not bench.cmd_queue and bench.cmd_current is None, 1000,
+                           "holders accepted")
+    # Present the accept right after a strobe, then count strobes while held off
+    await bench.wait_until(lambda: bench.strobe, 100, "strobe")
+    reference = wrap(bench.now + crossing_ahead)
+    trigger = bench.queue_accept(bench.bcid_of(reference), 1, want_expired=want_expired)
+    await bench.wait_until(lambda: bench.stall >= strobes, 40 * strobes + 1000, "stall count")
+    # Free one slot right after a strobe so that the count does not move on
+    await bench.wait_until(lambda: bench.strobe, 100, "strobe")
+    holders[0].hold_frag_done = False
+    if holders[0].frag_due is None:
+        bench.error("holder not ready to finish")
+    await bench.wait_until(lambda: trigger.accept_cycle is not None, 200, "held accept")
+    if trigger.stall != strobes:
+        bench.error(f"accept taken after {trigger.stall} strobes, meant {strobes}")
+    await bench.tick()
+    if trigger.first is not None and sdiff(trigger.first, trigger.collect_after_accept) < 0:
+        bench.error("held accept points at a freed crossing, the stall rule is not isolated")
+    for holder in holders:
+        holder.hold_frag_done = False
+    await bench.wait_until(lambda: trigger.done, 20000, "held trigger")
+    bench.counts[f"stall_{strobes}"] = int(bool(trigger.expired))
+
+
+async def run_smoke(dut):
+    cfg = Config(dut)
+    bench = await start(dut, cfg, cocotb.RANDOM_SEED)
+
+    # Before the first BC0 every accept is expired, also those whose bcid would
+    # name a crossing after the enable crossing
+    bench.queue_accept(5, 0, want_expired=True)
+    bench.queue_unknown(0)
+    bench.queue_accept(cfg.orbit_len + 7, 1, want_expired=True)
+    await bench.run(40)
+    bench.queue_accept(0, 1, want_expired=True)
+    bench.queue_accept(1, 0, want_expired=True)
+    await bench.run(20)
+    bench.bc0_pending = True
+    await bench.wait_until(lambda: bench.loaded, 200, "BC0")
+    bench.queue_accept(bench.bcid_of(bench.now), 0)
+
+    # Normal running, past the first collection and two laps of the ring
+    await random_traffic(bench, cfg.retention + 2 * cfg.ring)
+
+    # A bank that falls behind holds the sealed frontier
+    bench.close_prob[3] = 0.03
+    await random_traffic(bench, 20)
+    bench.close_prob[3] = 0.35
+
+    # Accepts after their crossing was freed, and bcids out of the orbit
+    await bench.wait_commands()
+    bench.queue_accept(bench.bcid_of(wrap(bench.collect - 3)), 0, want_expired=True)
+    bench.queue_accept(cfg.orbit_len, 1, want_expired=True)
+    bench.queue_accept(4095, 0, want_expired=True)
+
+    # Accepts timed against the commit of their first crossing
+    bench.splice_ready_prob = 1.0
+    bench.close_prob = [1.0] * cfg.banks
+    bench.trig_ready_prob = 1.0
+    await bench.run_crossings(8)
+    for delta in (0, 1, 2, 3, -1, -2, -3, -4, -5, -6, -7, -8, -9):
+        await same_cycle_accept(bench, delta)
+    if not bench.counts["admit_same_cycle"]:
+        bench.error("no admission met the commit of its first crossing")
+    bench.splice_ready_prob = 0.6
+    bench.close_prob = [0.35] * cfg.banks
+    bench.trig_ready_prob = 0.7
+
+    await pin_wait(bench)
+
+    # The stall rule, at and just below its limit
+    await stall_accept(bench, cfg.stall_limit, 10, True)
+    await stall_accept(bench, cfg.stall_limit - 1, 10, False)
+    await stall_accept(bench, 20, 0, False)
+
+    await random_traffic(bench, 3 * cfg.window + 40)
+
+    # cmd_tready follows run
+    bench.run_on = False
+    bench.queue_accept(bench.bcid_of(bench.now), 0)
+    await bench.run(30)
+    if bench.cmd_current is None:
+        bench.error("accept taken while run is low")
+    bench.run_on = True
+
+    await drain(bench)
+    bench.final_checks()
+
+    dut._log.info("cycles %d, accepts %d, expired %d, crossings freed %d, splices %d, "
+                  "unknown %d, cmd errors %d", bench.cycle, bench.counts["accepts"],
+                  bench.counts["expired"], len(bench.freed), bench.counts["splices"],
+                  bench.counts["unknown"], bench.counts["cmd_errors"])
+    latencies = sorted(bench.latencies)
+    gaps = bench.backlog_gaps
+    dut._log.info("free latency after the retention strobe: min %d, median %d, max %d cycles "
+                  "over %d crossings", latencies[0], latencies[len(latencies) // 2],
+                  latencies[-1], len(latencies))
+    if gaps:
+        dut._log.info("commit spacing in a backlog: mean %.2f, max %d cycles over %d crossings",
+                      sum(gaps) / len(gaps), max(gaps), len(gaps))
+        if sum(gaps) / len(gaps) > cfg.period / 2:
+            bench.error("collector frees a backlog at less than twice the crossing rate")
+    for key in sorted(bench.counts):
+        if key.startswith(("same_cycle", "stall_", "pin_wait", "admi")):
+            dut._log.info("%s: %d", key, bench.counts[key])
+    assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
+
+
+@cocotb.test()
+async def smoke(dut):
+    """Closes, sealing, collection and triggers, with directed corner cases."""
+    await run_smoke(dut)

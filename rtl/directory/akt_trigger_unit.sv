@@ -1,0 +1,587 @@
+// Trigger unit. Accepts from the command stream are extended to a crossing
+// window in a short pipeline and take one of MAX_TRIG slots. In trigger order,
+// each trigger is admitted by the collector and pins its window, or is marked
+// expired; each class then hands its triggers to the matcher in order once
+// their windows are sealed. Pins go on read_done and slots on frag_done.
+module akt_trigger_unit
+  import akt_pkg::*;
+#(
+    // Unused here, kept so that every unit of the top takes the same set
+    /* verilator lint_off UNUSEDPARAM */
+    parameter int NUM_LINKS  = 16,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter int RING_DEPTH = 512,
+    parameter int MAX_TRIG   = 16
+) (
+    input logic clk,
+    input logic rst,
+    akt_cfg_if.unit cfg,
+    akt_xing_if.reader xing,
+    input logic cmd_tvalid,
+    output logic cmd_tready,
+    input logic [63:0] cmd_tdata,
+    akt_pin_if.trigger pins,
+    akt_quota_if.reader quota,
+    akt_trig_if.trigger trig,
+    akt_stat_if.trigger stat
+);
+
+  localparam int SlotW = $clog2(RING_DEPTH);
+  localparam int SpanW = BcidW + 2;
+  localparam int IndexW = $clog2(MAX_TRIG);
+
+  // Trigger slot, as wide as this build needs
+  typedef logic [IndexW-1:0] index_t;
+
+  localparam index_t LastIndex = IndexW'(MAX_TRIG - 1);
+
+  function automatic index_t next_index(index_t index);
+    return index == LastIndex ? '0 : index + 1'b1;
+  endfunction
+
+  typedef enum logic [1:0] {
+    PIN_IDLE,
+    PIN_REACH,
+    PIN_RUN
+  } pin_state_e;
+
+  typedef enum logic [1:0] {
+    HAND_IDLE,
+    HAND_CHECK,
+    HAND_OFFER
+  } hand_state_e;
+
+  // Command decode
+  logic [TrigCountW-1:0] in_flight;
+  logic [3:0] opcode;
+  logic take;
+  logic take_accept;
+  logic take_unknown;
+
+  assign cmd_tready = !rst && cfg.run && in_flight < TrigCountW'(MAX_TRIG);
+  assign opcode = cmd_tdata[CmdOpcodeLsb+:4];
+  assign take = cmd_tvalid && cmd_tready;
+  assign take_accept = take && opcode == CMD_ACCEPT;
+  assign take_unknown = take && opcode != CMD_ACCEPT;
+
+  // Strobes while the command stream is held off
+  logic [BcidW-1:0] stall;
+  logic [BcidW-1:0] stall_limit;
+  logic stale;
+
+  assign stall_limit = cfg.orbit_len - BcidW'(cfg.latency);
+  assign stale = stall >= stall_limit;
+
+  always_ff @(posedge clk) begin
+    if (rst || cmd_tready) begin
+      stall <= '0;
+    end else if (xing.strobe && stall != '1) begin
+      stall <= stall + 1'b1;
+    end
+  end
+
+  // Slot allocation, lowest free slot first
+  logic [MAX_TRIG-1:0] slot_busy;
+  index_t free_slot;
+
+  always_comb begin
+    free_slot = '0;
+    for (int index = MAX_TRIG - 1; index >= 0; index--) begin
+      if (!slot_busy[index]) begin
+        free_slot = IndexW'(index);
+      end
+    end
+  end
+
+  // Extension, stage 1: command and time base
+  logic s1_valid;
+  index_t s1_slot;
+  logic [TrigIdW-1:0] s1_id;
+  trig_class_e s1_class;
+  bcid_t s1_bcid;
+  logic s1_expired;
+  xing_t s1_now;
+  bcid_t s1_bcid_now;
+  orbit_t s1_orbit_now;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      s1_valid <= 1'b0;
+    end else begin
+      s1_valid <= take_accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_accept) begin
+      s1_slot <= free_slot;
+      s1_id <= cmd_tdata[TrigIdW-1:0];
+      s1_class <= trig_class_e'(cmd_tdata[CmdClassBit]);
+      s1_bcid <= cmd_tdata[CmdBcidLsb+:BcidW];
+      s1_expired <= !xing.loaded || stale;
+      s1_now <= xing.now;
+      s1_bcid_now <= xing.bcid;
+      s1_orbit_now <= xing.orbit;
+    end
+  end
+
+  // Stage 2: distance back to the trigger crossing, modulo ORBIT_LEN
+  logic s2_valid;
+  index_t s2_slot;
+  logic [TrigIdW-1:0] s2_id;
+  trig_class_e s2_class;
+  bcid_t s2_bcid;
+  logic s2_expired;
+  logic s2_error;
+  logic s2_wrapped;
+  bcid_t s2_back;
+  xing_t s2_now;
+  orbit_t s2_orbit_now;
+  logic s1_wrapped;
+  bcid_t s1_diff;
+
+  assign s1_wrapped = s1_bcid > s1_bcid_now;
+  assign s1_diff = s1_bcid_now - s1_bcid;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      s2_valid <= 1'b0;
+    end else begin
+      s2_valid <= s1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid) begin
+      s2_slot <= s1_slot;
+      s2_id <= s1_id;
+      s2_class <= s1_class;
+      s2_bcid <= s1_bcid;
+      s2_expired <= s1_expired;
+      s2_error <= s1_bcid >= cfg.orbit_len;
+      s2_wrapped <= s1_wrapped;
+      s2_back <= s1_wrapped ? s1_diff + cfg.orbit_len : s1_diff;
+      s2_now <= s1_now;
+      s2_orbit_now <= s1_orbit_now;
+    end
+  end
+
+  // Stage 3: distances back to the first and last crossings of the window
+  logic s3_valid;
+  index_t s3_slot;
+  logic [TrigIdW-1:0] s3_id;
+  trig_class_e s3_class;
+  bcid_t s3_bcid;
+  logic s3_expired;
+  logic s3_error;
+  logic [SpanW-1:0] s3_first_back;
+  logic [SpanW-1:0] s3_last_back;
+  xing_t s3_now;
+  orbit_t s3_orbit;
+  logic [SpanW-1:0] window_span;
+
+  // Signed: the last crossing is OFFSET - (WINDOW - 1) after the trigger
+  assign window_span = SpanW'(cfg.offset) - SpanW'(cfg.window) + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      s3_valid <= 1'b0;
+    end else begin
+      s3_valid <= s2_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_valid) begin
+      s3_slot <= s2_slot;
+      s3_id <= s2_id;
+      s3_class <= s2_class;
+      s3_bcid <= s2_bcid;
+      s3_expired <= s2_expired || s2_error;
+      s3_error <= s2_error;
+      s3_first_back <= SpanW'(s2_back) + SpanW'(cfg.offset);
+      s3_last_back <= SpanW'(s2_back) + window_span;
+      s3_now <= s2_now;
+      s3_orbit <= s2_orbit_now - OrbitW'(s2_wrapped);
+    end
+  end
+
+  xing_t s3_first;
+  xing_t s3_last;
+
+  assign s3_first = s3_now - XingW'(s3_first_back);
+  assign s3_last  = s3_now - XingW'($signed(s3_last_back));
+
+  // Slot storage
+  logic [TrigIdW-1:0] slot_id[MAX_TRIG];
+  bcid_t slot_bcid[MAX_TRIG];
+  orbit_t slot_orbit[MAX_TRIG];
+  xing_t slot_first[MAX_TRIG];
+  xing_t slot_last[MAX_TRIG];
+  logic [MAX_TRIG-1:0] slot_error;
+  logic [MAX_TRIG-1:0] slot_expired;
+  logic [MAX_TRIG-1:0] slot_decided;
+  logic [MAX_TRIG-1:0] slot_pinned;
+  logic [MAX_TRIG-1:0] unpin_pending;
+  logic [SlotW-1:0] unpin_start[MAX_TRIG];
+
+  always_ff @(posedge clk) begin
+    if (s3_valid) begin
+      slot_id[s3_slot] <= s3_id;
+      slot_bcid[s3_slot] <= s3_bcid;
+      slot_orbit[s3_slot] <= s3_orbit;
+      slot_first[s3_slot] <= s3_first;
+      slot_last[s3_slot] <= s3_last;
+      slot_error[s3_slot] <= s3_error;
+    end
+  end
+
+  // Trigger order, for admission and pins
+  index_t order_fifo[MAX_TRIG];
+  index_t order_head;
+  index_t order_tail;
+  logic [TrigCountW-1:0] order_count;
+  logic order_pop;
+
+  always_ff @(posedge clk) begin
+    if (s3_valid) begin
+      order_fifo[order_tail] <= s3_slot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      order_head  <= '0;
+      order_tail  <= '0;
+      order_count <= '0;
+    end else begin
+      if (s3_valid) begin
+        order_tail <= next_index(order_tail);
+      end
+      if (order_pop) begin
+        order_head <= next_index(order_head);
+      end
+      order_count <= order_count + TrigCountW'(s3_valid) - TrigCountW'(order_pop);
+    end
+  end
+
+  // Admission and pins
+  pin_state_e pin_state;
+  index_t pin_slot;
+  xing_t pin_first;
+  xing_t pin_last;
+  logic pin_expired;
+  logic reach_ok;
+  logic [SlotW-1:0] pin_cursor;
+  logic [WindowW-1:0] pin_left;
+  logic admit;
+  logic decide_expired;
+  logic decide_pinned;
+
+  assign admit = pin_state == PIN_REACH && !pin_expired && reach_ok && !unpin_pending[pin_slot];
+  assign decide_expired = pin_state == PIN_REACH && (pin_expired || (admit && pins.admit_expired));
+  assign decide_pinned = pin_state == PIN_RUN && pin_left == '0;
+  assign order_pop = decide_expired || decide_pinned;
+
+  assign pins.admit_valid = admit;
+  assign pins.admit_first = pin_first;
+  assign pins.inc_valid = pin_state == PIN_RUN;
+  assign pins.inc_slot = slot_t'(pin_cursor);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      pin_state <= PIN_IDLE;
+      reach_ok  <= 1'b0;
+    end else begin
+      reach_ok <= pin_state == PIN_REACH && $signed(pin_last - xing.collect) < RING_DEPTH;
+      case (pin_state)
+        PIN_IDLE: begin
+          if (order_count != '0) begin
+            pin_state <= PIN_REACH;
+          end
+        end
+        PIN_REACH: begin
+          if (decide_expired) begin
+            pin_state <= PIN_IDLE;
+          end else if (admit) begin
+            pin_state <= PIN_RUN;
+          end
+        end
+        PIN_RUN: begin
+          if (decide_pinned) begin
+            pin_state <= PIN_IDLE;
+          end
+        end
+        default: pin_state <= PIN_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pin_state == PIN_IDLE) begin
+      pin_slot <= order_fifo[order_head];
+      pin_first <= slot_first[order_fifo[order_head]];
+      pin_last <= slot_last[order_fifo[order_head]];
+      pin_expired <= slot_expired[order_fifo[order_head]];
+    end
+    if (pin_state == PIN_REACH) begin
+      pin_cursor <= pin_first[SlotW-1:0];
+      pin_left   <= cfg.window - 1'b1;
+    end else if (pin_state == PIN_RUN) begin
+      pin_cursor <= pin_cursor + 1'b1;
+      pin_left   <= pin_left - 1'b1;
+    end
+  end
+
+  // Unpins, one window at a time in read_done order
+  index_t unpin_fifo[MAX_TRIG];
+  index_t unpin_head;
+  index_t unpin_tail;
+  logic [TrigCountW-1:0] unpin_count;
+  logic unpin_push;
+  logic unpin_active;
+  index_t unpin_slot;
+  logic [SlotW-1:0] unpin_cursor;
+  logic [WindowW-1:0] unpin_left;
+  logic unpin_load;
+  logic unpin_end;
+  index_t done_index;
+
+  assign done_index = IndexW'(trig.read_done_slot);
+  assign unpin_push = trig.read_done && slot_pinned[done_index];
+  assign unpin_load = !unpin_active && unpin_count != '0;
+  assign unpin_end = unpin_active && unpin_left == '0;
+  assign pins.dec_valid = unpin_active;
+  assign pins.dec_slot = slot_t'(unpin_cursor);
+
+  always_ff @(posedge clk) begin
+    if (unpin_push) begin
+      unpin_fifo[unpin_tail]  <= done_index;
+      unpin_start[done_index] <= slot_first[done_index][SlotW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      unpin_head   <= '0;
+      unpin_tail   <= '0;
+      unpin_count  <= '0;
+      unpin_active <= 1'b0;
+    end else begin
+      if (unpin_push) begin
+        unpin_tail <= next_index(unpin_tail);
+      end
+      if (unpin_load) begin
+        unpin_head   <= next_index(unpin_head);
+        unpin_active <= 1'b1;
+      end else if (unpin_end) begin
+        unpin_active <= 1'b0;
+      end
+      unpin_count <= unpin_count + TrigCountW'(unpin_push) - TrigCountW'(unpin_load);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (unpin_load) begin
+      unpin_slot   <= unpin_fifo[unpin_head];
+      unpin_cursor <= unpin_start[unpin_fifo[unpin_head]];
+      unpin_left   <= cfg.window - 1'b1;
+    end else if (unpin_active) begin
+      unpin_cursor <= unpin_cursor + 1'b1;
+      unpin_left   <= unpin_left - 1'b1;
+    end
+  end
+
+  // Handoff to the matcher, one stream a class
+  index_t class_fifo[NumClasses][MAX_TRIG];
+  index_t [NumClasses-1:0] class_tail;
+  index_t [NumClasses-1:0] class_hand;
+  index_t [NumClasses-1:0] class_done;
+  logic [NumClasses-1:0][TrigCountW-1:0] class_waiting;
+  logic [NumClasses-1:0] hand_fire;
+  logic [NumClasses-1:0] class_push;
+  index_t [NumClasses-1:0] done_slot;
+  logic [NumClasses-1:0][MAX_TRIG-1:0] done_mask;
+  logic [NumClasses-1:0] trig_valid;
+  trig_rec_t [NumClasses-1:0] trig_rec;
+
+  for (genvar class_index = 0; class_index < NumClasses; class_index++) begin : g_class
+    hand_state_e hand_state;
+    index_t hand_head;
+    index_t hand_slot;
+    xing_t hand_last;
+    logic hand_expired;
+    logic hand_ready;
+
+    assign class_push[class_index] = s3_valid && s3_class == trig_class_e'(class_index);
+    assign hand_head = class_fifo[class_index][class_hand[class_index]];
+    assign hand_ready = hand_expired || $signed(hand_last - xing.sealed) < 0;
+    assign hand_fire[class_index] = trig_valid[class_index] && trig.ready[class_index];
+    assign done_slot[class_index] = class_fifo[class_index][class_done[class_index]];
+    assign done_mask[class_index] = trig.frag_done[class_index] ?
+        MAX_TRIG'(1) << done_slot[class_index] : '0;
+
+    always_ff @(posedge clk) begin
+      if (class_push[class_index]) begin
+        class_fifo[class_index][class_tail[class_index]] <= s3_slot;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        class_tail[class_index] <= '0;
+        class_hand[class_index] <= '0;
+        class_done[class_index] <= '0;
+        class_waiting[class_index] <= '0;
+        hand_state <= HAND_IDLE;
+        trig_valid[class_index] <= 1'b0;
+      end else begin
+        if (class_push[class_index]) begin
+          class_tail[class_index] <= next_index(class_tail[class_index]);
+        end
+        if (hand_fire[class_index]) begin
+          class_hand[class_index] <= next_index(class_hand[class_index]);
+        end
+        if (trig.frag_done[class_index]) begin
+          class_done[class_index] <= next_index(class_done[class_index]);
+        end
+        class_waiting[class_index] <= class_waiting[class_index] +
+            TrigCountW'(class_push[class_index]) - TrigCountW'(hand_fire[class_index]);
+
+        case (hand_state)
+          HAND_IDLE: begin
+            if (class_waiting[class_index] != '0 && slot_decided[hand_head]) begin
+              hand_state <= HAND_CHECK;
+            end
+          end
+          HAND_CHECK: begin
+            if (hand_ready) begin
+              hand_state <= HAND_OFFER;
+              trig_valid[class_index] <= 1'b1;
+            end
+          end
+          HAND_OFFER: begin
+            if (hand_fire[class_index]) begin
+              hand_state <= HAND_IDLE;
+              trig_valid[class_index] <= 1'b0;
+            end
+          end
+          default: hand_state <= HAND_IDLE;
+        endcase
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (hand_state == HAND_IDLE) begin
+        hand_slot <= hand_head;
+        hand_last <= slot_last[hand_head];
+        hand_expired <= slot_expired[hand_head];
+      end
+      if (hand_state == HAND_CHECK) begin
+        trig_rec[class_index] <= '{
+            slot: TrigIdxW'(hand_slot),
+            id: slot_id[hand_slot],
+            orbit: slot_orbit[hand_slot],
+            bcid: slot_bcid[hand_slot],
+            first: slot_first[hand_slot],
+            window: cfg.window,
+            offset: cfg.offset,
+            trig_class: trig_class_e'(class_index),
+            expired: hand_expired,
+            cmd_error: slot_error[hand_slot]
+        };
+      end
+    end
+  end
+
+  assign trig.valid = trig_valid;
+  assign trig.rec   = trig_rec;
+
+  // Per-slot state
+  logic [MAX_TRIG-1:0] alloc_mask;
+  logic [MAX_TRIG-1:0] unpin_end_mask;
+
+  assign alloc_mask = take_accept ? MAX_TRIG'(1) << free_slot : '0;
+  assign unpin_end_mask = unpin_end ? MAX_TRIG'(1) << unpin_slot : '0;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      slot_busy <= '0;
+      slot_expired <= '0;
+      slot_decided <= '0;
+      slot_pinned <= '0;
+      unpin_pending <= '0;
+    end else begin
+      slot_busy <= (slot_busy | alloc_mask) & ~done_mask[0] & ~done_mask[1];
+      unpin_pending <= unpin_pending & ~unpin_end_mask;
+      if (take_accept) begin
+        slot_decided[free_slot] <= 1'b0;
+      end
+      if (s3_valid) begin
+        slot_expired[s3_slot] <= s3_expired;
+      end
+      if (decide_expired) begin
+        slot_expired[pin_slot] <= 1'b1;
+        slot_decided[pin_slot] <= 1'b1;
+      end
+      if (decide_pinned) begin
+        slot_decided[pin_slot] <= 1'b1;
+        slot_pinned[pin_slot]  <= 1'b1;
+      end
+      if (unpin_push) begin
+        slot_pinned[done_index]   <= 1'b0;
+        unpin_pending[done_index] <= 1'b1;
+      end
+    end
+  end
+
+  // Triggers in flight
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      in_flight <= '0;
+    end else begin
+      in_flight <= in_flight + TrigCountW'(take_accept) - TrigCountW'(trig.frag_done[0]) -
+          TrigCountW'(trig.frag_done[1]);
+    end
+  end
+
+  // Events and busy
+  logic busy;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      stat.accept <= 1'b0;
+      stat.cmd_unknown <= 1'b0;
+      stat.cmd_error <= 1'b0;
+      stat.expired <= 1'b0;
+      busy <= 1'b0;
+    end else begin
+      stat.accept <= take_accept;
+      stat.cmd_unknown <= take_unknown;
+      stat.cmd_error <= s2_valid && s2_error;
+      stat.expired <= decide_expired;
+      busy <= in_flight >= cfg.trig_busy_level || quota.used_cells >= cfg.buf_busy_level ||
+          pins.held;
+    end
+  end
+
+  assign stat.in_flight = in_flight;
+  assign stat.busy = busy;
+
+  logic unused;
+  assign unused = ^{
+      cmd_tdata[CmdClassBit-1:CmdBcidLsb+BcidW],
+      cfg.active,
+      cfg.orbit_len_written,
+      cfg.late_margin,
+      cfg.spy_weight,
+      cfg.police_rate,
+      cfg.police_burst,
+      cfg.link_reserve,
+      cfg.link_cap,
+      cfg.resync,
+      xing.horizon,
+      trig.read_done_slot
+  };
+
+endmodule

@@ -1,0 +1,211 @@
+// Assertions for akt_trigger_unit
+module akt_trigger_unit_checker
+  import akt_pkg::*;
+#(
+    parameter int RING_DEPTH = 512,
+    parameter int MAX_TRIG = 16,
+    localparam int SlotW = $clog2(RING_DEPTH),
+    localparam int IndexW = $clog2(MAX_TRIG)
+) (
+    input logic clk,
+    input logic rst,
+    input logic run,
+    input logic [WindowW-1:0] window,
+    input xing_t sealed,
+    input xing_t collect,
+    input logic cmd_tvalid,
+    input logic cmd_tready,
+    input logic [63:0] cmd_tdata,
+    input logic take_accept,
+    input logic [IndexW-1:0] free_slot,
+    input logic [TrigCountW-1:0] in_flight,
+    input logic [TrigCountW-1:0] order_count,
+    input logic [TrigCountW-1:0] unpin_count,
+    input logic stat_accept,
+    input logic stat_cmd_unknown,
+    input logic [NumClasses-1:0] trig_valid,
+    input logic [NumClasses-1:0] trig_ready,
+    input trig_rec_t [NumClasses-1:0] trig_rec,
+    input logic read_done,
+    input logic [IndexW-1:0] read_done_slot,
+    input logic [NumClasses-1:0] frag_done,
+    input logic [NumClasses-1:0][IndexW-1:0] done_slot,
+    input logic admit_valid,
+    input logic admit_expired,
+    input logic [SlotW-1:0] admit_slot,
+    input xing_t pin_last,
+    input logic inc_valid,
+    input logic [SlotW-1:0] inc_slot
+);
+
+  localparam int SeqW = 16;
+
+  // Command stream
+  a_tready_idle :
+  assert property (@(posedge clk) rst || !run |-> !cmd_tready);
+
+  a_tready_full :
+  assert property (@(posedge clk) disable iff (rst)
+      in_flight >= TrigCountW'(MAX_TRIG) |-> !cmd_tready);
+
+  a_take_only_ready :
+  assert property (@(posedge clk) disable iff (rst) take_accept |-> cmd_tvalid && cmd_tready);
+
+  a_events_after_transfer :
+  assert property (@(posedge clk) disable iff (rst) stat_accept || stat_cmd_unknown |-> $past(
+      cmd_tvalid && cmd_tready
+  ));
+
+  a_source_holds :
+  assert property (@(posedge clk) disable iff (rst)
+      cmd_tvalid && !cmd_tready |=> cmd_tvalid && $stable(
+      cmd_tdata
+  ));
+
+  // Occupancy
+  a_in_flight_max :
+  assert property (@(posedge clk) disable iff (rst) in_flight <= TrigCountW'(MAX_TRIG));
+
+  a_order_max :
+  assert property (@(posedge clk) disable iff (rst) order_count <= TrigCountW'(MAX_TRIG));
+
+  a_unpin_max :
+  assert property (@(posedge clk) disable iff (rst) unpin_count <= TrigCountW'(MAX_TRIG));
+
+  // Pins only within one lap of g, first pin right after the admission
+  a_admit_reach :
+  assert property (@(posedge clk) disable iff (rst) admit_valid |-> $signed(
+      pin_last - collect
+  ) < RING_DEPTH);
+
+  a_first_pin :
+  assert property (@(posedge clk) disable iff (rst)
+      admit_valid && !admit_expired |=> inc_valid && inc_slot == $past(
+      admit_slot
+  ));
+
+  // Every accepted trigger is handed off once, in order within its class,
+  // and leaves only after its handoff
+  logic [MAX_TRIG-1:0] live;
+  logic [MAX_TRIG-1:0] handed;
+  logic [SeqW-1:0] seq[MAX_TRIG];
+  logic [SeqW-1:0] seq_next;
+  logic [NumClasses-1:0][SeqW-1:0] seq_last;
+  logic [NumClasses-1:0] seq_seen;
+  logic [NumClasses-1:0][TrigCountW-1:0] outstanding;
+  logic [NumClasses-1:0] hand_fire;
+
+  assign hand_fire = trig_valid & trig_ready;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      live <= '0;
+      handed <= '0;
+      seq_next <= '0;
+      seq_seen <= '0;
+      outstanding <= '0;
+    end else begin
+      for (int class_index = 0; class_index < NumClasses; class_index++) begin
+        if (hand_fire[class_index]) begin
+          handed[IndexW'(trig_rec[class_index].slot)] <= 1'b1;
+          seq_last[class_index] <= seq[IndexW'(trig_rec[class_index].slot)];
+          seq_seen[class_index] <= 1'b1;
+        end
+        if (frag_done[class_index]) begin
+          live[done_slot[class_index]]   <= 1'b0;
+          handed[done_slot[class_index]] <= 1'b0;
+        end
+        outstanding[class_index] <= outstanding[class_index] +
+            TrigCountW'(hand_fire[class_index]) - TrigCountW'(frag_done[class_index]);
+      end
+      if (take_accept) begin
+        live[free_slot] <= 1'b1;
+        handed[free_slot] <= 1'b0;
+        seq[free_slot] <= seq_next;
+        seq_next <= seq_next + 1'b1;
+      end
+    end
+  end
+
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (rst) take_accept |-> !live[free_slot]);
+
+  a_read_done_handed :
+  assert property (@(posedge clk) disable iff (rst) read_done |-> handed[read_done_slot]);
+
+  for (genvar class_index = 0; class_index < NumClasses; class_index++) begin : g_class
+    logic [IndexW-1:0] rec_slot;
+    trig_class_e rec_class;
+    logic rec_expired;
+    xing_t rec_first;
+
+    assign rec_slot = IndexW'(trig_rec[class_index].slot);
+    assign rec_class = trig_rec[class_index].trig_class;
+    assign rec_expired = trig_rec[class_index].expired;
+    assign rec_first = trig_rec[class_index].first;
+
+    a_trig_stable :
+    assert property (@(posedge clk) disable iff (rst)
+        trig_valid[class_index] && !trig_ready[class_index] |=> trig_valid[class_index] &&
+        $stable(
+        trig_rec[class_index]
+    ));
+
+    a_hand_once :
+    assert property (@(posedge clk) disable iff (rst)
+        hand_fire[class_index] |-> live[rec_slot] && !handed[rec_slot] &&
+        rec_class == trig_class_e'(class_index));
+
+    a_hand_order :
+    assert property (@(posedge clk) disable iff (rst)
+        hand_fire[class_index] && seq_seen[class_index] |-> $signed(
+        seq[rec_slot] - seq_last[class_index]
+    ) > 0);
+
+    a_hand_complete :
+    assert property (@(posedge clk) disable iff (rst)
+        trig_valid[class_index] && !rec_expired |-> $signed(
+        rec_first + XingW'(window) - 1'b1 - sealed
+    ) < 0);
+
+    a_done_after_hand :
+    assert property (@(posedge clk) disable iff (rst)
+        frag_done[class_index] |-> outstanding[class_index] != '0 && handed[done_slot[class_index]]);
+  end
+
+endmodule
+
+bind akt_trigger_unit akt_trigger_unit_checker #(
+    .RING_DEPTH(RING_DEPTH),
+    .MAX_TRIG  (MAX_TRIG)
+) u_checker (
+    .clk(clk),
+    .rst(rst),
+    .run(cfg.run),
+    .window(cfg.window),
+    .sealed(xing.sealed),
+    .collect(xing.collect),
+    .cmd_tvalid(cmd_tvalid),
+    .cmd_tready(cmd_tready),
+    .cmd_tdata(cmd_tdata),
+    .take_accept(take_accept),
+    .free_slot(free_slot),
+    .in_flight(in_flight),
+    .order_count(order_count),
+    .unpin_count(unpin_count),
+    .stat_accept(stat.accept),
+    .stat_cmd_unknown(stat.cmd_unknown),
+    .trig_valid(trig.valid),
+    .trig_ready(trig.ready),
+    .trig_rec(trig.rec),
+    .read_done(trig.read_done),
+    .read_done_slot(done_index),
+    .frag_done(trig.frag_done),
+    .done_slot(done_slot),
+    .admit_valid(pins.admit_valid),
+    .admit_expired(pins.admit_expired),
+    .admit_slot(pins.admit_first[SlotW-1:0]),
+    .pin_last(pin_last),
+    .inc_valid(pins.inc_valid),
+    .inc_slot(pins.inc_slot[SlotW-1:0])
+);
