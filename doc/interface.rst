@@ -482,14 +482,16 @@ holding the buffer past its retention.
 Registers
 ---------
 
-The registers are 32 bits wide at 4-byte aligned addresses. A write must have
-all four strobes set; any other strobe pattern gets SLVERR and changes
-nothing. Reserved bits read 0 and are ignored on write. A read or write of an
-unmapped address gets SLVERR, and a read returns 0 with it. Writes to
-read-only registers get SLVERR. A write of an out-of-range value gets SLVERR
-and changes nothing. Geometry registers can be written only while
-``STATUS.IDLE`` is set; a write at any other time gets SLVERR and changes
-nothing. Responses come in request order.
+The registers are 32 bits wide at 4-byte aligned addresses, and the low two
+address bits are ignored. A write must have all four strobes set; any other
+strobe pattern gets SLVERR and changes nothing. Reserved bits read 0. A write
+that sets a bit outside the register's fields, or an out-of-range value, gets
+SLVERR. A read or write of an unmapped address gets SLVERR, and a read
+returns 0 with it. Writes to read-only registers get SLVERR. Geometry
+registers can be written only while ``STATUS.IDLE`` is set; a write at any
+other time gets SLVERR. A write that gets SLVERR changes nothing at all, so a
+refused CTRL write with COUNTER_CLEAR set clears no counter. Responses come
+in request order, a read one cycle after its address is taken.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -659,9 +661,9 @@ already enabled, or 0 while idle, is accepted and changes nothing.
 Counters
 ~~~~~~~~
 
-Counters are 32 bits and saturate at 0xFFFFFFFF. COUNTER_CLEAR sets every
-counter to 0; an event in the same cycle as the clear is lost, so the counter
-reads 0.
+Counters are 32 bits and saturate at 0xFFFFFFFF. A read shows the events up
+to two cycles before it. COUNTER_CLEAR sets every counter to 0; an event in
+the same cycle as the clear is lost, so the counter reads 0.
 
 .. list-table:: Global counters (0x100 + 4k)
    :header-rows: 1
