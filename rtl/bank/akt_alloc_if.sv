@@ -1,0 +1,97 @@
+// Bank front end to cell allocator
+interface akt_alloc_if;
+  import akt_pkg::*;
+
+  // Open-list table, looked up and updated for the word in the decide stage.
+  // Builds with fewer links leave the top bits of the link index unused.
+  // verilator lint_off UNUSEDSIGNAL
+  link_idx_t link;
+  // verilator lint_on UNUSEDSIGNAL
+  dir_entry_t entry;
+  logic append;
+  logic drop;
+  logic close;
+
+  // Prefetched free cells
+  logic free_valid;
+  cell_t free_cell;
+  logic free_pending;
+
+  // Splice handed on from the collector
+  logic splice_valid;
+  logic splice_ready;
+  cell_t splice_head;
+  cell_t splice_tail;
+  logic [ListCountW-1:0] splice_count;
+
+  // Link RAM ports taken by the front end in this cycle
+  logic front_read;
+  cell_t front_read_cell;
+  logic front_write;
+  cell_t front_write_cell;
+
+  // Link RAM ports asked for by the allocator, granted by construction
+  logic link_re;
+  cell_t link_raddr;
+  logic link_we;
+  cell_t link_waddr;
+  cell_t link_wdata;
+  cell_t link_rdata;
+
+  // Free-list reads need the read port ahead of walks
+  logic pop_urgent;
+
+  modport frontend(
+      output link,
+      input entry,
+      output append,
+      output drop,
+      output close,
+      input free_valid,
+      input free_cell,
+      input free_pending,
+      output splice_valid,
+      input splice_ready,
+      output splice_head,
+      output splice_tail,
+      output splice_count,
+      output front_read,
+      output front_read_cell,
+      output front_write,
+      output front_write_cell,
+      input link_re,
+      input link_raddr,
+      input link_we,
+      input link_waddr,
+      input link_wdata,
+      output link_rdata,
+      input pop_urgent
+  );
+
+  modport allocator(
+      input link,
+      output entry,
+      input append,
+      input drop,
+      input close,
+      output free_valid,
+      output free_cell,
+      output free_pending,
+      input splice_valid,
+      output splice_ready,
+      input splice_head,
+      input splice_tail,
+      input splice_count,
+      input front_read,
+      input front_read_cell,
+      input front_write,
+      input front_write_cell,
+      output link_re,
+      output link_raddr,
+      output link_we,
+      output link_waddr,
+      output link_wdata,
+      input link_rdata,
+      output pop_urgent
+  );
+endinterface

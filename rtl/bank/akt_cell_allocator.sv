@@ -1,0 +1,231 @@
+// Cell allocator of one bank. Free cells come first from a never-used
+// pointer that sweeps the bank once after reset, then from the free list
+// threaded through the link RAM, and wait in a small prefetch queue for the
+// write path. The open-list table keeps head, tail, count and drop state of
+// each link's list until its marker closes it.
+module akt_cell_allocator
+  import akt_pkg::*;
+#(
+    parameter int NUM_LINKS = 16
+) (
+    input logic clk,
+    input logic rst,
+    akt_alloc_if.allocator alloc
+);
+
+  localparam int LinkSelW = $clog2(NUM_LINKS);
+  localparam int FreeCountW = $clog2(BankCells) + 1;
+  localparam int PrefetchDepth = 4;
+  localparam int PrefetchIdxW = $clog2(PrefetchDepth);
+  localparam int PrefetchCountW = PrefetchIdxW + 1;
+  // Row of a cell in the packed link RAM
+  localparam int LinkRowW = 9;
+
+  typedef logic [FreeCountW-1:0] free_count_t;
+
+  // Open-list table
+  cell_t list_head_q[NUM_LINKS];
+  cell_t list_tail_q[NUM_LINKS];
+  logic [ListCountW-1:0] list_count_q[NUM_LINKS];
+  logic [DropW-1:0] list_dropped_q[NUM_LINKS];
+  logic list_truncated_q[NUM_LINKS];
+
+  // Free list
+  cell_t free_head_q;
+  logic head_pending_q;
+  cell_t free_tail_q;
+  free_count_t free_count_q;
+  free_count_t never_used_q;
+
+  // Pending splice
+  logic splice_valid_q;
+  cell_t splice_head_q;
+  cell_t splice_tail_q;
+  logic [ListCountW-1:0] splice_count_q;
+
+  // Prefetch queue
+  cell_t prefetch_q[PrefetchDepth];
+  logic [PrefetchIdxW-1:0] prefetch_read_q;
+  logic [PrefetchIdxW-1:0] prefetch_write_q;
+  logic [PrefetchCountW-1:0] prefetch_count_q;
+
+  logic pop_urgent_q;
+
+  logic [LinkSelW-1:0] link_sel;
+  cell_t head;
+  logic fresh_left;
+  logic prefetch_room;
+  logic write_blocked;
+  logic splice_write;
+  logic splice_done;
+  logic write_valid;
+  cell_t write_cell;
+  logic row_clash;
+  logic read_pop;
+  logic pop_list;
+  logic pop_fresh;
+  logic pop_read;
+  logic [PrefetchCountW-1:0] prefetch_count_next;
+  free_count_t never_used_next;
+  free_count_t free_count_next;
+
+  // Table lookup
+  assign link_sel = alloc.link[LinkSelW-1:0];
+
+  always_comb begin
+    alloc.entry = '0;
+    alloc.entry.head = list_head_q[link_sel];
+    alloc.entry.tail = list_tail_q[link_sel];
+    alloc.entry.count = list_count_q[link_sel];
+    alloc.entry.dropped = list_dropped_q[link_sel];
+    alloc.entry.flags.truncated = list_truncated_q[link_sel];
+  end
+
+  // Table update
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int i = 0; i < NUM_LINKS; i++) begin
+        list_head_q[i] <= '0;
+        list_tail_q[i] <= '0;
+        list_count_q[i] <= '0;
+        list_dropped_q[i] <= '0;
+        list_truncated_q[i] <= 1'b0;
+      end
+    end else if (alloc.close) begin
+      list_head_q[link_sel] <= '0;
+      list_tail_q[link_sel] <= '0;
+      list_count_q[link_sel] <= '0;
+      list_dropped_q[link_sel] <= '0;
+      list_truncated_q[link_sel] <= 1'b0;
+    end else if (alloc.append) begin
+      if (list_count_q[link_sel] == '0) begin
+        list_head_q[link_sel] <= alloc.free_cell;
+      end
+      list_tail_q[link_sel]  <= alloc.free_cell;
+      list_count_q[link_sel] <= list_count_q[link_sel] + 1'b1;
+    end else if (alloc.drop) begin
+      if (list_dropped_q[link_sel] != '1) begin
+        list_dropped_q[link_sel] <= list_dropped_q[link_sel] + 1'b1;
+      end
+      list_truncated_q[link_sel] <= 1'b1;
+    end
+  end
+
+  // Free-list head, straight from the link RAM after a pop read
+  assign head = head_pending_q ? alloc.link_rdata : free_head_q;
+  assign fresh_left = never_used_q != free_count_t'(BankCells);
+  assign prefetch_room = prefetch_count_q != PrefetchCountW'(PrefetchDepth);
+
+  // Splice. It writes link[free tail] unless the free list is empty, and
+  // gives way to the front end's write and to a walk read of the same row.
+  assign write_blocked = alloc.front_write ||
+      (alloc.front_read && alloc.front_read_cell[LinkRowW-1:0] == free_tail_q[LinkRowW-1:0] &&
+       alloc.front_read_cell != free_tail_q);
+  assign splice_write = splice_valid_q && free_count_q != '0 && !write_blocked;
+  assign splice_done = splice_valid_q && (free_count_q == '0 || !write_blocked);
+
+  assign write_valid = alloc.front_write || splice_write;
+  assign write_cell = alloc.front_write ? alloc.front_write_cell : free_tail_q;
+  assign row_clash = write_valid && write_cell[LinkRowW-1:0] == head[LinkRowW-1:0] &&
+      write_cell != head;
+
+  // Pop. The last cell of the free list is popped without a read, except
+  // when a splice writes its link in the same cycle; the link RAM then
+  // bypasses the new head to us.
+  assign read_pop = free_count_q > free_count_t'(1) || (free_count_q == free_count_t'(1) && splice_write);
+  assign pop_fresh = prefetch_room && fresh_left;
+  assign pop_list = prefetch_room && !fresh_left &&
+      (read_pop ? !alloc.front_read && !row_clash : free_count_q == free_count_t'(1));
+  assign pop_read = pop_list && read_pop;
+
+  assign alloc.link_re = pop_read;
+  assign alloc.link_raddr = head;
+  assign alloc.link_we = splice_write;
+  assign alloc.link_waddr = free_tail_q;
+  assign alloc.link_wdata = splice_head_q;
+
+  assign alloc.splice_ready = !splice_valid_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      free_head_q <= '0;
+      head_pending_q <= 1'b0;
+      free_tail_q <= '0;
+      free_count_q <= '0;
+      never_used_q <= '0;
+      splice_valid_q <= 1'b0;
+    end else begin
+      never_used_q <= never_used_next;
+
+      if (splice_done && free_count_q == '0) begin
+        free_head_q <= splice_head_q;
+        head_pending_q <= 1'b0;
+      end else if (pop_list) begin
+        head_pending_q <= pop_read;
+      end else if (head_pending_q) begin
+        free_head_q <= alloc.link_rdata;
+        head_pending_q <= 1'b0;
+      end
+
+      if (splice_done) begin
+        free_tail_q <= splice_tail_q;
+      end
+      free_count_q <= free_count_next;
+
+      if (alloc.splice_valid && !splice_valid_q) begin
+        splice_valid_q <= 1'b1;
+      end else if (splice_done) begin
+        splice_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc.splice_valid && !splice_valid_q) begin
+      splice_head_q  <= alloc.splice_head;
+      splice_tail_q  <= alloc.splice_tail;
+      splice_count_q <= alloc.splice_count;
+    end
+  end
+
+  assign free_count_next = free_count_q - free_count_t'(pop_list) +
+      (splice_done ? free_count_t'(splice_count_q) : '0);
+
+  // Prefetch queue
+  assign never_used_next = never_used_q + free_count_t'(pop_fresh);
+  assign prefetch_count_next = prefetch_count_q + PrefetchCountW'(pop_fresh || pop_list) -
+      PrefetchCountW'(alloc.append);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      prefetch_read_q <= '0;
+      prefetch_write_q <= '0;
+      prefetch_count_q <= '0;
+      pop_urgent_q <= 1'b0;
+    end else begin
+      if (pop_fresh || pop_list) begin
+        prefetch_write_q <= prefetch_write_q + 1'b1;
+      end
+      if (alloc.append) begin
+        prefetch_read_q <= prefetch_read_q + 1'b1;
+      end
+      prefetch_count_q <= prefetch_count_next;
+      pop_urgent_q <= prefetch_count_next < PrefetchCountW'(2) &&
+          never_used_next == free_count_t'(BankCells) && free_count_next > free_count_t'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop_fresh) begin
+      prefetch_q[prefetch_write_q] <= never_used_q[CellW-1:0];
+    end else if (pop_list) begin
+      prefetch_q[prefetch_write_q] <= head;
+    end
+  end
+
+  assign alloc.free_valid = prefetch_count_q != '0;
+  assign alloc.free_cell = prefetch_q[prefetch_read_q];
+  assign alloc.free_pending = fresh_left || free_count_q != '0 || splice_valid_q;
+  assign alloc.pop_urgent = pop_urgent_q;
+
+endmodule
