@@ -63,4 +63,212 @@ module akt_top #(
     output logic busy
 );
 
+  import akt_pkg::*;
+
+  // Data-path reset, registered so that it leaves a flop
+  logic datapath_rst;
+
+  // Unit interfaces
+  akt_cfg_if #(.NUM_LINKS(NUM_LINKS)) cfg ();
+  akt_xing_if xing ();
+  akt_stat_if #(.NUM_LINKS(NUM_LINKS)) stat ();
+  akt_lane_if #(.NUM_LINKS(NUM_LINKS)) lanes ();
+  akt_net_if #(.NUM_PORTS(NUM_LINKS)) queue_net ();
+  akt_net_if #(.NUM_PORTS(NUM_LINKS)) bank_net ();
+  akt_quota_if #(.NUM_BANKS(NUM_LINKS)) quota ();
+  akt_dir_wr_if #(.NUM_BANKS(NUM_LINKS)) dir_wr ();
+  akt_dir_rd_if #(.NUM_BANKS(NUM_LINKS)) match_rd ();
+  akt_dir_rd_if #(.NUM_BANKS(NUM_LINKS)) collect_rd ();
+  akt_walk_if #(.NUM_BANKS(NUM_LINKS)) walk ();
+  akt_splice_if #(.NUM_BANKS(NUM_LINKS)) splice ();
+  akt_pin_if pins ();
+  akt_trig_if trig ();
+  akt_frag_if frag ();
+
+  always_ff @(posedge clk) begin
+    datapath_rst <= rst || !cfg.active;
+  end
+
+  // Registers and counters
+  akt_regs #(
+      .NUM_LINKS(NUM_LINKS),
+      .RING_DEPTH(RING_DEPTH),
+      .MAX_TRIG(MAX_TRIG)
+  ) u_regs (
+      .clk(clk),
+      .rst(rst),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr(s_axil_awaddr),
+      .s_axil_awprot(s_axil_awprot),
+      .s_axil_wvalid(s_axil_wvalid),
+      .s_axil_wready(s_axil_wready),
+      .s_axil_wdata(s_axil_wdata),
+      .s_axil_wstrb(s_axil_wstrb),
+      .s_axil_bvalid(s_axil_bvalid),
+      .s_axil_bready(s_axil_bready),
+      .s_axil_bresp(s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr(s_axil_araddr),
+      .s_axil_arprot(s_axil_arprot),
+      .s_axil_rvalid(s_axil_rvalid),
+      .s_axil_rready(s_axil_rready),
+      .s_axil_rdata(s_axil_rdata),
+      .s_axil_rresp(s_axil_rresp),
+      .cfg(cfg.regs),
+      .xing(xing.reader),
+      .stat(stat.regs),
+      .quota(quota.reader)
+  );
+
+  // Link ingress
+  akt_link_ingress #(
+      .NUM_LINKS(NUM_LINKS)
+  ) u_link_ingress (
+      .clk(clk),
+      .rst(rst),
+      .datapath_rst(datapath_rst),
+      .xing_strobe(xing_strobe),
+      .xing_bc0(xing_bc0),
+      .link_valid(link_valid),
+      .link_header(link_header),
+      .link_error(link_error),
+      .link_data(link_data),
+      .cfg(cfg.unit),
+      .xing(xing.ingress),
+      .lanes(lanes.source),
+      .stat(stat.ingress)
+  );
+
+  // Ingress queues and steering
+  akt_ingress_queues #(
+      .NUM_LINKS (NUM_LINKS),
+      .RING_DEPTH(RING_DEPTH)
+  ) u_ingress_queues (
+      .clk(clk),
+      .rst(datapath_rst),
+      .cfg(cfg.unit),
+      .xing(xing.reader),
+      .lanes(lanes.sink),
+      .net(queue_net.source),
+      .stat(stat.queues)
+  );
+
+  // Distribution network
+  akt_network #(
+      .NUM_PORTS(NUM_LINKS)
+  ) u_network (
+      .clk(clk),
+      .rst(datapath_rst),
+      .in_ports(queue_net.sink),
+      .out_ports(bank_net.source)
+  );
+
+  // Banks
+  akt_banks #(
+      .NUM_BANKS (NUM_LINKS),
+      .RING_DEPTH(RING_DEPTH)
+  ) u_banks (
+      .clk(clk),
+      .rst(datapath_rst),
+      .net(bank_net.sink),
+      .quota(quota.bank),
+      .dir_wr(dir_wr.bank),
+      .walk(walk.bank),
+      .splice(splice.bank),
+      .stat(stat.banks)
+  );
+
+  akt_buffer_manager #(
+      .NUM_BANKS(NUM_LINKS)
+  ) u_buffer_manager (
+      .clk(clk),
+      .rst(datapath_rst),
+      .cfg(cfg.unit),
+      .quota(quota.manager)
+  );
+
+  // Crossing directory and collector
+  akt_crossing_directory #(
+      .NUM_BANKS (NUM_LINKS),
+      .RING_DEPTH(RING_DEPTH)
+  ) u_crossing_directory (
+      .clk(clk),
+      .rst(datapath_rst),
+      .cfg(cfg.unit),
+      .xing(xing.directory),
+      .dir_wr(dir_wr.directory),
+      .match_rd(match_rd.directory),
+      .collect_rd(collect_rd.directory),
+      .pins(pins.directory)
+  );
+
+  akt_garbage_collector #(
+      .NUM_BANKS (NUM_LINKS),
+      .RING_DEPTH(RING_DEPTH)
+  ) u_garbage_collector (
+      .clk(clk),
+      .rst(datapath_rst),
+      .cfg(cfg.unit),
+      .xing(xing.collector),
+      .dir_rd(collect_rd.client),
+      .splice(splice.collector),
+      .quota(quota.collector),
+      .pins(pins.collector)
+  );
+
+  // Triggers
+  akt_trigger_unit #(
+      .NUM_LINKS (NUM_LINKS),
+      .RING_DEPTH(RING_DEPTH),
+      .MAX_TRIG  (MAX_TRIG)
+  ) u_trigger_unit (
+      .clk(clk),
+      .rst(datapath_rst),
+      .cfg(cfg.unit),
+      .xing(xing.reader),
+      .cmd_tvalid(cmd_tvalid),
+      .cmd_tready(cmd_tready),
+      .cmd_tdata(cmd_tdata),
+      .pins(pins.trigger),
+      .quota(quota.reader),
+      .trig(trig.trigger),
+      .stat(stat.trigger)
+  );
+
+  // Matcher and fragment builder
+  akt_matcher #(
+      .NUM_LINKS (NUM_LINKS),
+      .RING_DEPTH(RING_DEPTH)
+  ) u_matcher (
+      .clk(clk),
+      .rst(datapath_rst),
+      .cfg(cfg.unit),
+      .trig(trig.matcher),
+      .dir_rd(match_rd.client),
+      .walk(walk.matcher),
+      .frag(frag.matcher)
+  );
+
+  akt_fragment_builder u_fragment_builder (
+      .clk(clk),
+      .rst(datapath_rst),
+      .frag(frag.builder),
+      .trig(trig.builder),
+      .stat(stat.builder),
+      .phys_tvalid(phys_tvalid),
+      .phys_tready(phys_tready),
+      .phys_tdata(phys_tdata),
+      .phys_tkeep(phys_tkeep),
+      .phys_tlast(phys_tlast),
+      .spy_tvalid(spy_tvalid),
+      .spy_tready(spy_tready),
+      .spy_tdata(spy_tdata),
+      .spy_tkeep(spy_tkeep),
+      .spy_tlast(spy_tlast)
+  );
+
+  assign busy = stat.busy;
+
 endmodule
