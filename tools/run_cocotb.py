@@ -30,6 +30,9 @@ def main():
                         help="module whose two-state registers start random")
     parser.add_argument("--plusarg", action="append", default=[])
     parser.add_argument("--timeout", type=int, default=3000, help="wall-clock seconds")
+    parser.add_argument("--name", default=None, help="run name in the known-failure list")
+    parser.add_argument("--known", default=None,
+                        help="list of known failures: run name, test name or *, reason")
     args = parser.parse_args()
 
     build = pathlib.Path(args.build).resolve()
@@ -64,36 +67,54 @@ def main():
     if args.random_init:
         command += ["--two-state=random:" + str(args.seed), "--two-state-module", args.random_init]
 
+    known = set()
+    if args.known and args.name and pathlib.Path(args.known).exists():
+        for line in pathlib.Path(args.known).read_text().splitlines():
+            words = line.split("#")[0].split()
+            if len(words) >= 2 and words[0] == args.name:
+                known.add(words[1])
+
+    def judge(names_failed, passed, reason=None):
+        """Split failures into known ones and new ones, and print the closing lines."""
+        if reason:
+            print(f"{args.module}: {reason}")
+        new = [name for name in names_failed if name not in known and "*" not in known]
+        listed = [name for name in names_failed if name not in new]
+        for name in listed:
+            print(f"KNOWN FAILURE {args.name} {name}")
+        for name in sorted(known - set(names_failed) - {"*"}):
+            print(f"LISTED AS KNOWN BUT DID NOT FAIL {args.name} {name}")
+        if listed:
+            print(f"{args.module}: {len(listed)} known failures")
+        print(f"{args.module}: {passed} passed, {len(new)} failed")
+        return 0 if not new else 1
+
     try:
         run = subprocess.run(command, cwd=build, env=env, timeout=args.timeout)
     except subprocess.TimeoutExpired:
-        print(f"{args.module}: wall-clock time-out after {args.timeout} s")
-        print(f"{args.module}: 0 passed, 1 failed")
-        return 1
+        return judge(["*"], 0, f"wall-clock time-out after {args.timeout} s")
 
     if not results.exists():
-        print(f"{args.module}: simulator exited {run.returncode} without results")
-        print(f"{args.module}: 0 passed, 1 failed")
-        return 1
+        return judge(["*"], 0, f"simulator exited {run.returncode} without results")
 
-    passed = failed = 0
+    passed = 0
+    failed = []
     for case in ElementTree.parse(results).getroot().iter("testcase"):
+        name = case.get("name")
         if case.find("failure") is not None or case.find("error") is not None:
-            failed += 1
-            print(f"FAIL {case.get('classname')}.{case.get('name')}")
+            failed.append(name)
+            print(f"FAIL {case.get('classname')}.{name}")
         elif case.find("skipped") is not None:
-            failed += 1
-            print(f"SKIPPED (counted as a failure) {case.get('classname')}.{case.get('name')}")
+            failed.append(name)
+            print(f"SKIPPED (counted as a failure) {case.get('classname')}.{name}")
         else:
             passed += 1
-    if passed + failed == 0:
-        print(f"{args.module}: no test ran")
-        failed = 1
-    if run.returncode != 0 and failed == 0:
-        print(f"{args.module}: simulator exited {run.returncode}")
-        failed = 1
-    print(f"{args.module}: {passed} passed, {failed} failed")
-    return 0 if failed == 0 else 1
+    if passed + len(failed) == 0:
+        return judge(["*"], 0, "no test ran")
+    if run.returncode != 0 and not failed:
+        # A failed assertion ends the run without a failed test case
+        return judge(["*"], passed, f"simulator exited {run.returncode}")
+    return judge(failed, passed)
 
 
 if __name__ == "__main__":
