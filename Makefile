@@ -11,6 +11,7 @@ RUMUR ?= rumur
 CC ?= cc
 TEST_TIMEOUT ?= 600
 MODEL_TIMEOUT ?= 300
+KNOWN_FAILURES ?= dv/known_failures.txt
 
 include tools/tools.mk
 
@@ -116,7 +117,8 @@ run/$(1)/$(call line_word,$(3),1):
 	@{ ( $$(call check_lists,$(2)sim.f) ) && \
 	  $(COCOTB_RUN) --top $(call line_word,$(3),2) --module $(call line_word,$(3),3) \
 	  --module-dir $(2) --build $(BUILD)/test/$(1)/$(call line_word,$(3),1) -f $(2)sim.f \
-	  --timeout $(TEST_TIMEOUT) $(call line_rest,$(3)); } \
+	  --timeout $(TEST_TIMEOUT) --name $(1)/$(call line_word,$(3),1) --known $(KNOWN_FAILURES) \
+	  $(call line_rest,$(3)); } \
 	  > $(BUILD)/test/$(1)/$(call line_word,$(3),1)/log.txt 2>&1; \
 	  echo $$$$? > $(BUILD)/test/$(1)/$(call line_word,$(3),1)/rc.txt
 	@echo "$(1)/$(call line_word,$(3),1): $$$$(tail -n 1 $(BUILD)/test/$(1)/$(call line_word,$(3),1)/log.txt)"
@@ -138,8 +140,10 @@ $(foreach dir,$(addsuffix /,$(patsubst %/,%,$(TEST_DIRS))),$(if $(wildcard $(dir
 
 test: $(addprefix run/,$(TEST_RUNS))
 	@mkdir -p $(BUILD)/test
-	@passed=0; failed=0; \
+	@passed=0; failed=0; known=0; \
 	for run in $(TEST_RUNS); do \
+	  k=$$(sed -n -E 's/^[^ ]+: ([0-9]+) known failures$$/\1/p' $(BUILD)/test/$$run/log.txt 2>/dev/null | tail -n 1); \
+	  known=$$((known + $${k:-0})); \
 	  line=$$(grep -E '^[^ ]+: [0-9]+ passed, [0-9]+ failed$$' $(BUILD)/test/$$run/log.txt 2>/dev/null | tail -n 1); \
 	  rc=$$(cat $(BUILD)/test/$$run/rc.txt 2>/dev/null || echo 1); \
 	  if [ -z "$$line" ]; then p=0; f=1; \
@@ -148,6 +152,7 @@ test: $(addprefix run/,$(TEST_RUNS))
 	  echo "$$run: $$p passed, $$f failed"; \
 	  passed=$$((passed + p)); failed=$$((failed + f)); \
 	done; \
+	if [ $$known -gt 0 ]; then echo "$$known known failures, listed in $(KNOWN_FAILURES)"; fi; \
 	echo "$$passed passed, $$failed failed" | tee $(BUILD)/test/summary.txt; \
 	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
 
