@@ -1,0 +1,204 @@
+"""Comparison of observed fragments and counters with the model's expectations."""
+
+from akt_regs import (EXCUSING, FIELD_MAX, FRAG_MAGIC, GLOBAL_COUNTERS, LINK_COUNTERS, TRUNCATED, flag_names,
+                      split_header, split_link_word)
+
+
+def beats_to_words(beats):
+    """Unpack (tdata, tkeep, tlast) beats into 32-bit words; returns words and packing errors."""
+    words = []
+    errors = []
+    for index, (tdata, tkeep, tlast) in enumerate(beats):
+        last = index == len(beats) - 1
+        if bool(tlast) != last:
+            errors.append(f"beat {index}: tlast {tlast} on {'the last' if last else 'an inner'} beat")
+        if tkeep == 0xFF:
+            words += [tdata & 0xFFFFFFFF, (tdata >> 32) & 0xFFFFFFFF]
+        elif tkeep == 0x0F and last:
+            words.append(tdata & 0xFFFFFFFF)
+        else:
+            errors.append(f"beat {index}: tkeep {tkeep:#04x}")
+            words += [tdata & 0xFFFFFFFF, (tdata >> 32) & 0xFFFFFFFF]
+    return words, errors
+
+
+def words_to_beats(words):
+    beats = []
+    for index in range(0, len(words), 2):
+        pair = words[index:index + 2]
+        last = index + 2 >= len(words)
+        if len(pair) == 2:
+            beats.append((pair[0] | (pair[1] << 32), 0xFF, int(last)))
+        else:
+            beats.append((pair[0], 0x0F, 1))
+    return beats
+
+
+def split_fragment(words, num_links):
+    """Split a fragment's words into its header and per-link (word, hits); None where it is malformed."""
+    if len(words) < 4:
+        return None, None, [f"fragment of {len(words)} words"]
+    header = split_header(words)
+    links = []
+    errors = []
+    position = 4
+    if header["expired"]:
+        if len(words) != 4:
+            errors.append(f"expired fragment has {len(words)} words")
+        return header, links, errors
+    for link in range(num_links):
+        if position >= len(words):
+            errors.append(f"fragment ends before link {link}")
+            return header, None, errors
+        fields = split_link_word(words[position])
+        hits = words[position + 1:position + 1 + fields["count"]]
+        if len(hits) != fields["count"]:
+            errors.append(f"link {link}: count {fields['count']} runs past the end")
+            return header, None, errors
+        links.append((words[position], hits))
+        position += 1 + fields["count"]
+    if position != len(words):
+        errors.append(f"{len(words) - position} words after the last link")
+    return header, links, errors
+
+
+def check_fragment(expectation, words, num_links, decode=None):
+    """Return a list of mismatch lines; empty when the fragment is as expected."""
+    trigger = expectation.trigger
+    problems = []
+    header, links, errors = split_fragment(words, num_links)
+    problems += errors
+    if header is None:
+        return problems
+    if header["magic"] != FRAG_MAGIC or header["zero0"] or header["zero3"]:
+        problems.append(f"header word 0 {words[0]:#010x} or word 3 {words[3]:#010x} has bad fixed bits")
+    if header["num_links"] != num_links:
+        problems.append(f"header NUM_LINKS {header['num_links']}, expected {num_links}")
+
+    if header["expired"]:
+        if not (expectation.must_expire or expectation.may_expire):
+            problems.append(f"expired, but the model expects data ({'; '.join(trigger.notes) or 'in time'})")
+        expected = expectation.expired_header
+        compare = [0, 1, 3] + ([2] if expectation.check_orbit else [])
+        for index in compare:
+            if words[index] != expected[index]:
+                problems.append(f"header word {index} {words[index]:#010x}, expected {expected[index]:#010x}")
+        return problems
+    if expectation.must_expire:
+        problems.append(f"not expired, but the model expects it expired ({'; '.join(trigger.notes)})")
+        return problems
+
+    for index in range(3):
+        if words[index] != expectation.header[index]:
+            problems.append(f"header word {index} {words[index]:#010x}, expected {expectation.header[index]:#010x}")
+    if links is None:
+        return problems
+    total = sum(len(hits) for _, hits in links)
+    if header["hits"] != total:
+        problems.append(f"header hit count {header['hits']}, the link words sum to {total}")
+    if expectation.header[3] is not None and words[3] != expectation.header[3]:
+        problems.append(f"header word 3 {words[3]:#010x}, expected {expectation.header[3]:#010x}")
+
+    for link, ((word, hits), link_expectation) in enumerate(zip(links, expectation.links)):
+        problems += [f"link {link}: {line}" for line in check_link(link_expectation, word, hits)]
+        if decode is not None:
+            problems += [f"link {link}: {line}" for line in check_hit_invariants(link, hits, trigger, decode)]
+    return problems
+
+
+def check_link(expectation, word, hits):
+    fields = split_link_word(word)
+    problems = []
+    if fields["link"] != expectation.link:
+        problems.append(f"link word names link {fields['link']}")
+    if expectation.exact:
+        if word != expectation.word:
+            want = split_link_word(expectation.word)
+            problems.append(
+                f"link word {word:#010x} (count {fields['count']}, dropped {fields['dropped']}, "
+                f"{flag_names(fields['flags'])}), expected {expectation.word:#010x} (count {want['count']}, "
+                f"dropped {want['dropped']}, {flag_names(want['flags'])})")
+        if hits != expectation.hits:
+            problems.append(first_difference(hits, expectation.hits))
+        return problems
+
+    sent = expectation.sent
+    count = fields["count"]
+    flags = fields["flags"]
+    if hits != sent[:len(hits)]:
+        problems.append("hits are not a prefix of what the link sent in the window: " +
+                        first_difference(hits, sent[:len(hits)]))
+    if not expectation.min_len <= count <= expectation.max_len:
+        problems.append(f"count {count} outside {expectation.min_len}..{expectation.max_len} "
+                        f"({expectation.note or 'no note'})")
+    if flags & expectation.flags_req != expectation.flags_req:
+        problems.append(f"flags {flag_names(flags)} lack {flag_names(expectation.flags_req & ~flags)}")
+    if flags & ~expectation.flags_allowed:
+        problems.append(f"flags {flag_names(flags)} include {flag_names(flags & ~expectation.flags_allowed)} "
+                        f"({expectation.note or 'no note'})")
+    if not flags & EXCUSING:
+        expected_total = min(len(sent), FIELD_MAX) if len(sent) <= FIELD_MAX else None
+        if expected_total is not None and count + fields["dropped"] != len(sent):
+            problems.append(f"stored {count} + dropped {fields['dropped']} != {len(sent)} sent, "
+                            f"with no late, error or lost flag")
+        if count < len(sent) and not flags & TRUNCATED:
+            problems.append(f"{len(sent) - count} hits missing without the truncated flag")
+    return problems
+
+
+def check_hit_invariants(link, hits, trigger, decode):
+    """Window, link, uniqueness and order of delivered hits, from the testbench's hit encoding."""
+    problems = []
+    window = {xing & 0x1FF for xing in range(trigger.first, trigger.last + 1)}
+    order = {xing & 0x1FF: index for index, xing in enumerate(range(trigger.first, trigger.last + 1))}
+    seen = set()
+    previous = None
+    for hit in hits:
+        hit_link, xing_bits, sequence = decode(hit)
+        if hit_link != link:
+            problems.append(f"hit {hit:#010x} of link {hit_link}")
+        if xing_bits not in window:
+            problems.append(f"hit {hit:#010x} of crossing bits {xing_bits:#x} outside the window")
+            continue
+        if hit in seen:
+            problems.append(f"hit {hit:#010x} delivered twice")
+        seen.add(hit)
+        position = (order[xing_bits], sequence)
+        if previous is not None and position <= previous:
+            problems.append(f"hit {hit:#010x} out of order")
+        previous = position
+    return problems
+
+
+def first_difference(seen, expected):
+    for index, (got, want) in enumerate(zip(seen, expected)):
+        if got != want:
+            return f"hit {index} is {got:#010x}, expected {want:#010x} ({len(seen)} seen, {len(expected)} expected)"
+    return f"{len(seen)} hits seen, {len(expected)} expected"
+
+
+def check_counters(expect, global_values, link_values, num_links):
+    """Compare counter reads with the model's ranges and check that every hit is counted once."""
+    problems = []
+    for name in GLOBAL_COUNTERS:
+        if name in global_values and global_values[name] not in expect.global_counters[name]:
+            problems.append(f"{name} reads {global_values[name]}, expected {expect.global_counters[name]}")
+    for link in range(num_links):
+        values = link_values[link]
+        for name in LINK_COUNTERS:
+            if expect.counters_loose[link] and name != "ERRORS":
+                continue
+            if values[name] not in expect.link_counters[link][name]:
+                problems.append(f"link {link} {name} reads {values[name]}, expected "
+                                f"{expect.link_counters[link][name]}")
+        accounted = sum(values[name] for name in LINK_COUNTERS if name != "ERRORS")
+        sent = expect.hits_sent[link]
+        headers = expect.headers_dropped[link]
+        uncounted = expect.uncounted[link]
+        if expect.counters_loose[link]:
+            if accounted < sent - uncounted:
+                problems.append(f"link {link}: counters account for {accounted} words, {sent} hits were sent")
+        elif not headers.lo + sent - uncounted <= accounted <= headers.hi + sent:
+            problems.append(f"link {link}: counters account for {accounted} words, expected {sent} hits "
+                            f"({uncounted} of them queued at a disable) and {headers} refused headers")
+    return problems

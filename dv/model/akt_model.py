@@ -1,0 +1,1042 @@
+"""Transaction-level reference model of akeley-tm."""
+
+import bisect
+
+from akt_regs import (ADDR, CTRL_COUNTER_CLEAR, CTRL_ENABLE, ERROR, FIELD_MAX, GLOBAL_COUNTERS, LATE,
+                      LINK_CAP_BASE, LINK_COUNTERS, LINK_RESERVE_BASE, LOST, OKAY, OPCODE_ACCEPT, PHYS,
+                      SLVERR, SPY, TRUNCATED, header_word0, header_word3, link_word)
+
+BANK_CELLS = 2048
+ALL_FLAGS = TRUNCATED | LATE | ERROR | LOST
+
+# Timing allowances. h may lag the strobe or header that moves it by up to 8
+# cycles, and a register write reaches the lanes after a few cycles, so a
+# decision that falls in these spans may go either way.
+H_LAG = 8
+WRITE_LAG = 8
+
+# Collector allowances. We take a crossing as certainly collected only a few
+# crossings after its retention ends and well after it sealed, and give a held
+# collector this many cycles per crossing to catch up once released.
+COLLECT_SLACK = 2
+SEAL_SLACK_CYCLES = 200
+CATCHUP_CYCLES_PER_XING = 16
+RETENTION_SLACK = 4
+
+# A queue that the ring guard may have held can drop words until it drains.
+GUARD_SLACK = 2
+QUEUE_DRAIN_CYCLES = 400
+QUOTA_SLACK = 2
+
+# A write this close after the last fragment of a drain may see the block
+# draining or idle.
+DRAIN_SLACK = 16
+
+READ_ONLY = {"ID", "BUILD", "STATUS", "LOCKED", "BCID", "ORBIT", "NOW", "HORIZON", "SEALED", "COLLECT",
+             "USED_CELLS", "IN_FLIGHT", "ENABLE_XING"}
+LIMITS = {
+    "ORBIT_LEN": (1, 4095),
+    "LATENCY": (1, 4095),
+    "LATE_MARGIN": (0, 24),
+    "SPY_WEIGHT": (0, 16),
+    "POLICE_RATE": (0, 256),
+    "POLICE_BURST": (1, 4095),
+}
+
+
+class Counter:
+    """A counter known to lie between lo and hi."""
+
+    __slots__ = ("lo", "hi")
+
+    def __init__(self):
+        self.lo = 0
+        self.hi = 0
+
+    def add(self, n=1):
+        self.lo += n
+        self.hi += n
+
+    def maybe(self, n=1):
+        self.hi += n
+
+    def clear(self):
+        self.lo = 0
+        self.hi = 0
+
+    def __contains__(self, value):
+        return min(self.lo, 0xFFFFFFFF) <= value <= min(self.hi, 0xFFFFFFFF)
+
+    def __repr__(self):
+        return f"{self.lo}" if self.lo == self.hi else f"{self.lo}..{self.hi}"
+
+
+class HitList:
+    """One link's list of one crossing.
+
+    stored holds the hits we expect stored; when hits_exact is false the real
+    list holds a prefix of sent at least min_stored long. flags are certain,
+    flags_opt may or may not be set.
+    """
+
+    __slots__ = ("link", "xing", "sent", "stored", "min_stored", "hits_exact", "dropped", "dropped_exact",
+                 "flags", "flags_opt", "closed", "maybe_truncating", "note")
+
+    def __init__(self, link, xing):
+        self.link = link
+        self.xing = xing
+        self.sent = []
+        self.stored = []
+        self.min_stored = 0
+        self.hits_exact = True
+        self.dropped = 0
+        self.dropped_exact = True
+        self.flags = 0
+        self.flags_opt = 0
+        self.closed = False
+        self.maybe_truncating = False
+        self.note = ""
+
+    @property
+    def exact(self):
+        return self.hits_exact and self.dropped_exact and not self.flags_opt
+
+    def annotate(self, note):
+        if note and note not in self.note:
+            self.note = f"{self.note}, {note}" if self.note else note
+
+    def uncertain_hits(self, note=""):
+        if self.hits_exact:
+            self.min_stored = len(self.stored)
+            self.hits_exact = False
+        self.dropped_exact = False
+        self.annotate(note)
+
+    def low_count(self):
+        return len(self.stored) if self.hits_exact else self.min_stored
+
+    def high_count(self):
+        return len(self.stored) if self.hits_exact else len(self.sent)
+
+
+class Lane:
+    """One link's lock state and lists."""
+
+    def __init__(self, link, first_xing=0):
+        self.link = link
+        self.locked = False
+        self.cur = None
+        self.closed_upto = first_xing
+        self.late_mode = False
+        self.late_until = -1
+        self.late_list = None
+        self.open_unlocked = None
+        self.unlocked_drops = 0
+        self.resync_until = -1
+        self.diverged_from = None
+        self.last_block_cycle = None
+        self.last_hit_cycle = -1
+        self.last_header_cycle = -1
+        self.prev_list = None
+        self.lists = {}
+
+    def get_list(self, xing):
+        hit_list = self.lists.get(xing)
+        if hit_list is None:
+            hit_list = HitList(self.link, xing)
+            self.lists[xing] = hit_list
+        return hit_list
+
+
+class Trigger:
+    def __init__(self, index, cycle, word, low_strobes):
+        self.index = index
+        self.cycle = cycle
+        self.word = word
+        self.low_strobes = low_strobes
+        self.trigger_id = word & 0xFFFFFFFF
+        self.bcid = (word >> 32) & 0xFFF
+        self.trigger_class = (word >> 59) & 1
+        self.expired = False
+        self.expired_either = False
+        self.cmd_error = False
+        self.t = None
+        self.orbit = 0
+        self.window = 0
+        self.offset = 0
+        self.first = None
+        self.last = None
+        self.end_cycle = None
+        self.lanes = None
+        self.complete_xing = None
+        self.complete_strobe_cycle = None
+        self.port_index = None
+        self.notes = []
+
+    def describe(self):
+        kind = "spy" if self.trigger_class == SPY else "phys"
+        window = f" window {self.first}..{self.last}" if self.first is not None else ""
+        return f"trigger {self.index} (id {self.trigger_id:#x} {kind} bcid {self.bcid}{window}, accepted at cycle {self.cycle})"
+
+
+class LinkExpectation:
+    def __init__(self, link):
+        self.link = link
+        self.exact = True
+        self.word = None
+        self.hits = None
+        self.sent = []
+        self.min_len = 0
+        self.max_len = 0
+        self.flags_req = 0
+        self.flags_allowed = 0
+        self.note = ""
+
+
+class FragmentExpectation:
+    def __init__(self, trigger):
+        self.trigger = trigger
+        self.trigger_class = trigger.trigger_class
+        self.header = None
+        self.expired_header = None
+        self.check_orbit = not trigger.cmd_error
+        self.may_expire = False
+        self.must_expire = False
+        self.links = []
+
+
+class Expectation:
+    def __init__(self):
+        self.fragments = {PHYS: [], SPY: []}
+        self.triggers = []
+        self.global_counters = {}
+        self.link_counters = []
+        self.write_responses = []
+        self.enable_xings = []
+        self.notes = []
+        self.open_lists = 0
+
+
+class Record:
+    """What the testbench drove and saw in one reset period, by cycle.
+
+    Cycle k is the k-th clock period after rst fell; a value driven in cycle k
+    is sampled at the edge that ends it. strobes holds (cycle, bc0), words
+    (cycle, link, header, error, data), writes (cycle, addr, data, strb) at the
+    cycle both write channels completed, commands (cycle, word, low_strobes),
+    and fragment_ends the cycle of each port's last beats in port order.
+    """
+
+    def __init__(self):
+        self.strobes = []
+        self.words = []
+        self.writes = []
+        self.commands = []
+        self.fragment_ends = {PHYS: [], SPY: []}
+
+
+class Model:
+    def __init__(self, num_links=16, ring_depth=512, max_trig=16):
+        self.num_links = num_links
+        self.ring_depth = ring_depth
+        self.max_trig = max_trig
+        self.total_cells = BANK_CELLS * num_links
+        self.regs = {
+            "ORBIT_LEN": 3564,
+            "LATENCY": 400,
+            "WINDOW": 3,
+            "OFFSET": 1,
+            "LATE_MARGIN": 16,
+            "SPY_WEIGHT": 2,
+            "POLICE_RATE": 256,
+            "POLICE_BURST": 64,
+            "TRIG_BUSY_LEVEL": max_trig,
+            "BUF_BUSY_LEVEL": 1536 * num_links,
+        }
+        self.reserve = [1024] * num_links
+        self.cap = [4096] * num_links
+
+        self.now = 0
+        self.now_in_cycle = 0
+        self.bcid = 0
+        self.orbit = 0
+        self.loaded = False
+        self.strobe_cycles = [None]
+        self.bcid_of = [None]
+
+        self.enabled = False
+        self.draining = False
+        self.disable_cycle = None
+        self.e = 0
+        self.h = 0
+        self.h_cycles = [0]
+        self.h_values = [0]
+        self.h_pass = {}
+        self.period_start = 0
+
+        self.lanes = [Lane(link) for link in range(num_links)]
+        self.triggers = []
+        self.active_triggers = []
+        self.guard_floor = -(1 << 40)
+        self.held = [[0] * num_links for _ in range(num_links)]
+        self.held_floor = 0
+
+        self.expect = Expectation()
+        self.glb = {name: Counter() for name in GLOBAL_COUNTERS}
+        self.lnk = [{name: Counter() for name in LINK_COUNTERS} for _ in range(num_links)]
+        self.hits_sent = [0] * num_links
+        self.headers_dropped = [Counter() for _ in range(num_links)]
+        self.uncounted = [0] * num_links
+        self.counters_loose = [False] * num_links
+        self.clear_cycles = []
+
+    @property
+    def retention(self):
+        return self.regs["LATENCY"] + self.regs["WINDOW"] + self.regs["LATE_MARGIN"]
+
+    def idle(self):
+        return not self.enabled and not self.draining
+
+    # Registers
+    def drain_state(self, cycle):
+        """Leave the drain once the last fragment taken before it has gone; None while that is too close to call."""
+        if not self.draining:
+            return True
+        ends = [trigger.end_cycle for trigger in self.triggers if trigger.cycle <= self.disable_cycle]
+        if any(end is None for end in ends):
+            return True
+        end = max([self.disable_cycle] + ends)
+        if cycle > end + DRAIN_SLACK:
+            self.draining = False
+            return True
+        return None if cycle > end else True
+
+    def write_register(self, cycle, addr, data, strb):
+        """Apply one register write and return the response it must get."""
+        if strb != 0xF:
+            return SLVERR
+        for base, table in ((LINK_RESERVE_BASE, self.reserve), (LINK_CAP_BASE, self.cap)):
+            if base <= addr < base + 4 * self.num_links and addr % 4 == 0:
+                if not self.idle() or data > 32768:
+                    return SLVERR
+                table[(addr - base) // 4] = data
+                return OKAY
+        name = next((key for key, value in ADDR.items() if value == addr), None)
+        if name is None or name in READ_ONLY:
+            return SLVERR
+        if name == "CTRL":
+            return self.write_ctrl(cycle, data)
+        if name == "RESYNC":
+            for link in range(self.num_links):
+                if data >> link & 1:
+                    self.resync(cycle, link)
+            return OKAY
+        if name == "WINDOW":
+            if not self.idle() or not 1 <= data & 0xF <= 15:
+                return SLVERR
+            self.regs["WINDOW"] = data & 0xF
+            self.regs["OFFSET"] = (data >> 8) & 0xF
+            return OKAY
+        low, high = LIMITS.get(name, (0, None))
+        if name == "TRIG_BUSY_LEVEL":
+            high = self.max_trig
+        if name == "BUF_BUSY_LEVEL":
+            high = self.total_cells
+        if not low <= data <= high:
+            return SLVERR
+        if name in ("ORBIT_LEN", "LATENCY", "LATE_MARGIN") and not self.idle():
+            return SLVERR
+        self.regs[name] = data
+        if name == "ORBIT_LEN":
+            self.loaded = False
+        return OKAY
+
+    def geometry_consistent(self):
+        window = self.regs["WINDOW"]
+        retention = self.retention
+        if self.regs["OFFSET"] >= window or self.regs["LATENCY"] < window:
+            return False
+        if retention > self.ring_depth - 8 or self.regs["ORBIT_LEN"] <= retention:
+            return False
+        return sum(self.reserve) <= self.total_cells
+
+    def write_ctrl(self, cycle, data):
+        enable = bool(data & CTRL_ENABLE)
+        if enable and not self.enabled:
+            if self.draining or not self.geometry_consistent():
+                return SLVERR
+        if data & CTRL_COUNTER_CLEAR:
+            self.clear_cycles.append(cycle)
+            for counter in self.glb.values():
+                counter.clear()
+            for link in range(self.num_links):
+                for counter in self.lnk[link].values():
+                    counter.clear()
+                self.hits_sent[link] = 0
+                self.uncounted[link] = 0
+                self.headers_dropped[link].clear()
+        if enable and not self.enabled:
+            self.start(cycle)
+        elif not enable and self.enabled:
+            self.stop(cycle)
+        return OKAY
+
+    def start(self, cycle):
+        self.e = self.now_in_cycle + 1
+        self.expect.enable_xings.append(self.e)
+        self.enabled = True
+        self.draining = False
+        self.h = self.e
+        self.period_start = cycle + 1
+        self.h_cycles.append(cycle + 1)
+        self.h_values.append(self.h)
+        self.lanes = [Lane(link, self.e) for link in range(self.num_links)]
+        self.held = [[0] * self.num_links for _ in range(self.num_links)]
+        self.held_floor = self.e
+
+    def stop(self, cycle):
+        self.enabled = False
+        self.draining = True
+        self.disable_cycle = cycle
+        # Hits still held in a queue when the drain ends are never stored, and the
+        # specification counts them nowhere, so those near h may or may not count.
+        floor = self.h_at(cycle - H_LAG) - 1
+        for lane in self.lanes:
+            held = sum(len(hit_list.stored) for xing, hit_list in lane.lists.items() if xing >= floor)
+            self.lnk[lane.link]["HITS_STORED"].lo -= held
+            self.uncounted[lane.link] += held
+        for lane in self.lanes:
+            if lane.locked:
+                hit_list = lane.lists[lane.cur]
+                hit_list.dropped_exact = False
+                hit_list.annotate("open at disable")
+                lane.open_unlocked = hit_list
+                lane.locked = False
+            lane.late_mode = False
+        self.update_h(cycle + 1)
+
+    # Crossing counter
+    def strobe(self, cycle, bc0):
+        if bc0 and (not self.loaded or not self.enabled):
+            self.orbit = (self.orbit + 1) & 0xFFFFFFFF if self.loaded else 0
+            self.bcid = 0
+            self.loaded = True
+        elif self.loaded:
+            if self.bcid == self.regs["ORBIT_LEN"] - 1:
+                self.bcid = 0
+                self.orbit = (self.orbit + 1) & 0xFFFFFFFF
+            else:
+                self.bcid += 1
+                if bc0:
+                    self.glb["ORBIT_ERRORS"].add()
+        self.now += 1
+        self.strobe_cycles.append(cycle)
+        self.bcid_of.append(self.bcid if self.loaded else None)
+        self.update_h(cycle + 1)
+
+    def latest_with_low_bits(self, low):
+        """Distance back from NOW to the latest crossing with these low bcid bits, and its bcid."""
+        orbit_len = self.regs["ORBIT_LEN"]
+        back = (self.bcid - low) & 0xFF
+        if self.bcid - back >= 0:
+            return back, self.bcid - back
+        if low >= orbit_len:
+            return None, None
+        previous = low + 256 * ((orbit_len - 1 - low) // 256)
+        return self.bcid + orbit_len - previous, previous
+
+    def successor(self, xing, low):
+        base = self.bcid_of[xing] if 0 <= xing < len(self.bcid_of) else None
+        if base is None:
+            return None
+        orbit_len = self.regs["ORBIT_LEN"]
+        step = ((low - base - 1) & 0xFF) + 1
+        if base + step < orbit_len:
+            return xing + step
+        if low >= orbit_len:
+            return None
+        return xing + (orbit_len - base) + low
+
+    def now_at(self, cycle):
+        """NOW during a cycle already processed."""
+        return bisect.bisect_left(self.strobe_cycles, cycle, 1) - 1
+
+    # Horizon and closes
+    def h_at(self, cycle):
+        # h starts at e with each enable
+        cycle = max(cycle, self.period_start)
+        index = bisect.bisect_right(self.h_cycles, cycle) - 1
+        return self.h_values[max(index, 0)]
+
+    def update_h(self, cycle):
+        if self.idle():
+            return
+        floor = self.now - self.regs["LATE_MARGIN"]
+        lowest = floor
+        if self.enabled and self.loaded:
+            lowest = min(lane.cur if lane.locked else floor for lane in self.lanes)
+        ideal = max(self.e, floor, lowest)
+        if ideal <= self.h:
+            return
+        old = self.h
+        self.h = ideal
+        self.h_cycles.append(cycle)
+        self.h_values.append(ideal)
+        for xing in range(old, ideal):
+            self.h_pass[xing] = cycle
+        for lane in self.lanes:
+            self.close_by_horizon(lane, cycle)
+
+    def close_by_horizon(self, lane, cycle):
+        if lane.locked:
+            if lane.cur >= self.h:
+                previous = lane.prev_list
+                floor = self.now - self.regs["LATE_MARGIN"]
+                if previous is not None and previous.xing < floor and lane.last_header_cycle >= cycle - 1:
+                    # the header that closed it came with the strobe that passes it
+                    previous.flags_opt |= LATE
+                    previous.annotate("header with the late strobe")
+                return
+            late_list = lane.lists[lane.cur]
+            late_list.flags |= LATE
+            late_list.closed = True
+            late_list.dropped_exact = False
+            if lane.last_hit_cycle >= cycle - 1:
+                late_list.uncertain_hits("hit with the late strobe")
+                late_list.min_stored = max(0, len(late_list.stored) - 1)
+            lane.locked = False
+            lane.late_mode = True
+            lane.late_until = cycle + H_LAG
+            lane.late_list = late_list
+            lane.closed_upto = lane.cur + 1
+            lane.unlocked_drops = 0
+        while lane.closed_upto < self.h:
+            xing = lane.closed_upto
+            if lane.open_unlocked is not None and lane.open_unlocked.xing == xing:
+                hit_list = lane.open_unlocked
+                lane.open_unlocked = None
+            else:
+                hit_list = lane.get_list(xing)
+            hit_list.flags |= ERROR
+            hit_list.flags_opt |= TRUNCATED
+            hit_list.dropped_exact = hit_list.dropped_exact and not hit_list.stored
+            hit_list.closed = True
+            lane.closed_upto += 1
+
+    # Lanes
+    def diverge(self, lane, note):
+        if lane.diverged_from is None:
+            lane.diverged_from = lane.cur if lane.cur is not None else lane.closed_upto
+            self.expect.notes.append(f"link {lane.link}: {note}; its later lists are checked by the prefix rule")
+        self.counters_loose[lane.link] = True
+
+    def unlock(self, lane, cycle, reason):
+        hit_list = lane.lists[lane.cur]
+        hit_list.flags |= ERROR
+        hit_list.flags_opt |= TRUNCATED
+        hit_list.dropped_exact = False
+        hit_list.annotate(reason)
+        lane.open_unlocked = hit_list
+        lane.prev_list = None
+        lane.locked = False
+        lane.unlocked_drops = 0
+        self.update_h(cycle + 1)
+
+    def resync(self, cycle, link):
+        lane = self.lanes[link]
+        if not self.enabled:
+            return
+        lane.resync_until = cycle + 1 + WRITE_LAG
+        if lane.locked:
+            hit_list = lane.lists[lane.cur]
+            self.unlock(lane, cycle, "resync")
+            hit_list.uncertain_hits("resync")
+
+    def possible_drop(self, lane, hit_list, cycle):
+        if self.regs["POLICE_RATE"] < 256:
+            return "POLICE_DROPS", TRUNCATED, "policer"
+        if lane.last_block_cycle is not None and cycle - lane.last_block_cycle <= QUEUE_DRAIN_CYCLES:
+            return "OVERFLOW_DROPS", TRUNCATED | LOST, "queue full"
+        if self.quota_tight(lane.link, hit_list.xing):
+            return "QUOTA_DROPS", TRUNCATED, "quota"
+        return None
+
+    def store_hit(self, lane, hit_list, cycle, hit):
+        counters = self.lnk[lane.link]
+        possible = self.possible_drop(lane, hit_list, cycle)
+        if possible or hit_list.maybe_truncating:
+            if possible:
+                counter_name, flags, note = possible
+                hit_list.uncertain_hits(note)
+                hit_list.flags_opt |= flags
+                hit_list.maybe_truncating = True
+                counters[counter_name].maybe()
+            else:
+                for name in ("QUOTA_DROPS", "POLICE_DROPS", "OVERFLOW_DROPS"):
+                    counters[name].maybe()
+            counters["HITS_STORED"].maybe()
+        else:
+            counters["HITS_STORED"].add()
+        hit_list.stored.append(hit)
+        if hit_list.xing >= self.held_floor:
+            self.held[lane.link][(hit_list.xing + lane.link) % self.num_links] += 1
+
+    def link_word(self, cycle, link, header, error, data):
+        lane = self.lanes[link]
+        counters = self.lnk[link]
+        if error:
+            counters["ERRORS"].add()
+            if lane.locked:
+                self.unlock(lane, cycle, "link error")
+            return
+        self.check_guard(lane, cycle)
+        if header:
+            self.header(lane, cycle, data & 0xFF)
+            lane.last_header_cycle = cycle
+            return
+        self.hits_sent[link] += 1
+        lane.last_hit_cycle = cycle
+        if lane.locked:
+            hit_list = lane.lists[lane.cur]
+            hit_list.sent.append(data)
+            self.store_hit(lane, hit_list, cycle, data)
+        elif lane.late_mode:
+            late_list = lane.late_list
+            late_list.sent.append(data)
+            if cycle <= lane.late_until:
+                late_list.uncertain_hits("hit at the late close")
+                late_list.stored.append(data)
+                counters["HITS_STORED"].maybe()
+                counters["LATE_HITS"].maybe()
+            else:
+                counters["LATE_HITS"].add()
+        else:
+            open_list = lane.open_unlocked
+            if open_list is not None:
+                open_list.sent.append(data)
+                if cycle <= lane.resync_until:
+                    open_list.uncertain_hits("resync")
+                    open_list.stored.append(data)
+                    counters["HITS_STORED"].maybe()
+                    counters["UNLOCKED_DROPS"].maybe()
+                    return
+            counters["UNLOCKED_DROPS"].add()
+            lane.unlocked_drops += 1
+
+    def header(self, lane, cycle, low):
+        counters = self.lnk[lane.link]
+        if cycle <= lane.resync_until and (lane.locked or lane.open_unlocked is not None):
+            self.diverge(lane, f"header at cycle {cycle} within the span of a resync")
+        if lane.late_mode:
+            lane.late_mode = False
+            if cycle <= lane.late_until:
+                # the header may have closed the list before h did
+                late_list = lane.late_list
+                late_list.flags &= ~LATE
+                late_list.flags_opt |= LATE
+                late_list.annotate("header at the late close")
+                normal = self.successor(late_list.xing, low)
+                if normal != self.try_lock(lane, cycle, low, dry_run=True):
+                    self.diverge(lane, f"header at cycle {cycle} races the late close")
+        if lane.locked:
+            target = self.successor(lane.cur, low)
+            if target is None or target > self.now:
+                counters["ERRORS"].add()
+                self.unlock(lane, cycle, "order error")
+                return
+            closing = lane.lists[lane.cur]
+            closing.closed = True
+            lane.prev_list = closing
+            for xing in range(lane.cur + 1, target):
+                lane.get_list(xing).closed = True
+            lane.cur = target
+            lane.closed_upto = target
+            lane.get_list(target)
+            self.update_h(cycle + 1)
+            return
+        if self.try_lock(lane, cycle, low) is None:
+            counters["UNLOCKED_DROPS"].add()
+            self.headers_dropped[lane.link].add()
+            lane.unlocked_drops += 1
+
+    def previous_match_distance(self, candidate_bcid):
+        """Crossings back from a bcid to the previous one with the same low bits."""
+        remainder = self.regs["ORBIT_LEN"] % 256
+        if candidate_bcid >= 256:
+            return 256
+        if candidate_bcid < remainder:
+            return remainder
+        return remainder + 256
+
+    def try_lock(self, lane, cycle, low, dry_run=False):
+        if not self.loaded or not self.enabled:
+            return None
+        back, candidate_bcid = self.latest_with_low_bits(low)
+        if back is None:
+            return None
+        target = self.now - back
+        previous = self.previous_match_distance(candidate_bcid)
+        h_low = self.h_at(cycle - H_LAG)
+
+        def decide(h_value):
+            return (target >= self.e and target >= h_value and target >= lane.closed_upto
+                    and target - previous < h_value)
+
+        verdict = decide(self.h)
+        if verdict != decide(h_low):
+            if dry_run:
+                return None
+            self.diverge(lane, f"lock at cycle {cycle} races h")
+        if not verdict:
+            return None
+        if dry_run:
+            return target
+
+        recent = any(self.h_pass.get(xing, -1) >= cycle - H_LAG for xing in range(h_low, lane.closed_upto))
+        first = True
+        for xing in range(lane.closed_upto, target):
+            if lane.open_unlocked is not None and lane.open_unlocked.xing == xing:
+                hit_list = lane.open_unlocked
+            else:
+                hit_list = lane.get_list(xing)
+            hit_list.flags |= ERROR | TRUNCATED
+            hit_list.flags_opt &= ~TRUNCATED
+            hit_list.dropped = min(FIELD_MAX, lane.unlocked_drops) if first else 0
+            hit_list.dropped_exact = hit_list.hits_exact and not recent and "resync" not in hit_list.note
+            hit_list.closed = True
+            first = False
+        lane.open_unlocked = None
+        lane.prev_list = None
+        lane.locked = True
+        lane.cur = target
+        lane.closed_upto = target
+        lane.unlocked_drops = 0
+        lane.get_list(target)
+        self.update_h(cycle + 1)
+        return target
+
+    # Ring guard and quota
+    def collector_floor(self, cycle):
+        """A crossing that g is certainly not below."""
+        floor = self.now - self.retention - RETENTION_SLACK
+        keep = []
+        for trigger in self.active_triggers:
+            if trigger.end_cycle is not None and trigger.end_cycle < cycle:
+                # once released, g has this trigger's backlog of crossings to collect
+                backlog = self.now_at(trigger.end_cycle) - self.retention - trigger.first + 1
+                if trigger.end_cycle + CATCHUP_CYCLES_PER_XING * max(1, backlog) < cycle:
+                    continue
+            keep.append(trigger)
+            floor = min(floor, trigger.first)
+        self.active_triggers = keep
+        return floor
+
+    def move_guard_floor(self, cycle):
+        floor = self.collector_floor(cycle)
+        self.guard_floor = floor
+        floor = max(floor, self.e)
+        if floor < self.held_floor:
+            self.held = [[0] * self.num_links for _ in range(self.num_links)]
+            for lane in self.lanes:
+                for xing, hit_list in lane.lists.items():
+                    if xing >= floor:
+                        self.held[lane.link][(xing + lane.link) % self.num_links] += len(hit_list.stored)
+        else:
+            for xing in range(self.held_floor, floor):
+                for lane in self.lanes:
+                    hit_list = lane.lists.get(xing)
+                    if hit_list is not None:
+                        self.held[lane.link][(xing + lane.link) % self.num_links] -= len(hit_list.stored)
+        self.held_floor = floor
+
+    def check_guard(self, lane, cycle):
+        if lane.locked and lane.cur >= self.guard_floor + self.ring_depth - GUARD_SLACK:
+            lane.last_block_cycle = cycle
+        if lane.last_block_cycle is not None and cycle - lane.last_block_cycle <= QUEUE_DRAIN_CYCLES:
+            if lane.locked:
+                hit_list = lane.lists[lane.cur]
+                hit_list.flags_opt |= TRUNCATED | LOST
+                hit_list.dropped_exact = False
+                hit_list.annotate("queue may be full")
+
+    def quota_tight(self, link, xing):
+        banks = self.num_links
+        bank = (xing + link) % banks
+        held = self.held[link][bank] + QUOTA_SLACK
+        reserve = self.reserve[link] // banks
+        if held < reserve:
+            return False
+        if held >= self.cap[link] // banks:
+            return True
+        pool = BANK_CELLS - sum(value // banks for value in self.reserve)
+        shared = sum(max(0, self.held[other][bank] - self.reserve[other] // banks) for other in range(banks))
+        return shared + QUOTA_SLACK >= pool
+
+    # Triggers
+    def command(self, cycle, word, low_strobes):
+        if word >> 60 != OPCODE_ACCEPT:
+            self.glb["CMD_UNKNOWN"].add()
+            return None
+        self.glb["ACCEPTS"].add()
+        trigger = Trigger(len(self.triggers), cycle, word, low_strobes)
+        self.triggers.append(trigger)
+        trigger.window = self.regs["WINDOW"]
+        trigger.offset = self.regs["OFFSET"]
+        trigger.lanes = self.lanes
+        orbit_len = self.regs["ORBIT_LEN"]
+        if not self.loaded:
+            trigger.expired = True
+            trigger.notes.append("counter not loaded")
+        elif trigger.bcid >= orbit_len:
+            trigger.expired = True
+            trigger.cmd_error = True
+            self.glb["CMD_ERRORS"].add()
+            trigger.notes.append("command error")
+        else:
+            back = (self.bcid - trigger.bcid) % orbit_len
+            trigger.t = self.now - back
+            trigger.orbit = (self.orbit - (1 if trigger.bcid > self.bcid else 0)) & 0xFFFFFFFF
+            trigger.first = trigger.t - trigger.offset
+            trigger.last = trigger.first + trigger.window - 1
+            trigger.complete_xing = trigger.last + self.regs["LATE_MARGIN"] + 1
+            limit = orbit_len - self.regs["LATENCY"]
+            if low_strobes > limit:
+                trigger.expired = True
+                trigger.notes.append("cmd_tready low too long")
+            elif low_strobes >= limit - 1:
+                trigger.expired_either = True
+                trigger.notes.append("cmd_tready low near the limit")
+            elif trigger.first < self.e:
+                trigger.expired = True
+                trigger.notes.append("window before e")
+            else:
+                self.classify_collection(trigger, cycle)
+        if trigger.expired:
+            self.glb["EXPIRED"].add()
+        else:
+            if trigger.expired_either:
+                self.glb["EXPIRED"].maybe()
+            self.active_triggers.append(trigger)
+        return trigger
+
+    def classify_collection(self, trigger, cycle):
+        first = trigger.first
+        retention = self.retention
+        if first + retention > self.now:
+            return
+        recently = False
+        for older in self.triggers[:trigger.index]:
+            if older.expired or older.first is None or older.first > first:
+                continue
+            if older.end_cycle is None or older.end_cycle > cycle + H_LAG:
+                if older.expired_either:
+                    # it holds the window only if it was not expired itself
+                    recently = True
+                    continue
+                trigger.notes.append("window held by an older trigger in flight")
+                return
+            # once released, g has the crossings it was held back by to collect
+            backlog = max(1, self.now_at(older.end_cycle) - retention - older.first + 1)
+            if older.end_cycle + CATCHUP_CYCLES_PER_XING * backlog >= cycle - H_LAG:
+                recently = True
+        sealed_at = self.h_pass.get(first)
+        if (not recently and first + retention + COLLECT_SLACK <= self.now and sealed_at is not None
+                and sealed_at + SEAL_SLACK_CYCLES <= cycle):
+            trigger.expired = True
+            trigger.notes.append("window collected")
+            return
+        trigger.expired_either = True
+        trigger.notes.append("window at the collector")
+
+    # Main loop
+    def run(self, record):
+        events = []
+        for cycle, bc0 in record.strobes:
+            events.append((cycle, 2, 0, bc0))
+        for index, (cycle, link, header, error, data) in enumerate(record.words):
+            events.append((cycle, 0, index, (link, header, error, data)))
+        for index, (cycle, word, low) in enumerate(record.commands):
+            events.append((cycle, 1, index, (word, low)))
+        for index, write in enumerate(record.writes):
+            events.append((write[0], 3, index, write))
+        events.sort(key=lambda event: (event[0], event[1], event[2]))
+
+        ends = {cls: list(record.fragment_ends.get(cls, [])) for cls in (PHYS, SPY)}
+        class_count = {PHYS: 0, SPY: 0}
+        guard_now = None
+        last_strobe_cycle = None
+        for cycle, kind, _, payload in events:
+            if guard_now != self.now and self.enabled:
+                self.move_guard_floor(cycle)
+                guard_now = self.now
+            if kind == 0:
+                link, header, error, data = payload
+                if self.enabled and link < self.num_links:
+                    self.link_word(cycle, link, header, error, data)
+            elif kind == 1:
+                word, low = payload
+                if not self.enabled:
+                    self.expect.notes.append(f"command taken at cycle {cycle} while disabled")
+                    continue
+                trigger = self.command(cycle, word, low)
+                if trigger is not None:
+                    cls = trigger.trigger_class
+                    trigger.port_index = class_count[cls]
+                    if class_count[cls] < len(ends[cls]):
+                        trigger.end_cycle = ends[cls][class_count[cls]]
+                    class_count[cls] += 1
+            elif kind == 2:
+                self.strobe(cycle, payload)
+                last_strobe_cycle = cycle
+            else:
+                write_cycle, addr, data, strb = payload[:4]
+                # NOW in the cycle of the write is the value before a strobe of that cycle
+                self.now_in_cycle = self.now - (1 if last_strobe_cycle == write_cycle else 0)
+                known = self.drain_state(write_cycle)
+                response = self.write_register(write_cycle, addr, data, strb)
+                self.expect.write_responses.append((write_cycle, addr, data, response if known else None))
+        self.finish()
+        return self.expect
+
+    def finish(self):
+        for trigger in self.triggers:
+            if trigger.complete_xing is not None and 0 < trigger.complete_xing < len(self.strobe_cycles):
+                trigger.complete_strobe_cycle = self.strobe_cycles[trigger.complete_xing]
+            if (self.disable_cycle is not None and trigger.cycle <= self.disable_cycle and not trigger.expired
+                    and self.h_pass.get(trigger.last, self.disable_cycle + 1) > self.disable_cycle):
+                trigger.expired_either = True
+                trigger.notes.append("window open at disable")
+                self.glb["EXPIRED"].maybe()
+            fragment = self.fragment(trigger)
+            self.expect.fragments[trigger.trigger_class].append(fragment)
+            self.expect.triggers.append(trigger)
+        # fragments count when their last beat goes, so only those after the last clear
+        cleared = self.clear_cycles[-1] if self.clear_cycles else -1
+        for cls, name in ((PHYS, "FRAGMENTS_PHYS"), (SPY, "FRAGMENTS_SPY")):
+            for fragment in self.expect.fragments[cls]:
+                end = fragment.trigger.end_cycle
+                if end is None or end > cleared + 2:
+                    self.glb[name].add()
+                elif end >= cleared - 2:
+                    self.glb[name].maybe()
+        self.expect.global_counters = self.glb
+        self.expect.link_counters = self.lnk
+        self.expect.hits_sent = self.hits_sent
+        self.expect.headers_dropped = self.headers_dropped
+        self.expect.uncounted = self.uncounted
+        self.expect.counters_loose = self.counters_loose
+        self.expect.h = self.h
+        self.expect.e = self.e
+        self.expect.loaded = self.loaded
+        self.expect.now = self.now
+        self.expect.bcid = self.bcid
+        self.expect.orbit = self.orbit
+        self.expect.regs = dict(self.regs)
+
+    def fragment(self, trigger):
+        fragment = FragmentExpectation(trigger)
+        fragment.expired_header = [
+            header_word0(trigger.bcid, trigger.window, trigger.offset, trigger.trigger_class, True,
+                         trigger.cmd_error),
+            trigger.trigger_id,
+            trigger.orbit,
+            header_word3(0, self.num_links),
+        ]
+        if trigger.expired:
+            fragment.must_expire = True
+            return fragment
+        fragment.may_expire = trigger.expired_either
+        total = 0
+        for link in range(self.num_links):
+            expectation = self.link_expectation(link, trigger)
+            fragment.links.append(expectation)
+            total = total + len(expectation.hits) if expectation.exact and total is not None else None
+        fragment.header = [
+            header_word0(trigger.bcid, trigger.window, trigger.offset, trigger.trigger_class, False, False),
+            trigger.trigger_id,
+            trigger.orbit,
+            header_word3(total, self.num_links) if total is not None else None,
+        ]
+        return fragment
+
+    def window_lists(self, link, trigger):
+        lane = trigger.lanes[link]
+        lists = []
+        for xing in range(trigger.first, trigger.last + 1):
+            hit_list = lane.lists.get(xing)
+            if hit_list is None or not hit_list.closed or (
+                    lane.diverged_from is not None and xing >= lane.diverged_from):
+                # a list we cannot follow: any prefix of what was sent, with any flags
+                loose = HitList(link, xing)
+                if hit_list is not None:
+                    loose.sent = list(hit_list.sent)
+                    loose.stored = list(hit_list.stored)
+                loose.uncertain_hits("not followed by the model")
+                loose.min_stored = 0
+                loose.flags_opt = ALL_FLAGS
+                if hit_list is None or not hit_list.closed:
+                    self.expect.open_lists += 1
+                hit_list = loose
+            lists.append(hit_list)
+        return lists
+
+    def link_expectation(self, link, trigger):
+        expectation = LinkExpectation(link)
+        lists = self.window_lists(link, trigger)
+        expectation.sent = [hit for hit_list in lists for hit in hit_list.sent]
+
+        if all(hit_list.exact for hit_list in lists):
+            hits = []
+            dropped = 0
+            flags = 0
+            added = 0
+            ended = False
+            for hit_list in lists:
+                flags |= hit_list.flags
+                dropped += hit_list.dropped
+                if ended:
+                    added += len(hit_list.stored)
+                    continue
+                take = hit_list.stored[:FIELD_MAX - len(hits)]
+                added += len(hit_list.stored) - len(take)
+                hits += take
+                if hit_list.flags or len(hits) >= FIELD_MAX:
+                    ended = True
+            if added:
+                flags |= TRUNCATED
+            expectation.hits = hits
+            expectation.word = link_word(link, flags, min(FIELD_MAX, dropped + added), len(hits))
+            return expectation
+
+        expectation.exact = False
+        low = high = 0
+        low_done = high_done = False
+        required = allowed = 0
+        notes = []
+        for hit_list in lists:
+            required |= hit_list.flags
+            allowed |= hit_list.flags | hit_list.flags_opt
+            if hit_list.note:
+                notes.append(f"crossing {hit_list.xing}: {hit_list.note}")
+            if not low_done:
+                low += hit_list.low_count()
+                low_done = bool(hit_list.flags or hit_list.flags_opt or not hit_list.hits_exact)
+            if not high_done:
+                high += hit_list.high_count()
+                high_done = bool(hit_list.flags)
+        expectation.min_len = min(low, FIELD_MAX)
+        expectation.max_len = min(high, FIELD_MAX)
+        expectation.flags_req = required
+        expectation.flags_allowed = allowed | TRUNCATED
+        expectation.note = "; ".join(notes)
+        return expectation
+
+
+def readout_cycles(trigger):
+    """Cycles from the later of the accept and window-complete to the last beat."""
+    if trigger.end_cycle is None:
+        return None
+    start = trigger.cycle
+    if trigger.complete_strobe_cycle is not None:
+        start = max(start, trigger.complete_strobe_cycle)
+    return trigger.end_cycle - start

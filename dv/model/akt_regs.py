@@ -1,0 +1,143 @@
+"""akeley-tm register map, command and fragment formats, as the specification gives them."""
+
+ADDR = {
+    "ID": 0x000,
+    "BUILD": 0x004,
+    "CTRL": 0x008,
+    "RESYNC": 0x00C,
+    "STATUS": 0x010,
+    "LOCKED": 0x014,
+    "BCID": 0x018,
+    "ORBIT": 0x01C,
+    "NOW": 0x020,
+    "HORIZON": 0x024,
+    "SEALED": 0x028,
+    "COLLECT": 0x02C,
+    "USED_CELLS": 0x030,
+    "IN_FLIGHT": 0x034,
+    "ENABLE_XING": 0x038,
+    "ORBIT_LEN": 0x040,
+    "LATENCY": 0x044,
+    "WINDOW": 0x048,
+    "LATE_MARGIN": 0x04C,
+    "SPY_WEIGHT": 0x050,
+    "POLICE_RATE": 0x054,
+    "POLICE_BURST": 0x058,
+    "TRIG_BUSY_LEVEL": 0x05C,
+    "BUF_BUSY_LEVEL": 0x060,
+}
+LINK_RESERVE_BASE = 0x080
+LINK_CAP_BASE = 0x0C0
+GLOBAL_COUNTER_BASE = 0x100
+LINK_COUNTER_BASE = 0x200
+LINK_COUNTER_STRIDE = 32
+
+BLOCK_ID = 0x414B5401
+
+GLOBAL_COUNTERS = [
+    "ACCEPTS",
+    "FRAGMENTS_PHYS",
+    "FRAGMENTS_SPY",
+    "EXPIRED",
+    "CMD_ERRORS",
+    "CMD_UNKNOWN",
+    "ORBIT_ERRORS",
+]
+LINK_COUNTERS = [
+    "HITS_STORED",
+    "QUOTA_DROPS",
+    "POLICE_DROPS",
+    "OVERFLOW_DROPS",
+    "LATE_HITS",
+    "ERRORS",
+    "UNLOCKED_DROPS",
+]
+
+# CTRL and STATUS bits
+CTRL_ENABLE = 1 << 0
+CTRL_COUNTER_CLEAR = 1 << 1
+STATUS_IDLE = 1 << 0
+STATUS_LOADED = 1 << 1
+STATUS_BUSY = 1 << 2
+STATUS_DRAINING = 1 << 3
+
+# AXI responses
+OKAY = 0
+SLVERR = 2
+
+GEOMETRY = {"ORBIT_LEN", "LATENCY", "WINDOW", "LATE_MARGIN"}
+
+# Command word
+OPCODE_ACCEPT = 1
+PHYS = 0
+SPY = 1
+
+# List and link-word flags
+TRUNCATED = 1 << 0
+LATE = 1 << 1
+ERROR = 1 << 2
+LOST = 1 << 3
+EXCUSING = LATE | ERROR | LOST
+
+FRAG_MAGIC = 0xA
+FIELD_MAX = 4095
+
+
+def global_counter_addr(name):
+    return GLOBAL_COUNTER_BASE + 4 * GLOBAL_COUNTERS.index(name)
+
+
+def link_counter_addr(link, name):
+    return LINK_COUNTER_BASE + LINK_COUNTER_STRIDE * link + 4 * LINK_COUNTERS.index(name)
+
+
+def command_word(trigger_id, bcid, trigger_class, opcode=OPCODE_ACCEPT):
+    return ((opcode & 0xF) << 60) | ((trigger_class & 1) << 59) | ((bcid & 0xFFF) << 32) | (trigger_id & 0xFFFFFFFF)
+
+
+def header_word0(bcid, window, offset, trigger_class, expired, cmd_error):
+    return ((FRAG_MAGIC << 28) | (int(cmd_error) << 22) | (int(expired) << 21) | (trigger_class << 20)
+            | ((offset & 0xF) << 16) | ((window & 0xF) << 12) | (bcid & 0xFFF))
+
+
+def header_word3(hit_words, num_links):
+    return ((num_links & 0xFF) << 16) | (hit_words & 0xFFFF)
+
+
+def link_word(link, flags, dropped, count):
+    return (((link & 0xF) << 28) | ((flags & 0xF) << 24) | ((min(dropped, FIELD_MAX) & 0xFFF) << 12)
+            | (count & 0xFFF))
+
+
+def split_link_word(word):
+    return {
+        "link": (word >> 28) & 0xF,
+        "flags": (word >> 24) & 0xF,
+        "dropped": (word >> 12) & 0xFFF,
+        "count": word & 0xFFF,
+    }
+
+
+def split_header(words):
+    w0, w1, w2, w3 = words[:4]
+    return {
+        "magic": (w0 >> 28) & 0xF,
+        "zero0": (w0 >> 23) & 0x1F,
+        "cmd_error": (w0 >> 22) & 1,
+        "expired": (w0 >> 21) & 1,
+        "class": (w0 >> 20) & 1,
+        "offset": (w0 >> 16) & 0xF,
+        "window": (w0 >> 12) & 0xF,
+        "bcid": w0 & 0xFFF,
+        "id": w1,
+        "orbit": w2,
+        "hits": w3 & 0xFFFF,
+        "num_links": (w3 >> 16) & 0xFF,
+        "zero3": (w3 >> 24) & 0xFF,
+    }
+
+
+def flag_names(flags):
+    names = [name for bit, name in ((TRUNCATED, "truncated"), (LATE, "late"), (ERROR, "error"), (LOST, "lost"))
+             if flags & bit]
+    return "+".join(names) if names else "none"

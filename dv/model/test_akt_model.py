@@ -1,0 +1,225 @@
+"""Checks of the reference model against hand-worked cases."""
+
+import json
+import pathlib
+import sys
+
+import pytest
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+
+from akt_check import beats_to_words, check_counters, check_fragment, words_to_beats  # noqa: E402
+from akt_model import Lane, Model, Record, Trigger  # noqa: E402
+from akt_regs import (ADDR, ERROR, LATE, OKAY, PHYS, SLVERR, SPY, TRUNCATED, command_word,  # noqa: E402
+                      split_link_word)
+
+CASES = sorted((pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases").glob("*.json"))
+
+
+def number(value):
+    return int(value, 0) if isinstance(value, str) else value
+
+
+def hit_word(link, xing, sequence):
+    return (link << 28) | ((xing & 0x1FF) << 19) | (sequence << 9)
+
+
+def decode_hit(hit):
+    return (hit >> 28) & 0xF, (hit >> 19) & 0x1FF, (hit >> 9) & 0x3FF
+
+
+def build_record(case):
+    """Expand a case's compact stimulus into a model record."""
+    record = Record()
+    strobes = case["strobes"]
+    orbit_len = next(number(w[2]) for w in case["writes"] if w[1] == "ORBIT_LEN")
+    strobe_cycles = [strobes["first"] + strobes["period"] * index for index in range(strobes["count"])]
+    for index, cycle in enumerate(strobe_cycles):
+        record.strobes.append((cycle, int(index in strobes["bc0"])))
+
+    def start_of(xing):
+        # crossing n begins with strobe n - 1
+        return strobes["first"] + strobes["period"] * (xing - 1)
+
+    links = case["links"]
+    for link, delay in enumerate(links["delay"]):
+        silent = links["silent"].get(str(link), [0, -1])
+        for xing in range(links["first_xing"], links["last_xing"] + 1):
+            if silent[0] <= xing <= silent[1]:
+                continue
+            cycle = start_of(xing + delay) + links["offset"]
+            bcid = (xing - 1) % orbit_len
+            record.words.append((cycle, link, 1, 0, 0x5A5A00 | (bcid & 0xFF)))
+            count = links["override"].get(f"{link}:{xing}", (link + xing) % 3)
+            for sequence in range(count):
+                cycle += links["spacing"]
+                record.words.append((cycle, link, 0, 0, hit_word(link, xing, sequence)))
+    for link, cycle, xing, first_sequence, count in links["late_hits"]:
+        for sequence in range(first_sequence, first_sequence + count):
+            record.words.append((cycle, link, 0, 0, hit_word(link, xing, sequence)))
+            cycle += links["spacing"]
+    record.words.sort(key=lambda word: (word[0], word[1]))
+
+    for cycle, name, value, strb, _ in case["writes"]:
+        record.writes.append((cycle, ADDR[name], number(value), strb))
+    for cycle, opcode, trigger_class, bcid, trigger_id in case["commands"]:
+        record.commands.append((cycle, command_word(number(trigger_id), bcid, trigger_class, opcode), 0))
+    record.fragment_ends = {PHYS: case["fragment_ends"]["phys"], SPY: case["fragment_ends"]["spy"]}
+    return record
+
+
+def run_case(path):
+    case = json.loads(path.read_text())
+    model = Model(**case["build"])
+    expect = model.run(build_record(case))
+    return case, expect
+
+
+@pytest.mark.parametrize("path", CASES, ids=[path.stem for path in CASES])
+def test_hand_case(path):
+    case, expect = run_case(path)
+    num_links = case["build"]["num_links"]
+    hand = case["expect"]
+
+    responses = [response for _, _, _, response in expect.write_responses]
+    wanted = [OKAY if write[4] == "OKAY" else SLVERR for write in case["writes"]]
+    assert responses == wanted
+    assert expect.enable_xings[0] == hand["enable_xing"]
+
+    for cls, key in ((PHYS, "phys"), (SPY, "spy")):
+        fragments = expect.fragments[cls]
+        assert len(fragments) == len(hand[key])
+        for fragment, words in zip(fragments, hand[key]):
+            words = [number(word) for word in words]
+            problems = check_fragment(fragment, words, num_links, decode_hit)
+            assert problems == [], (fragment.trigger.describe(), problems)
+
+    link_values = [{name: values[link] for name, values in hand["links"].items()} for link in range(num_links)]
+    assert check_counters(expect, hand["global"], link_values, num_links) == []
+
+
+def mutations(words, num_links):
+    """Altered copies of a fragment, each of which the checker must refuse."""
+    yield "header id", words[:1] + [words[1] ^ 1] + words[2:]
+    yield "expired bit", [words[0] ^ (1 << 21)] + words[1:]
+    if len(words) == 4:
+        return
+    position = 4
+    for link in range(num_links):
+        count = words[position] & 0xFFF
+        if count >= 2:
+            body = words[position + 1:position + 1 + count]
+            swapped = words[:position + 1] + [body[1], body[0]] + body[2:] + words[position + 1 + count:]
+            yield f"link {link} hits swapped", swapped
+            changed = list(words)
+            changed[position + 1] ^= 0x10
+            yield f"link {link} hit changed", changed
+            shorter = list(words)
+            shorter[position] -= 1
+            shorter[3] -= 1
+            del shorter[position + count]
+            yield f"link {link} last hit dropped", shorter
+        flagged = list(words)
+        flagged[position] ^= 1 << 27
+        yield f"link {link} lost flag", flagged
+        position += 1 + count
+
+
+@pytest.mark.parametrize("path", CASES, ids=[path.stem for path in CASES])
+def test_altered_fragments_are_refused(path):
+    case, expect = run_case(path)
+    num_links = case["build"]["num_links"]
+    for cls, key in ((PHYS, "phys"), (SPY, "spy")):
+        for fragment, words in zip(expect.fragments[cls], case["expect"][key]):
+            words = [number(word) for word in words]
+            for name, altered in mutations(words, num_links):
+                assert check_fragment(fragment, altered, num_links, decode_hit), name
+
+
+def test_altered_counters_are_refused():
+    case, expect = run_case(CASES[0])
+    hand = case["expect"]
+    num_links = case["build"]["num_links"]
+    links = [{name: values[link] for name, values in hand["links"].items()} for link in range(num_links)]
+    links[2]["HITS_STORED"] += 1
+    assert check_counters(expect, hand["global"], links, num_links)
+    links[2]["HITS_STORED"] -= 1
+    globals_ = dict(hand["global"], EXPIRED=1)
+    assert check_counters(expect, globals_, links, num_links)
+
+
+def test_truncated_link_example():
+    """A window of 3, 2 and 5 hits whose second list lost one hit to the quota."""
+    model = Model(num_links=16)
+    lane = Lane(4)
+    sent = {100: 3, 101: 2, 102: 5}
+    for xing, count in sent.items():
+        hit_list = lane.get_list(xing)
+        hit_list.sent = [0x40000000 | (xing << 19) | (sequence << 9) for sequence in range(count)]
+        hit_list.stored = list(hit_list.sent)
+        hit_list.closed = True
+    second = lane.lists[101]
+    second.stored = second.sent[:1]
+    second.dropped = 1
+    second.flags = TRUNCATED
+    model.lanes[4] = lane
+    trigger = Trigger(0, 0, command_word(1, 101, PHYS), 0)
+    trigger.first, trigger.last = 100, 102
+    trigger.lanes = model.lanes
+    expectation = model.link_expectation(4, trigger)
+    assert expectation.exact
+    assert split_link_word(expectation.word) == {"link": 4, "flags": TRUNCATED, "dropped": 6, "count": 4}
+    assert expectation.hits == lane.lists[100].sent + second.sent[:1]
+
+
+def test_loose_link_keeps_prefix_rule():
+    model = Model(num_links=4)
+    lane = Lane(1)
+    for xing, count in ((10, 2), (11, 3)):
+        hit_list = lane.get_list(xing)
+        hit_list.sent = [0x10000000 | (xing << 19) | (sequence << 9) for sequence in range(count)]
+        hit_list.stored = list(hit_list.sent)
+        hit_list.closed = True
+    lane.lists[10].flags = LATE
+    lane.lists[10].dropped_exact = False
+    lane.lists[11].flags = ERROR
+    lane.lists[11].flags_opt = TRUNCATED
+    model.lanes[1] = lane
+    trigger = Trigger(0, 0, command_word(1, 10, PHYS), 0)
+    trigger.first, trigger.last = 10, 11
+    trigger.lanes = model.lanes
+    expectation = model.link_expectation(1, trigger)
+    assert not expectation.exact
+    assert (expectation.min_len, expectation.max_len) == (2, 2)
+    assert expectation.flags_req == LATE | ERROR
+
+
+def test_packing():
+    for count in range(1, 8):
+        words = list(range(0x100, 0x100 + count))
+        beats = words_to_beats(words)
+        assert beats[-1][1] == (0x0F if count % 2 else 0xFF)
+        assert beats_to_words(beats) == (words, [])
+    bad = [(0x1, 0x0F, 0), (0x2, 0xFF, 1)]
+    assert beats_to_words(bad)[1]
+
+
+def test_enable_crossing_and_bcid_extension():
+    model = Model(num_links=4)
+    model.regs["ORBIT_LEN"] = 3000
+    for cycle in range(5, 60, 10):
+        model.strobe(cycle, 1 if cycle == 5 else 0)
+    assert (model.now, model.bcid, model.orbit) == (6, 5, 0)
+    model.bcid_of[model.now] = 2999
+    assert model.successor(model.now, 0) == model.now + 1
+    model.bcid_of[model.now] = 2990
+    assert model.successor(model.now, 0) == model.now + 10
+    model.regs["ORBIT_LEN"] = 2820
+    model.bcid = 4
+    # low bits 1 at bcid 4 take bcid 1; bcid 2817 of the last orbit matches too, 4 crossings before it
+    assert model.latest_with_low_bits(1) == (3, 1)
+    assert model.previous_match_distance(1) == 4
+
+
+if __name__ == "__main__":
+    sys.exit(pytest.main([__file__, "-q"]))

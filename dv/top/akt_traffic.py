@@ -1,0 +1,239 @@
+"""Link, strobe and trigger models for the top-level testbench, precomputed per test."""
+
+import math
+
+from akt_regs import OPCODE_ACCEPT, PHYS, SPY, command_word
+
+PERIOD = 10
+LINK_WORDS_PER_CYCLE = 0.4
+
+
+def hit_word(link, xing, sequence, tail=0):
+    return ((link & 0xF) << 28) | ((xing & 0x1FF) << 19) | ((sequence & 0x3FF) << 9) | (tail & 0x1FF)
+
+
+def decode_hit(hit):
+    return (hit >> 28) & 0xF, (hit >> 19) & 0x1FF, (hit >> 9) & 0x3FF
+
+
+def poisson(rng, mean):
+    # Knuth's method, fine for the small means used here
+    limit = math.exp(-mean)
+    count = 0
+    product = rng.random()
+    while product > limit:
+        count += 1
+        product *= rng.random()
+    return count
+
+
+class Timeline:
+    """The machine's crossings as the testbench drives them.
+
+    Strobe n - 1 starts crossing n, so NOW equals n from the cycle after it.
+    bcid_of_first is the machine bcid of crossing 1.
+    """
+
+    def __init__(self, orbit_len, bcid_of_first=0, first_strobe=3, period=PERIOD):
+        self.orbit_len = orbit_len
+        self.bcid_of_first = bcid_of_first
+        self.first_strobe = first_strobe
+        self.period = period
+
+    def strobe_cycle(self, xing):
+        return self.first_strobe + (xing - 1) * self.period
+
+    def now_at(self, cycle):
+        if cycle <= self.first_strobe:
+            return 0
+        return (cycle - self.first_strobe - 1) // self.period + 1
+
+    def bcid(self, xing):
+        return (self.bcid_of_first + xing - 1) % self.orbit_len
+
+    def first_bc0_xing(self, after=1):
+        xing = after
+        while self.bcid(xing) != 0:
+            xing += 1
+        return xing
+
+    @staticmethod
+    def bc0_before(orbit_len, xing):
+        """bcid_of_first that puts BC0 on crossing xing."""
+        return (1 - xing) % orbit_len
+
+
+class LinkPlan:
+    """What one link sends: a header every crossing and Poisson hits."""
+
+    def __init__(self, link, delay=0, mean_hits=2.0, fixed_hits=None, gap_probability=0.0, phase=2):
+        self.link = link
+        self.delay = delay
+        self.mean_hits = mean_hits
+        self.fixed_hits = fixed_hits
+        self.gap_probability = gap_probability
+        self.phase = phase
+        self.silent = []
+        self.hit_counts = {}
+        self.extra = []
+        self.errors = {}
+        self.headers_skipped = set()
+        self.header_bits = {}
+
+    def silence(self, first_xing, last_xing):
+        self.silent.append((first_xing, last_xing))
+
+    def is_silent(self, xing):
+        return any(first <= xing <= last for first, last in self.silent)
+
+
+class Stimulus:
+    """Per-cycle values for every input the testbench drives, and the words as the model reads them."""
+
+    def __init__(self, cycles, num_links):
+        self.cycles = cycles
+        self.num_links = num_links
+        self.strobe = bytearray(cycles)
+        self.bc0 = bytearray(cycles)
+        self.valid = [0] * cycles
+        self.header = [0] * cycles
+        self.error = [0] * cycles
+        self.data = [0] * cycles
+        self.words = []
+        self.sent_hits = [0] * num_links
+        self.last_word_cycle = 0
+
+    def add_word(self, cycle, link, header, error, data):
+        if cycle >= self.cycles:
+            return False
+        bit = 1 << link
+        if self.valid[cycle] & bit:
+            raise ValueError(f"link {link} has two words in cycle {cycle}")
+        self.valid[cycle] |= bit
+        if header:
+            self.header[cycle] |= bit
+        if error:
+            self.error[cycle] |= bit
+        self.data[cycle] |= (data & 0xFFFFFFFF) << (32 * link)
+        self.words.append((cycle, link, int(header), int(error), data & 0xFFFFFFFF))
+        self.last_word_cycle = max(self.last_word_cycle, cycle)
+        return True
+
+    def records(self):
+        return sorted(self.words, key=lambda word: (word[0], word[1]))
+
+
+def build_strobes(stimulus, timeline, bc0_mode="orbit", extra_bc0=(), strobe_from=0):
+    xing = 1
+    while True:
+        cycle = timeline.strobe_cycle(xing)
+        if cycle >= stimulus.cycles:
+            break
+        if cycle >= strobe_from:
+            stimulus.strobe[cycle] = 1
+            if bc0_mode == "orbit" and timeline.bcid(xing) == 0:
+                stimulus.bc0[cycle] = 1
+        xing += 1
+    for xing in extra_bc0:
+        cycle = timeline.strobe_cycle(xing)
+        if cycle < stimulus.cycles:
+            stimulus.bc0[cycle] = 1
+
+
+def build_links(stimulus, timeline, plans, rng, first_xing, last_xing, hits_until_xing=None):
+    """Serialize each link's crossings at no more than 0.4 words per cycle."""
+    for plan in plans:
+        free = 0
+        toggle = 0
+        for xing in range(first_xing, last_xing + 1):
+            if plan.is_silent(xing):
+                continue
+            ready = timeline.strobe_cycle(xing + plan.delay) + 1 + plan.phase
+            if ready >= stimulus.cycles:
+                break
+            if plan.fixed_hits is not None:
+                count = plan.fixed_hits
+            else:
+                count = min(poisson(rng, plan.mean_hits), 12)
+            count = plan.hit_counts.get(xing, count)
+            if hits_until_xing is not None and xing > hits_until_xing:
+                count = 0
+            words = []
+            if xing not in plan.headers_skipped:
+                junk = rng.getrandbits(24) << 8
+                low_bits = plan.header_bits.get(xing, timeline.bcid(xing) & 0xFF)
+                words.append((1, 0, junk | low_bits))
+            for sequence in range(count):
+                words.append((0, 0, hit_word(plan.link, xing, sequence, rng.getrandbits(9))))
+            for position in plan.errors.get(xing, ()):
+                words.insert(position, (rng.getrandbits(1), 1, rng.getrandbits(32)))
+            cycle = max(free, ready)
+            for header, error, data in words:
+                if cycle >= stimulus.cycles:
+                    break
+                stimulus.add_word(cycle, plan.link, header, error, data)
+                if not header and not error:
+                    stimulus.sent_hits[plan.link] += 1
+                # two and three cycles apart in turn, 0.4 words per cycle at most
+                cycle += 2 + toggle
+                toggle ^= 1
+                if plan.gap_probability and rng.random() < plan.gap_probability:
+                    cycle += 1
+            free = cycle
+        for cycle, header, error, data in plan.extra:
+            stimulus.add_word(cycle, plan.link, header, error, data)
+
+
+class TriggerPlan:
+    """Accepts to present on the command stream, in order, each not before its cycle."""
+
+    def __init__(self):
+        self.items = []
+
+    def add(self, cycle, word):
+        self.items.append((cycle, word))
+
+    def accept(self, cycle, trigger_id, bcid, trigger_class=PHYS):
+        self.add(cycle, command_word(trigger_id, bcid, trigger_class, OPCODE_ACCEPT))
+
+    def sort(self):
+        self.items.sort(key=lambda item: item[0])
+
+
+def poisson_triggers(plan, timeline, rng, first_cycle, last_cycle, mean_spacing, latency, spy_fraction=0.25,
+                     id_base=0x1000, spread=0):
+    """Triggers with exponential spacing, each for the crossing LATENCY before the one it is sent in."""
+    cycle = first_cycle
+    trigger_id = id_base
+    while True:
+        cycle += max(1, int(rng.expovariate(1.0 / mean_spacing)))
+        if cycle >= last_cycle:
+            break
+        target = timeline.now_at(cycle) - latency - (rng.randint(0, spread) if spread else 0)
+        trigger_class = SPY if rng.random() < spy_fraction else PHYS
+        plan.accept(cycle, trigger_id, timeline.bcid(target), trigger_class)
+        trigger_id += 1
+    return trigger_id
+
+
+def backpressure(cycles, rng, ready_probability, stalls=()):
+    """Pause pattern for a stream sink: 1 where tready is low."""
+    if ready_probability >= 1.0:
+        pattern = bytearray(cycles)
+    else:
+        pattern = bytearray(0 if rng.random() < ready_probability else 1 for _ in range(cycles))
+    for first, last in stalls:
+        for cycle in range(max(0, first), min(cycles, last)):
+            pattern[cycle] = 1
+    return pattern
+
+
+def plans_for(num_links, rng, max_delay=8, mean_hits=2.0, gap_probability=0.05):
+    """Links at 75 % load (3 words per crossing) with delays spread up to max_delay crossings."""
+    delays = [rng.randint(0, max_delay) for _ in range(num_links)]
+    if num_links > 1:
+        delays[rng.randrange(num_links)] = max_delay
+        delays[rng.randrange(num_links)] = 0
+    return [LinkPlan(link, delay=delays[link], mean_hits=mean_hits, gap_probability=gap_probability,
+                     phase=rng.randint(1, 3)) for link in range(num_links)]
+

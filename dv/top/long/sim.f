@@ -1,0 +1,3 @@
+-F ../../../rtl/akt.f
+-F ../../../rtl/sim.f
+../akt_top_port_checker.sv

@@ -1,0 +1,3 @@
+"""Top-level tests for the 8- and 4-link builds and the longest ring."""
+
+from akt_top_tests import test_link_relock_while_others_run, test_main_path_skew_backpressure  # noqa: F401

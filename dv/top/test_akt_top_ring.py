@@ -1,0 +1,7 @@
+"""Top-level tests for a short ring, where a stalled port fills it quickly."""
+
+from akt_top_tests import (  # noqa: F401
+    test_main_path_skew_backpressure,
+    test_stalled_port_with_triggers_arriving,
+    test_trigger_after_collection_expires,
+)
