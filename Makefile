@@ -59,6 +59,7 @@ help:
 	@echo "make test    every test folder with a run list (TEST_DIRS=dv/unit/NAME/ for one)"
 	@echo "make elab    synthesis front-end check of every unit and of the 16-link build"
 	@echo "make model   the Murphi protocol models"
+	@echo "make test-long  the long runs (lossless and readout measurement, stalls), outside CI"
 	@echo "Output goes to $(BUILD) (set BUILD=build/NAME to keep your own)."
 
 # Lint. A unit alone is linted at its default parameters, because the
@@ -137,6 +138,25 @@ endef
 $(foreach dir,$(addsuffix /,$(patsubst %/,%,$(TEST_DIRS))),$(if $(wildcard $(dir)runs.txt),\
   $(foreach line,$(call test_lines,$(dir)),$(eval $(call test_run,$(call test_folder,$(dir)),$(dir),$(line)))),\
   $(eval $(call missing_runs,$(call test_folder,$(dir)),$(dir)))))
+
+# The reference model's own checks, written against hand-worked cases
+TEST_RUNS += model/pytest
+.PHONY: run/model/pytest
+run/model/pytest:
+	@mkdir -p $(BUILD)/test/model/pytest
+	@python3 -m pytest -q -p no:cacheprovider dv/model > $(BUILD)/test/model/pytest/pytest.txt 2>&1; \
+	  echo $$? > $(BUILD)/test/model/pytest/rc.txt; \
+	  p=$$(grep -oE '[0-9]+ passed' $(BUILD)/test/model/pytest/pytest.txt | tail -n 1 | cut -d' ' -f1); \
+	  f=$$(grep -oE '[0-9]+ (failed|error)' $(BUILD)/test/model/pytest/pytest.txt | awk '{n += $$1} END {print n + 0}'); \
+	  { cat $(BUILD)/test/model/pytest/pytest.txt; echo "model: $${p:-0} passed, $${f:-0} failed"; } \
+	  > $(BUILD)/test/model/pytest/log.txt
+	@echo "model/pytest: $$(tail -n 1 $(BUILD)/test/model/pytest/log.txt)"
+
+# Long runs, outside CI
+LONG_TEST_DIRS := dv/top/long/ dv/unit/bank/long/
+.PHONY: test-long
+test-long:
+	$(MAKE) test TEST_DIRS="$(LONG_TEST_DIRS)" TEST_TIMEOUT=3600 BUILD=$(BUILD)/long
 
 test: $(addprefix run/,$(TEST_RUNS))
 	@mkdir -p $(BUILD)/test
