@@ -24,7 +24,7 @@ and is listed among the known issues in the README.
      - high
      - An unlocked link counts as NOW - LATE_MARGIN in the horizon, and a
        locked link that h passes unlocks and relocks by the locking rule.
-     - No test yet
+     - ``test_link_relock_while_others_run``, ``test_hit_after_its_crossing_was_read_is_late`` (top)
    * - 2
      - A relock goes back to a crossing already closed, so a second marker
        leaks a list or files hits under a later crossing.
@@ -39,7 +39,7 @@ and is listed among the known issues in the README.
        g + RING_DEPTH. The trigger waits unpinned in order and is tested for
        expiry when it pins. An accept with bcid not below ORBIT_LEN is a
        command error with an expired fragment.
-     - No test yet
+     - ``test_stalled_port_with_triggers_arriving`` (top, ring64; stall650 in the long runs)
    * - 4
      - Without an orbit reference the bcid is unrelated to the machine's, so
        after a disable and enable no link locks.
@@ -47,7 +47,7 @@ and is listed among the known issues in the README.
      - BC0 with the strobe loads bcid 0, the counter runs through disable, a
        misplaced BC0 is counted, and before the first BC0 no link locks and
        every accept is expired.
-     - No test yet
+     - ``test_bc0_and_enable_at_any_orbit_phase`` (top)
    * - 5
      - Disable in mid-traffic cuts a fragment without tlast and loses
        accepts.
@@ -55,7 +55,7 @@ and is listed among the known issues in the README.
      - Disable drains: commands stop, links close, triggers finish, ports stop
        after tlast, then the data path resets. STATUS.IDLE gates geometry
        writes.
-     - No test yet
+     - ``test_disable_drains_fragments_in_flight`` (top)
    * - 6
      - The pipelined horizon moves back when a link locks below a value it
        already published, so a hit reaches its bank after its marker.
@@ -74,20 +74,20 @@ and is listed among the known issues in the README.
      - medium
      - Four pointers per 64-bit row of four 128x64 register files, written
        through the bit mask, with a same-row bypass.
-     - No test yet
+     - ``test_link_ram`` and the free-list tests of the bank unit testbench
    * - 9
      - Crossings before enable are stored behind the collector and their
        cells leak.
      - medium
      - The horizon never falls below e, and headers before e do not lock.
-     - No test yet
+     - Every top-level test, which ends with USED_CELLS 0 after the drain
    * - 10
      - At 4 and 8 links a marker for an empty crossing overtakes hits of an
        older crossing bound for the same bank.
      - high
      - Markers travel in the link's stream in crossing order, under the
        deskew test and the same-bank rule of the head window.
-     - No test yet
+     - Top-level runs links8 and links4
    * - 11
      - A close races a hit still inside the ingress, so the hit reaches the
        queue after its marker.
@@ -100,20 +100,20 @@ and is listed among the known issues in the README.
      - medium
      - A link's part of a fragment ends at its first flagged list, and the
        later lists' stored counts go to its dropped count.
-     - No test yet
+     - ``test_link_relock_while_others_run``, ``test_hit_after_its_crossing_was_read_is_late`` (top); ``test_truncation_cases`` (matcher unit)
    * - 13
      - A LATE_MARGIN above about 31 overflows the queues of healthy links
        while one link is silent.
      - medium
      - LATE_MARGIN is at most 24 and a larger write gets SLVERR.
-     - No test yet
+     - ``test_late_margin_24_with_silent_link`` (top)
    * - 14
      - ORBIT_LEN written after the first BC0 leaves the counter out of phase
        for good, so no link locks and accepts expire.
      - high
      - While ENABLE is clear every BC0 reloads bcid 0, and a write to
        ORBIT_LEN clears LOADED until the next BC0.
-     - No test yet
+     - ``test_bc0_and_enable_at_any_orbit_phase`` (top)
    * - 15
      - Hits lost between an unlock and a quick relock show as a clean empty
        crossing.
@@ -121,7 +121,7 @@ and is listed among the known issues in the README.
      - On relock every crossing the link had not closed below the locking
        crossing is closed with the error and truncated flags, and the first
        takes the count of hits dropped while unlocked.
-     - No test yet
+     - ``test_link_relock_while_others_run`` (top)
    * - 16
      - A long stall of a port needs unbounded storage for close records, or
        loses them.
@@ -129,14 +129,14 @@ and is listed among the known issues in the README.
      - A close that meets a full queue waits in one pending close per link,
        and later closes merge into it with the lost flag. Merged crossings
        still get one marker each.
-     - No test yet
+     - ``test_stalled_port_with_triggers_arriving`` (top); overflow and pending-close tests of the queue unit testbench
    * - 17
      - An accept held for most of an orbit by a low cmd_tready extends to
        the next orbit's crossing and returns its hits.
      - medium
      - An accept taken after cmd_tready was low for ORBIT_LEN - LATENCY
        strobes in a row is expired.
-     - No test yet
+     - ``test_accept_after_long_backpressure_expires`` (top)
    * - 18
      - 16-bit crossing counts alias after a stall of about 0.8 ms, and the
        block stores hits under crossings 65,536 later.
@@ -151,4 +151,4 @@ and is listed among the known issues in the README.
      - high
      - A link does not lock on a header whose low bits match two crossings
        between h and NOW.
-     - No test yet
+     - ``test_lock_refused_while_header_bits_are_ambiguous`` (top)
