@@ -45,8 +45,15 @@ module akt_ram_1r1w #(
     localparam int NumTiles = DEPTH / TileDepth;
     localparam int SelectW = NumTiles > 1 ? $clog2(NumTiles) : 1;
 
-    logic [NumTiles-1:0][TileWidth-1:0] tile_rdata;
+    localparam int SelectSlots = 2 ** SelectW;
+
+    // Padded to a power of two, so the read select never passes the end
+    logic [SelectSlots-1:0][TileWidth-1:0] tile_rdata;
     logic [SelectW-1:0] read_select;
+
+    for (genvar spare = NumTiles; spare < SelectSlots; spare++) begin : g_spare
+      assign tile_rdata[spare] = '0;
+    end
 
     always_ff @(posedge clk) begin
       if (re) begin
