@@ -1,14 +1,17 @@
-// Queue of one ingress lane. Lane entries are packed into a RAM FIFO whose
-// first four entries sit in a head window of flops, which hides the RAM read
-// latency so the lane can send a word every cycle. The head leaves in stream
-// order, a hit as it is and a close as one marker per crossing of its run. A
-// full queue drops hits and parks closes in a pending register.
+// Queue of one ingress lane, a RAM FIFO whose first four entries sit in a
+// head window of flops. The pair steering may take the next word of any
+// window entry that has no older entry with a word for the same bank, so
+// every bank still sees the lane's words in stream order. A close leaves as
+// one marker per crossing of its run, and a full queue drops hits and parks
+// closes in a pending register.
 module akt_ingress_queue
   import akt_pkg::*;
 #(
-    parameter int NUM_LINKS  = 16,
+    parameter int NUM_LINKS = 16,
     parameter int RING_DEPTH = 512,
-    parameter int LANE       = 0
+    parameter int LANE = 0,
+    parameter int WINDOW_DEPTH = 4,
+    localparam int SlotW = $clog2(WINDOW_DEPTH)
 ) (
     input logic clk,
     input logic rst,
@@ -21,17 +24,17 @@ module akt_ingress_queue
     input logic        lane_valid,
     input lane_entry_t lane_entry,
 
-    output logic      candidate,
-    output logic      bank_msb,
-    output net_word_t word,
-    input  logic      send,
+    output logic      [WINDOW_DEPTH-1:0] candidate,
+    output logic      [WINDOW_DEPTH-1:0] bank_msb,
+    input  logic      [       SlotW-1:0] choice,
+    output net_word_t                    word,
+    input  logic                         send,
 
     output logic overflow_drop
 );
 
   localparam int BankW = $clog2(NUM_LINKS);
-  localparam int WindowDepth = 4;
-  localparam int WindowCountW = $clog2(WindowDepth + 1);
+  localparam int WindowCountW = $clog2(WINDOW_DEPTH + 1);
   localparam int AddrW = $clog2(QueueDepth);
   localparam int OccupancyW = $clog2(QueueDepth + 1);
   localparam int InfoW = $bits(close_info_t);
@@ -201,10 +204,10 @@ module akt_ingress_queue
 
   // Straight into the window only while nothing is queued behind it
   assign direct = write_valid && ram_count == '0 && !read_pending &&
-      window_count < WindowCountW'(WindowDepth);
+      window_count < WindowCountW'(WINDOW_DEPTH);
   assign ram_we = write_valid && !direct;
   assign ram_re = ram_count != '0 &&
-      (window_count + WindowCountW'(read_pending)) < WindowCountW'(WindowDepth);
+      (window_count + WindowCountW'(read_pending)) < WindowCountW'(WINDOW_DEPTH);
 
   akt_ram_1r1w #(
       .DEPTH(QueueDepth),
@@ -236,24 +239,164 @@ module akt_ingress_queue
     end
   end
 
-  // Head window
-  queued_entry_t [WindowDepth-1:0] window;
-  queued_entry_t [WindowDepth-1:0] window_next;
+  // Head window. An entry carries the crossing and bank of its next word, the
+  // crossings its run still spans past that one, and whether that crossing
+  // passed the send tests. A hit has a span of zero.
+  typedef struct packed {
+    lane_kind_e kind;
+    xing_t first;
+    xing_t span;
+    logic [BankW-1:0] bank;
+    logic [BankW-1:0] reach;
+    logic cleared;
+    hit_word_t data;
+  } head_entry_t;
+
+  // Banks a span covers past the first one, all of them from NUM_LINKS - 1 on
+  function automatic logic [BankW-1:0] reach_of(input xing_t span);
+    return (span >= xing_t'(NUM_LINKS - 1)) ? BankW'(NUM_LINKS - 1) : span[BankW-1:0];
+  endfunction
+
+  head_entry_t [WINDOW_DEPTH-1:0] window;
+  head_entry_t [WINDOW_DEPTH-1:0] window_next;
+  head_entry_t [WINDOW_DEPTH-1:0] staying;
+  logic [WINDOW_DEPTH-1:0] slot_valid;
   logic [WindowCountW-1:0] kept;
   logic load;
+  logic finish;
+  logic advance;
 
+  assign finish = window[choice].reach == '0;
+  assign pop = send && finish;
+  assign advance = send && !finish;
   assign kept = window_count - WindowCountW'(pop);
   assign load = read_pending || direct;
 
+  // Entry entering the window. The queue keeps only the low bits of a hit's
+  // crossing, so the window counts crossings itself: every entry starts at
+  // the crossing after the last close loaded before it.
+  xing_t tail_xing;
+  logic [BankW-1:0] tail_bank;
+  logic tail_cleared;
+  queued_entry_t load_entry;
+  // The spare and crossing bits of a queued hit are read by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  queued_hit_t load_hit;
+  /* verilator lint_on UNUSEDSIGNAL */
+  queued_close_t load_close;
+  xing_t load_span;
+  head_entry_t loaded;
+
+  assign load_entry = read_pending ? ram_rdata : write_entry;
+  assign load_hit = load_entry.body;
+  assign load_close = load_entry.body;
+  assign load_span = load_close.xing - tail_xing;
+  assign tail_cleared = may_send(tail_xing, horizon, collect, sealed);
+
   always_comb begin
-    window_next = window;
+    loaded.kind = load_entry.kind;
+    loaded.first = tail_xing;
+    loaded.bank = tail_bank;
+    loaded.cleared = tail_cleared;
+    if (load_entry.kind == LANE_CLOSE) begin
+      loaded.span  = load_span;
+      loaded.reach = reach_of(load_span);
+      loaded.data  = HitW'(load_close.info);
+    end else begin
+      loaded.span  = '0;
+      loaded.reach = '0;
+      loaded.data  = load_hit.data;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      tail_xing <= enable_xing;
+      tail_bank <= enable_xing[BankW-1:0] + BankW'(LANE);
+    end else if (load && load_entry.kind == LANE_CLOSE) begin
+      tail_xing <= load_close.xing + 1'b1;
+      tail_bank <= load_close.xing[BankW-1:0] + BankW'(LANE + 1);
+    end
+  end
+
+  // Entries staying in the window. A run that sent a marker steps to its next
+  // crossing, and only its first marker carries the dropped count. The send
+  // tests are registered for the crossing each entry shows in the next cycle,
+  // so no compare sits in the send path. The frontiers only move forward, so
+  // testing against last cycle's values can only hold a word back.
+  for (genvar slot = 0; slot < WINDOW_DEPTH; slot++) begin : g_slot
+    xing_t ahead;
+    xing_t held;
+    xing_t unsealed;
+    xing_t rest;
+    logic stay_cleared;
+    logic step_cleared;
+    close_info_t step_info;
+    head_entry_t stepped;
+    logic blocked;
+
+    assign slot_valid[slot] = WindowCountW'(slot) < window_count;
+
+    assign ahead = window[slot].first - horizon;
+    assign held = window[slot].first - collect;
+    assign unsealed = window[slot].first - sealed;
+    assign stay_cleared = (ahead[XingW-1] || ahead == '0) && held < xing_t'(RING_DEPTH) &&
+        unsealed < xing_t'(SealSpan);
+    assign step_cleared = ahead[XingW-1] && held < xing_t'(RING_DEPTH - 1) &&
+        unsealed < xing_t'(SealSpan - 1);
+
+    assign rest = window[slot].span - 1'b1;
+
+    always_comb begin
+      step_info = window[slot].data[InfoW-1:0];
+      step_info.dropped = '0;
+      if (!step_info.run_flagged) begin
+        step_info.flags = '0;
+      end
+      stepped = window[slot];
+      stepped.first = window[slot].first + 1'b1;
+      stepped.span = rest;
+      stepped.bank = window[slot].bank + 1'b1;
+      stepped.reach = reach_of(rest);
+      stepped.cleared = step_cleared;
+      stepped.data = HitW'(step_info);
+    end
+
+    always_comb begin
+      staying[slot] = window[slot];
+      staying[slot].cleared = stay_cleared;
+      if (advance && choice == SlotW'(slot)) begin
+        staying[slot] = stepped;
+      end
+    end
+
+    // Held back by an older entry with a word for the same bank
+    always_comb begin
+      blocked = 1'b0;
+      for (int older = 0; older < slot; older++) begin
+        if (BankW'(window[slot].bank - window[older].bank) <= window[older].reach) begin
+          blocked = 1'b1;
+        end
+      end
+    end
+
+    assign candidate[slot] = slot_valid[slot] && window[slot].cleared && !blocked;
+    assign bank_msb[slot]  = window[slot].bank[BankW-1];
+  end
+
+  // The sent entry leaves once its last word is out, and the younger ones
+  // close the gap
+  always_comb begin
+    window_next = staying;
     if (pop) begin
-      for (int slot = 0; slot < WindowDepth - 1; slot++) begin
-        window_next[slot] = window[slot+1];
+      for (int slot = 0; slot < WINDOW_DEPTH - 1; slot++) begin
+        if (SlotW'(slot) >= choice) begin
+          window_next[slot] = staying[slot+1];
+        end
       end
     end
     if (load) begin
-      window_next[kept[WindowCountW-2:0]] = read_pending ? ram_rdata : write_entry;
+      window_next[kept[SlotW-1:0]] = loaded;
     end
   end
 
@@ -269,76 +412,30 @@ module akt_ingress_queue
     end
   end
 
-  // Send crossing
-  xing_t send_xing;
-  logic [BankW-1:0] send_bank;
-  logic run_started;
-  logic eligible;
-  logic head_valid;
-  logic head_is_close;
-  // The spare bit of a queued hit is never read
+  // Network word
+  logic chosen_close;
+  // A run applies its flag when it steps, so the marker never reads it
   /* verilator lint_off UNUSEDSIGNAL */
-  queued_hit_t head_hit;
+  close_info_t chosen_info;
   /* verilator lint_on UNUSEDSIGNAL */
-  queued_close_t head_close;
-  logic last_marker;
-  logic marker_sent;
   marker_t marker;
 
-  assign head_valid = window_count != '0;
-  assign head_is_close = window[0].kind == LANE_CLOSE;
-  assign head_hit = window[0].body;
-  assign head_close = window[0].body;
-  assign last_marker = send_xing == head_close.xing;
-  assign marker_sent = send && head_is_close;
-  assign pop = send && (!head_is_close || last_marker);
+  assign chosen_close = window[choice].kind == LANE_CLOSE;
+  assign chosen_info  = window[choice].data[InfoW-1:0];
 
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      send_xing   <= enable_xing;
-      send_bank   <= enable_xing[BankW-1:0] + BankW'(LANE);
-      run_started <= 1'b0;
-    end else if (marker_sent) begin
-      send_xing   <= send_xing + 1'b1;
-      send_bank   <= send_bank + 1'b1;
-      run_started <= !last_marker;
-    end
-  end
-
-  // The send tests are registered for the crossing of the next cycle, so a
-  // run can expand one marker a cycle without a compare in the send path.
-  // The frontiers only move forward, so testing against last cycle's values
-  // can only hold a word back.
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      eligible <= 1'b0;
-    end else if (marker_sent) begin
-      eligible <= may_send(send_xing + 1'b1, horizon, collect, sealed);
-    end else begin
-      eligible <= may_send(send_xing, horizon, collect, sealed);
-    end
-  end
-
-  // Network word
   always_comb begin
     marker = '0;
-    marker.dropped = run_started ? '0 : head_close.info.dropped;
-    marker.flags = (!run_started || head_close.info.run_flagged) ? head_close.info.flags : '0;
+    marker.dropped = chosen_info.dropped;
+    marker.flags = chosen_info.flags;
   end
-
-  // Only the head is offered. A word behind it is a hit of the same crossing,
-  // bound for the same bank, or a word of a later crossing, which must not
-  // pass the marker of the head's crossing.
-  assign candidate = head_valid && eligible;
-  assign bank_msb  = send_bank[BankW-1];
 
   always_comb begin
     word = '0;
-    word.bank = link_idx_t'(send_bank);
+    word.bank = link_idx_t'(window[choice].bank);
     word.link = link_idx_t'(LANE);
-    word.kind = head_is_close ? NET_MARKER : NET_HIT;
-    word.xing = head_is_close ? send_xing[XingLowW-1:0] : head_hit.xing;
-    word.data = head_is_close ? marker : head_hit.data;
+    word.kind = chosen_close ? NET_MARKER : NET_HIT;
+    word.xing = window[choice].first[XingLowW-1:0];
+    word.data = chosen_close ? marker : window[choice].data;
   end
 
 endmodule

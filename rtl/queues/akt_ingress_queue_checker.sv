@@ -1,11 +1,16 @@
-// Assertions on the storage of one ingress lane queue
+// Assertions on the storage and head window of one ingress lane queue
 module akt_ingress_queue_checker
   import akt_pkg::*;
 #(
-    localparam int WindowDepth = 4,
-    localparam int WindowCountW = $clog2(WindowDepth + 1),
+    parameter int NUM_LINKS = 16,
+    parameter int LANE = 0,
+    parameter int WINDOW_DEPTH = 4,
+    localparam int BankW = $clog2(NUM_LINKS),
+    localparam int SlotW = $clog2(WINDOW_DEPTH),
+    localparam int WindowCountW = $clog2(WINDOW_DEPTH + 1),
     localparam int AddrW = $clog2(QueueDepth),
-    localparam int OccupancyW = $clog2(QueueDepth + 1)
+    localparam int OccupancyW = $clog2(QueueDepth + 1),
+    localparam int EntryW = 1 + 2 * XingW + 2 * BankW + 1 + HitW
 ) (
     input logic clk,
     input logic rst,
@@ -19,18 +24,47 @@ module akt_ingress_queue_checker
     input logic [       AddrW-1:0] write_addr,
     input logic [       AddrW-1:0] read_addr,
 
-    input logic      full,
-    input logic      in_hit,
-    input logic      in_close,
-    input logic      hit_accept,
-    input logic      pending_valid,
-    input logic      overflow_drop,
-    input logic      head_valid,
-    input logic      head_is_close,
-    input xing_low_t head_hit_xing,
-    input xing_t     head_end,
-    input xing_t     send_xing
+    input logic full,
+    input logic in_hit,
+    input logic in_close,
+    input logic hit_accept,
+    input logic pending_valid,
+    input logic overflow_drop,
+
+    input logic       load,
+    input lane_kind_e load_kind,
+    input xing_low_t  load_hit_xing,
+    input xing_t      load_end,
+    input xing_t      tail_xing,
+
+    input logic [WINDOW_DEPTH-1:0][EntryW-1:0] window,
+    input logic                                send,
+    input logic [       SlotW-1:0]             choice
 );
+
+  // Same layout as the window entry of the lane queue
+  typedef struct packed {
+    lane_kind_e kind;
+    xing_t first;
+    xing_t span;
+    logic [BankW-1:0] bank;
+    logic [BankW-1:0] reach;
+    logic cleared;
+    hit_word_t data;
+  } head_entry_t;
+
+  head_entry_t [WINDOW_DEPTH-1:0] entry;
+  logic [WINDOW_DEPTH-1:0] slot_valid;
+  logic [SlotW-1:0] newest;
+  xing_t newest_end;
+
+  assign entry = window;
+  assign newest = SlotW'(window_count - 1'b1);
+  assign newest_end = entry[newest].first + entry[newest].span;
+
+  for (genvar slot = 0; slot < WINDOW_DEPTH; slot++) begin : g_valid
+    assign slot_valid[slot] = WindowCountW'(slot) < window_count;
+  end
 
   // Storage
   a_occupancy_within_depth :
@@ -41,20 +75,65 @@ module akt_ingress_queue_checker
       occupancy == ram_count + OccupancyW'(read_pending) + OccupancyW'(window_count));
 
   a_window_within_depth :
-  assert property (@(posedge clk) disable iff (rst) window_count <= WindowCountW'(WindowDepth));
+  assert property (@(posedge clk) disable iff (rst) window_count <= WindowCountW'(WINDOW_DEPTH));
 
   a_ram_ports_apart :
   assert property (@(posedge clk) disable iff (rst) ram_we && ram_re |-> write_addr != read_addr);
 
-  // Head
+  // Entries enter the window at the crossing the stream has reached
   a_head_hit_in_send_crossing :
   assert property (@(posedge clk) disable iff (rst)
-      head_valid && !head_is_close |-> head_hit_xing == send_xing[XingLowW-1:0]);
+      load && load_kind == LANE_HIT |-> load_hit_xing == tail_xing[XingLowW-1:0]);
 
   a_head_close_not_behind :
-  assert property (@(posedge clk) disable iff (rst) head_valid && head_is_close |-> $signed(
-      head_end - send_xing
+  assert property (@(posedge clk) disable iff (rst) load && load_kind == LANE_CLOSE |-> $signed(
+      load_end - tail_xing
   ) >= 0);
+
+  a_tail_after_window :
+  assert property (@(posedge clk) disable iff (rst) window_count != '0 |-> $signed(
+      tail_xing - newest_end
+  ) >= $signed(
+      XingW'(entry[newest].kind == LANE_CLOSE)
+  ));
+
+  // Window entries
+  for (genvar slot = 0; slot < WINDOW_DEPTH; slot++) begin : g_slot
+    a_slot_bank :
+    assert property (@(posedge clk) disable iff (rst)
+        slot_valid[slot] |-> entry[slot].bank == entry[slot].first[BankW-1:0] + BankW'(LANE));
+
+    a_slot_reach :
+    assert property (@(posedge clk) disable iff (rst)
+        slot_valid[slot] |-> entry[slot].reach ==
+        ((entry[slot].span >= xing_t'(NUM_LINKS - 1)) ?
+        BankW'(NUM_LINKS - 1) : entry[slot].span[BankW-1:0]));
+
+    a_hit_single :
+    assert property (@(posedge clk) disable iff (rst)
+        slot_valid[slot] && entry[slot].kind == LANE_HIT |-> entry[slot].span == '0);
+
+    if (slot > 0) begin : g_after
+      a_window_in_order :
+      assert property (@(posedge clk) disable iff (rst) slot_valid[slot] |-> $signed(
+          entry[slot].first - entry[slot-1].first - entry[slot-1].span
+      ) >= $signed(
+          XingW'(entry[slot-1].kind == LANE_CLOSE)
+      ));
+    end
+
+    // A word never passes an older word of its lane bound for the same bank
+    for (genvar older = 0; older < slot; older++) begin : g_older
+      a_no_same_bank_bypass :
+      assert property (@(posedge clk) disable iff (rst)
+          send && choice == SlotW'(slot) |->
+          BankW'(entry[slot].bank - entry[older].bank) > entry[older].reach);
+    end
+  end
+
+  a_sent_word_cleared :
+  assert property (@(posedge clk) disable iff (rst)
+      send |-> slot_valid[choice] && entry[choice].cleared);
 
   // Overflow. The antecedent also needs rst low, as the disable condition is
   // not sampled and misses the last cycle of a reset.
@@ -71,9 +150,20 @@ module akt_ingress_queue_checker
   c_pending_replaced :
   cover property (@(posedge clk) disable iff (rst) in_close && pending_valid && !full);
 
+  c_look_ahead :
+  cover property (@(posedge clk) disable iff (rst) send && choice != '0);
+
+  c_hit_past_marker :
+  cover property (@(posedge clk) disable iff (rst)
+      send && choice != '0 && entry[choice].kind == LANE_HIT && entry[0].kind == LANE_CLOSE);
+
 endmodule
 
-bind akt_ingress_queue akt_ingress_queue_checker u_akt_ingress_queue_checker (
+bind akt_ingress_queue akt_ingress_queue_checker #(
+    .NUM_LINKS(NUM_LINKS),
+    .LANE(LANE),
+    .WINDOW_DEPTH(WINDOW_DEPTH)
+) u_akt_ingress_queue_checker (
     .clk(clk),
     .rst(rst),
     .occupancy(occupancy),
@@ -90,9 +180,12 @@ bind akt_ingress_queue akt_ingress_queue_checker u_akt_ingress_queue_checker (
     .hit_accept(hit_accept),
     .pending_valid(pending_valid),
     .overflow_drop(overflow_drop),
-    .head_valid(head_valid),
-    .head_is_close(head_is_close),
-    .head_hit_xing(head_hit.xing),
-    .head_end(head_close.xing),
-    .send_xing(send_xing)
+    .load(load),
+    .load_kind(load_entry.kind),
+    .load_hit_xing(load_hit.xing),
+    .load_end(load_close.xing),
+    .tail_xing(tail_xing),
+    .window(window),
+    .send(send),
+    .choice(choice)
 );

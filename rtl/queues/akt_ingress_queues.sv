@@ -18,6 +18,8 @@ module akt_ingress_queues
 );
 
   localparam int NumPairs = NUM_LINKS / 2;
+  localparam int WindowDepth = 4;
+  localparam int SlotW = $clog2(WindowDepth);
 
   // Frontiers, reset to where the data path starts
   xing_t horizon;
@@ -37,8 +39,9 @@ module akt_ingress_queues
   end
 
   // Lanes
-  logic [NUM_LINKS-1:0] candidate;
-  logic [NUM_LINKS-1:0] bank_msb;
+  logic [NUM_LINKS-1:0][WindowDepth-1:0] candidate;
+  logic [NUM_LINKS-1:0][WindowDepth-1:0] bank_msb;
+  logic [NUM_LINKS-1:0][SlotW-1:0] choice;
   logic [NUM_LINKS-1:0] offer;
   logic [NUM_LINKS-1:0] send;
   logic [NUM_LINKS-1:0] overflow_drop;
@@ -46,9 +49,10 @@ module akt_ingress_queues
 
   for (genvar lane = 0; lane < NUM_LINKS; lane++) begin : g_lane
     akt_ingress_queue #(
-        .NUM_LINKS (NUM_LINKS),
+        .NUM_LINKS(NUM_LINKS),
         .RING_DEPTH(RING_DEPTH),
-        .LANE      (lane)
+        .LANE(lane),
+        .WINDOW_DEPTH(WindowDepth)
     ) u_queue (
         .clk(clk),
         .rst(rst),
@@ -60,6 +64,7 @@ module akt_ingress_queues
         .lane_entry(lanes.entry[lane]),
         .candidate(candidate[lane]),
         .bank_msb(bank_msb[lane]),
+        .choice(choice[lane]),
         .word(word[lane]),
         .send(send[lane]),
         .overflow_drop(overflow_drop[lane])
@@ -68,13 +73,16 @@ module akt_ingress_queues
 
   // Pairs
   for (genvar pair = 0; pair < NumPairs; pair++) begin : g_pair
-    akt_queue_pair_steer u_steer (
+    akt_queue_pair_steer #(
+        .WINDOW_DEPTH(WindowDepth)
+    ) u_steer (
         .clk(clk),
         .rst(rst),
         .candidate({candidate[pair+NumPairs], candidate[pair]}),
         .bank_msb({bank_msb[pair+NumPairs], bank_msb[pair]}),
         .ready({net.ready[pair+NumPairs], net.ready[pair]}),
-        .offer({offer[pair+NumPairs], offer[pair]})
+        .offer({offer[pair+NumPairs], offer[pair]}),
+        .choice({choice[pair+NumPairs], choice[pair]})
     );
   end
 

@@ -32,15 +32,16 @@ module akt_ingress_queues_checker
     logic close_in;
     logic fire;
     logic marker_out;
-    xing_t open_xing;
-    xing_t marker_xing;
     logic [BankW-1:0] bank;
+    xing_t open_xing;
+    xing_t due[NUM_LINKS];
+    xing_t word_xing;
 
     assign hit_in = !rst && lane_valid[lane] && lane_entry[lane].kind == LANE_HIT;
     assign close_in = !rst && lane_valid[lane] && lane_entry[lane].kind == LANE_CLOSE;
     assign fire = net_valid[lane] && net_ready[lane];
     assign marker_out = net_word[lane].kind == NET_MARKER;
-    assign bank = marker_xing[BankW-1:0] + BankW'(lane);
+    assign bank = net_word[lane].bank[BankW-1:0];
 
     // Oldest crossing the lane stream has not closed yet
     always_ff @(posedge clk) begin
@@ -51,14 +52,24 @@ module akt_ingress_queues_checker
       end
     end
 
-    // Oldest crossing without its marker on the network
-    always_ff @(posedge clk) begin
-      if (rst) begin
-        marker_xing <= enable_xing;
-      end else if (fire && marker_out) begin
-        marker_xing <= marker_xing + 1'b1;
+    // Per bank, the oldest crossing of this lane without its marker on the
+    // network. Every word offered to a bank must be of that crossing, so it
+    // also gives the word's full crossing.
+    for (genvar target = 0; target < NUM_LINKS; target++) begin : g_bank
+      logic [BankW-1:0] first_offset;
+
+      assign first_offset = BankW'(target - lane) - enable_xing[BankW-1:0];
+
+      always_ff @(posedge clk) begin
+        if (rst) begin
+          due[target] <= enable_xing + xing_t'(first_offset);
+        end else if (fire && marker_out && bank == BankW'(target)) begin
+          due[target] <= due[target] + xing_t'(NUM_LINKS);
+        end
       end
     end
+
+    assign word_xing = due[bank];
 
     // Lane stream as the link ingress must send it
     a_lane_hit_in_open_crossing :
@@ -70,36 +81,48 @@ module akt_ingress_queues_checker
         lane_entry[lane].xing - open_xing
     ) >= 0);
 
-    // One marker a crossing, in crossing order, from the enable crossing on
+    // Per lane and bank, the words leave in stream order: the hits of the
+    // oldest open crossing of the bank, then its marker. So every crossing
+    // from the enable crossing on gets one marker in each bank's order.
+    a_bank_order :
+    assert property (@(posedge clk) disable iff (rst)
+        net_valid[lane] |-> net_word[lane].xing == word_xing[XingLowW-1:0]);
+
     a_marker_in_order :
     assert property (@(posedge clk) disable iff (rst)
-        fire && marker_out |-> net_word[lane].xing == marker_xing[XingLowW-1:0]);
+        fire && marker_out |-> net_word[lane].xing == word_xing[XingLowW-1:0]);
 
     a_hit_after_older_markers :
     assert property (@(posedge clk) disable iff (rst)
-        fire && !marker_out |-> net_word[lane].xing == marker_xing[XingLowW-1:0]);
+        fire && !marker_out |-> net_word[lane].xing == word_xing[XingLowW-1:0]);
 
     a_word_addressed :
     assert property (@(posedge clk) disable iff (rst)
-        net_valid[lane] |-> net_word[lane].bank == link_idx_t'(bank) &&
+        net_valid[lane] |-> net_word[lane].bank ==
+        link_idx_t'(BankW'(net_word[lane].xing[BankW-1:0] + BankW'(lane))) &&
         net_word[lane].link == link_idx_t'(lane) && net_word[lane].blocked == '0);
 
     // Nothing early
     a_deskew :
     assert property (@(posedge clk) disable iff (rst) net_valid[lane] |-> $signed(
-        marker_xing - horizon
+        word_xing - horizon
     ) <= 0);
 
     a_ring_guard :
     assert property (@(posedge clk) disable iff (rst)
-        net_valid[lane] |-> marker_xing - collect < xing_t'(RING_DEPTH));
+        net_valid[lane] |-> word_xing - collect < xing_t'(RING_DEPTH));
 
     a_seal_span :
     assert property (@(posedge clk) disable iff (rst)
-        net_valid[lane] |-> marker_xing - sealed < xing_t'(SealSpan));
+        net_valid[lane] |-> word_xing - sealed < xing_t'(SealSpan));
 
     c_marker_sent :
     cover property (@(posedge clk) disable iff (rst) fire && marker_out);
+
+    c_marker_out_of_crossing_order :
+    cover property (@(posedge clk) disable iff (rst) fire && marker_out && $signed(
+        due[BankW'(bank-1'b1)] - word_xing
+    ) < 0);
   end
 
   for (genvar pair = 0; pair < NumPairs; pair++) begin : g_pair

@@ -1,8 +1,9 @@
 """Reference model of one ingress lane queue, checked against the network words."""
 from collections import deque
-from dataclasses import dataclass
+from dataclasses import dataclass, field
 
 QUEUE_DEPTH = 128
+WINDOW_DEPTH = 4
 SEAL_SPAN = 32
 DROP_MAX = 4095
 XING_MASK = 0xFFFF_FFFF
@@ -40,6 +41,24 @@ class Close:
     dropped: int
     flags: int
     run_flagged: bool
+    # Markers sent so far, per bank, counted from the first crossing's bank
+    sent: dict = field(default_factory=dict)
+    total_sent: int = 0
+
+    def length(self):
+        return distance(self.end, self.start) + 1
+
+    def next_of(self, offset, num_links):
+        """Oldest crossing of the run still without its marker whose bank is
+        offset banks past the bank of the run's first crossing, or None."""
+        step = offset + num_links * self.sent.get(offset, 0)
+        return wrap(self.start + step) if step < self.length() else None
+
+    def marker_data(self, xing):
+        first = xing == self.start
+        dropped = self.dropped if first else 0
+        flags = self.flags if (first or self.run_flagged) else 0
+        return (flags << 12) | dropped
 
 
 @dataclass
@@ -53,7 +72,7 @@ def close_info(data):
 
 
 class LaneModel:
-    """Admission, overflow and marker expansion of one lane, cycle by cycle.
+    """Admission, overflow and per-bank send order of one lane, cycle by cycle.
 
     An entry presented at the lane port in cycle t is judged in cycle t + 1
     against the entries held at the start of that cycle (accepted earlier and
@@ -73,8 +92,6 @@ class LaneModel:
         self.close_cursor = enable_xing
         self.staged = None
         self.entries = deque()
-        self.marker_xing = enable_xing
-        self.run_started = False
         self.drop_seen_next = False
         self.drops = 0
         self.merges = 0
@@ -131,36 +148,46 @@ class LaneModel:
         self.popped_this_cycle = 0
         return drop
 
-    def expected_word(self):
-        """(kind, crossing, data, pops) of the next word this lane must send."""
-        if not self.entries:
-            return None
-        head = self.entries[0]
-        if isinstance(head, Hit):
-            return KIND_HIT, head.xing, head.data, True
-        if not self.run_started and head.start != self.marker_xing:
-            raise AssertionError(f"lane {self.lane}: close run starts at {head.start:#x}, "
-                                 f"marker due for {self.marker_xing:#x}")
-        first = not self.run_started
-        dropped = head.dropped if first else 0
-        flags = head.flags if (first or head.run_flagged) else 0
-        return KIND_CLOSE, self.marker_xing, (flags << 12) | dropped, self.marker_xing == head.end
+    def due(self, bank):
+        """(entry index, kind, crossing, data) of the oldest word of the lane
+        still to send that is bound for the bank, or None. Per lane and bank
+        the words must leave in stream order, and nothing else is ordered."""
+        for index, entry in enumerate(self.entries):
+            if isinstance(entry, Hit):
+                if self.bank(entry.xing) == bank:
+                    return index, KIND_HIT, entry.xing, entry.data
+                continue
+            offset = (bank - self.bank(entry.start)) % self.num_links
+            xing = entry.next_of(offset, self.num_links)
+            if xing is not None:
+                return index, KIND_CLOSE, xing, entry.marker_data(xing)
+        return None
 
-    def sent(self):
-        """The DUT sent the expected word."""
-        head = self.entries[0]
-        if isinstance(head, Hit):
-            self.entries.popleft()
-            self.popped_this_cycle += 1
-            return
-        last = self.marker_xing == head.end
-        self.marker_xing = wrap(self.marker_xing + 1)
-        if last:
-            self.entries.popleft()
-            self.run_started = False
-            self.popped_this_cycle += 1
-        else:
-            self.run_started = True
+    def sent(self, bank):
+        """The DUT sent the word due for the bank."""
+        index = self.due(bank)[0]
+        entry = self.entries[index]
+        if isinstance(entry, Close):
+            offset = (bank - self.bank(entry.start)) % self.num_links
+            entry.sent[offset] = entry.sent.get(offset, 0) + 1
+            entry.total_sent += 1
+            if entry.total_sent < entry.length():
+                return
+        del self.entries[index]
+        self.popped_this_cycle += 1
+
+    @property
+    def marker_xing(self):
+        """Oldest crossing of the lane without its marker on the network."""
+        for entry in self.entries:
+            if isinstance(entry, Close):
+                return min((xing for xing in (entry.next_of(offset, self.num_links)
+                                              for offset in range(self.num_links))
+                            if xing is not None),
+                           key=lambda xing: distance(xing, entry.start))
+        if self.pending is not None:
+            return self.pending.start
+        return self.close_cursor
 
     def end_cycle(self, staged):
         self.held += self.accepted_this_cycle - self.popped_this_cycle

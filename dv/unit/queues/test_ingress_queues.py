@@ -5,8 +5,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from queue_model import (DROP_MAX, KIND_CLOSE, KIND_HIT, SEAL_SPAN, Hit, LaneEntry, LaneModel,
-                         distance, wrap)
+from queue_model import (DROP_MAX, KIND_CLOSE, KIND_HIT, SEAL_SPAN, WINDOW_DEPTH, Hit, LaneEntry,
+                         LaneModel, distance, wrap)
 
 ENTRY_W = 65
 WORD_W = 60
@@ -98,6 +98,7 @@ class Bench:
         self.sent = [0] * self.num_links
         self.markers = [0] * self.num_links
         self.both_offered = 0
+        self.looked_ahead = 0
         self.bank_log = {}
         if enable_xing is None:
             enable_xing = self.rng.choice([self.rng.getrandbits(32), 0xFFFF_FF00, 5])
@@ -172,9 +173,13 @@ class Bench:
 
         for lane, word in words.items():
             model = self.models[lane]
-            expected = model.expected_word()
-            assert expected is not None, f"cycle {self.cycle} lane {lane}: word offered {word}, none due"
-            kind, xing, data, _ = expected
+            due = model.due(word["bank"])
+            assert due is not None, (
+                f"cycle {self.cycle} lane {lane}: word offered {word}, none due for its bank")
+            index, kind, xing, data = due
+            assert index < WINDOW_DEPTH, (
+                f"cycle {self.cycle} lane {lane}: offered {word} from entry {index}, "
+                f"beyond the head window")
             assert word["kind"] == kind and word["xing"] == xing & 0xFFFF and word["data"] == data, (
                 f"cycle {self.cycle} lane {lane}: offered {word}, expected kind {kind} "
                 f"crossing {xing:#x} data {data:#x}")
@@ -191,8 +196,10 @@ class Bench:
                 f"{self.sealed:#x}")
             if self.ready >> lane & 1:
                 self.log_bank(lane, kind, xing)
-                model.sent()
+                model.sent(word["bank"])
                 self.sent[lane] += 1
+                if index != 0:
+                    self.looked_ahead += 1
                 if kind == KIND_CLOSE:
                     self.markers[lane] += 1
 
@@ -278,7 +285,10 @@ class Bench:
 
     async def drain(self, limit=20000):
         """Close every lane up to now, open all frontiers and wait until all is sent."""
-        last = wrap(self.now - 1)
+        # Hits of the current crossing can be queued, and they leave only once
+        # the horizon reaches them, so the current crossing is closed too.
+        last = self.now
+        self.now = wrap(self.now + 1)
         for lane, source in enumerate(self.sources):
             source.silent_until = 0
             entry = None
@@ -313,7 +323,8 @@ class Bench:
                 f"{sum(m.drops for m in self.models)} overflow drops, "
                 f"{sum(m.pending_count for m in self.models)} pending closes, "
                 f"{sum(m.merges for m in self.models)} merges, "
-                f"{self.both_offered} cycles with both lanes of a pair offered")
+                f"{self.both_offered} cycles with both lanes of a pair offered, "
+                f"{self.looked_ahead} words sent past an older entry")
 
 
 async def setup(dut, enable_xing=None):
@@ -532,4 +543,92 @@ async def pair_alternates(dut):
         assert abs(low - high) <= 2, f"pair {pair}: lanes sent {low} and {high} words in turn"
     dut._log.info(f"contested sends per pair: {shares}")
     bench.now = wrap(first + half + 2)
+    await bench.drain()
+
+
+def strict_order_cycles(lower, upper, half, skew):
+    """Cycles one pair takes to send two lists of banks when only the oldest
+    word of each lane is offered: both go when their MSBs differ, otherwise
+    one goes and the turn passes. Before that the upper lane alone sends skew
+    words, and a meeting there leaves the turn with the lower lane."""
+    banks = (lower, upper)
+    heads = [0, 0]
+    turn = 0
+    while heads[1] < skew:
+        if lower[heads[0]] // half == upper[heads[1]] // half:
+            turn = 0
+        heads[1] += 1
+    cycles = 0
+    while heads[0] < len(lower) or heads[1] < len(upper):
+        cycles += 1
+        waiting = [heads[lane] < len(banks[lane]) for lane in (0, 1)]
+        if all(waiting) and lower[heads[0]] // half == upper[heads[1]] // half:
+            heads[turn] += 1
+            turn ^= 1
+        else:
+            for lane in (0, 1):
+                heads[lane] += waiting[lane]
+    return cycles
+
+
+@cocotb.test()
+async def look_ahead(dut):
+    """Lanes of a pair whose oldest words keep meeting in one bank, because the
+    upper lane runs N/2 crossings ahead. The head windows find words of the
+    other MSB behind the heads, and the pairs must send a fifth more than in
+    strict head order."""
+    bench = await setup(dut)
+    num_links = bench.num_links
+    half = num_links // 2
+    upper = range(half, num_links)
+    count = 64
+    first = bench.enable_xing
+
+    def follow_frontiers():
+        frontier = min((model.marker_xing for model in bench.models),
+                       key=lambda xing: distance(xing, first))
+        bench.sealed = frontier
+        bench.collect = frontier
+
+    # One close a crossing on every lane, held back by the network
+    bench.ready = 0
+    for _ in range(count):
+        for lane, source in enumerate(bench.sources):
+            bench.lane_entries[lane] = source.close(source.open, 0.0)
+        await bench.step()
+    bench.lane_entries = [None] * num_links
+    bench.horizon = wrap(first + count - 1)
+    for _ in range(4):
+        await bench.step()
+
+    # The upper lanes go N/2 markers ahead
+    while any(bench.sent[lane] < half for lane in upper):
+        bench.ready = sum(1 << lane for lane in upper if bench.sent[lane] < half)
+        follow_frontiers()
+        await bench.step()
+
+    bench.ready = (1 << num_links) - 1
+    before = sum(bench.sent)
+    looked_ahead = bench.looked_ahead
+    start = bench.cycle
+    while not all(model.idle() for model in bench.models):
+        follow_frontiers()
+        await bench.step()
+        assert bench.cycle - start < 4 * count, "pairs stalled"
+    cycles = bench.cycle - start
+    words = sum(bench.sent) - before
+
+    strict_cycles = max(
+        strict_order_cycles([(first + k + lane) % num_links for k in range(count)],
+                            [(first + k + lane + half) % num_links for k in range(count)],
+                            half, half)
+        for lane in range(half))
+    rate = words / (cycles * half)
+    strict_rate = words / (strict_cycles * half)
+    dut._log.info(f"look-ahead: {words} words in {cycles} cycles, {rate:.3f} words a cycle "
+                  f"per pair, {bench.looked_ahead - looked_ahead} sent past an older entry; "
+                  f"strict head order: {strict_cycles} cycles, {strict_rate:.3f} words a cycle")
+    assert rate >= 1.2 * strict_rate, (
+        f"pairs send {rate:.3f} words a cycle, strict head order {strict_rate:.3f}")
+    bench.now = wrap(first + count)
     await bench.drain()
