@@ -78,9 +78,10 @@ Crossing order
 
 Every unit orders crossings by a 32-bit linear count with modular compares.
 Queue and network words carry only the low 16 bits, which name a ring slot
-and a directory tag. Each link sends its words in crossing order and ends
-every crossing from the enable crossing on with exactly one marker, which
-carries the list's dropped count and flags. A link releases words of crossing
+and a directory tag. Each link ends every crossing from the enable crossing on
+with exactly one marker, which carries the list's dropped count and flags.
+The words for any one bank leave a link in crossing order, while words for
+different banks may pass each other in the link's four-entry head window. A link releases words of crossing
 c only when c is not after the close horizon h, so all links release the same
 crossing together and each bank sees exactly one link's list per crossing.
 Deskewed traffic is a cyclic shift, which an omega network passes without
