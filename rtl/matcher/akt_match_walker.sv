@@ -3,6 +3,8 @@
 // small hit buffer. A slot reads one cell at a time (issue, response two cycles
 // later, issue again the cycle after), and up to LIST_SLOTS lists walk at
 // once, so the output can take two words a cycle from the items in order.
+// Once a list longer than HIT_DEPTH has drained its buffer, its remaining
+// hits leave at one every three cycles.
 module akt_match_walker
   import akt_pkg::*;
 #(

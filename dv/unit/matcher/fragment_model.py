@@ -1,0 +1,161 @@
+"""Reference model of the fragment format, written from the unit contracts."""
+
+MAX_HITS = 4095
+MAGIC = 0xA
+
+TRUNCATED = 0x1
+LATE = 0x2
+ERROR = 0x4
+LOST = 0x8
+
+XING_MASK = (1 << 32) - 1
+
+
+class DirEntry:
+    """One list as the directory holds it."""
+
+    def __init__(self, head=0, tail=0, count=0, dropped=0, flags=0, tag=0):
+        self.head = head
+        self.tail = tail
+        self.count = count
+        self.dropped = dropped
+        self.flags = flags
+        self.tag = tag
+
+    def pack(self):
+        # dir_entry_t: tag, flags, dropped, count, tail, head (MSB first)
+        value = self.tag & 0xFF
+        value = (value << 4) | (self.flags & 0xF)
+        value = (value << 12) | (self.dropped & 0xFFF)
+        value = (value << 12) | (self.count & 0xFFF)
+        value = (value << 11) | (self.tail & 0x7FF)
+        value = (value << 11) | (self.head & 0x7FF)
+        return value
+
+
+DIR_ENTRY_BITS = 58
+
+
+def ring_tag(xing, ring_depth):
+    return (xing >> (ring_depth.bit_length() - 1)) & 0xFF
+
+
+class Trigger:
+    """A window-complete trigger as the trigger unit hands it over."""
+
+    def __init__(self, trig_id, trig_class, first, window, offset=0, bcid=0, orbit=0,
+                 expired=False, cmd_error=False, slot=0):
+        self.trig_id = trig_id
+        self.trig_class = trig_class
+        self.first = first & XING_MASK
+        self.window = window
+        self.offset = offset
+        self.bcid = bcid
+        self.orbit = orbit
+        self.expired = expired
+        self.cmd_error = cmd_error
+        self.slot = slot
+
+    def pack(self):
+        # trig_rec_t: slot, id, orbit, bcid, first, window, offset, class,
+        # expired, cmd_error (MSB first)
+        value = self.slot & 0xF
+        value = (value << 32) | (self.trig_id & XING_MASK)
+        value = (value << 32) | (self.orbit & XING_MASK)
+        value = (value << 12) | (self.bcid & 0xFFF)
+        value = (value << 32) | self.first
+        value = (value << 4) | (self.window & 0xF)
+        value = (value << 4) | (self.offset & 0xF)
+        value = (value << 1) | (self.trig_class & 1)
+        value = (value << 1) | int(self.expired)
+        value = (value << 1) | int(self.cmd_error)
+        return value
+
+
+TRIG_REC_BITS = 4 + 32 + 32 + 12 + 32 + 4 + 4 + 3
+
+
+class BufferImage:
+    """Directory entries and bank cells that the model reads."""
+
+    def __init__(self, num_links, ring_depth):
+        self.num_links = num_links
+        self.ring_depth = ring_depth
+        self.entries = {}
+        self.cells = [dict() for _ in range(num_links)]
+
+    def entry(self, xing, bank):
+        found = self.entries.get((xing & XING_MASK, bank))
+        if found is None:
+            return DirEntry(tag=ring_tag(xing & XING_MASK, self.ring_depth))
+        return found
+
+    def list_hits(self, bank, entry):
+        hits = []
+        cell = entry.head
+        for _ in range(entry.count):
+            hit, following = self.cells[bank][cell]
+            hits.append(hit)
+            cell = following
+        return hits
+
+
+def link_part(image, trigger, link):
+    """Link word and hits of one link."""
+    delivered = []
+    dropped = 0
+    added = 0
+    flags = 0
+    ended = False
+    for index in range(trigger.window):
+        xing = (trigger.first + index) & XING_MASK
+        bank = (xing + link) % image.num_links
+        entry = image.entry(xing, bank)
+        if entry.tag != ring_tag(xing, image.ring_depth):
+            hits, list_dropped, list_flags = [], 0, ERROR
+        else:
+            hits, list_dropped, list_flags = image.list_hits(bank, entry), entry.dropped, entry.flags
+        flags |= list_flags
+        dropped += list_dropped
+        if ended:
+            added += len(hits)
+            continue
+        room = MAX_HITS - len(delivered)
+        taken = hits[:room]
+        delivered += taken
+        added += len(hits) - len(taken)
+        if list_flags or len(taken) < len(hits):
+            ended = True
+    if added:
+        flags |= TRUNCATED
+    dropped = min(MAX_HITS, dropped + added)
+    word = (link << 28) | (flags << 24) | (dropped << 12) | len(delivered)
+    return word, delivered
+
+
+def fragment_words(image, trigger):
+    info = (MAGIC << 28) | (int(trigger.cmd_error) << 22) | (int(trigger.expired) << 21) \
+        | (trigger.trig_class << 20) | ((trigger.offset & 0xF) << 16) \
+        | ((trigger.window & 0xF) << 12) | (trigger.bcid & 0xFFF)
+    body = []
+    total = 0
+    if not trigger.expired:
+        for link in range(image.num_links):
+            word, hits = link_part(image, trigger, link)
+            body.append(word)
+            body += hits
+            total += len(hits)
+    size = (image.num_links << 16) | total
+    return [info, trigger.trig_id & XING_MASK, trigger.orbit & XING_MASK, size] + body, total
+
+
+def beats(words):
+    """64-bit beats as (data, keep, last)."""
+    result = []
+    for index in range(0, len(words), 2):
+        last = index + 2 >= len(words)
+        if index + 1 < len(words):
+            result.append((words[index] | (words[index + 1] << 32), 0xFF, last))
+        else:
+            result.append((words[index], 0x0F, last))
+    return result

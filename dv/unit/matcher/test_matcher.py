@@ -1,0 +1,388 @@
+"""Unit tests of the matcher and fragment builder against the fragment model."""
+
+import math
+import random
+
+import cocotb
+from cocotb.triggers import FallingEdge
+
+import fragment_model as model
+from matcher_env import ImageBuilder, MatcherEnv, read
+
+# About 96 hits in a window of 3 crossings at 16 links
+TYPICAL_LIST_HITS = 2.0
+
+
+def geometry(dut):
+    # The build's parameters, so the tags the model writes match the ring the
+    # design was built for
+    num_links = int(dut.NUM_LINKS.value)
+    ring_depth = int(dut.RING_DEPTH.value)
+    assert num_links == len(dut.walk_req_valid)
+    return num_links, ring_depth
+
+
+def make_rng(offset):
+    return random.Random(cocotb.RANDOM_SEED * 7919 + offset)
+
+
+def fill_random(builder, rng, base, span, mean_hits=2.0, flag_rate=0.0, stale_rate=0.0,
+                big_rate=0.0):
+    """Lists for every link of crossings base .. base + span - 1."""
+    image = builder.image
+    for index in range(span):
+        xing = (base + index) & model.XING_MASK
+        for link in range(image.num_links):
+            count = poisson(rng, mean_hits)
+            if rng.random() < big_rate:
+                count = rng.randrange(8, 40)
+            flags = 0
+            dropped = 0
+            if rng.random() < flag_rate:
+                flags = rng.choice([model.TRUNCATED, model.LATE, model.ERROR, model.LOST,
+                                    model.TRUNCATED | model.LOST])
+                dropped = rng.randrange(0, 50) if flags & model.TRUNCATED else 0
+            stale = rng.random() < stale_rate
+            bank = (xing + link) % image.num_links
+            count = min(count, builder.cells_left(bank) - 64)
+            builder.put_list(xing, link, max(count, 0), dropped, flags, stale)
+
+
+def poisson(rng, mean):
+    limit = math.exp(-mean)
+    count = 0
+    product = rng.random()
+    while product > limit:
+        count += 1
+        product *= rng.random()
+    return count
+
+
+def random_trigger(rng, trig_id, base, span, max_window=6, expired_rate=0.1, spy_rate=0.5):
+    window = rng.randrange(1, max_window + 1)
+    first = base + rng.randrange(0, span - window + 1)
+    expired = rng.random() < expired_rate
+    return model.Trigger(trig_id=trig_id, trig_class=int(rng.random() < spy_rate),
+                         first=first, window=window, offset=rng.randrange(0, window),
+                         bcid=rng.randrange(4096), orbit=rng.getrandbits(32),
+                         expired=expired, cmd_error=expired and rng.random() < 0.3)
+
+
+def link_words(words, num_links):
+    found = []
+    index = 4
+    for _ in range(num_links):
+        found.append(words[index])
+        index += 1 + (words[index] & 0xFFF)
+    return found
+
+
+def check_clean(env):
+    assert not env.errors, f"{len(env.errors)} errors, first: {env.errors[0]}"
+    assert env.outstanding() == 0, "fragments still missing at the end"
+    assert not env.read_done_needed, "read_done missing at the end"
+    assert read(env.dut.port_idle) == 3, "ports not idle at the end"
+
+
+def percentile(values, fraction):
+    ordered = sorted(values)
+    index = min(len(ordered) - 1, math.ceil(fraction * len(ordered)) - 1)
+    return ordered[index]
+
+
+@cocotb.test()
+async def test_random_traffic(dut):
+    """Random lists, flags, stale tags, both classes, expired triggers, backpressure."""
+    rng = make_rng(1)
+    num_links, ring_depth = geometry(dut)
+    image = model.BufferImage(num_links, ring_depth)
+    builder = ImageBuilder(image, rng)
+    base = (1 << 32) - 40
+    span = 90
+    fill_random(builder, rng, base, span, mean_hits=2.0, flag_rate=0.08, stale_rate=0.02,
+                big_rate=0.03)
+
+    env = MatcherEnv(dut, image, rng, dir_latency=3, dir_ready=0.7, bank_ready=0.6,
+                     port_ready=(0.7, 0.5), spy_weight=4)
+    await env.start()
+    release = 0
+    for trig_id in range(160):
+        release += rng.choice([0, 0, 5, 30, 120])
+        env.add_trigger(random_trigger(rng, 1000 + trig_id, base, span, max_window=8),
+                        release)
+    await env.run(200000)
+    dut._log.info(f"{len(env.done)} fragments, {env.checked_beats} beats checked, "
+                  f"{env.cycle} cycles")
+    check_clean(env)
+    assert len(env.done) == 160
+
+
+@cocotb.test()
+async def test_truncation_cases(dut):
+    """First list truncated, middle list late, error and lost, stale tag, widest window."""
+    rng = make_rng(2)
+    num_links, ring_depth = geometry(dut)
+    image = model.BufferImage(num_links, ring_depth)
+    builder = ImageBuilder(image, rng)
+    base = 5000
+    fill_random(builder, rng, base, 40, mean_hits=2.5)
+
+    # Link 0: first list truncated with drops, later lists cut
+    builder.put_list(base, 0, 3, dropped=7, flags=model.TRUNCATED)
+    builder.put_list(base + 1, 0, 4)
+    builder.put_list(base + 2, 0, 2, dropped=1)
+    # Link 1: middle list late
+    builder.put_list(base, 1, 2)
+    builder.put_list(base + 1, 1, 3, flags=model.LATE)
+    builder.put_list(base + 2, 1, 5)
+    # Link 2: last list with error, earlier complete
+    builder.put_list(base, 2, 1)
+    builder.put_list(base + 1, 2, 0)
+    builder.put_list(base + 2, 2, 6, flags=model.ERROR)
+    # Link 3: empty first list with lost flag
+    builder.put_list(base, 3, 0, flags=model.LOST)
+    builder.put_list(base + 1, 3, 3)
+    if num_links >= 8:
+        # Link 4: stale middle entry
+        builder.put_list(base + 1, 4, 3, stale=True)
+        # Link 5: flagged lists with nothing after them, drops saturate
+        builder.put_list(base + 2, 5, 2, dropped=4095, flags=model.TRUNCATED)
+        builder.put_list(base + 1, 5, 0, dropped=4000, flags=model.TRUNCATED)
+    else:
+        builder.put_list(base + 1, 3, 3, stale=True)
+
+    # A directory latency past the read credits
+    env = MatcherEnv(dut, image, rng, dir_latency=11, port_ready=(0.8, 0.8))
+    await env.start()
+    triggers = [
+        model.Trigger(1, 0, base, 3, offset=1, bcid=17, orbit=3),
+        model.Trigger(2, 1, base, 3, offset=2, bcid=18, orbit=3),
+        model.Trigger(3, 0, base + 1, 1, offset=0, bcid=19, orbit=3),
+        model.Trigger(4, 0, base, 15, offset=7, bcid=20, orbit=3),
+        model.Trigger(5, 1, base + 20, 15, offset=14, bcid=21, orbit=4),
+        model.Trigger(6, 0, base, 3, expired=True, cmd_error=True, bcid=4095),
+        model.Trigger(7, 1, base + 2, 2, offset=1, bcid=22, orbit=4),
+    ]
+    for trigger in triggers:
+        env.add_trigger(trigger)
+    await env.run(20000)
+    check_clean(env)
+    assert len(env.done) == len(triggers)
+
+    # The model's own view of the directed cases
+    words, _ = model.fragment_words(image, triggers[0])
+    found = link_words(words, num_links)
+    assert found[0] & 0xFFF == 3 and (found[0] >> 12) & 0xFFF == 7 + 1 + 4 + 2
+    assert found[1] & 0xFFF == 5 and (found[1] >> 24) & 0xF == model.LATE | model.TRUNCATED
+    assert found[2] & 0xFFF == 7 and (found[2] >> 24) & 0xF == model.ERROR
+
+
+@cocotb.test()
+async def test_hit_cap(dut):
+    """A link's part stops at 4095 hits, the rest counted as dropped."""
+    rng = make_rng(3)
+    num_links, ring_depth = geometry(dut)
+    image = model.BufferImage(num_links, ring_depth)
+    builder = ImageBuilder(image, rng)
+    base = 70000
+    fill_random(builder, rng, base, 4, mean_hits=1.0)
+    builder.put_list(base, 1, 2000)
+    builder.put_list(base + 1, 1, 2000, dropped=3)
+    builder.put_list(base + 2, 1, 500)
+    if num_links >= 8:
+        # Exactly 4095 hits: no cut, no truncated flag
+        builder.put_list(base + 1, 4, 1900)
+        builder.put_list(base + 2, 4, 1900)
+        builder.put_list(base + 3, 4, 295)
+
+    env = MatcherEnv(dut, image, rng, dir_latency=1, bank_ready=0.9, port_ready=(0.9, 0.9))
+    await env.start()
+    env.add_trigger(model.Trigger(11, 0, base, 3, offset=1, bcid=100))
+    env.add_trigger(model.Trigger(12, 1, base + 1, 3, offset=1, bcid=101))
+    env.add_trigger(model.Trigger(13, 0, base + 1, 2, offset=0, bcid=102))
+    await env.run(60000)
+    check_clean(env)
+    words, _ = model.fragment_words(image, model.Trigger(11, 0, base, 3))
+    link_word = link_words(words, num_links)[1]
+    assert link_word & 0xFFF == 4095 and (link_word >> 12) & 0xFFF == 405 + 3
+    assert (link_word >> 24) & model.TRUNCATED
+    if num_links >= 8:
+        words, _ = model.fragment_words(image, model.Trigger(14, 0, base + 1, 3))
+        link_word = link_words(words, num_links)[4]
+        assert link_word & 0xFFF == 4095 and (link_word >> 12) & 0xFFF == 0
+        assert not (link_word >> 24) & model.TRUNCATED
+        env.add_trigger(model.Trigger(14, 0, base + 1, 3, offset=0, bcid=103))
+        await env.run(30000)
+        check_clean(env)
+
+
+@cocotb.test()
+async def test_readout_time(dut):
+    """Readout time at about 96 hits a fragment and a trigger every 400 cycles."""
+    rng = make_rng(4)
+    num_links, ring_depth = geometry(dut)
+    image = model.BufferImage(num_links, ring_depth)
+    builder = ImageBuilder(image, rng)
+    base = 123456
+    span = 200
+    fill_random(builder, rng, base, span, mean_hits=TYPICAL_LIST_HITS)
+
+    env = MatcherEnv(dut, image, rng, dir_latency=3, dir_ready=0.8, bank_ready=0.6,
+                     port_ready=(1.0, 1.0), spy_weight=2)
+    await env.start()
+    triggers = int(cocotb.plusargs.get("READOUT_TRIGGERS", 400))
+    release = 0
+    for trig_id in range(triggers):
+        release += max(1, round(rng.expovariate(1 / 400)))
+        first = base + rng.randrange(0, span - 3)
+        env.add_trigger(model.Trigger(trig_id, 0, first, 3, offset=1, bcid=trig_id % 3564),
+                        release)
+    await env.run(release + 20000)
+    check_clean(env)
+    latencies = [end - start + 1 for _, start, end, _ in env.done]
+    overheads = [end - start + 1 - beats for _, start, end, beats in env.done]
+    beats = [count for _, _, _, count in env.done]
+    first_beats = [trigger.first_beat - start for trigger, start, _, _ in env.done]
+    p999 = percentile(latencies, 0.999)
+    dut._log.info(
+        f"readout over {len(latencies)} fragments (mean {sum(beats) / len(beats):.1f} beats): "
+        f"median {percentile(latencies, 0.5)}, 99th {percentile(latencies, 0.99)}, "
+        f"99.9th {p999}, max {max(latencies)} cycles; overhead above the beat count "
+        f"min {min(overheads)}, median {percentile(overheads, 0.5)}; first beat after "
+        f"min {min(first_beats)}, median {percentile(first_beats, 0.5)} cycles")
+    assert p999 < 600, f"99.9th percentile readout {p999} cycles"
+
+
+@cocotb.test()
+async def test_output_rate(dut):
+    """Back-to-back fragments come out at two words a cycle once the first has left."""
+    num_links, ring_depth = geometry(dut)
+    for bank_ready in (1.0, 0.75, 0.6):
+        rng = make_rng(5)
+        image = model.BufferImage(num_links, ring_depth)
+        builder = ImageBuilder(image, rng)
+        base = 900
+        span = 60
+        fill_random(builder, rng, base, span, mean_hits=TYPICAL_LIST_HITS)
+        env = MatcherEnv(dut, image, rng, dir_latency=3, dir_ready=1.0, bank_ready=bank_ready,
+                         port_ready=(1.0, 1.0))
+        await env.start()
+        for trig_id in range(40):
+            env.add_trigger(model.Trigger(trig_id, 0, base + rng.randrange(0, span - 3), 3,
+                                          offset=1))
+        await env.run(20000)
+        check_clean(env)
+        last = max(end for _, _, end, _ in env.done)
+        first_end = min(end for _, _, end, _ in env.done)
+        words = sum(2 * count for _, _, end, count in env.done if end > first_end)
+        rate = words / (last - first_end)
+        dut._log.info(f"banks ready {bank_ready}: {rate:.2f} words a cycle after the first "
+                      f"fragment")
+        if bank_ready == 1.0:
+            assert rate > 1.9, f"steady-state rate {rate:.2f} words a cycle"
+
+
+@cocotb.test()
+async def test_long_lists(dut):
+    """Lists of a slot's hit buffer and longer, with the banks answering every cycle."""
+    num_links, ring_depth = geometry(dut)
+    rates = {}
+    for list_hits in (8, 20):
+        rng = make_rng(8)
+        image = model.BufferImage(num_links, ring_depth)
+        builder = ImageBuilder(image, rng)
+        base = 2000
+        span = 20
+        for index in range(span):
+            for link in range(num_links):
+                builder.put_list(base + index, link, list_hits)
+        env = MatcherEnv(dut, image, rng, dir_latency=3, dir_ready=1.0, bank_ready=1.0,
+                         port_ready=(1.0, 1.0))
+        await env.start()
+        for trig_id in range(6):
+            env.add_trigger(model.Trigger(trig_id, 0, base + rng.randrange(0, span - 3), 3,
+                                          offset=1))
+        await env.run(40000)
+        check_clean(env)
+        last = max(end for _, _, end, _ in env.done)
+        first_end = min(end for _, _, end, _ in env.done)
+        words = sum(2 * count for _, _, end, count in env.done if end > first_end)
+        rates[list_hits] = words / (last - first_end)
+        dut._log.info(f"lists of {list_hits} hits: {rates[list_hits]:.2f} words a cycle "
+                      f"after the first fragment")
+    assert rates[8] > 1.9, f"rate {rates[8]:.2f} words a cycle with lists of 8 hits"
+
+    # Past its buffer a list gets one read every three cycles, so a 20-hit list
+    # takes 4 + 12 * 3 cycles: the rate can fall to half a word a cycle, not below
+    assert rates[20] >= 0.5, f"rate {rates[20]:.2f} words a cycle with lists of 20 hits"
+
+
+@cocotb.test()
+async def test_spy_weight(dut):
+    """Spy takes at most SPY_WEIGHT of 16 contended cycles, and every fragment is right."""
+    num_links, ring_depth = geometry(dut)
+    for weight in (2, 0, 16):
+        rng = make_rng(60 + weight)
+        image = model.BufferImage(num_links, ring_depth)
+        builder = ImageBuilder(image, rng)
+        base = 40000
+        span = 40
+        fill_random(builder, rng, base, span, mean_hits=3.0)
+        env = MatcherEnv(dut, image, rng, bank_ready=0.7, port_ready=(1.0, 1.0),
+                         spy_weight=weight)
+        await env.start()
+        for trig_id in range(24):
+            first = base + rng.randrange(0, span - 4)
+            env.add_trigger(model.Trigger(trig_id, trig_id % 2, first, 4, offset=1))
+        contended = spy = 0
+        for _ in range(20000):
+            await FallingEdge(dut.clk)
+            env.step()
+            has_work = read(dut.u_matcher.has_work)
+            if has_work == 3:
+                contended += 1
+                valid = read(dut.walk_req_valid)
+                tags = read(dut.walk_req_tag)
+                bank = (valid & -valid).bit_length() - 1
+                spy += (tags >> (6 * bank + 5)) & 1
+            if env.outstanding() == 0 and not env.read_done_needed:
+                break
+        await env.run(10)
+        check_clean(env)
+        share = spy / contended if contended else 0.0
+        dut._log.info(f"SPY_WEIGHT {weight}: spy issued in {spy} of {contended} contended "
+                      f"cycles ({share:.3f})")
+        assert contended > 100
+        assert spy <= weight * math.ceil(contended / 16)
+        if weight == 16:
+            assert share > 0.5
+
+
+@cocotb.test()
+async def test_reset_in_traffic(dut):
+    """Reset in mid-traffic, then a trigger in the first cycle after reset."""
+    rng = make_rng(7)
+    num_links, ring_depth = geometry(dut)
+    image = model.BufferImage(num_links, ring_depth)
+    builder = ImageBuilder(image, rng)
+    base = 300
+    span = 50
+    fill_random(builder, rng, base, span, mean_hits=3.0, flag_rate=0.05)
+
+    env = MatcherEnv(dut, image, rng, dir_latency=2, port_ready=(0.5, 0.5))
+    await env.start()
+    for trig_id in range(30):
+        env.add_trigger(random_trigger(rng, trig_id, base, span))
+    await env.run(rng.randrange(300, 600), until_idle=False)
+    assert env.outstanding() > 0, "reset should meet traffic in flight"
+    await env.reset(3)
+
+    # First cycle after reset: the trigger is offered at once
+    first = model.Trigger(500, 0, base + 3, 3, offset=1)
+    second = model.Trigger(501, 1, base + 7, 4, offset=2)
+    env.add_trigger(first)
+    env.add_trigger(second)
+    await env.run(5000)
+    check_clean(env)
+    assert [trigger.trig_id for trigger, _, _, _ in env.done[-2:]] in ([500, 501], [501, 500])
+    assert first.accepted == env.reset_end + 1, "trigger not taken in the first cycle"
