@@ -111,9 +111,11 @@ def main():
             passed += 1
     if passed + len(failed) == 0:
         return judge(["*"], 0, "no test ran")
-    if run.returncode != 0 and not failed:
-        # A failed assertion ends the run without a failed test case
-        return judge(["*"], passed, f"simulator exited {run.returncode}")
+    if run.returncode != 0:
+        # A failed bound assertion makes the simulator exit non-zero even when
+        # every test case passed, so it counts on its own
+        print(f"{args.module}: simulator exited {run.returncode}")
+        failed.append("simulator-exit")
     return judge(failed, passed)
 
 
