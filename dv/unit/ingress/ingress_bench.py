@@ -1,0 +1,460 @@
+"""Link ingress bench: drives the flat wrapper, runs the model in lockstep and
+keeps a record of every lane stream."""
+import collections
+import random
+
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, Timer
+
+from ingress_model import (LANE_CLOSE, LANE_HIT, TRUNCATED, XING_MASK, IngressModel, Inputs,
+                           precedes, split_close_info)
+
+ENTRY_BITS = 65
+EVENTS = ("late_hit", "police_drop", "unlocked_drop", "link_error")
+
+
+class Machine:
+    """Crossing strobes with BC0 on every bcid 0 of the machine's own orbit."""
+
+    def __init__(self, rng, orbit_len, phase, period=(8, 12)):
+        self.rng = rng
+        self.orbit_len = orbit_len
+        self.bcid = phase
+        self.period = period
+        self.countdown = rng.randint(*period)
+        self.running = True
+        self.misplace_bc0 = False
+
+    def tick(self):
+        """Returns (strobe, bc0, bcid of the new crossing) for this cycle."""
+        if not self.running:
+            return 0, 0, None
+        self.countdown -= 1
+        if self.countdown > 0:
+            return 0, 0, None
+        self.countdown = self.rng.randint(*self.period)
+        bcid = self.bcid
+        self.bcid = (self.bcid + 1) % self.orbit_len
+        bc0 = int(bcid == 0)
+        if self.misplace_bc0:
+            self.misplace_bc0 = False
+            bc0 = 1
+        return 1, bc0, bcid
+
+
+class Link:
+    """One link: a header and some hits for every crossing, sent `delay`
+    crossings after the crossing starts, at most one word a cycle."""
+
+    def __init__(self, index, rng, truth, delay=0, hits=3.0, send=0.6):
+        self.index = index
+        self.rng = rng
+        self.truth = truth
+        self.delay = delay
+        self.hits = hits
+        self.send = send
+        self.queue = collections.deque()
+        self.sequence = 0
+        self.paused = 0
+        self.silent = False
+        self.babble = False
+        self.burst = False
+        self.untracked = False
+        self.sent = {}
+        self.backlog = 64
+        self.tainted = False
+        self.skip_bcids = set()
+
+    def crossing(self, xing, bcid):
+        """Queue the words of one crossing. A link whose own buffer is full
+        loses the whole crossing, header included."""
+        if self.silent or len(self.queue) > self.backlog or bcid in self.skip_bcids:
+            return
+        self.queue.append(("header", bcid & 0xFF, xing))
+        for _ in range(self._count()):
+            data = (self.index << 28) | ((xing & 0xFFF) << 16) | (self.sequence & 0xFFFF)
+            self.sequence += 1
+            self.truth[data] = xing
+            self.sent.setdefault(xing, []).append(data)
+            self.queue.append(("hit", data, xing))
+
+    def skip_wrap(self, orbit_len, before, after):
+        """Send nothing for the last `before` bcids of an orbit and the first
+        `after` of the next, so one header steps across the wrap."""
+        self.skip_bcids = set(range(orbit_len - before, orbit_len)) | set(range(after))
+
+    def inject(self, kind, value=0):
+        """Send an error word or a bad header ahead of the queue."""
+        self.queue.appendleft((kind, value, None))
+
+    def _count(self):
+        if self.hits <= 0:
+            return 0
+        # Poisson by counting exponential gaps
+        count, total = 0, self.rng.expovariate(1.0)
+        while total < self.hits:
+            count += 1
+            total += self.rng.expovariate(1.0)
+        return count
+
+    def tick(self):
+        """Returns (valid, header, error, data, record) for this cycle."""
+        if self.babble:
+            # A babbling link loses the words it had queued
+            self.queue.clear()
+            self.untracked = True
+            self.tainted = True
+            if self.rng.random() < 0.3:
+                return 1, 1, 0, self.rng.getrandbits(32), ("babble", None)
+            return 1, 0, 0, self.rng.getrandbits(32), ("babble", None)
+        if self.paused:
+            self.paused -= 1
+            return 0, 0, 0, 0, None
+        if not self.queue:
+            self.burst = False
+            return 0, 0, 0, 0, None
+        if not self.burst and self.rng.random() >= self.send:
+            return 0, 0, 0, 0, None
+        kind, value, xing = self.queue.popleft()
+        if kind == "header":
+            self.untracked = False
+            # Random upper bits, which the lane ignores
+            data = (self.rng.getrandbits(24) << 8) | value
+            return 1, 1, 0, data, ("header", xing)
+        if kind == "error":
+            return 1, self.rng.getrandbits(1), 1, self.rng.getrandbits(32), ("error", None)
+        if kind == "bad_header":
+            self.untracked = True
+            self.tainted = True
+            return 1, 1, 0, (self.rng.getrandbits(24) << 8) | value, ("bad_header", None)
+        if self.untracked:
+            # Hits after a bad header have no true crossing
+            self.truth.pop(value, None)
+        return 1, 0, 0, value, ("hit", xing)
+
+
+class LaneRecord:
+    """What one lane sent, with the checks that need no model."""
+
+    def __init__(self, enable_xing):
+        self.open = enable_xing
+        self.enable_xing = enable_xing
+        self.closes = []
+        self.hits = []
+
+    def add(self, cycle, entry, problems, lane):
+        kind, xing, data = entry
+        if kind == LANE_CLOSE:
+            if precedes(xing, self.open):
+                problems.append(f"cycle {cycle} lane {lane}: close {xing} behind open {self.open}")
+            dropped, flags, run_flagged = split_close_info(data)
+            self.closes.append((cycle, self.open, xing, dropped, flags, run_flagged))
+            self.open = (xing + 1) & XING_MASK
+        else:
+            if xing != self.open:
+                problems.append(f"cycle {cycle} lane {lane}: hit of {xing} while {self.open} open")
+            self.hits.append((cycle, xing, data))
+
+
+class Bench:
+    def __init__(self, dut, seed, num_links=None):
+        self.dut = dut
+        self.num_links = num_links or len(dut.link_valid)
+        self.rng = random.Random(seed)
+        self.model = IngressModel(self.num_links)
+        self.inp = Inputs(data=[0] * self.num_links)
+        self.cycle = 0
+        self.compared = 0
+        self.problems = []
+        self.truth = {}
+        self.history = {}
+        self.machine = None
+        self.links = []
+        self.records = None
+        self.event_counts = {name: [0] * self.num_links for name in EVENTS}
+        self.orbit_errors = 0
+        self.stream = []
+        self.word_log = [[] for _ in range(self.num_links)]
+        self.traffic = True
+        self.pending_resync = 0
+        self.pending_orbit_written = False
+        self.comparing = False
+        self.applied_datapath_rst = 1
+
+    # Setup
+
+    async def start(self, orbit_len=3564, late_margin=16, police_rate=256, police_burst=64):
+        self.inp.orbit_len = orbit_len
+        self.inp.late_margin = late_margin
+        self.inp.police_rate = police_rate
+        self.inp.police_burst = police_burst
+        self.dut.xing_sealed.value = 0
+        self.dut.xing_collect.value = 0
+        self._apply()
+        clock = Clock(self.dut.clk, 2, unit="ns")
+        clock.start(start_high=False)
+        await FallingEdge(self.dut.clk)
+        self.inp.rst = 1
+        self.inp.datapath_rst = 1
+        for _ in range(3):
+            await self.step()
+        self.inp.rst = 0
+        self.comparing = True
+
+    def add_machine(self, phase=None, period=(8, 12), orbit_len=None):
+        orbit_len = orbit_len or self.inp.orbit_len
+        phase = self.rng.randrange(orbit_len) if phase is None else phase
+        self.machine = Machine(self.rng, orbit_len, phase, period)
+
+    def add_links(self, delays=None, hits=3.0, send=0.6):
+        delays = delays or [self.rng.randint(0, 8) for _ in range(self.num_links)]
+        self.links = [Link(index, self.rng, self.truth, delays[index], hits, send)
+                      for index in range(self.num_links)]
+
+    # Control, as the register block would drive it
+
+    async def enable(self):
+        self.inp.run = 1
+        self.inp.enable_xing = (self.model.counter.now + 1) & XING_MASK
+        await self.step()
+        self.inp.datapath_rst = 0
+        self.records = [LaneRecord(self.inp.enable_xing) for _ in range(self.num_links)]
+
+    async def disable(self, crossings=None):
+        """Stop, run until every lane has closed up to the horizon, go idle."""
+        self.inp.run = 0
+        crossings = crossings if crossings is not None else self.inp.late_margin + 4
+        await self.run_crossings(crossings)
+        running = self.machine.running
+        self.machine.running = False
+        await self.run(8)
+        self.check_closed_up_to_horizon()
+        self.check_integrity()
+        self.machine.running = running
+        self.inp.datapath_rst = 1
+        await self.step()
+
+    async def reset(self, cycles=2):
+        """Full reset in mid-traffic. Crossing numbers start again from zero,
+        so the per-crossing records start again too."""
+        self.inp.rst = 1
+        self.inp.run = 0
+        self.inp.datapath_rst = 1
+        await self.run(cycles)
+        self.inp.rst = 0
+        self.history.clear()
+        self.truth.clear()
+        for link in self.links:
+            link.queue.clear()
+            link.sent.clear()
+
+    def resync(self, lane):
+        self.pending_resync |= 1 << lane
+
+    def write_orbit_len(self, orbit_len):
+        self.inp.orbit_len = orbit_len
+        self.pending_orbit_written = True
+
+    # Running
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    async def run_crossings(self, crossings, limit=100000):
+        target = (self.model.counter.now + crossings) & XING_MASK
+        for _ in range(limit):
+            if not precedes(self.model.counter.now, target):
+                return
+            await self.step()
+        raise AssertionError("crossings did not advance")
+
+    async def run_to_bcid(self, bcid, limit=100000):
+        """Run until the current crossing has this machine bcid."""
+        for _ in range(limit):
+            if self.history.get(self.model.counter.now) == bcid:
+                return self.model.counter.now
+            await self.step()
+        raise AssertionError(f"bcid {bcid} never came")
+
+    async def step(self):
+        """Compare this cycle's outputs, then choose and apply the inputs that
+        the next rising edge samples."""
+        if self.comparing:
+            self._compare()
+        self._stimulus()
+        self._apply()
+        self.model.clock(self.inp)
+        self.cycle += 1
+        if self.comparing and self.inp.datapath_rst:
+            # No entry leaves a lane in reset, not even in the half cycle
+            # before the edge that resets its registers
+            await Timer(1, unit="ps")
+            if self._read(self.dut.lane_valid, "lane_valid"):
+                self.problems.append(f"cycle {self.cycle}: lane entry while in reset")
+        await FallingEdge(self.dut.clk)
+        if self.problems:
+            raise AssertionError("\n".join(self.problems[:20]))
+
+    def _stimulus(self):
+        inp = self.inp
+        inp.strobe = inp.bc0 = 0
+        if self.machine is not None:
+            strobe, bc0, bcid = self.machine.tick()
+            inp.strobe, inp.bc0 = strobe, bc0
+            if strobe:
+                # The crossing this strobe starts gets the next linear count
+                xing = (self.model.counter.now + 1) & XING_MASK
+                self.history[xing] = bcid
+                for link in self.links:
+                    sent = (xing - link.delay) & XING_MASK
+                    if sent in self.history and self.traffic:
+                        link.crossing(sent, self.history[sent])
+        valid = header = error = 0
+        for index in range(self.num_links):
+            inp.data[index] = self.rng.getrandbits(32)
+            if index < len(self.links):
+                link_valid, link_header, link_error, data, record = self.links[index].tick()
+                valid |= link_valid << index
+                header |= link_header << index
+                error |= link_error << index
+                if link_valid:
+                    inp.data[index] = data
+                    self.word_log[index].append((self.cycle, record, inp.run))
+        inp.valid, inp.header, inp.error = valid, header, error
+        inp.resync = self.pending_resync
+        self.pending_resync = 0
+        inp.orbit_len_written = int(self.pending_orbit_written)
+        self.pending_orbit_written = False
+
+    def _apply(self):
+        dut, inp = self.dut, self.inp
+        self.applied_datapath_rst = inp.datapath_rst
+        dut.rst.value = inp.rst
+        dut.datapath_rst.value = inp.datapath_rst
+        dut.xing_strobe.value = inp.strobe
+        dut.xing_bc0.value = inp.bc0
+        dut.link_valid.value = inp.valid
+        dut.link_header.value = inp.header
+        dut.link_error.value = inp.error
+        packed = 0
+        for index in reversed(range(self.num_links)):
+            packed = (packed << 32) | inp.data[index]
+        dut.link_data.value = packed
+        dut.cfg_run.value = inp.run
+        dut.cfg_active.value = int(not inp.datapath_rst)
+        dut.cfg_enable_xing.value = inp.enable_xing
+        dut.cfg_orbit_len.value = inp.orbit_len
+        dut.cfg_orbit_len_written.value = inp.orbit_len_written
+        dut.cfg_late_margin.value = inp.late_margin
+        dut.cfg_police_rate.value = inp.police_rate
+        dut.cfg_police_burst.value = inp.police_burst
+        dut.cfg_resync.value = inp.resync
+
+    # Checking
+
+    def _read(self, handle, name):
+        text = str(handle.value)
+        if any(bit not in "01" for bit in text):
+            self.problems.append(f"cycle {self.cycle}: {name} is {text}")
+            return None
+        return int(text, 2)
+
+    def _compare(self):
+        dut = self.dut
+        expect = self.model.outputs(self.applied_datapath_rst)
+        self.compared += 1
+        scalars = {
+            "now": dut.xing_now, "strobe": dut.xing_strobe_out, "loaded": dut.xing_loaded,
+            "bcid": dut.xing_bcid, "orbit": dut.xing_orbit, "orbit_error": dut.stat_orbit_error,
+            "horizon": dut.xing_horizon, "locked": dut.stat_locked, "lane_valid": dut.lane_valid,
+        }
+        for name, handle in scalars.items():
+            got = self._read(handle, name)
+            if got is not None and got != expect[name]:
+                self.problems.append(f"cycle {self.cycle}: {name} is {got:#x}, model {expect[name]:#x}")
+        handles = {"late_hit": dut.stat_late_hit, "police_drop": dut.stat_police_drop,
+                   "unlocked_drop": dut.stat_unlocked_drop, "link_error": dut.stat_link_error}
+        for name, handle in handles.items():
+            got = self._read(handle, name)
+            if got is not None and got != expect["events"][name]:
+                self.problems.append(f"cycle {self.cycle}: {name} is {got:#x}, model "
+                                     f"{expect['events'][name]:#x}")
+            if got:
+                for lane in range(self.num_links):
+                    self.event_counts[name][lane] += (got >> lane) & 1
+        self.orbit_errors += expect["orbit_error"]
+        if not expect["entries"]:
+            return
+        bits = str(dut.lane_entry.value)
+        total = len(bits)
+        for lane, model_entry in expect["entries"].items():
+            field = bits[total - (lane + 1) * ENTRY_BITS:total - lane * ENTRY_BITS]
+            if any(bit not in "01" for bit in field):
+                self.problems.append(f"cycle {self.cycle}: lane {lane} entry is {field}")
+                continue
+            value = int(field, 2)
+            got = (value >> 64, (value >> 32) & XING_MASK, value & XING_MASK)
+            want = (model_entry.kind, model_entry.xing, model_entry.data)
+            if got != want:
+                self.problems.append(f"cycle {self.cycle}: lane {lane} entry {got}, model {want}")
+                continue
+            self.stream.append((self.cycle, lane, got))
+            if self.records is not None:
+                self.records[lane].add(self.cycle, got, self.problems, lane)
+                if got[0] == LANE_HIT and got[2] in self.truth and got[2] >> 28 == lane & 0xF:
+                    if self.truth[got[2]] != got[1]:
+                        self.problems.append(f"cycle {self.cycle}: lane {lane} hit {got[2]:#x} "
+                                             f"tagged {got[1]}, sent for {self.truth[got[2]]}")
+
+    def check_closed_up_to_horizon(self):
+        horizon = self.model.horizon.horizon
+        for lane, record in enumerate(self.records):
+            if record.open != horizon:
+                self.problems.append(f"lane {lane}: closed up to {record.open}, horizon {horizon}")
+        if self.problems:
+            raise AssertionError("\n".join(self.problems[:20]))
+
+    def check_integrity(self):
+        """A crossing closed without flags holds exactly what its link sent,
+        and one flagged truncated alone holds a prefix, the close counting
+        the rest. Links that sent bad headers have no true crossings."""
+        for lane, record in enumerate(self.records):
+            if lane >= len(self.links) or self.links[lane].tainted:
+                continue
+            stored = collections.defaultdict(list)
+            for _, xing, data in record.hits:
+                stored[xing].append(data)
+            for _, start, last, dropped, flags, run_flagged in record.closes:
+                xing = start
+                while True:
+                    first = xing == start
+                    xing_flags = flags if first or run_flagged else 0
+                    xing_dropped = dropped if first else 0
+                    sent = self.links[lane].sent.get(xing, [])
+                    kept = stored.get(xing, [])
+                    if xing_flags == 0 and (kept != sent or xing_dropped):
+                        self.problems.append(
+                            f"lane {lane} crossing {xing}: closed clean with {len(kept)} of "
+                            f"{len(sent)} hits, dropped {xing_dropped}")
+                    if xing_flags == TRUNCATED and (kept != sent[:len(kept)]
+                                                    or len(kept) + xing_dropped != len(sent)):
+                        self.problems.append(
+                            f"lane {lane} crossing {xing}: truncated with {len(kept)} of "
+                            f"{len(sent)} hits, dropped {xing_dropped}")
+                    if xing == last:
+                        break
+                    xing = (xing + 1) & XING_MASK
+        if self.problems:
+            raise AssertionError("\n".join(self.problems[:20]))
+
+    # Queries for directed checks
+
+    def closes(self, lane):
+        return self.records[lane].closes
+
+    def stored(self, lane, xing):
+        return [data for _, hit_xing, data in self.records[lane].hits if hit_xing == xing]
+
+    def sent_hits(self, lane, xing):
+        return self.links[lane].sent.get(xing, [])

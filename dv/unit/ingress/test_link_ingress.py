@@ -1,0 +1,657 @@
+"""Link ingress unit tests. Every test compares each output in every cycle
+with the model, and checks the lane streams against what the links sent."""
+import inspect
+import zlib
+
+import cocotb
+from cocotb.triggers import Timer
+
+from ingress_bench import Bench
+from ingress_model import ERROR, LATE, TRUNCATED
+
+RELOCK_FLAGS = ERROR | TRUNCATED
+
+
+def new_bench(dut):
+    """A bench seeded by the run's seed and the calling test's name, so a test
+    replays the same way when it runs alone."""
+    name = inspect.stack()[1].function
+    return Bench(dut, cocotb.RANDOM_SEED * 1000003 + zlib.crc32(name.encode()))
+
+
+async def load_counter(bench, before=20):
+    """Idle until the machine's first BC0 has loaded the counter."""
+    bench.machine.bcid = bench.machine.orbit_len - before
+    await bench.run_crossings(before + 2)
+    assert bench.model.counter.loaded
+
+
+async def fast_forward(bench, bcid):
+    """Idle through most of an orbit, a strobe every cycle and the links
+    quiet, up to `bcid`. The links start again with empty queues."""
+    period = bench.machine.period
+    bench.traffic = False
+    bench.machine.period = (1, 1)
+    await bench.run_to_bcid(bcid)
+    for link in bench.links:
+        link.queue.clear()
+    bench.machine.period = period
+    bench.traffic = True
+
+
+# Bcids skipped before and after the wrap. At ORBIT_LEN 2820 the first
+# steps from bcid 2816 straight to bcid 4, whose low bits equal the orbit
+# length's. None of these steps passes a crossing whose low bits match the
+# header, so the successor rule finds the true crossing.
+WRAP_SKIPS = [(3, 4), (1, 1), (0, 8), (6, 4), (2, 1), (0, 2)]
+
+# Steps at ORBIT_LEN 2820 that pass bcid 2816 to 2818 on their way to
+# bcid 0 to 2, which share their low bits
+SHADOWED_SKIPS = [(10, 0), (2, 2), (5, 0), (4, 1)]
+
+
+def skip_across_wrap(bench, orbit_len, first, skips=None):
+    """Give the links from `first` on (but the last) a header step across
+    the wrap, each of its own length. They run without skew, so that the
+    step stays within the late margin."""
+    skips = skips or WRAP_SKIPS
+    for index, lane in enumerate(range(first, bench.num_links - 1)):
+        before, after = skips[index % len(skips)]
+        bench.links[lane].skip_wrap(orbit_len, before, after)
+        bench.links[lane].delay = 0
+
+
+async def drain(bench, lane, xing):
+    """Run until the link has sent every word up to crossing `xing` and the
+    lane has passed them on."""
+    while any(item[2] is not None and item[2] <= xing for item in bench.links[lane].queue):
+        await bench.step()
+    await bench.run(4)
+
+
+async def drain_all(bench, xing):
+    for lane in range(bench.num_links):
+        await drain(bench, lane, xing)
+
+
+def check_complete(bench, lane, crossings):
+    """Every hit the link sent for these crossings is stored, in order."""
+    for xing in crossings:
+        sent = bench.sent_hits(lane, xing)
+        stored = bench.stored(lane, xing)
+        assert stored == sent, (f"lane {lane} crossing {xing}: stored {len(stored)} "
+                                f"of {len(sent)}")
+
+
+def check_clean_closes(bench, lane, first, end):
+    """Closes that start in [first, end) are normal and carry no drops."""
+    for _, start, last, dropped, flags, run_flagged in bench.closes(lane):
+        if first <= start < end:
+            assert (dropped, flags, run_flagged) == (0, 0, 0), (
+                f"lane {lane} close {start}..{last}: dropped {dropped} flags {flags:#x}")
+
+
+def close_at(bench, lane, last):
+    for close in bench.closes(lane):
+        if close[2] == last:
+            return close
+    raise AssertionError(f"lane {lane}: no close ending at {last}")
+
+
+def close_covering(bench, lane, xing):
+    for close in bench.closes(lane):
+        if close[1] <= xing <= close[2]:
+            return close
+    raise AssertionError(f"lane {lane}: crossing {xing} never closed")
+
+
+def words_between(bench, lane, first_cycle, kinds):
+    """Words of these kinds that the link sent from first_cycle on, up to its
+    next genuine header, and that header's crossing."""
+    count = 0
+    for cycle, record, run in bench.word_log[lane]:
+        if cycle < first_cycle or record is None:
+            continue
+        if record[0] == "header":
+            return count, record[1]
+        if record[0] in kinds and run:
+            count += 1
+    raise AssertionError(f"lane {lane}: no header after cycle {first_cycle}")
+
+
+@cocotb.test()
+async def test_lock_at_enable_with_skew(dut):
+    """Links skewed by up to 8 crossings all lock at the enable crossing."""
+    bench = new_bench(dut)
+    await bench.start()
+    bench.add_machine()
+    bench.add_links(delays=[lane % 9 for lane in range(bench.num_links)])
+    await load_counter(bench)
+    await bench.run_crossings(bench.rng.randint(5, 40))
+    await bench.enable()
+    enable_xing = bench.inp.enable_xing
+    await bench.run_crossings(12)
+    assert int(dut.stat_locked.value) == (1 << bench.num_links) - 1
+    await bench.run_crossings(60)
+    end = bench.model.counter.now - 9
+    await drain_all(bench, end)
+    await bench.disable()
+    for lane in range(bench.num_links):
+        assert bench.closes(lane)[0][1] == enable_xing
+        check_clean_closes(bench, lane, enable_xing, end)
+        check_complete(bench, lane, range(enable_xing, end))
+    assert sum(map(sum, bench.event_counts.values())) > 0
+
+
+@cocotb.test()
+async def test_orbit_wrap_3000(dut):
+    """Locked lanes extend headers across the wrap from bcid 2999 (low bits
+    183) to bcid 0, and a lane resynced at bcid 0 relocks there at once."""
+    bench = new_bench(dut)
+    await bench.start(orbit_len=3000)
+    bench.add_machine(period=(2, 4))
+    bench.add_links(hits=0.5, send=0.8)
+    skip_across_wrap(bench, 3000, first=1)
+    await load_counter(bench)
+    await fast_forward(bench, 2900)
+    await bench.run_crossings(20)
+    await bench.enable()
+    await bench.run_crossings(40)
+    wrap = await bench.run_to_bcid(0)
+    resync_cycle = bench.cycle
+    bench.resync(0)
+    await bench.run_crossings(30)
+    end = bench.model.counter.now - 9
+    await drain_all(bench, end)
+    await bench.disable()
+    assert bench.history[wrap] == 0 and bench.history[wrap - 1] == 2999
+    for lane in range(1, bench.num_links):
+        check_complete(bench, lane, range(wrap - 20, end))
+        check_clean_closes(bench, lane, wrap - 20, end)
+    # Lane 0 relocks on the first header after the resync
+    dropped, relock_xing = words_between(bench, 0, resync_cycle, ("hit",))
+    close = close_at(bench, 0, relock_xing - 1)
+    assert close[4] == RELOCK_FLAGS and close[5] == 1 and close[3] == dropped
+    check_complete(bench, 0, range(relock_xing, end))
+
+
+@cocotb.test()
+async def test_orbit_wrap_2820_ambiguous(dut):
+    """At ORBIT_LEN 2820 the low bits of bcid 0 to 3 also name the crossing
+    four back. With a slow link holding the horizon more than four crossings
+    back, a lane resynced at the wrap cannot lock before bcid 4."""
+    bench = new_bench(dut)
+    await bench.start(orbit_len=2820)
+    bench.add_machine(period=(2, 4))
+    delays = [0] * bench.num_links
+    delays[-1] = 10
+    bench.add_links(delays=delays, hits=0.5, send=1.0)
+    resync_lanes = {lane: lane for lane in range(min(4, bench.num_links - 1))}
+    skip_across_wrap(bench, 2820, first=len(resync_lanes))
+    await load_counter(bench)
+    await fast_forward(bench, 2700)
+    await bench.run_crossings(20)
+    await bench.enable()
+    await bench.run_to_bcid(2800)
+    wrap = bench.model.counter.now + 20
+    resync_cycles = {}
+    while bench.model.counter.now != wrap + 8:
+        await bench.step()
+        for lane, bcid in resync_lanes.items():
+            # Resync in the cycle after the strobe of that bcid
+            if bench.inp.strobe and bench.history.get(bench.model.counter.now) == bcid:
+                bench.resync(lane)
+                resync_cycles[lane] = bench.cycle
+    await bench.run_crossings(20)
+    end = bench.model.counter.now - 12
+    await drain_all(bench, end)
+    await bench.disable()
+    assert bench.history[wrap] == 0
+    for lane in resync_lanes:
+        locks = [close for close in bench.closes(lane)
+                 if close[5] and close[0] > resync_cycles[lane]]
+        relock_xing = locks[0][2] + 1
+        assert bench.history[relock_xing] == 4, (lane, bench.history[relock_xing])
+        # Headers of the bcids up to 3 after the resync were refused
+        assert bench.event_counts["unlocked_drop"][lane] >= 3 - bcid
+        check_complete(bench, lane, range(relock_xing, end))
+    for lane in range(len(resync_lanes), bench.num_links):
+        check_complete(bench, lane, range(wrap - 20, end))
+        check_clean_closes(bench, lane, wrap - 20, end)
+
+
+@cocotb.test()
+async def test_stale_header_short_wrap(dut):
+    """At ORBIT_LEN 2820 a link six crossings behind at an enable just after
+    the wrap sends headers of bcid 2816 to 2819, whose low bits also name
+    bcid 0 to 3 of the new orbit. Its hits must never be tagged with a
+    crossing other than their own, nor lost from a list closed clean."""
+    bench = new_bench(dut)
+    await bench.start(orbit_len=2820)
+    bench.add_machine(period=(4, 6))
+    delays = [0] * bench.num_links
+    delays[0] = 6
+    bench.add_links(delays=delays, hits=2.0, send=1.0)
+    await load_counter(bench)
+    await fast_forward(bench, 2780)
+    await bench.run_to_bcid(0)
+    await bench.enable()
+    await bench.run_crossings(30)
+    await bench.disable()
+
+
+@cocotb.test()
+async def test_skip_across_short_wrap(dut):
+    """At ORBIT_LEN 2820 locked links skip a few crossings across the wrap,
+    passing a crossing of the old orbit whose low bits match the header of
+    the new one. Their hits must still be tagged with their own crossing."""
+    bench = new_bench(dut)
+    await bench.start(orbit_len=2820)
+    bench.add_machine(period=(2, 4))
+    bench.add_links(delays=[0] * bench.num_links, hits=0.5, send=1.0)
+    skip_across_wrap(bench, 2820, first=0, skips=SHADOWED_SKIPS)
+    await load_counter(bench)
+    await fast_forward(bench, 2700)
+    await bench.run_crossings(20)
+    await bench.enable()
+    await bench.run_to_bcid(2800)
+    await bench.run_crossings(40)
+    await bench.disable()
+
+
+@cocotb.test()
+async def test_link_error_relock(dut):
+    """A link_error word on the most delayed link unlocks it. The next header
+    relocks it, closing the unfinished crossing as an error run that carries
+    the hits dropped meanwhile, and the next crossing loses nothing."""
+    bench = new_bench(dut)
+    await bench.start()
+    bench.add_machine()
+    bench.add_links(hits=4.0)
+    await load_counter(bench)
+    await bench.enable()
+    await bench.run_crossings(30)
+    lane = max(range(bench.num_links), key=lambda index: bench.links[index].delay)
+    for _ in range(3):
+        link = bench.links[lane]
+        while not link.queue or link.queue[0][0] != "hit":
+            await bench.step()
+        link.inject("error")
+        error_cycle = bench.cycle
+        await bench.run_crossings(30)
+        dropped, relock_xing = words_between(bench, lane, error_cycle, ("hit",))
+        await drain(bench, lane, relock_xing + 20)
+        close = close_at(bench, lane, relock_xing - 1)
+        assert close[4] == RELOCK_FLAGS and close[5] == 1 and close[3] == dropped, close
+        check_complete(bench, lane, range(relock_xing, relock_xing + 20))
+    assert bench.event_counts["link_error"][lane] == 3
+    await bench.disable()
+
+
+@cocotb.test()
+async def test_resync_relock(dut):
+    """A resync unlocks one lane while the others run, and it relocks on the
+    next header without losing that crossing."""
+    bench = new_bench(dut)
+    await bench.start()
+    bench.add_machine()
+    bench.add_links(hits=4.0)
+    await load_counter(bench)
+    await bench.enable()
+    await bench.run_crossings(30)
+    for _ in range(4):
+        lane = bench.rng.randrange(bench.num_links)
+        bench.resync(lane)
+        resync_cycle = bench.cycle
+        await bench.run_crossings(25)
+        dropped, relock_xing = words_between(bench, lane, resync_cycle, ("hit",))
+        await drain(bench, lane, relock_xing + 20)
+        close = close_at(bench, lane, relock_xing - 1)
+        assert close[4] == RELOCK_FLAGS and close[5] == 1 and close[3] == dropped, close
+        check_complete(bench, lane, range(relock_xing, relock_xing + 20))
+    assert sum(bench.event_counts["link_error"]) == 0
+    await bench.disable()
+
+
+@cocotb.test()
+async def test_late_close_and_silence(dut):
+    """A link that stalls past the margin gets its crossing closed late and
+    its stale hits counted late. A link silent for 300 crossings relocks."""
+    bench = new_bench(dut)
+    await bench.start(late_margin=8)
+    bench.add_machine()
+    bench.add_links(delays=[bench.rng.randint(0, 4) for _ in range(bench.num_links)],
+                    hits=3.0)
+    await load_counter(bench)
+    await bench.enable()
+    await bench.run_crossings(20)
+    stalled = 2
+    link = bench.links[stalled]
+    while not link.queue or link.queue[0][0] != "hit":
+        await bench.step()
+    link.paused = 12 * 12
+    await bench.run_crossings(14)
+    link.burst = True
+    await bench.run_crossings(30)
+    late = [close for close in bench.closes(stalled) if close[4] & LATE]
+    assert late and late[0][1] == late[0][2] and late[0][5] == 0
+    assert bench.event_counts["late_hit"][stalled] > 0
+    assert int(dut.stat_locked.value) >> stalled & 1
+
+    silent = bench.num_links - 1
+    bench.links[silent].silent = True
+    bench.links[silent].queue.clear()
+    await bench.run_crossings(300)
+    bench.links[silent].silent = False
+    silence_end = bench.cycle
+    await bench.run_crossings(20)
+    assert int(dut.stat_locked.value) >> silent & 1
+    relock_xing = next(record[1] for cycle, record, _ in bench.word_log[silent]
+                       if cycle >= silence_end and record and record[0] == "header")
+    check_complete(bench, silent, range(relock_xing, relock_xing + 10))
+    await bench.disable()
+
+
+@cocotb.test()
+async def test_order_error(dut):
+    """A header ahead of now is an order error: counted, lane unlocked, and
+    relocked by the next good header."""
+    bench = new_bench(dut)
+    await bench.start()
+    bench.add_machine()
+    bench.add_links(hits=2.0)
+    await load_counter(bench)
+    await bench.enable()
+    await bench.run_crossings(30)
+    lane = bench.rng.randrange(bench.num_links)
+    for ahead in (3, 5, 200):
+        now = bench.model.counter.now
+        bench.links[lane].inject("bad_header", (bench.history[now] + ahead) % 3564 & 0xFF)
+        inject_cycle = bench.cycle
+        await bench.run_crossings(20)
+        dropped, relock_xing = words_between(bench, lane, inject_cycle, ("hit",))
+        close = close_at(bench, lane, relock_xing - 1)
+        assert close[4] == RELOCK_FLAGS and close[5] == 1 and close[3] == dropped, close
+    assert bench.event_counts["link_error"][lane] == 3
+    await bench.disable()
+
+
+@cocotb.test()
+async def test_no_relock_behind_close(dut):
+    """A lane at c jumps to c + 5 on a stray header, closing c to c + 4, then
+    unlocks on an order error. The link's own headers of c + 1 to c + 4
+    follow, and none of them may lock the lane onto a closed crossing."""
+    bench = new_bench(dut)
+    await bench.start()
+    bench.add_machine()
+    bench.add_links(delays=[8] * bench.num_links, hits=2.0)
+    await load_counter(bench)
+    await bench.enable()
+    await bench.run_crossings(30)
+    lane = 0
+    link = bench.links[lane]
+    while not link.queue or link.queue[0][0] != "header":
+        await bench.step()
+    open_xing = bench.model.lanes[lane].open
+    now = bench.model.counter.now
+    # Each goes in front of the queue: the jump to c + 5 leaves first, then
+    # a header three crossings ahead of now
+    link.inject("bad_header", (bench.history[now] + 3) % 3564 & 0xFF)
+    link.inject("bad_header", bench.history[open_xing + 5] & 0xFF)
+    inject_cycle = bench.cycle
+    await bench.run_crossings(20)
+    jump = close_at(bench, lane, open_xing + 4)
+    assert jump[1] == open_xing and jump[5] == 0, jump
+    # Hits of c itself may still have been on their way when the jump was sent
+    closed = set(range(open_xing + 1, jump[2] + 1))
+    reopened = [xing for cycle, xing, _ in bench.records[lane].hits
+                 if cycle > inject_cycle and xing in closed]
+    assert not reopened, reopened
+    assert bench.event_counts["link_error"][lane] == 1
+    assert int(dut.stat_locked.value) & 1
+    await bench.disable()
+
+
+@cocotb.test()
+async def test_relock_slowest_every_phase(dut):
+    """The slowest link is resynced at every cycle phase of the strobe and
+    relocks each time, the horizon never moving back."""
+    bench = new_bench(dut)
+    await bench.start()
+    bench.add_machine(period=(10, 10))
+    delays = [bench.rng.randint(0, 4) for _ in range(bench.num_links)]
+    slowest = bench.num_links - 1
+    delays[slowest] = 8
+    bench.add_links(delays=delays, hits=3.0)
+    await load_counter(bench)
+    await bench.enable()
+    await bench.run_crossings(20)
+    for phase in range(10):
+        while not bench.inp.strobe:
+            await bench.step()
+        await bench.run(phase)
+        bench.resync(slowest)
+        resync_cycle = bench.cycle
+        await bench.run_crossings(4)
+        dropped, relock_xing = words_between(bench, slowest, resync_cycle, ("hit",))
+        await drain(bench, slowest, relock_xing + 1)
+        close = close_at(bench, slowest, relock_xing - 1)
+        assert close[4] == RELOCK_FLAGS and close[3] == dropped, (phase, close)
+        check_complete(bench, slowest, range(relock_xing, relock_xing + 2))
+    await bench.disable()
+
+
+@cocotb.test()
+async def test_policer_truncation(dut):
+    """A slow bucket drops hits. Truncation is sticky per list, so each
+    crossing keeps a prefix of its hits and the close counts the rest."""
+    bench = new_bench(dut)
+    await bench.start(police_rate=64, police_burst=3)
+    bench.add_machine(period=(14, 20))
+    bench.add_links(hits=7.0, send=1.0)
+    await load_counter(bench)
+    await bench.enable()
+    enable_xing = bench.inp.enable_xing
+    await bench.run_crossings(40)
+    end = bench.model.counter.now - 10
+    await drain_all(bench, end)
+    await bench.disable()
+    truncated = 0
+    for lane in range(bench.num_links):
+        dropped_total = 0
+        for xing in range(enable_xing + 1, end):
+            sent = bench.sent_hits(lane, xing)
+            stored = bench.stored(lane, xing)
+            assert stored == sent[:len(stored)], (lane, xing)
+            _, start, _, dropped, flags, _ = close_covering(bench, lane, xing)
+            if start == xing:
+                assert dropped == len(sent) - len(stored), (lane, xing, dropped)
+                assert bool(flags & TRUNCATED) == (dropped > 0)
+                truncated += dropped > 0
+                dropped_total += dropped
+        assert dropped_total <= bench.event_counts["police_drop"][lane]
+    assert truncated > 0
+
+
+@cocotb.test()
+async def test_strobe_meets_hit(dut):
+    """A link whose skew equals the margin sends hits in the cycles around the
+    strobe that makes them late; every outcome is checked against the model."""
+    bench = new_bench(dut)
+    margin = 4
+    await bench.start(late_margin=margin)
+    bench.add_machine(period=(3, 9))
+    delays = [0] * bench.num_links
+    delays[1] = margin
+    delays[2] = margin - 1
+    delays[3] = margin + 1
+    bench.add_links(delays=delays, hits=2.0, send=0.9)
+    await load_counter(bench)
+    await bench.enable()
+    await bench.run_crossings(400)
+    await bench.disable()
+    assert bench.event_counts["late_hit"][1] + bench.event_counts["unlocked_drop"][1] > 0
+    assert any(close[4] & LATE for close in bench.closes(1))
+
+
+@cocotb.test()
+async def test_counter_orbit(dut):
+    """BC0 loads the counter, a misplaced BC0 while running is an orbit error,
+    an ORBIT_LEN write unloads it, and no lane locks until it is loaded."""
+    bench = new_bench(dut)
+    await bench.start(orbit_len=1000)
+    bench.add_machine(period=(3, 6), orbit_len=1000)
+    bench.add_links(hits=1.0)
+    bench.machine.bcid = 500
+    await bench.enable()
+    await bench.run_crossings(100)
+    assert int(dut.stat_locked.value) == 0 and not bench.model.counter.loaded
+    assert sum(bench.event_counts["unlocked_drop"]) > 0
+    await bench.run_crossings(420)
+    assert bench.model.counter.loaded
+    await bench.run_crossings(20)
+    assert int(dut.stat_locked.value) == (1 << bench.num_links) - 1
+    bench.machine.misplace_bc0 = True
+    await bench.run_crossings(5)
+    assert bench.orbit_errors == 1
+    await bench.disable()
+    # Idle: a misplaced BC0 reloads without an error
+    bench.machine.misplace_bc0 = True
+    await bench.run_crossings(5)
+    assert bench.orbit_errors == 1 and bench.model.counter.bcid < 5
+    bench.write_orbit_len(900)
+    await bench.step()
+    await bench.step()
+    assert int(dut.xing_loaded.value) == 0
+    bench.machine.orbit_len = 900
+    bench.machine.bcid = 890
+    await bench.run_crossings(12)
+    assert int(dut.xing_loaded.value) == 1
+
+
+async def until_entry(bench):
+    """Run until the cycle now starting shows a lane entry."""
+    while not bench.model.outputs(0)["lane_valid"]:
+        await bench.step()
+
+
+@cocotb.test()
+async def test_resets_in_traffic(dut):
+    """A data-path reset and a full reset, each in mid-traffic, with a strobe
+    and link words in the first cycle after each reset ends."""
+    bench = new_bench(dut)
+    await bench.start()
+    bench.add_machine()
+    bench.add_links(hits=3.0, send=1.0)
+    await load_counter(bench)
+    await bench.enable()
+    await bench.run_crossings(30)
+    bench.check_integrity()
+
+    # Data-path reset alone, the counter running on, applied while an entry
+    # is on the lanes
+    await until_entry(bench)
+    bench.inp.run = 0
+    bench.inp.datapath_rst = 1
+    await bench.run(3)
+    await bench.enable()
+    bench.machine.countdown = 1
+    await bench.step()
+    assert bench.inp.strobe and bench.inp.valid == (1 << bench.num_links) - 1
+    await bench.run_crossings(30)
+    assert int(dut.stat_locked.value) == (1 << bench.num_links) - 1
+
+    # Full reset
+    await until_entry(bench)
+    await bench.reset()
+    bench.machine.countdown = 1
+    for link in bench.links:
+        link.inject("error")
+    await bench.step()
+    assert bench.inp.strobe and bench.inp.error == (1 << bench.num_links) - 1
+    await bench.step()
+    assert int(dut.xing_now.value) == 1 and int(dut.xing_loaded.value) == 0
+    await bench.enable()
+    await load_counter(bench)
+    await bench.run_crossings(30)
+    assert int(dut.stat_locked.value) == (1 << bench.num_links) - 1
+    await bench.disable()
+
+
+@cocotb.test()
+async def test_now_wraps(dut):
+    """The linear count wraps at 2**32 while lanes are locked, relocking and
+    closing, with a stall and a resync across the wrap."""
+    bench = new_bench(dut)
+    await bench.start()
+    # Start the count near its end: the register and the model both take it
+    start = (1 << 32) - 300
+    dut.dut.u_counter.now.value = start
+    bench.model.counter.now = start
+    await Timer(1, unit="ps")
+    await bench.step()
+    assert int(dut.xing_now.value) == start
+    bench.add_machine(period=(3, 6))
+    bench.add_links(hits=0.8, send=1.0)
+    await load_counter(bench)
+    await bench.enable()
+    await bench.run_crossings(200)
+    bench.resync(1)
+    bench.links[2].paused = 150
+    await bench.run_crossings(200)
+    assert bench.model.counter.now < 1000
+    assert int(dut.stat_locked.value) == (1 << bench.num_links) - 1
+    await bench.disable()
+
+
+@cocotb.test()
+async def test_random_faults(dut):
+    """Random settings and faults on every link: errors, resyncs, bad
+    headers, stalls, silence and babbling."""
+    bench = new_bench(dut)
+    rng = bench.rng
+    orbit_len = rng.choice([rng.randint(300, 4095), 3000, 2820, 3564])
+    await bench.start(orbit_len=orbit_len, late_margin=rng.randint(0, 24),
+                      police_rate=rng.choice([256, rng.randint(0, 256)]),
+                      police_burst=rng.randint(1, 40))
+    period = rng.choice([(1, 4), (6, 14), (10, 10)])
+    send = rng.uniform(0.5, 1.0)
+    bench.add_machine(period=period)
+    # Offered load from 20 % to 90 % of what the link can send
+    hits = max(0.1, rng.uniform(0.2, 0.9) * send * sum(period) / 2 - 1)
+    bench.add_links(hits=hits, send=send)
+    for link in bench.links:
+        link.delay = rng.randint(0, bench.inp.late_margin + 2)
+    dut._log.info("orbit %d, margin %d, police %d/%d, period %s, hits %.2f, send %.2f",
+                  orbit_len, bench.inp.late_margin, bench.inp.police_rate,
+                  bench.inp.police_burst, period, hits, send)
+    await load_counter(bench)
+    await bench.run_crossings(rng.randint(30, 300))
+    await bench.enable()
+    babbling = set()
+    for _ in range(300):
+        await bench.run_crossings(2)
+        for lane, link in enumerate(bench.links):
+            if rng.random() > 0.02:
+                continue
+            fault = rng.choice(["error", "resync", "bad_header", "stall", "silent", "babble"])
+            if fault == "error":
+                link.inject("error")
+            elif fault == "resync":
+                bench.resync(lane)
+            elif fault == "bad_header":
+                link.inject("bad_header", rng.getrandbits(8))
+            elif fault == "stall":
+                link.paused = rng.randint(1, 200)
+            elif fault == "silent":
+                link.silent = not link.silent
+            elif lane in babbling:
+                link.babble = False
+                babbling.discard(lane)
+            elif not babbling:
+                link.babble = True
+                babbling.add(lane)
+    await bench.disable()
+    dut._log.info("events %s, orbit errors %d",
+                  {name: sum(counts) for name, counts in bench.event_counts.items()},
+                  bench.orbit_errors)

@@ -1,0 +1,150 @@
+// Close horizon. We take the earliest open crossing over the locked lanes
+// in a two-stage minimum tree, floor it at the enable crossing and at
+// now - LATE_MARGIN, and let the registered horizon only move forward. An
+// unlocked lane, or every lane while the block is stopped or the counter is
+// not loaded, stands at now - LATE_MARGIN.
+module akt_close_horizon
+  import akt_pkg::*;
+#(
+    parameter int NUM_LINKS = 16
+) (
+    input logic clk,
+    input logic rst,
+
+    input xing_t now,
+    input logic [MarginW-1:0] late_margin,
+    input xing_t enable_xing,
+    input logic run,
+    input logic loaded,
+
+    input logic  [NUM_LINKS-1:0] lane_locked,
+    input xing_t [NUM_LINKS-1:0] lane_xing,
+
+    output xing_t horizon,
+    output xing_t horizon_last
+);
+
+  localparam int GroupSize = 4;
+  localparam int NumGroups = NUM_LINKS / GroupSize;
+
+  function automatic logic precedes(xing_t a, xing_t b);
+    xing_t difference;
+    difference = a - b;
+    return difference[XingW-1];
+  endfunction
+
+  function automatic xing_t earliest(xing_t a, xing_t b);
+    return precedes(a, b) ? a : b;
+  endfunction
+
+  function automatic xing_t latest(xing_t a, xing_t b);
+    return precedes(a, b) ? b : a;
+  endfunction
+
+  // Margin floor
+  xing_t margin_floor;
+
+  always_ff @(posedge clk) begin
+    margin_floor <= now - xing_t'(late_margin);
+  end
+
+  // Lane standing
+  logic counting;
+  xing_t [NUM_LINKS-1:0] standing;
+
+  assign counting = run && loaded;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LINKS; lane++) begin
+      standing[lane] = counting && lane_locked[lane] ? lane_xing[lane] : margin_floor;
+    end
+  end
+
+  // First stage: pairs, then groups of four lanes
+  xing_t [NUM_LINKS/2-1:0] pair_min;
+  xing_t [NumGroups-1:0] group_min;
+  xing_t floor_first;
+
+  always_comb begin
+    for (int pair = 0; pair < NUM_LINKS / 2; pair++) begin
+      pair_min[pair] = earliest(standing[2*pair], standing[2*pair+1]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int group = 0; group < NumGroups; group++) begin
+      group_min[group] <= earliest(pair_min[2*group], pair_min[2*group+1]);
+    end
+    floor_first <= latest(enable_xing, margin_floor);
+  end
+
+  // Second stage: up to four groups. Missing groups repeat group 0, which
+  // leaves the minimum unchanged.
+  xing_t [GroupSize-1:0] group_pick;
+  xing_t [1:0] half_min;
+  xing_t lanes_min;
+  xing_t floor_second;
+
+  always_comb begin
+    for (int group = 0; group < GroupSize; group++) begin
+      group_pick[group] = group_min[group%NumGroups];
+    end
+    half_min[0] = earliest(group_pick[0], group_pick[1]);
+    half_min[1] = earliest(group_pick[2], group_pick[3]);
+  end
+
+  always_ff @(posedge clk) begin
+    lanes_min <= earliest(half_min[0], half_min[1]);
+    floor_second <= floor_first;
+  end
+
+  // Stage valids, so that nothing from before the reset reaches the horizon
+  logic first_valid;
+  logic second_valid;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      first_valid  <= 1'b0;
+      second_valid <= 1'b0;
+    end else begin
+      first_valid  <= 1'b1;
+      second_valid <= first_valid;
+    end
+  end
+
+  // Registered horizon, the latest of itself, the floor and the lane
+  // minimum. The three compares run side by side to keep this stage short.
+  logic  horizon_below_floor;
+  logic  horizon_below_lanes;
+  logic  floor_below_lanes;
+  xing_t raised;
+
+  assign horizon_below_floor = precedes(horizon, floor_second);
+  assign horizon_below_lanes = precedes(horizon, lanes_min);
+  assign floor_below_lanes   = precedes(floor_second, lanes_min);
+
+  always_comb begin
+    if (!horizon_below_floor && !horizon_below_lanes) begin
+      raised = horizon;
+    end else if (floor_below_lanes) begin
+      raised = lanes_min;
+    end else begin
+      raised = floor_second;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      horizon <= enable_xing;
+    end else if (second_valid) begin
+      horizon <= raised;
+    end
+  end
+
+  assign horizon_last = horizon - 1'b1;
+
+  if (NUM_LINKS % GroupSize != 0 || NumGroups > GroupSize) begin : g_bad_links
+    $error("akt_close_horizon supports NUM_LINKS of 4, 8 and 16");
+  end
+
+endmodule

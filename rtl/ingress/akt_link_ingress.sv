@@ -1,0 +1,127 @@
+// Link ingress. The crossing counter keeps the time base, one lane per link
+// tags its words with full crossing numbers and decides every close, and the
+// close horizon tells the lanes and the queues which crossings are over.
+// The counter runs on `rst` alone. The lanes and the horizon sit in reset
+// while `datapath_rst` is high.
+module akt_link_ingress
+  import akt_pkg::*;
+#(
+    parameter int NUM_LINKS = 16
+) (
+    input logic clk,
+    input logic rst,
+    input logic datapath_rst,
+
+    input logic xing_strobe,
+    input logic xing_bc0,
+
+    input logic [NUM_LINKS-1:0]       link_valid,
+    input logic [NUM_LINKS-1:0]       link_header,
+    input logic [NUM_LINKS-1:0]       link_error,
+    input logic [NUM_LINKS-1:0][31:0] link_data,
+
+    akt_cfg_if.unit     cfg,
+    akt_xing_if.ingress xing,
+    akt_lane_if.source  lanes,
+    akt_stat_if.ingress stat
+);
+
+  // ORBIT_LEN changes only while the block is idle, so we register its last
+  // bcid once here and keep the decrement off the extension paths.
+  bcid_t orbit_last;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      orbit_last <= '0;
+    end else begin
+      orbit_last <= cfg.orbit_len - 1'b1;
+    end
+  end
+
+  // Time base
+  logic  now_step;
+  logic  loaded;
+  bcid_t bcid;
+  xing_t now;
+
+  akt_crossing_counter u_counter (
+      .clk              (clk),
+      .rst              (rst),
+      .xing_strobe      (xing_strobe),
+      .xing_bc0         (xing_bc0),
+      .run              (cfg.run),
+      .orbit_last       (orbit_last),
+      .orbit_len_written(cfg.orbit_len_written),
+      .strobe           (now_step),
+      .loaded           (loaded),
+      .bcid             (bcid),
+      .orbit            (xing.orbit),
+      .now              (now),
+      .orbit_error      (stat.orbit_error)
+  );
+
+  assign xing.strobe = now_step;
+  assign xing.loaded = loaded;
+  assign xing.bcid   = bcid;
+  assign xing.now    = now;
+
+  // Horizon
+  xing_t horizon;
+  xing_t horizon_last;
+  logic [NUM_LINKS-1:0] lane_locked;
+  xing_t [NUM_LINKS-1:0] lane_xing;
+
+  akt_close_horizon #(
+      .NUM_LINKS(NUM_LINKS)
+  ) u_horizon (
+      .clk         (clk),
+      .rst         (datapath_rst),
+      .now         (now),
+      .late_margin (cfg.late_margin),
+      .enable_xing (cfg.enable_xing),
+      .run         (cfg.run),
+      .loaded      (loaded),
+      .lane_locked (lane_locked),
+      .lane_xing   (lane_xing),
+      .horizon     (horizon),
+      .horizon_last(horizon_last)
+  );
+
+  assign xing.horizon = horizon;
+  assign stat.locked  = lane_locked;
+
+  // Lanes
+  for (genvar lane = 0; lane < NUM_LINKS; lane++) begin : g_lane
+    akt_link_lane u_lane (
+        .clk          (clk),
+        .rst          (datapath_rst),
+        .link_valid   (link_valid[lane]),
+        .link_header  (link_header[lane]),
+        .link_error   (link_error[lane]),
+        .link_data    (link_data[lane]),
+        .resync       (cfg.resync[lane]),
+        .run          (cfg.run),
+        .now_step     (now_step),
+        .loaded       (loaded),
+        .bcid         (bcid),
+        .now          (now),
+        .orbit_len    (cfg.orbit_len),
+        .late_margin  (cfg.late_margin),
+        .orbit_last   (orbit_last),
+        .horizon      (horizon),
+        .horizon_last (horizon_last),
+        .enable_xing  (cfg.enable_xing),
+        .police_rate  (cfg.police_rate),
+        .police_burst (cfg.police_burst),
+        .locked       (lane_locked[lane]),
+        .open_xing    (lane_xing[lane]),
+        .entry_valid  (lanes.valid[lane]),
+        .entry        (lanes.entry[lane]),
+        .late_hit     (stat.late_hit[lane]),
+        .police_drop  (stat.police_drop[lane]),
+        .unlocked_drop(stat.unlocked_drop[lane]),
+        .link_fault   (stat.link_error[lane])
+    );
+  end
+
+endmodule

@@ -1,0 +1,227 @@
+// Link ingress invariants
+module akt_link_ingress_checker
+  import akt_pkg::*;
+#(
+    parameter int NUM_LINKS = 16
+) (
+    input logic clk,
+    input logic rst,
+    input logic datapath_rst,
+
+    input logic xing_strobe,
+    input logic xing_bc0,
+
+    input logic  run,
+    input bcid_t orbit_len,
+    input logic  orbit_len_written,
+    input xing_t enable_xing,
+
+    input logic  strobe,
+    input logic  loaded,
+    input bcid_t bcid,
+    input xing_t now,
+    input xing_t horizon,
+    input logic  orbit_error,
+
+    input logic        [NUM_LINKS-1:0] lane_valid,
+    input lane_entry_t [NUM_LINKS-1:0] lane_entry,
+
+    input logic [NUM_LINKS-1:0] locked,
+    input logic [NUM_LINKS-1:0] late_hit,
+    input logic [NUM_LINKS-1:0] police_drop,
+    input logic [NUM_LINKS-1:0] unlocked_drop,
+    input logic [NUM_LINKS-1:0] link_error
+);
+
+  // A lane may stay behind the horizon while a run of headers walks it
+  // forward, one crossing a cycle at least. This bounds that run.
+  localparam int BehindLimit = 128;
+  localparam int BehindW = 8;
+  localparam int CloseInfoW = $bits(close_info_t);
+  localparam int WordDelay = 3;
+
+  function automatic logic precedes(xing_t a, xing_t b);
+    xing_t difference;
+    difference = a - b;
+    return difference[XingW-1];
+  endfunction
+
+  default clocking @(posedge clk);
+  endclocking
+
+  // Values of the cycle before
+  xing_t now_last;
+  xing_t horizon_last;
+  bcid_t orbit_len_last;
+  logic horizon_seen;
+  logic [NUM_LINKS-1:0] locked_last;
+  logic [WordDelay-1:0] run_history;
+
+  always_ff @(posedge clk) begin
+    now_last <= now;
+    horizon_last <= horizon;
+    orbit_len_last <= orbit_len;
+    horizon_seen <= !datapath_rst;
+    locked_last <= locked;
+    run_history <= {run_history[WordDelay-2:0], run};
+  end
+
+  // Crossing counter
+  logic orbit_error_cause;
+  logic bcid_checked;
+  logic horizon_ahead;
+
+  always_ff @(posedge clk) begin
+    orbit_error_cause <= xing_strobe && xing_bc0 && loaded && run;
+  end
+
+  assign bcid_checked  = loaded && !orbit_len_written && orbit_len == orbit_len_last;
+  assign horizon_ahead = precedes(now, horizon) && precedes(enable_xing, horizon);
+
+  a_now_step :
+  assert property (disable iff (rst) xing_strobe |=> now == now_last + 1'b1);
+
+  a_now_hold :
+  assert property (disable iff (rst) !xing_strobe |=> now == now_last);
+
+  a_strobe_follows :
+  assert property (disable iff (rst) xing_strobe |=> strobe);
+
+  a_strobe_alone :
+  assert property (disable iff (rst) !xing_strobe |=> !strobe);
+
+  a_bcid_range :
+  assert property (disable iff (rst) bcid_checked |-> bcid < orbit_len);
+
+  a_orbit_error_cause :
+  assert property (disable iff (rst) orbit_error |-> orbit_error_cause);
+
+  // Horizon
+  a_horizon_forward :
+  assert property (disable iff (datapath_rst) horizon_seen |-> !precedes(horizon, horizon_last));
+
+  // The disable condition is not sampled, so the first edge after the reset
+  // would see the horizon from before it; horizon_seen skips that edge.
+  a_horizon_floor :
+  assert property (disable iff (datapath_rst) horizon_seen |-> !precedes(horizon, enable_xing));
+
+  a_horizon_ceiling :
+  assert property (disable iff (datapath_rst) !horizon_ahead);
+
+  // Nothing leaves a lane in reset
+  a_reset_quiet :
+  assert property (datapath_rst |-> lane_valid == '0);
+
+  for (genvar lane = 0; lane < NUM_LINKS; lane++) begin : g_lane
+    logic entry_close;
+    logic entry_hit;
+    xing_t entry_xing;
+    close_info_t entry_info;
+    logic info_clear;
+    logic [3:0] events;
+    xing_t open_xing;
+    logic [BehindW-1:0] behind_cycles;
+
+    assign entry_close = lane_valid[lane] && lane_entry[lane].kind == LANE_CLOSE;
+    assign entry_hit = lane_valid[lane] && lane_entry[lane].kind == LANE_HIT;
+    assign entry_xing = lane_entry[lane].xing;
+    assign entry_info = close_info_t'(lane_entry[lane].data[CloseInfoW-1:0]);
+    assign info_clear = lane_entry[lane].data[HitW-1:CloseInfoW] == '0;
+    assign events = {late_hit[lane], police_drop[lane], unlocked_drop[lane], link_error[lane]};
+
+    // First crossing the lane has not closed, seen from its stream
+    always_ff @(posedge clk) begin
+      if (datapath_rst) begin
+        open_xing <= enable_xing;
+      end else if (entry_close) begin
+        open_xing <= entry_xing + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (datapath_rst || !precedes(open_xing, horizon)) begin
+        behind_cycles <= '0;
+      end else if (behind_cycles != '1) begin
+        behind_cycles <= behind_cycles + 1'b1;
+      end
+    end
+
+    // Closes run in crossing order, each from the one after the last
+    a_close_order :
+    assert property (disable iff (datapath_rst) entry_close |-> !precedes(entry_xing, open_xing));
+
+    a_close_format :
+    assert property (disable iff (datapath_rst) entry_close |-> info_clear);
+
+    a_close_run_flagged :
+    assert property (disable iff (datapath_rst)
+        entry_close && entry_info.run_flagged |-> entry_info.flags.error);
+
+    // Hits belong to the open crossing and were not late when decided
+    a_hit_open :
+    assert property (disable iff (datapath_rst) entry_hit |-> entry_xing == open_xing);
+
+    a_hit_not_late :
+    assert property (disable iff (datapath_rst) entry_hit |-> !precedes(entry_xing, horizon_last));
+
+    a_hit_locked :
+    assert property (disable iff (datapath_rst) entry_hit |-> locked_last[lane]);
+
+    // Every crossing below the horizon gets closed
+    a_close_catches_up :
+    assert property (disable iff (datapath_rst) behind_cycles < BehindW'(BehindLimit));
+
+    a_locked_loaded :
+    assert property (disable iff (datapath_rst) locked[lane] |-> loaded);
+
+    // One event a word, and only for words taken while running
+    a_one_event :
+    assert property (disable iff (datapath_rst) $onehot0(events));
+
+    a_event_run :
+    assert property (disable iff (datapath_rst) events != '0 |-> run_history[WordDelay-1]);
+
+    c_late_close :
+    cover property (entry_close && entry_info.flags.late);
+
+    c_relock_run :
+    cover property (entry_close && entry_info.run_flagged && entry_info.flags.truncated);
+
+    c_forced_run :
+    cover property (entry_close && entry_info.run_flagged && !entry_info.flags.truncated);
+
+    c_run_dropped :
+    cover property (entry_close && entry_info.run_flagged && entry_info.dropped != '0);
+
+    c_police_truncated :
+    cover property (entry_close && !entry_info.run_flagged && entry_info.flags.truncated);
+  end
+
+endmodule
+
+bind akt_link_ingress akt_link_ingress_checker #(
+    .NUM_LINKS(NUM_LINKS)
+) u_checker (
+    .clk              (clk),
+    .rst              (rst),
+    .datapath_rst     (datapath_rst),
+    .xing_strobe      (xing_strobe),
+    .xing_bc0         (xing_bc0),
+    .run              (cfg.run),
+    .orbit_len        (cfg.orbit_len),
+    .orbit_len_written(cfg.orbit_len_written),
+    .enable_xing      (cfg.enable_xing),
+    .strobe           (xing.strobe),
+    .loaded           (xing.loaded),
+    .bcid             (xing.bcid),
+    .now              (xing.now),
+    .horizon          (xing.horizon),
+    .orbit_error      (stat.orbit_error),
+    .lane_valid       (lanes.valid),
+    .lane_entry       (lanes.entry),
+    .locked           (stat.locked),
+    .late_hit         (stat.late_hit),
+    .police_drop      (stat.police_drop),
+    .unlocked_drop    (stat.unlocked_drop),
+    .link_error       (stat.link_error)
+);

@@ -1,0 +1,497 @@
+// One ingress lane. A link word is sampled, its header is extended against
+// `now` in the next cycle, and in the cycle after that the late-check stage
+// decides everything about it with the registered horizon: lock and unlock,
+// the successor extension, the policer, and every close of the lane. The
+// closes and the stored hits leave on one registered entry per cycle, in
+// the order decided here.
+module akt_link_lane
+  import akt_pkg::*;
+(
+    input logic clk,
+    input logic rst,
+
+    // Link port
+    input logic      link_valid,
+    input logic      link_header,
+    input logic      link_error,
+    input hit_word_t link_data,
+    input logic      resync,
+    input logic      run,
+
+    // Time base
+    input logic  now_step,
+    input logic  loaded,
+    input bcid_t bcid,
+    input xing_t now,
+    input bcid_t orbit_len,
+    input bcid_t orbit_last,
+    input xing_t horizon,
+    input xing_t horizon_last,
+    input xing_t enable_xing,
+
+    // Policer
+    input logic [     MarginW-1:0] late_margin,
+    input logic [ PoliceRateW-1:0] police_rate,
+    input logic [PoliceBurstW-1:0] police_burst,
+
+    output logic  locked,
+    output xing_t open_xing,
+
+    output logic        entry_valid,
+    output lane_entry_t entry,
+
+    output logic late_hit,
+    output logic police_drop,
+    output logic unlocked_drop,
+    output logic link_fault
+);
+
+  localparam int PageW = BcidW - HeaderBcidW;
+  localparam int StepW = BcidW + 1;
+  localparam int LagW = 16;
+  localparam int TokenFracW = 8;
+  localparam int TokenW = PoliceBurstW + TokenFracW;
+  localparam int PageSpan = 1 << HeaderBcidW;
+
+  typedef logic [HeaderBcidW-1:0] low_t;
+  typedef logic [PageW-1:0] page_t;
+  typedef logic [StepW-1:0] step_t;
+  typedef logic [DropW-1:0] drop_t;
+
+  function automatic logic precedes(xing_t a, xing_t b);
+    xing_t difference;
+    difference = a - b;
+    return difference[XingW-1];
+  endfunction
+
+  function automatic drop_t drop_add(drop_t a, drop_t b);
+    logic [DropW:0] sum;
+    sum = a + b;
+    return sum[DropW] ? '1 : sum[DropW-1:0];
+  endfunction
+
+  // Sample stage
+  logic sample_valid;
+  logic sample_header;
+  logic sample_error;
+  logic sample_resync;
+  logic sample_run;
+  hit_word_t sample_data;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      sample_valid  <= 1'b0;
+      sample_resync <= 1'b0;
+      sample_run    <= 1'b0;
+    end else begin
+      sample_valid  <= link_valid && run;
+      sample_resync <= resync;
+      sample_run    <= run;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sample_header <= link_header;
+    sample_error  <= link_error;
+    sample_data   <= link_data;
+  end
+
+  // Locking rule: the latest crossing not after now with the header's low
+  // bcid bits, stepping back into the previous orbit when needed
+  low_t  sample_low;
+  logic  lock_found;
+  logic  lock_wrap;
+  bcid_t lock_bcid;
+  step_t lock_back;
+  step_t lock_alias;
+  step_t lock_reach;
+  step_t lock_beyond;
+
+  assign sample_low = sample_data[HeaderBcidW-1:0];
+
+  always_comb begin
+    lock_found = loaded;
+    lock_wrap  = 1'b0;
+    if (sample_low <= bcid[HeaderBcidW-1:0]) begin
+      lock_bcid = {bcid[BcidW-1:HeaderBcidW], sample_low};
+    end else if (bcid[BcidW-1:HeaderBcidW] != '0) begin
+      lock_bcid = {bcid[BcidW-1:HeaderBcidW] - 1'b1, sample_low};
+    end else begin
+      lock_wrap = 1'b1;
+      if (sample_low <= orbit_last[HeaderBcidW-1:0]) begin
+        lock_bcid = {orbit_last[BcidW-1:HeaderBcidW], sample_low};
+      end else if (orbit_last[BcidW-1:HeaderBcidW] != '0) begin
+        lock_bcid = {orbit_last[BcidW-1:HeaderBcidW] - 1'b1, sample_low};
+      end else begin
+        lock_bcid  = {page_t'(0), sample_low};
+        lock_found = 1'b0;
+      end
+    end
+  end
+
+  assign lock_back = step_t'(bcid) - step_t'(lock_bcid) + (lock_wrap ? step_t'(orbit_len) : '0);
+
+  // Distance back to the previous crossing with the same low bits
+  always_comb begin
+    if (lock_bcid[BcidW-1:HeaderBcidW] != '0) begin
+      lock_alias = step_t'(PageSpan);
+    end else if (lock_bcid[HeaderBcidW-1:0] < orbit_len[HeaderBcidW-1:0]) begin
+      lock_alias = step_t'(orbit_len[HeaderBcidW-1:0]);
+    end else begin
+      lock_alias = step_t'(orbit_len[HeaderBcidW-1:0]) + step_t'(PageSpan);
+    end
+  end
+
+  assign lock_reach  = lock_back + lock_alias;
+  assign lock_beyond = lock_back + 1'b1;
+
+  // Late-check stage inputs
+  logic check_valid;
+  logic check_header;
+  logic check_error;
+  logic check_resync;
+  logic check_run;
+  hit_word_t check_data;
+  logic check_lock_found;
+  bcid_t check_lock_bcid;
+  step_t check_lock_back;
+  xing_t check_lock_xing;
+  xing_t check_lock_last;
+  xing_t check_lock_alias;
+  logic check_alias_far;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      check_valid  <= 1'b0;
+      check_resync <= 1'b0;
+      check_run    <= 1'b0;
+    end else begin
+      check_valid  <= sample_valid;
+      check_resync <= sample_resync;
+      check_run    <= sample_run;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    check_header     <= sample_header;
+    check_error      <= sample_error;
+    check_data       <= sample_data;
+    check_lock_found <= lock_found;
+    check_lock_bcid  <= lock_bcid;
+    check_lock_back  <= lock_back;
+    check_lock_xing  <= now - xing_t'(lock_back);
+    check_lock_last  <= now - xing_t'(lock_beyond);
+    check_lock_alias <= now - xing_t'(lock_reach);
+    check_alias_far  <= lock_reach > step_t'(late_margin);
+  end
+
+  // Lane state. The lag counts from the open crossing up to the `now` that
+  // the word in this stage was extended against, so the order test compares
+  // the successor's step with it instead of putting a 32-bit compare on the
+  // loop through the open crossing.
+  logic late_mode;
+  bcid_t open_bcid;
+  logic [LagW-1:0] lag;
+  drop_t list_dropped;
+  list_flags_t list_flags;
+  logic truncated;
+  drop_t unlocked_dropped;
+  logic [TokenW-1:0] tokens;
+
+  logic locked_next;
+  logic late_mode_next;
+  xing_t open_xing_next;
+  bcid_t open_bcid_next;
+  logic [LagW-1:0] lag_next;
+  drop_t list_dropped_next;
+  list_flags_t list_flags_next;
+  logic truncated_next;
+  drop_t unlocked_dropped_next;
+
+  // Word classes
+  low_t check_low;
+  logic word_error;
+  logic word_header;
+  logic word_hit;
+
+  assign check_low   = check_data[HeaderBcidW-1:0];
+  assign word_error  = check_valid && check_error;
+  assign word_header = check_valid && !check_error && check_header;
+  assign word_hit    = check_valid && !check_error && !check_header;
+
+  // Successor rule: the first crossing after the open one with the header's
+  // low bcid bits, stepping into the next orbit at the orbit length
+  step_t next_raw;
+  logic  next_found;
+  bcid_t next_bcid;
+  step_t next_step;
+  step_t next_span;
+  xing_t next_xing;
+  xing_t next_last;
+  logic  in_order;
+
+  always_comb begin
+    if (check_low > open_bcid[HeaderBcidW-1:0]) begin
+      next_raw = {1'b0, open_bcid[BcidW-1:HeaderBcidW], check_low};
+    end else begin
+      next_raw = {{1'b0, open_bcid[BcidW-1:HeaderBcidW]} + 1'b1, check_low};
+    end
+    next_found = 1'b1;
+    if (next_raw < step_t'(orbit_len)) begin
+      next_bcid = next_raw[BcidW-1:0];
+      next_step = next_raw - step_t'(open_bcid);
+    end else begin
+      next_bcid  = bcid_t'(check_low);
+      next_step  = step_t'(orbit_len) - step_t'(open_bcid) + step_t'(check_low);
+      next_found = bcid_t'(check_low) < orbit_len;
+    end
+  end
+
+  assign next_xing = open_xing + xing_t'(next_step);
+  assign next_span = next_step - 1'b1;
+  assign next_last = open_xing + xing_t'(next_span);
+  assign in_order  = next_found && LagW'(next_step) <= lag;
+
+  // Horizon tests
+  logic behind;
+  logic lock_recent;
+  logic lock_enabled;
+  logic lock_unclosed;
+  logic lock_unique;
+  logic lock_ok;
+  logic lock_run;
+
+  assign behind = precedes(open_xing, horizon);
+  assign lock_recent = !precedes(check_lock_xing, horizon);
+  assign lock_enabled = !precedes(check_lock_xing, enable_xing);
+  assign lock_unclosed = !precedes(check_lock_xing, open_xing);
+  // The alias must also lie beyond the late margin, because h sits at e just
+  // after enable and would let a late link's old header lock one orbit ahead
+  assign lock_unique = precedes(check_lock_alias, horizon) && check_alias_far;
+  assign lock_ok = check_lock_found && lock_recent && lock_enabled && lock_unclosed && lock_unique;
+  assign lock_run = check_lock_xing != open_xing;
+
+  // Policer
+  logic [TokenW:0] token_cap;
+  logic [TokenW:0] token_gain;
+  logic [TokenW:0] token_spend;
+  logic token_full;
+  logic token_take;
+  logic [TokenW-1:0] tokens_next;
+
+  assign token_cap   = {1'b0, police_burst, TokenFracW'(0)};
+  assign token_gain  = (TokenW + 1)'(tokens) + (TokenW + 1)'(police_rate);
+  assign token_spend = token_gain - (TokenW + 1)'(PageSpan);
+  assign token_full  = tokens[TokenW-1:TokenFracW] != '0;
+
+  always_comb begin
+    if (token_take) begin
+      tokens_next = token_spend > token_cap ? token_cap[TokenW-1:0] : token_spend[TokenW-1:0];
+    end else begin
+      tokens_next = token_gain > token_cap ? token_cap[TokenW-1:0] : token_gain[TokenW-1:0];
+    end
+  end
+
+  // Decision
+  logic abort;
+  logic held;
+  logic late_now;
+  list_flags_t flags_now;
+  drop_t run_dropped;
+  logic close_valid;
+  xing_t close_last;
+  close_info_t close_info;
+  logic store_hit;
+  logic late_hit_next;
+  logic police_drop_next;
+  logic unlocked_drop_next;
+  logic link_fault_next;
+
+  assign abort = locked && (check_resync || !check_run);
+  assign held = locked && !abort;
+  assign late_now = late_mode && !check_resync && check_run;
+  assign run_dropped = drop_add(list_dropped, unlocked_dropped);
+
+  always_comb begin
+    flags_now = list_flags;
+    flags_now.error = list_flags.error || abort;
+  end
+
+  always_comb begin
+    locked_next = held;
+    late_mode_next = late_now;
+    open_xing_next = open_xing;
+    open_bcid_next = open_bcid;
+    lag_next = lag + LagW'(now_step && lag != '1);
+    list_dropped_next = list_dropped;
+    list_flags_next = flags_now;
+    truncated_next = truncated;
+    unlocked_dropped_next = unlocked_dropped;
+    close_valid = 1'b0;
+    close_last = open_xing;
+    close_info = '0;
+    store_hit = 1'b0;
+    token_take = 1'b0;
+    late_hit_next = 1'b0;
+    police_drop_next = 1'b0;
+    unlocked_drop_next = 1'b0;
+    link_fault_next = 1'b0;
+
+    if (held) begin
+      if (word_error || (word_header && !in_order)) begin
+        // Link error word or order error
+        link_fault_next = 1'b1;
+        locked_next = 1'b0;
+        list_flags_next.error = 1'b1;
+      end else if (word_header) begin
+        // Normal close up to the new crossing. A header wins over a late
+        // close in the same cycle: no hit of the open crossing was stored
+        // after the horizon passed it, and this close covers it anyway.
+        close_valid = 1'b1;
+        close_last = next_last;
+        close_info.flags = flags_now;
+        close_info.dropped = list_dropped;
+        open_xing_next = next_xing;
+        open_bcid_next = next_bcid;
+        lag_next = lag + LagW'(now_step) - LagW'(next_step);
+        list_dropped_next = '0;
+        list_flags_next = '0;
+        truncated_next = 1'b0;
+      end else if (behind) begin
+        // Late close of the open crossing
+        close_valid = 1'b1;
+        close_info.flags = flags_now;
+        close_info.flags.late = 1'b1;
+        close_info.dropped = list_dropped;
+        open_xing_next = open_xing + 1'b1;
+        locked_next = 1'b0;
+        late_mode_next = 1'b1;
+        list_dropped_next = '0;
+        list_flags_next = '0;
+        truncated_next = 1'b0;
+        late_hit_next = word_hit;
+      end else if (word_hit) begin
+        if (!truncated && token_full) begin
+          store_hit  = 1'b1;
+          token_take = 1'b1;
+        end else begin
+          // Truncation is sticky for the rest of the list
+          police_drop_next = 1'b1;
+          list_dropped_next = drop_add(list_dropped, drop_t'(1));
+          list_flags_next.truncated = 1'b1;
+          truncated_next = 1'b1;
+        end
+      end
+    end else if (word_header && lock_ok) begin
+      // Lock, closing what the lane missed below the new crossing
+      locked_next = 1'b1;
+      late_mode_next = 1'b0;
+      open_xing_next = check_lock_xing;
+      open_bcid_next = check_lock_bcid;
+      lag_next = LagW'(check_lock_back) + LagW'(now_step);
+      unlocked_dropped_next = '0;
+      if (lock_run) begin
+        close_valid = 1'b1;
+        close_last = check_lock_last;
+        close_info.run_flagged = 1'b1;
+        close_info.flags = flags_now;
+        close_info.flags.error = 1'b1;
+        close_info.flags.truncated = 1'b1;
+        close_info.dropped = run_dropped;
+        list_dropped_next = '0;
+        list_flags_next = '0;
+        truncated_next = 1'b0;
+      end
+    end else begin
+      if (word_error) begin
+        link_fault_next = 1'b1;
+        late_mode_next  = 1'b0;
+      end else if (word_header) begin
+        unlocked_drop_next = 1'b1;
+        late_mode_next = 1'b0;
+      end else if (word_hit && late_now) begin
+        late_hit_next = 1'b1;
+      end else if (word_hit) begin
+        unlocked_drop_next = 1'b1;
+        unlocked_dropped_next = drop_add(unlocked_dropped, drop_t'(1));
+      end
+
+      // Forced close of every crossing older than the horizon. A hit dropped
+      // in this cycle counts toward the next run.
+      if (behind) begin
+        close_valid = 1'b1;
+        close_last = horizon_last;
+        close_info.run_flagged = 1'b1;
+        close_info.flags = flags_now;
+        close_info.flags.error = 1'b1;
+        close_info.dropped = run_dropped;
+        open_xing_next = horizon;
+        list_dropped_next = '0;
+        list_flags_next = '0;
+        truncated_next = 1'b0;
+        unlocked_dropped_next = drop_t'(word_hit && !late_now);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      locked <= 1'b0;
+      late_mode <= 1'b0;
+      open_xing <= enable_xing;
+      open_bcid <= '0;
+      lag <= '0;
+      list_dropped <= '0;
+      list_flags <= '0;
+      truncated <= 1'b0;
+      unlocked_dropped <= '0;
+      tokens <= token_cap[TokenW-1:0];
+    end else begin
+      locked <= locked_next;
+      late_mode <= late_mode_next;
+      open_xing <= open_xing_next;
+      open_bcid <= open_bcid_next;
+      lag <= lag_next;
+      list_dropped <= list_dropped_next;
+      list_flags <= list_flags_next;
+      truncated <= truncated_next;
+      unlocked_dropped <= unlocked_dropped_next;
+      tokens <= tokens_next;
+    end
+  end
+
+  // Lane entry and events
+  logic entry_valid_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      entry_valid_q <= 1'b0;
+      late_hit <= 1'b0;
+      police_drop <= 1'b0;
+      unlocked_drop <= 1'b0;
+      link_fault <= 1'b0;
+    end else begin
+      entry_valid_q <= close_valid || store_hit;
+      late_hit <= late_hit_next;
+      police_drop <= police_drop_next;
+      unlocked_drop <= unlocked_drop_next;
+      link_fault <= link_fault_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (close_valid) begin
+      entry.kind <= LANE_CLOSE;
+      entry.xing <= close_last;
+      entry.data <= HitW'(close_info);
+    end else begin
+      entry.kind <= LANE_HIT;
+      entry.xing <= open_xing;
+      entry.data <= check_data;
+    end
+  end
+
+  // The entry register lags the reset by a cycle, so we mask it here
+  assign entry_valid = entry_valid_q && !rst;
+
+endmodule

@@ -1,0 +1,1 @@
+akt_link_ingress_checker.sv

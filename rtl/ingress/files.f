@@ -1,0 +1,4 @@
+akt_crossing_counter.sv
+akt_link_lane.sv
+akt_close_horizon.sv
+akt_link_ingress.sv
