@@ -68,6 +68,24 @@ module akt_top #(
   // Data-path reset, registered so that it leaves a flop
   logic datapath_rst;
 
+  // Port gating. The data path enters reset a cycle after rst rises, so the
+  // ports are shut on rst itself, and also on datapath_rst so that a one-cycle
+  // rst does not let old state out in the cycle after it.
+  logic ports_off;
+  logic [NUM_LINKS-1:0] link_valid_in;
+  logic phys_valid;
+  logic phys_ready;
+  logic spy_valid;
+  logic spy_ready;
+
+  assign ports_off = rst || datapath_rst;
+  assign link_valid_in = rst ? '0 : link_valid;
+  assign phys_tvalid = phys_valid && !ports_off;
+  assign phys_ready = phys_tready && !ports_off;
+  assign spy_tvalid = spy_valid && !ports_off;
+  assign spy_ready = spy_tready && !ports_off;
+  assign busy = stat.busy && !ports_off;
+
   // Unit interfaces
   akt_cfg_if #(.NUM_LINKS(NUM_LINKS)) cfg ();
   akt_xing_if xing ();
@@ -91,9 +109,9 @@ module akt_top #(
 
   // Registers and counters
   akt_regs #(
-      .NUM_LINKS(NUM_LINKS),
+      .NUM_LINKS (NUM_LINKS),
       .RING_DEPTH(RING_DEPTH),
-      .MAX_TRIG(MAX_TRIG)
+      .MAX_TRIG  (MAX_TRIG)
   ) u_regs (
       .clk(clk),
       .rst(rst),
@@ -131,7 +149,7 @@ module akt_top #(
       .datapath_rst(datapath_rst),
       .xing_strobe(xing_strobe),
       .xing_bc0(xing_bc0),
-      .link_valid(link_valid),
+      .link_valid(link_valid_in),
       .link_header(link_header),
       .link_error(link_error),
       .link_data(link_data),
@@ -146,13 +164,13 @@ module akt_top #(
       .NUM_LINKS (NUM_LINKS),
       .RING_DEPTH(RING_DEPTH)
   ) u_ingress_queues (
-      .clk(clk),
-      .rst(datapath_rst),
-      .cfg(cfg.unit),
-      .xing(xing.reader),
+      .clk  (clk),
+      .rst  (datapath_rst),
+      .cfg  (cfg.unit),
+      .xing (xing.reader),
       .lanes(lanes.sink),
-      .net(queue_net.source),
-      .stat(stat.queues)
+      .net  (queue_net.source),
+      .stat (stat.queues)
   );
 
   // Distribution network
@@ -183,9 +201,9 @@ module akt_top #(
   akt_buffer_manager #(
       .NUM_BANKS(NUM_LINKS)
   ) u_buffer_manager (
-      .clk(clk),
-      .rst(datapath_rst),
-      .cfg(cfg.unit),
+      .clk  (clk),
+      .rst  (datapath_rst),
+      .cfg  (cfg.unit),
       .quota(quota.manager)
   );
 
@@ -226,6 +244,7 @@ module akt_top #(
   ) u_trigger_unit (
       .clk(clk),
       .rst(datapath_rst),
+      .block_rst(rst),
       .cfg(cfg.unit),
       .xing(xing.reader),
       .cmd_tvalid(cmd_tvalid),
@@ -257,18 +276,16 @@ module akt_top #(
       .frag(frag.builder),
       .trig(trig.builder),
       .stat(stat.builder),
-      .phys_tvalid(phys_tvalid),
-      .phys_tready(phys_tready),
+      .phys_tvalid(phys_valid),
+      .phys_tready(phys_ready),
       .phys_tdata(phys_tdata),
       .phys_tkeep(phys_tkeep),
       .phys_tlast(phys_tlast),
-      .spy_tvalid(spy_tvalid),
-      .spy_tready(spy_tready),
+      .spy_tvalid(spy_valid),
+      .spy_tready(spy_ready),
       .spy_tdata(spy_tdata),
       .spy_tkeep(spy_tkeep),
       .spy_tlast(spy_tlast)
   );
-
-  assign busy = stat.busy;
 
 endmodule

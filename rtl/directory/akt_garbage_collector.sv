@@ -3,7 +3,8 @@
 // crossings ahead of time, commit g once it is old enough, sealed and
 // unpinned, then splice each non-empty list into its bank and return the
 // cells to the buffer manager. Admission of triggers is decided here against
-// the same commit.
+// the same commit, and the trigger unit can hold the commit off a window that
+// it has taken but not yet pinned.
 module akt_garbage_collector
   import akt_pkg::*;
 #(
@@ -134,7 +135,7 @@ module akt_garbage_collector
   logic [NUM_BANKS-1:0] splice_room;
 
   assign commit = !rst && ahead_count != '0 && old_enough && pin_fresh && !pins.query_pinned &&
-      settle == '0 && &splice_room;
+      !pins.hold && settle == '0 && &splice_room;
 
   always_ff @(posedge clk) begin
     if (rst) begin

@@ -1,7 +1,9 @@
 // Trigger unit. Accepts from the command stream are extended to a crossing
-// window in a short pipeline and take one of MAX_TRIG slots. In trigger order,
-// each trigger is admitted by the collector and pins its window, or is marked
-// expired; each class then hands its triggers to the matcher in order once
+// window in a short pipeline and take one of MAX_TRIG slots. A window whose
+// first crossing was already collected at the transfer is expired; any other
+// window holds the collector off its first crossing until it is pinned. In
+// trigger order, each trigger is admitted by the collector and pins its
+// window; each class then hands its triggers to the matcher in order once
 // their windows are sealed. Pins go on read_done and slots on frag_done.
 module akt_trigger_unit
   import akt_pkg::*;
@@ -15,6 +17,7 @@ module akt_trigger_unit
 ) (
     input logic clk,
     input logic rst,
+    input logic block_rst,
     akt_cfg_if.unit cfg,
     akt_xing_if.reader xing,
     input logic cmd_tvalid,
@@ -58,13 +61,16 @@ module akt_trigger_unit
   logic take_accept;
   logic take_unknown;
 
-  assign cmd_tready = !rst && cfg.run && in_flight < TrigCountW'(MAX_TRIG);
+  // rst is the data-path reset, a cycle behind block_rst. The port must be
+  // shut in every cycle of the block reset, the first one included.
+  assign cmd_tready = !block_rst && !rst && cfg.run && in_flight < TrigCountW'(MAX_TRIG);
   assign opcode = cmd_tdata[CmdOpcodeLsb+:4];
   assign take = cmd_tvalid && cmd_tready;
   assign take_accept = take && opcode == CMD_ACCEPT;
   assign take_unknown = take && opcode != CMD_ACCEPT;
 
-  // Strobes while the command stream is held off
+  // Strobes while the command stream is held off. The count goes on through
+  // a disable, where the data path sits in reset, so only block_rst clears it.
   logic [BcidW-1:0] stall;
   logic [BcidW-1:0] stall_limit;
   logic stale;
@@ -73,7 +79,7 @@ module akt_trigger_unit
   assign stale = stall >= stall_limit;
 
   always_ff @(posedge clk) begin
-    if (rst || cmd_tready) begin
+    if (block_rst || cmd_tready) begin
       stall <= '0;
     end else if (xing.strobe && stall != '1) begin
       stall <= stall + 1'b1;
@@ -100,6 +106,7 @@ module akt_trigger_unit
   trig_class_e s1_class;
   bcid_t s1_bcid;
   logic s1_expired;
+  logic s1_unloaded;
   xing_t s1_now;
   bcid_t s1_bcid_now;
   orbit_t s1_orbit_now;
@@ -119,6 +126,7 @@ module akt_trigger_unit
       s1_class <= trig_class_e'(cmd_tdata[CmdClassBit]);
       s1_bcid <= cmd_tdata[CmdBcidLsb+:BcidW];
       s1_expired <= !xing.loaded || stale;
+      s1_unloaded <= !xing.loaded;
       s1_now <= xing.now;
       s1_bcid_now <= xing.bcid;
       s1_orbit_now <= xing.orbit;
@@ -132,10 +140,12 @@ module akt_trigger_unit
   trig_class_e s2_class;
   bcid_t s2_bcid;
   logic s2_expired;
+  logic s2_unloaded;
   logic s2_error;
   logic s2_wrapped;
   bcid_t s2_back;
   xing_t s2_now;
+  xing_t s2_span;
   orbit_t s2_orbit_now;
   logic s1_wrapped;
   bcid_t s1_diff;
@@ -158,10 +168,12 @@ module akt_trigger_unit
       s2_class <= s1_class;
       s2_bcid <= s1_bcid;
       s2_expired <= s1_expired;
+      s2_unloaded <= s1_unloaded;
       s2_error <= s1_bcid >= cfg.orbit_len;
       s2_wrapped <= s1_wrapped;
       s2_back <= s1_wrapped ? s1_diff + cfg.orbit_len : s1_diff;
       s2_now <= s1_now;
+      s2_span <= s1_now - xing.collect - XingW'(cfg.offset);
       s2_orbit_now <= s1_orbit_now;
     end
   end
@@ -177,6 +189,7 @@ module akt_trigger_unit
   logic [SpanW-1:0] s3_first_back;
   logic [SpanW-1:0] s3_last_back;
   xing_t s3_now;
+  xing_t s3_ahead;
   orbit_t s3_orbit;
   logic [SpanW-1:0] window_span;
 
@@ -202,15 +215,23 @@ module akt_trigger_unit
       s3_first_back <= SpanW'(s2_back) + SpanW'(cfg.offset);
       s3_last_back <= SpanW'(s2_back) + window_span;
       s3_now <= s2_now;
-      s3_orbit <= s2_orbit_now - OrbitW'(s2_wrapped);
+      s3_ahead <= s2_span - XingW'(s2_back);
+      s3_orbit <= s2_unloaded || s2_error ? '0 : s2_orbit_now - OrbitW'(s2_wrapped);
     end
   end
 
   xing_t s3_first;
   xing_t s3_last;
+  logic  s3_collected;
+  logic  s3_live;
 
   assign s3_first = s3_now - XingW'(s3_first_back);
-  assign s3_last  = s3_now - XingW'($signed(s3_last_back));
+  assign s3_last = s3_now - XingW'($signed(s3_last_back));
+
+  // The expiry test of the transfer. s3_ahead is the first crossing less g as
+  // it stood right after the transfer; g cannot move until this stage.
+  assign s3_collected = s3_ahead[XingW-1];
+  assign s3_live = !s3_expired && !s3_collected;
 
   // Slot storage
   logic [TrigIdW-1:0] slot_id[MAX_TRIG];
@@ -222,6 +243,7 @@ module akt_trigger_unit
   logic [MAX_TRIG-1:0] slot_expired;
   logic [MAX_TRIG-1:0] slot_decided;
   logic [MAX_TRIG-1:0] slot_pinned;
+  logic [MAX_TRIG-1:0] slot_guard;
   logic [MAX_TRIG-1:0] unpin_pending;
   logic [SlotW-1:0] unpin_start[MAX_TRIG];
 
@@ -332,6 +354,42 @@ module akt_trigger_unit
       pin_left   <= pin_left - 1'b1;
     end
   end
+
+  // Hold of the collector. From the transfer to the last pin, the first
+  // crossing of a live trigger must not be collected. Until stage 3 knows
+  // that crossing, any live accept in the pipeline stops the collector, and
+  // from then on a registered compare of every guarded first crossing with g
+  // and g + 1 does. The compare is dropped while the oldest unpinned trigger
+  // waits for ring space, because that wait ends only when g moves on. A
+  // younger window that g then passes is expired at its admission.
+  xing_t collect_next;
+  logic [MAX_TRIG-1:0] guard_match;
+  logic s3_near;
+  logic guard_hit;
+  logic ring_wait;
+
+  assign collect_next = xing.collect + 1'b1;
+  assign s3_near = s3_valid && s3_live && s3_ahead[XingW-1:1] == '0;
+
+  for (genvar index = 0; index < MAX_TRIG; index++) begin : g_guard
+    assign guard_match[index] = slot_guard[index] &&
+        (slot_first[index] == xing.collect || slot_first[index] == collect_next);
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      guard_hit <= 1'b0;
+      ring_wait <= 1'b0;
+    end else begin
+      guard_hit <= |guard_match || s3_near;
+      ring_wait <= pin_state == PIN_REACH && !pin_expired && $signed(
+          pin_last - xing.collect
+      ) >= RING_DEPTH;
+    end
+  end
+
+  assign pins.hold = (s1_valid && !s1_expired) || (s2_valid && !s2_expired && !s2_error) ||
+      (s3_valid && !s3_expired && s3_ahead == '0) || (guard_hit && !ring_wait);
 
   // Unpins, one window at a time in read_done order
   index_t unpin_fifo[MAX_TRIG];
@@ -510,6 +568,7 @@ module akt_trigger_unit
       slot_expired <= '0;
       slot_decided <= '0;
       slot_pinned <= '0;
+      slot_guard <= '0;
       unpin_pending <= '0;
     end else begin
       slot_busy <= (slot_busy | alloc_mask) & ~done_mask[0] & ~done_mask[1];
@@ -518,15 +577,18 @@ module akt_trigger_unit
         slot_decided[free_slot] <= 1'b0;
       end
       if (s3_valid) begin
-        slot_expired[s3_slot] <= s3_expired;
+        slot_expired[s3_slot] <= !s3_live;
+        slot_guard[s3_slot]   <= s3_live;
       end
       if (decide_expired) begin
         slot_expired[pin_slot] <= 1'b1;
         slot_decided[pin_slot] <= 1'b1;
+        slot_guard[pin_slot]   <= 1'b0;
       end
       if (decide_pinned) begin
         slot_decided[pin_slot] <= 1'b1;
         slot_pinned[pin_slot]  <= 1'b1;
+        slot_guard[pin_slot]   <= 1'b0;
       end
       if (unpin_push) begin
         slot_pinned[done_index]   <= 1'b0;

@@ -9,6 +9,7 @@ module akt_trigger_unit_checker
 ) (
     input logic clk,
     input logic rst,
+    input logic block_rst,
     input logic run,
     input logic [WindowW-1:0] window,
     input xing_t sealed,
@@ -34,15 +35,19 @@ module akt_trigger_unit_checker
     input logic admit_expired,
     input logic [SlotW-1:0] admit_slot,
     input xing_t pin_last,
+    input logic [IndexW-1:0] pin_slot,
     input logic inc_valid,
-    input logic [SlotW-1:0] inc_slot
+    input logic [SlotW-1:0] inc_slot,
+    input logic [MAX_TRIG-1:0] slot_guard,
+    input xing_t slot_first[MAX_TRIG],
+    input logic ring_wait
 );
 
   localparam int SeqW = 16;
 
   // Command stream
   a_tready_idle :
-  assert property (@(posedge clk) rst || !run |-> !cmd_tready);
+  assert property (@(posedge clk) rst || block_rst || !run |-> !cmd_tready);
 
   a_tready_full :
   assert property (@(posedge clk) disable iff (rst)
@@ -57,7 +62,7 @@ module akt_trigger_unit_checker
   ));
 
   a_source_holds :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || block_rst)
       cmd_tvalid && !cmd_tready |=> cmd_tvalid && $stable(
       cmd_tdata
   ));
@@ -83,6 +88,31 @@ module akt_trigger_unit_checker
       admit_valid && !admit_expired |=> inc_valid && inc_slot == $past(
       admit_slot
   ));
+
+  // A guarded first crossing stays at or after g, unless the collector was let
+  // past it while the oldest unpinned trigger waited for ring space. Only
+  // such a window may be expired at its admission.
+  logic [MAX_TRIG-1:0] waited;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      waited <= '0;
+    end else begin
+      waited <= slot_guard & (waited | {MAX_TRIG{ring_wait}});
+    end
+  end
+
+  for (genvar index = 0; index < MAX_TRIG; index++) begin : g_guard
+    a_guard_holds :
+    assert property (@(posedge clk) disable iff (rst)
+        slot_guard[index] && !waited[index] |-> $signed(
+        slot_first[index] - collect
+    ) >= 0);
+  end
+
+  a_admit_expired_after_wait :
+  assert property (@(posedge clk) disable iff (rst)
+      admit_valid && admit_expired |-> waited[pin_slot]);
 
   // Every accepted trigger is handed off once, in order within its class,
   // and leaves only after its handoff
@@ -181,6 +211,7 @@ bind akt_trigger_unit akt_trigger_unit_checker #(
 ) u_checker (
     .clk(clk),
     .rst(rst),
+    .block_rst(block_rst),
     .run(cfg.run),
     .window(cfg.window),
     .sealed(xing.sealed),
@@ -206,6 +237,10 @@ bind akt_trigger_unit akt_trigger_unit_checker #(
     .admit_expired(pins.admit_expired),
     .admit_slot(pins.admit_first[SlotW-1:0]),
     .pin_last(pin_last),
+    .pin_slot(pin_slot),
     .inc_valid(pins.inc_valid),
-    .inc_slot(pins.inc_slot[SlotW-1:0])
+    .inc_slot(pins.inc_slot[SlotW-1:0]),
+    .slot_guard(slot_guard),
+    .slot_first(slot_first),
+    .ring_wait(ring_wait)
 );

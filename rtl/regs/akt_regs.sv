@@ -1,8 +1,10 @@
 // Register block on AXI4-Lite: configuration, the run and drain control,
 // status reads from every unit and the event counters. A write waits in
 // holding registers until both its address and its data are in, is checked
-// and performed in one cycle, and raises BVALID at the same edge. A read is
-// answered from a registered mux one cycle after its address is taken.
+// and performed in one cycle, and raises BVALID at the same edge. The enable
+// crossing comes from NOW in the cycle the write was taken, which can be a
+// few cycles earlier. A read is answered from a registered mux one cycle
+// after its address is taken.
 module akt_regs
   import akt_pkg::*;
 #(
@@ -93,6 +95,7 @@ module akt_regs
   logic [3:0] w_strb_q;
   logic b_valid_q;
   logic [1:0] b_resp_q;
+  xing_t write_now_q;
 
   // Read channel state
   logic ar_held_q;
@@ -280,6 +283,15 @@ module akt_regs
     end
   end
 
+  // NOW in the cycle that completes the write's address and data. The
+  // consistency check or a pending response can hold the write itself back,
+  // and the enable crossing must not depend on that.
+  logic aw_in;
+  logic w_in;
+
+  assign aw_in = aw_held_q || (s_axil_awvalid && s_axil_awready);
+  assign w_in  = w_held_q || (s_axil_wvalid && s_axil_wready);
+
   always_ff @(posedge clk) begin
     if (s_axil_awvalid && s_axil_awready) begin
       aw_word_q <= s_axil_awaddr[RegAddrW-1:WordLsb];
@@ -287,6 +299,9 @@ module akt_regs
     if (s_axil_wvalid && s_axil_wready) begin
       w_data_q <= s_axil_wdata;
       w_strb_q <= s_axil_wstrb;
+    end
+    if (aw_in && w_in && !(aw_held_q && w_held_q)) begin
+      write_now_q <= xing.now;
     end
   end
 
@@ -377,7 +392,7 @@ module akt_regs
         if (write_enable && !active_q) begin
           run_q <= 1'b1;
           active_q <= 1'b1;
-          enable_xing_q <= xing.now + 1'b1;
+          enable_xing_q <= write_now_q + 1'b1;
         end else if (!write_enable) begin
           run_q <= 1'b0;
         end

@@ -8,6 +8,7 @@ module tb_directory
 ) (
     input logic clk,
     input logic rst,
+    input logic block_rst,
 
     // Configuration
     input logic                  cfg_run,
@@ -202,6 +203,7 @@ module tb_directory
   ) u_trigger (
       .clk(clk),
       .rst(rst),
+      .block_rst(block_rst),
       .cfg(cfg),
       .xing(xing),
       .cmd_tvalid(cmd_tvalid),

@@ -94,6 +94,7 @@ class Trigger:
         self.last = None
         self.orbit = None
         self.collect_after_accept = None
+        self.behind_ring_wait = False
         self.slot = None
         self.expired = None
         self.hand_cycle = None
@@ -127,6 +128,7 @@ class Bench:
         self.errors = []
         self.first_error = 0
         self.rst = True
+        self.block_rst = True
         self.run_on = True
 
         # Time base
@@ -288,7 +290,7 @@ class Bench:
         rng = self.rng
 
         self.strobe = False
-        if self.strobes_on and not self.rst and self.cycle >= self.next_strobe:
+        if self.strobes_on and not self.block_rst and self.cycle >= self.next_strobe:
             self.next_strobe = self.cycle + cfg.period
             self.strobe = True
             self.now = wrap(self.now + 1)
@@ -311,6 +313,7 @@ class Bench:
         dut.xing_loaded.value = int(self.loaded)
         dut.cfg_run.value = int(self.run_on)
         dut.rst.value = int(self.rst)
+        dut.block_rst.value = int(self.block_rst)
 
         # Closes, in any order within a bank's seal span
         valid = 0
@@ -421,14 +424,19 @@ class Bench:
         dut = self.dut
         cfg = self.cfg
 
-        if self.rst:
+        if self.rst or self.block_rst:
             if str(dut.cmd_tready.value) != "0":
                 self.error("cmd_tready not low in reset")
-            if self.cycle > 2:
+            if self.cycle > 2 and self.rst:
                 if (int(dut.xing_sealed.value) != cfg.enable
                         or int(dut.xing_collect.value) != cfg.enable):
                     self.error("frontiers do not reset to the enable crossing")
-            self.stall = 0
+            self.prev_busy_inputs = None
+            # Only the block reset clears the stall count
+            if self.block_rst:
+                self.stall = 0
+            elif self.strobe:
+                self.stall = min(self.stall + 1, 4095)
             return
 
         sealed = int(dut.xing_sealed.value)
@@ -449,6 +457,7 @@ class Bench:
             trigger.collect_after_accept = collect
         self.after_accept = []
 
+        self.mark_ring_wait(collect)
         self.check_splices()
         self.check_command(tready)
         self.check_handoffs(collect)
@@ -470,6 +479,17 @@ class Bench:
         self.collect = collect
         self.prev_now = self.now
         self.prev_sealed = sealed
+
+    def mark_ring_wait(self, collect):
+        """Triggers behind one that waits for ring space may lose their first crossing."""
+        waiting = False
+        for trigger in self.triggers:
+            if trigger.hand_cycle is not None or trigger.accept_expired:
+                continue
+            if waiting:
+                trigger.behind_ring_wait = True
+            elif sdiff(trigger.last, collect) >= self.cfg.ring:
+                waiting = True
 
     def check_sealed(self, sealed):
         model = self.model_sealed()
@@ -644,15 +664,23 @@ class Bench:
             if trigger.loaded and not trigger.error:
                 expect["first"] = trigger.first
                 expect["orbit"] = trigger.orbit
+            else:
+                expect["orbit"] = 0
             for key, value in expect.items():
                 if got[key] != value:
                     self.error(f"{trigger}: handoff {key} {got[key]:#x}, expected {value:#x}")
             expired = bool(got["expired"])
             if trigger.accept_expired and not expired:
                 self.error(f"{trigger}: expired at accept, handed off live")
-            if (not trigger.accept_expired and trigger.collect_after_accept is not None
-                    and sdiff(trigger.first, trigger.collect_after_accept) < 0 and not expired):
-                self.error(f"{trigger}: first crossing freed by its accept, handed off live")
+            if not trigger.accept_expired and trigger.collect_after_accept is not None:
+                # The expiry test is made at the transfer, against g right after it
+                collected = sdiff(trigger.first, trigger.collect_after_accept) < 0
+                if collected and not expired:
+                    self.error(f"{trigger}: first crossing freed by its accept, handed off live")
+                if not collected and expired and not trigger.behind_ring_wait:
+                    self.error(f"{trigger}: expired, but its first crossing was held at the transfer")
+                if not collected and expired:
+                    self.counts["expired_behind_ring_wait"] += 1
             if expired and not trigger.accept_expired and sdiff(trigger.first, collect) >= 0:
                 self.error(f"{trigger}: expired although its first crossing is held")
             if not expired:
@@ -840,6 +868,7 @@ async def start(dut, cfg, seed):
     cocotb.start_soon(Clock(dut.clk, 2.5, unit="ns").start())
     await bench.run(6)
     bench.rst = False
+    bench.block_rst = False
     bench.next_strobe = bench.cycle + 3
     return bench
 
@@ -905,12 +934,11 @@ async def same_cycle_accept(bench, delta):
     target = wrap(bench.now - cfg.retention + 4)
     strobe = bench.cycle_of_now(wrap(target + cfg.retention))
     accept_cycle = strobe + delay + delta
-    trigger = bench.queue_accept(bench.bcid_of(wrap(target + cfg.offset)), 0, at_cycle=accept_cycle)
-    if delta >= 0:
-        trigger.want_expired = True
+    trigger = bench.queue_accept(bench.bcid_of(wrap(target + cfg.offset)), 0, at_cycle=accept_cycle,
+                                 want_expired=delta >= 0)
     await bench.wait_until(lambda: trigger.done, 5000, "timed trigger")
-    # An accept ahead of the commit may pin the crossing and hold it, so only
-    # the accepts at or after the commit have a commit cycle to check.
+    # An accept ahead of the commit holds the crossing, so only the accepts at
+    # or after the commit have a commit cycle to check.
     if delta >= 0:
         history = bench.collect_history
         commit_cycle = next((c for c in range(accept_cycle - 10, accept_cycle + 10)
@@ -988,6 +1016,89 @@ async def stall_accept(bench, strobes, crossing_ahead, want_expired):
     bench.counts[f"stall_{strobes}"] = int(bool(trigger.expired))
 
 
+async def protected_burst(bench):
+    """Accepts in consecutive cycles, the last one's first crossing f reaching f + R = NOW + 1.
+
+    The last trigger is admitted only after the older ones have pinned their
+    windows, well after f is old enough to collect, and must still get its data.
+    """
+    cfg = bench.cfg
+
+    def steady():
+        delays = list(bench.commit_delay)[-4:]
+        return (bench.in_flight == 0 and not bench.pins and len(delays) == 4
+                and len(set(delays)) == 1)
+
+    if not await bench.wait_until(steady, 20000, "steady commits"):
+        return
+    count = min(4, cfg.max_trig)
+    # The last accept two cycles after a strobe, far enough ahead to queue them all
+    ahead = 0
+    while bench.next_strobe + ahead * cfg.period + 2 - (count - 1) <= bench.cycle + 1:
+        ahead += 1
+    last_cycle = bench.next_strobe + ahead * cfg.period + 2
+    now_then = wrap(bench.now + ahead + 1)
+    first = wrap(now_then + 1 - cfg.retention)
+    triggers = []
+    for index in range(count - 1):
+        crossing = wrap(bench.now - cfg.latency - index)
+        triggers.append(bench.queue_accept(bench.bcid_of(crossing), index % 2,
+                                           at_cycle=last_cycle - (count - 1) + index, want_expired=False))
+    last = bench.queue_accept(bench.bcid_of(wrap(first + cfg.offset)), 1, at_cycle=last_cycle,
+                              want_expired=False)
+    await bench.wait_until(lambda: last.done and all(t.done for t in triggers), 5000, "protected burst")
+    if last.first != first:
+        bench.error(f"burst trigger first {last.first}, planned {first:#x}")
+    # The collector must have stood at f, old enough, until the window was pinned
+    old_at = bench.strobe_cycle.get(wrap(first + cfg.retention))
+    pinned_at = next((cycle for (cycle, collect), slots in bench.inc_runs
+                      if slots == last.window_slots(cfg) and cycle > last.accept_cycle), None)
+    held = (old_at is not None and pinned_at is not None
+            and pinned_at - old_at > bench.commit_delay[-1] + 1)
+    bench.counts["protected_burst_held"] = int(held)
+    if count == 4 and not held:
+        bench.error("burst trigger pinned before its first crossing could be collected, case not covered")
+
+
+async def ring_wait_passes_guard(bench):
+    """A trigger waiting for ring space must not be blocked by a younger one's first crossing.
+
+    A pinned holder keeps g at its window while NOW runs a lap ahead. Then Y,
+    whose window is a lap past g, waits for ring space, and X, younger, starts
+    right after g. Once the holder is read, g has to pass X's first crossing for
+    Y to be admitted, so X is expired at its admission and Y gets its data.
+    """
+    cfg = bench.cfg
+    reach = cfg.ring + 24 + cfg.offset
+    if reach >= cfg.orbit_len:
+        # X's crossing would lie beyond an orbit behind NOW
+        bench.counts["ring_wait_passes_guard"] = 0
+        return
+    await bench.wait_until(lambda: bench.in_flight == 0, 20000, "idle unit")
+    holder = bench.queue_accept(bench.bcid_of(wrap(bench.now - cfg.latency)), 1, want_expired=False)
+    holder.hold_read_done = True
+    await bench.wait_commands()
+    await bench.wait_until(lambda: holder.reads_left == 0 and holder.hand_cycle is not None and
+                           holder.expired is False, 20000, "holder read")
+    await bench.run_crossings(cfg.ring - cfg.latency + 12)
+    if sdiff(bench.collect, holder.first) != 0:
+        bench.error(f"collector at {bench.collect:#x}, not held at {holder.first:#x}")
+    waiter = bench.queue_accept(bench.bcid_of(wrap(bench.now - 2)), 0, want_expired=False)
+    await bench.wait_commands()
+    younger = bench.queue_accept(bench.bcid_of(wrap(holder.first + 1 + cfg.offset)), 0, want_expired=True)
+    await bench.wait_commands()
+    await bench.run(10)
+    if younger.first != wrap(holder.first + 1):
+        bench.error(f"younger trigger first {younger.first:#x}, planned {wrap(holder.first + 1):#x}")
+    if sdiff(waiter.last, bench.collect) < cfg.ring:
+        bench.error("waiter is within a lap of g, the case is not covered")
+    holder.hold_read_done = False
+    bench.read_done_queue.append((bench.cycle, holder))
+    await bench.wait_until(lambda: waiter.done and younger.done and holder.done, 40000,
+                           "waiter behind a younger guard")
+    bench.counts["ring_wait_passes_guard"] = 1
+
+
 async def run_smoke(dut):
     cfg = Config(dut)
     bench = await start(dut, cfg, cocotb.RANDOM_SEED)
@@ -1026,13 +1137,15 @@ async def run_smoke(dut):
     await bench.run_crossings(8)
     for delta in (0, 1, 2, 3, -1, -2, -3, -4, -5, -6, -7, -8, -9):
         await same_cycle_accept(bench, delta)
-    if not bench.counts["admit_same_cycle"]:
-        bench.error("no admission met the commit of its first crossing")
+    if not bench.counts["same_cycle_0"]:
+        bench.error("no accept met the commit of its first crossing")
     bench.splice_ready_prob = 0.6
     bench.close_prob = [0.35] * cfg.banks
     bench.trig_ready_prob = 0.7
 
     await pin_wait(bench)
+    await ring_wait_passes_guard(bench)
+    await protected_burst(bench)
 
     # The stall rule, at and just below its limit
     await stall_accept(bench, cfg.stall_limit, 10, True)
@@ -1067,7 +1180,7 @@ async def run_smoke(dut):
         if sum(gaps) / len(gaps) > cfg.period / 2:
             bench.error("collector frees a backlog at less than twice the crossing rate")
     for key in sorted(bench.counts):
-        if key.startswith(("same_cycle", "stall_", "pin_wait", "admi")):
+        if key.startswith(("same_cycle", "stall_", "pin_wait", "admi", "protected", "ring_wait", "expired_")):
             dut._log.info("%s: %d", key, bench.counts[key])
     assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
 
@@ -1076,3 +1189,36 @@ async def run_smoke(dut):
 async def smoke(dut):
     """Closes, sealing, collection and triggers, with directed corner cases."""
     await run_smoke(dut)
+
+
+@cocotb.test()
+async def stall_through_datapath_reset(dut):
+    """The stall count runs on while only the data path is in reset, as through a disable."""
+    cfg = Config(dut)
+    bench = await start(dut, cfg, cocotb.RANDOM_SEED + 100)
+    bench.closes_on = False
+    bench.bc0_pending = True
+    await bench.wait_until(lambda: bench.loaded, 200, "BC0")
+    await bench.run_crossings(cfg.offset + 4)
+
+    # Expired at the limit, with nothing closed yet so that the data-path
+    # reset leaves the directory as the bench expects it
+    for strobes, want_expired in ((cfg.stall_limit, True), (cfg.stall_limit - 1, False)):
+        bench.rst = True
+        trigger = bench.queue_accept(bench.bcid_of(bench.now), 0, want_expired=want_expired)
+        await bench.wait_until(lambda: bench.stall >= strobes, 40 * strobes + 1000, "stall count")
+        bench.rst = False
+        await bench.wait_until(lambda: trigger.accept_cycle is not None, 20, "held accept")
+        if trigger.stall != strobes:
+            bench.error(f"accept taken after {trigger.stall} strobes, meant {strobes}")
+        if not want_expired:
+            bench.closes_on = True
+        await bench.wait_until(lambda: trigger.done, 20000, "held trigger")
+        bench.counts[f"stall_reset_{strobes}"] = int(bool(trigger.expired))
+
+    await drain(bench)
+    bench.final_checks()
+    for key in sorted(bench.counts):
+        if key.startswith("stall_reset"):
+            dut._log.info("%s: %d", key, bench.counts[key])
+    assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"

@@ -507,19 +507,22 @@ async def consistency_check_at_enable(dut):
 
 @cocotb.test()
 async def enable_crossing_and_pulses(dut):
-    """ENABLE_XING is now + 1 at the ENABLE write; RESYNC and ORBIT_LEN writes pulse once."""
+    """ENABLE_XING is NOW + 1 in the cycle the ENABLE write was taken; RESYNC and ORBIT_LEN pulse once."""
     env = Env(dut)
     await env.start()
     await consistent_geometry(env)
     h = env.h
-    samples = []
 
-    async def moving_now():
+    async def moving_now(samples):
         value = 0xFFFFFFF0
         while True:
-            dut.xing_now.value = value & 0xFFFFFFFF
             await RisingEdge(dut.clk)
-            samples.append((env.cycle, value & 0xFFFFFFFF, int(dut.s_axil_bvalid.value)))
+            dut.xing_now.value = value & 0xFFFFFFFF
+            await ReadOnly()
+            samples.append((value & 0xFFFFFFFF,
+                            int(dut.s_axil_awvalid.value) & int(dut.s_axil_awready.value),
+                            int(dut.s_axil_wvalid.value) & int(dut.s_axil_wready.value),
+                            int(dut.s_axil_bvalid.value)))
             value += 1
 
     async def record_pulses(log):
@@ -528,17 +531,36 @@ async def enable_crossing_and_pulses(dut):
             await ReadOnly()
             log.append((int(dut.cfg_resync.value), int(dut.cfg_orbit_len_written.value)))
 
-    pulses = []
-    mover = cocotb.start_soon(moving_now())
-    assert await env.enable() == OKAY
-    mover.cancel()
-    # The write is performed at the edge that raises BVALID, with now as seen at that edge.
-    first_b = next(index for index, (_, _, bvalid) in enumerate(samples) if bvalid)
-    _, now_at_write, _ = samples[first_b - 1]
-    expected = (now_at_write + 1) & 0xFFFFFFFF
-    assert await env.read_ok(env.offset("ENABLE_XING")) == expected
-    assert int(dut.cfg_enable_xing.value) == expected
+    async def enable_at_moving_now(after_geometry):
+        """Enable while NOW steps every cycle."""
+        samples = []
+        mover = cocotb.start_soon(moving_now(samples))
+        if after_geometry:
+            # The consistency check holds a CTRL write that follows a geometry write
+            await env.write_ok(env.offset("LATE_MARGIN"), env.reg["LATE_MARGIN"].reset)
+        resp = await env.enable()
+        await RisingEdge(dut.clk)
+        mover.cancel()
+        assert resp == OKAY
+        aw = max(index for index, sample in enumerate(samples) if sample[1])
+        w = max(index for index, sample in enumerate(samples) if sample[2])
+        taken = max(aw, w)
+        bvalid = next(index for index in range(taken + 1, len(samples)) if samples[index][3])
+        expected = (samples[taken][0] + 1) & 0xFFFFFFFF
+        assert await env.read_ok(env.offset("ENABLE_XING")) == expected
+        assert int(dut.cfg_enable_xing.value) == expected
+        assert bvalid > taken
+        await env.disable_and_drain()
 
+    await enable_at_moving_now(False)
+    await enable_at_moving_now(True)
+
+    # Writing ENABLE again while enabled keeps e, and so does the drain
+    pulses = []
+    dut.xing_now.value = 0x12345678
+    assert await env.enable() == OKAY
+    expected = 0x12345679
+    assert await env.read_ok(env.offset("ENABLE_XING")) == expected
     dut.xing_now.value = 0xFFFFFFFF
     assert await env.enable() == OKAY
     assert await env.read_ok(env.offset("ENABLE_XING")) == expected
@@ -564,6 +586,106 @@ async def enable_crossing_and_pulses(dut):
     resyncs = [value for value, _ in pulses if value]
     assert resyncs == [pattern, 1 << (env.num_links - 1)], resyncs
     assert sum(written for _, written in pulses) == 2
+
+
+@cocotb.test()
+async def enable_crossing_of_a_held_write(dut):
+    """A CTRL write held back after its handshake still takes e from NOW in the handshake cycle.
+
+    The consistency check holds a CTRL write that comes right after a geometry
+    write, and a write response not yet taken holds the next write.
+    """
+    env = Env(dut)
+    await env.start(master=False)
+    latency = min(env.reg["LATENCY"].reset, env.ring_depth - env.h["AKT_RING_GUARD"] - 3 - 16)
+    enable = env.h["AKT_CTRL_ENABLE_MASK"]
+    writes = [("LATENCY", latency)] + [(f"LINK_RESERVE{link}", min(env.reg[f"LINK_RESERVE{link}"].reset,
+                                                                    env.total_cells // env.num_links))
+                                       for link in range(env.num_links)]
+
+    async def cycle(now, aw=None, w=None, bready=1):
+        """One cycle with NOW and the master's signals; returns what the slave showed in it."""
+        await RisingEdge(dut.clk)
+        dut.xing_now.value = now & 0xFFFFFFFF
+        dut.s_axil_bready.value = bready
+        if aw is not None:
+            dut.s_axil_awvalid.value = 1
+            dut.s_axil_awaddr.value = aw
+        else:
+            dut.s_axil_awvalid.value = 0
+        if w is not None:
+            dut.s_axil_wvalid.value = 1
+            dut.s_axil_wdata.value = w
+            dut.s_axil_wstrb.value = 0xF
+        else:
+            dut.s_axil_wvalid.value = 0
+        await ReadOnly()
+        return (int(dut.s_axil_awready.value), int(dut.s_axil_wready.value), int(dut.s_axil_bvalid.value),
+                int(dut.s_axil_bresp.value))
+
+    async def write(address, data, now, bready_after=0):
+        """Present a write until taken; return its handshake cycle's NOW."""
+        taken_now = None
+        aw_pending = w_pending = True
+        while aw_pending or w_pending:
+            awready, wready, _, _ = await cycle(now, address if aw_pending else None,
+                                                data if w_pending else None, bready=0 if bready_after else 1)
+            if aw_pending and awready:
+                aw_pending = False
+            if w_pending and wready:
+                w_pending = False
+            taken_now = now
+            now += 1
+        return taken_now, now
+
+    async def response(now, delay=0):
+        """Wait for BVALID, hold BREADY low for delay cycles, then take it."""
+        waited = 0
+        while True:
+            _, _, bvalid, bresp = await cycle(now, bready=int(waited >= delay))
+            now += 1
+            if bvalid:
+                if waited >= delay:
+                    return bresp, now
+                waited += 1
+
+    now = 0x7FFFFFF0
+    for case, (name, value) in enumerate(writes[:2]):
+        # Geometry write and CTRL write back to back, the second one held by the check
+        _, now = await write(env.offset(name), value, now)
+        bresp, now = await response(now)
+        assert bresp == OKAY
+        taken, now = await write(env.offset("CTRL"), enable, now)
+        bresp, now = await response(now)
+        assert bresp == OKAY
+        await cycle(now)
+        assert int(dut.cfg_enable_xing.value) == (taken + 1) & 0xFFFFFFFF, (
+            f"case {case}: enable crossing {int(dut.cfg_enable_xing.value):#x}, NOW at the handshake {taken:#x}")
+        now += 1
+        _, now = await write(env.offset("CTRL"), 0, now)
+        _, now = await response(now)
+        for _ in range(20):
+            await cycle(now)
+            now += 1
+
+    # A CTRL write taken while the previous response waits for BREADY
+    for name, value in writes[2:]:
+        _, now = await write(env.offset(name), value, now)
+        _, now = await response(now)
+    _, now = await write(env.offset("LATENCY"), latency, now, bready_after=1)
+    for _ in range(6):
+        await cycle(now, bready=0)
+        now += 1
+    taken, now = await write(env.offset("CTRL"), enable, now, bready_after=1)
+    for _ in range(5):
+        await cycle(now, bready=0)
+        now += 1
+    _, now = await response(now)
+    bresp, now = await response(now)
+    assert bresp == OKAY
+    await cycle(now)
+    assert int(dut.cfg_enable_xing.value) == (taken + 1) & 0xFFFFFFFF, (
+        f"held response: enable crossing {int(dut.cfg_enable_xing.value):#x}, NOW at the handshake {taken:#x}")
 
 
 GLOBAL_EVENTS = {
