@@ -115,8 +115,10 @@ Collection and triggers
 The collector frees the oldest crossing g once it is past the retention
 (LATENCY + WINDOW + LATE_MARGIN), sealed and unpinned. A trigger pins its
 window's slots, oldest first, once the window fits in the ring ahead of g.
-Admission and freeing are decided in one place, so a trigger never pins a
-crossing that is being freed. The matcher reads the window's directory
+The expiry test is made at the accept's transfer, in the same place and
+cycle as the collector's decision, and from then until the trigger pins its
+window it holds the collector off its first crossing. So a trigger never pins
+a crossing that is being freed. The matcher reads the window's directory
 entries, then walks the lists in fragment order, and the builder packs the
 words into beats for each port.
 

@@ -143,7 +143,9 @@ the orbit number increments at the step to 0.
 
 Enable crossing
    Setting ``CTRL.ENABLE`` captures the enable crossing e = NOW + 1, where NOW
-   is its value in the cycle of the write. No crossing before e is stored, and
+   is its value in the cycle in which both the address and the data of the
+   write have been taken (see Enable and the disable drain). No crossing
+   before e is stored, and
    every trigger whose window starts before e is expired. ``ENABLE_XING``
    reads e.
 
@@ -360,17 +362,32 @@ when any of these holds:
   counts in ``CMD_ERRORS``);
 * it was taken after ``cmd_tready`` had been low for at least
   ORBIT_LEN - LATENCY strobes in a row, so its extension could pick a
-  crossing of the next orbit;
-* its window's first crossing was collected, or is before e, when the trigger
-  is admitted.
+  crossing of the next orbit. The count goes on while ENABLE is clear, and
+  only ``rst`` and a cycle with ``cmd_tready`` high clear it, so an accept
+  held across a disable and the next enable is caught too;
+* its window's first crossing was collected, or is before e, at its
+  transfer.
 
-Triggers are admitted in trigger order. A trigger is admitted as soon as the
-older ones are and its window's last crossing is less than g + RING_DEPTH.
-Admission and collection are decided in one place in the same cycle, so a
-trigger whose window starts at or before the crossing being collected in that
-cycle is expired. A trigger whose first crossing f satisfies f + R > NOW when
-it is admitted is never expired by collection. Every expired trigger is
-counted in ``EXPIRED``.
+The test against collection is made at the transfer, in the same place and
+cycle as the collector's decision, so a trigger whose window starts at or
+before the crossing being collected in the cycle of its transfer is expired.
+From its transfer until its window is pinned, a trigger that passed the test
+keeps the collector off its first crossing. A trigger whose first crossing f
+satisfies f + R > NOW at its transfer is therefore never expired by
+collection, with the one exception below.
+
+Triggers pin their windows in trigger order. A trigger is admitted, and pins
+its window, as soon as the older ones have pinned theirs and its window's
+last crossing is less than g + RING_DEPTH, so that the window fits in the
+buffer. While the oldest trigger not yet admitted waits for room, the
+collector may pass the first crossing f of a younger trigger, because the
+wait ends only when g moves on, and that trigger is expired when it is
+admitted. This is the exception above. It needs an older trigger whose window
+ends at or after f + RING_DEPTH. For a trigger with f + R > NOW at its
+transfer, that takes a WINDOW of at least OFFSET + 10 and an older accept
+that came at most WINDOW - OFFSET - 10 crossings after its own crossing t.
+
+Every expired trigger is counted in ``EXPIRED``.
 
 Two triggers may share crossings, and each gets every hit of its window. The
 order in which their fragments are built is free across the two ports, and is
@@ -725,16 +742,30 @@ Enable and the disable drain
 ----------------------------
 
 The block leaves reset idle. Software writes the geometry, then sets
-``CTRL.ENABLE``. From the next cycle the block takes link words and commands.
+``CTRL.ENABLE``. A CTRL write takes effect at the clock edge that raises its
+BVALID. Below, B is the first cycle in which BVALID is high for that write.
 
-Clearing ENABLE drains the block rather than cutting it. In the cycle after
-the write, ``cmd_tready`` falls and link words are ignored. Every link counts
-as unlocked, so h moves on with NOW and every pending window seals. Triggers
-in flight finish, expired where their window cannot complete, and each port
-stops after a ``tlast``. ``STATUS.DRAINING`` is set from the write until the
-last fragment has left, and then the data path returns to its reset state and
-``STATUS.IDLE`` is set. A geometry write during the drain gets SLVERR. A
-stalled port keeps the block draining until it takes its last beat.
+The enable crossing e is NOW + 1, with NOW as it stands in the cycle in which
+both the address and the data of the write have been taken (the later of the
+two handshakes). BVALID normally rises two cycles after that cycle. It rises
+later when the write is held, by the consistency check right after a
+geometry write or by an earlier write response not yet taken, and e does not
+depend on that. For example, with NOW = 623 in the handshake cycle and a
+strobe in that same cycle, e is 624.
+
+After an enable, link words and commands are taken from cycle B + 1 on. A
+link word in cycle B or earlier is ignored and not counted, and
+``cmd_tready`` is low in cycle B and can be high from cycle B + 1.
+
+Clearing ENABLE drains the block rather than cutting it. Link words and
+commands up to cycle B - 1 are still taken. From cycle B, ``cmd_tready`` is
+low and link words are ignored. Every link counts as unlocked, so h moves on
+with NOW and every pending window seals. Triggers in flight finish, expired
+where their window cannot complete, and each port stops after a ``tlast``.
+``STATUS.DRAINING`` is set from cycle B until the last fragment has left, and
+then the data path returns to its reset state and ``STATUS.IDLE`` is set. A
+geometry write during the drain gets SLVERR. A stalled port keeps the block
+draining until it takes its last beat.
 
 Where requests meet
 -------------------
