@@ -198,8 +198,10 @@ Ambiguity
    together. Let r = ORBIT_LEN mod 256 and let cb be the candidate's bcid. The
    previous crossing with the same low bits is 256 crossings back when
    cb >= 256, r back when cb < r, and r + 256 back otherwise. When that
-   previous crossing is not before h, the header is ambiguous and the link
-   stays unlocked. For example, with ORBIT_LEN 2820 (r = 4) and h at bcid
+   previous crossing is not before h, or lies within LATE_MARGIN crossings of
+   NOW, the header is ambiguous and the link stays unlocked. The second test
+   matters just after enable, when h sits at e and a late link's headers of
+   the previous orbit could otherwise lock one orbit ahead. For example, with ORBIT_LEN 2820 (r = 4) and h at bcid
    2812, a header with low bits 1 at bcid 4 matches both bcid 1 and bcid 2817,
    and is refused.
 
@@ -247,7 +249,7 @@ at 4095) and four flags.
      - Set when
    * - truncated
      - A hit of the list was dropped (policer, full queue or buffer quota), or
-       the list lies in a run closed while the link was unlocked
+       the list lies in the run that a relock closes
    * - late
      - The list was closed by the horizon while the link was locked
    * - error
@@ -266,11 +268,21 @@ Closes happen in these ways:
   flag and the link unlocks. Hits that follow before the link's next header
   are late: they are counted in ``LATE_HITS`` and stored nowhere.
 * h passes a crossing that an unlocked link has not closed. The list is
-  closed, empty, with the error flag.
+  closed with the error flag. It is empty, except for the crossing the link
+  was in when it unlocked, which keeps the hits stored before.
 * An unlocked link locks on crossing L. Every crossing below L that it has not
   closed is closed, empty, with the error and truncated flags, and the first
   of them takes as its dropped count the hits dropped while the link was
   unlocked.
+
+When one word meets several rules in a locked link, a link_error word or an
+order error acts first, then a header (a normal close, even when h has already
+passed the open crossing), then the late close (so a hit in that cycle is
+late), then a hit. A resync, or ENABLE cleared, acts before the word of the
+same cycle and sets the error flag of the open crossing. Late hits stop at
+the next header, error word, resync or disable. When ORBIT_LEN is below 256,
+header low bits at or above ORBIT_LEN match no crossing, which is an order
+error for a locked link.
 
 Only the order at one point inside the block decides between a hit and the
 close of its crossing, so a hit presented in the same cycle as the strobe or
@@ -287,7 +299,8 @@ Policer
    Each link has a token bucket. Every cycle it gains POLICE_RATE / 256
    tokens, up to POLICE_BURST tokens. A hit takes one token, and a hit that
    finds less than one token is dropped and counted in ``POLICE_DROPS``.
-   Headers take no token. At the reset rate (256) every hit gets a token.
+   Headers take no token, and the bucket is full after enable. At the reset
+   rate (256) every hit gets a token.
 
 Queue overflow
    Each link has a queue of 128 words ahead of the buffer. A hit that finds it
