@@ -1,0 +1,2 @@
+akt_switch_element.sv
+akt_network.sv
