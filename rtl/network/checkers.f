@@ -1,0 +1,2 @@
+akt_switch_element_checker.sv
+akt_network_checker.sv
