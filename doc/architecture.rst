@@ -109,6 +109,16 @@ The free list lives in the same RAM. A never-used pointer hands out cells
 that were never written, so no RAM is initialized after reset. Freeing a list
 is one splice, whatever its length.
 
+The link RAM takes one read and one write per cycle. The write of an append
+(or of the marker's tail pointer, which points the last cell at itself so
+that no walk reads an unwritten word) has the write port, and a splice uses a
+free cycle. Walk reads wait while the write stage is busy or a pop is urgent
+(fewer than two cells prefetched, the never-used pointer spent, two or more
+free cells), and otherwise go before pops. A read of the cell being written
+is bypassed. A read of another cell of that row never happens, because the
+pop waits for the write and the splice for the walk. The last free cell is
+popped without a read unless a splice writes its link in that cycle.
+
 Collection and triggers
 -----------------------
 
@@ -126,4 +136,5 @@ Protocol models
 ---------------
 
 ``model/`` holds the Murphi models of the crossing lifecycle and of the
-bank's link-RAM pipeline, run by ``make model``.
+bank's link-RAM pipeline, run by ``make model``. ``model/README.rst`` says
+what each covers and leaves out.

@@ -16,7 +16,13 @@ module akt_cell_allocator
   localparam int LinkSelW = $clog2(NUM_LINKS);
   localparam int FreeCountW = $clog2(BankCells) + 1;
   localparam int PrefetchDepth = 4;
+  localparam int UrgentLevel = 2;
   localparam int PrefetchIdxW = $clog2(PrefetchDepth);
+
+  // An urgent level above the prefetch depth never clears and starves walks
+  if (UrgentLevel > PrefetchDepth) begin : g_urgent_check
+    $error("akt_cell_allocator: urgent level above the prefetch depth");
+  end
   localparam int PrefetchCountW = PrefetchIdxW + 1;
   // Row of a cell in the packed link RAM
   localparam int LinkRowW = 9;
@@ -210,7 +216,7 @@ module akt_cell_allocator
         prefetch_read_q <= prefetch_read_q + 1'b1;
       end
       prefetch_count_q <= prefetch_count_next;
-      pop_urgent_q <= prefetch_count_next < PrefetchCountW'(2) &&
+      pop_urgent_q <= prefetch_count_next < PrefetchCountW'(UrgentLevel) &&
           never_used_next == free_count_t'(BankCells) && free_count_next > free_count_t'(1);
     end
   end
