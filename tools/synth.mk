@@ -1,0 +1,52 @@
+# Synthesis and timing of the full-size build with gatesyn, outside CI
+
+SYNTH_BUILD := build/synth
+SYNTH_TOP := akt_top
+SYNTH_LIST := rtl/build_16.f
+SYNTH_PARAMS := RING_DEPTH=512 MAX_TRIG=16
+SYNTH_SDC := syn/akt_top.sdc
+SYNTH_THREADS ?= $(shell nproc)
+SYNTH_CELL_LIMIT := 40000
+
+# Slow-corner RVT cells of the ASAP7 platform, then the macros. The first
+# library sets the time unit (ps), and the macro libraries are in ns.
+ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_CELL_LIBS := \
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+SYNTH_MACRO_LIBS := fakeram7_2048x39.lib fakeregfile_128x64.lib
+SYNTH_LIBS = $(addprefix $(ASAP7_LIB_DIR)/,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS))
+
+# The platform's own list of cells that layout must not use
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+.PHONY: synth
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@for lib in $(SYNTH_LIBS); do \
+	  [ -f "$$lib" ] || { echo "synth: missing $$lib"; exit 1; }; \
+	done
+	@$(call check_lists,$(SYNTH_LIST))
+	@mkdir -p $(SYNTH_BUILD)
+	@rm -f $(SYNTH_BUILD)/*.txt $(SYNTH_BUILD)/$(SYNTH_TOP).v
+	@echo "synthesis of $(SYNTH_TOP) ($(SYNTH_LIST) $(SYNTH_PARAMS)), log in $(SYNTH_BUILD)/synth.log"
+	@gatesyn tools/synth.tcl -top $(SYNTH_TOP) -list $(SYNTH_LIST) \
+	  $(addprefix -param ,$(SYNTH_PARAMS)) -sdc $(SYNTH_SDC) -out $(SYNTH_BUILD) \
+	  -threads $(SYNTH_THREADS) $(foreach cell,$(SYNTH_DONT_USE),-dont_use '$(cell)') \
+	  $(addprefix -lib ,$(SYNTH_LIBS)) > $(SYNTH_BUILD)/synth.log 2>&1 || \
+	  { tail -n 20 $(SYNTH_BUILD)/synth.log; echo "synth: gatesyn failed"; exit 1; }
+	@grep -E '^Note: \[FLOW-04[01246]\]' $(SYNTH_BUILD)/synth.log || \
+	  { echo "synth: no result note in the log"; exit 1; }
+	@for key in standard_cells macro_cells cells area_um2 worst_setup_slack_ps; do \
+	  grep -q "^$$key " $(SYNTH_BUILD)/summary.txt || \
+	  { echo "synth: $$key missing from $(SYNTH_BUILD)/summary.txt"; exit 1; }; \
+	done
+	@cat $(SYNTH_BUILD)/summary.txt
+	@awk '$$1 == "cells" { \
+	  print ($$2 > $(SYNTH_CELL_LIMIT) ? "over" : "within"), "the $(SYNTH_CELL_LIMIT)-cell limit for a whole-block layout" }' \
+	  $(SYNTH_BUILD)/summary.txt
+	@echo "worst endpoints (ideal clocks, before design-rule repair):"
+	@cat $(SYNTH_BUILD)/worst_endpoints.txt
