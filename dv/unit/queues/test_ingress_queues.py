@@ -5,8 +5,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from queue_model import (DROP_MAX, KIND_CLOSE, KIND_HIT, SEAL_SPAN, WINDOW_DEPTH, Hit, LaneEntry,
-                         LaneModel, distance, wrap)
+from queue_model import (DROP_MAX, FLAG_LOST, FLAG_TRUNCATED, KIND_CLOSE, KIND_HIT, SEAL_SPAN,
+                         WINDOW_DEPTH, Hit, LaneEntry, LaneModel, distance, wrap)
 
 ENTRY_W = 65
 WORD_W = 60
@@ -39,6 +39,8 @@ class LaneSource:
         self.open = enable_xing
         self.skew = 0
         self.silent_until = 0
+        self.serial = None
+        self.flag_mask = 0xF
 
     def next_entry(self, now, horizon, cycle, rate, close_prob, run_prob, flag_prob):
         rng = self.rng
@@ -55,8 +57,14 @@ class LaneSource:
                 length = rng.randint(1, min(span - 1, 70))
             return self.close(wrap(self.open + length), flag_prob)
         if span >= 0:
-            return LaneEntry(KIND_HIT, self.open, rng.getrandbits(32))
+            return LaneEntry(KIND_HIT, self.open, self.hit_data())
         return None
+
+    def hit_data(self):
+        if self.serial is None:
+            return self.rng.getrandbits(32)
+        self.serial += 1
+        return self.serial
 
     def close(self, end, flag_prob):
         rng = self.rng
@@ -65,7 +73,7 @@ class LaneSource:
         run_flagged = 0
         if rng.random() < flag_prob:
             dropped = rng.choice([rng.randint(0, 20), rng.randint(0, DROP_MAX), DROP_MAX])
-            flags = rng.randint(0, 15)
+            flags = rng.randint(0, 15) & self.flag_mask
             run_flagged = rng.randint(0, 1)
         self.open = wrap(end + 1)
         return LaneEntry(KIND_CLOSE, end, (run_flagged << 16) | (flags << 12) | dropped)
@@ -100,6 +108,7 @@ class Bench:
         self.both_offered = 0
         self.looked_ahead = 0
         self.bank_log = {}
+        self.ledger = None
         if enable_xing is None:
             enable_xing = self.rng.choice([self.rng.getrandbits(32), 0xFFFF_FF00, 5])
         self.start(enable_xing)
@@ -137,6 +146,8 @@ class Bench:
         dut.lane_valid.value = valid
         dut.lane_entry.value = packed
         dut.net_ready.value = self.ready
+        if self.ledger is not None and not self.rst:
+            self.ledger.present(self.cycle, self.lane_entries)
 
     def observe(self):
         dut = self.dut
@@ -155,6 +166,9 @@ class Bench:
             if valid >> lane & 1:
                 low = lane * WORD_W
                 words[lane] = unpack_word(bits[total - low - WORD_W:total - low])
+        if self.ledger is not None:
+            self.ledger.observe(self.cycle, {lane: word for lane, word in words.items()
+                                             if self.ready >> lane & 1}, drops)
 
         for lane, model in enumerate(self.models):
             seen = bool(drops >> lane & 1)
@@ -325,6 +339,163 @@ class Bench:
                 f"{sum(m.merges for m in self.models)} merges, "
                 f"{self.both_offered} cycles with both lanes of a pair offered, "
                 f"{self.looked_ahead} words sent past an older entry")
+
+
+class Ledger:
+    """Hit accounting from the lane and network ports alone, kept apart from
+    the lane model. Every hit offered to a lane must leave on the network or
+    raise exactly one overflow event two cycles later, and the marker of every
+    list must give stored + dropped = sent unless it carries the lost flag."""
+
+    EVENT_DELAY = 2
+
+    def __init__(self, num_links, enable_xing):
+        self.num_links = num_links
+        self.cursor = [enable_xing] * num_links
+        self.offered = [{} for _ in range(num_links)]
+        self.offered_at = [{} for _ in range(num_links)]
+        self.list_hits = [{} for _ in range(num_links)]
+        self.delivered = [{} for _ in range(num_links)]
+        self.delivered_set = [set() for _ in range(num_links)]
+        self.runs = [[] for _ in range(num_links)]
+        self.crossing_of = [{} for _ in range(num_links)]
+        self.markers = [{} for _ in range(num_links)]
+        self.events = [[] for _ in range(num_links)]
+        self.lost_runs = 0
+        self.exact_truncated = 0
+
+    def present(self, cycle, entries):
+        for lane, entry in enumerate(entries):
+            if entry is None:
+                continue
+            if entry.kind == KIND_HIT:
+                assert entry.data not in self.offered[lane], (
+                    f"lane {lane}: hit {entry.data:#x} offered twice")
+                self.offered[lane][entry.data] = entry.xing
+                self.offered_at[lane][cycle] = entry.data
+                self.list_hits[lane].setdefault(entry.xing, []).append(entry.data)
+                continue
+            start = self.cursor[lane]
+            dropped = entry.data & 0xFFF
+            flags = (entry.data >> 12) & 0xF
+            run_flagged = entry.data >> 16 & 1
+            self.runs[lane].append((start, entry.xing, dropped, flags, run_flagged))
+            for step in range(distance(entry.xing, start) + 1):
+                crossing = wrap(start + step)
+                self.crossing_of[lane][crossing & 0xFFFF] = crossing
+            self.cursor[lane] = wrap(entry.xing + 1)
+
+    def observe(self, cycle, sent, drops):
+        for lane, word in sent.items():
+            if word["kind"] == KIND_HIT:
+                data = word["data"]
+                assert data in self.offered[lane], (
+                    f"cycle {cycle} lane {lane}: hit {data:#x} never offered")
+                assert data not in self.delivered_set[lane], (
+                    f"cycle {cycle} lane {lane}: hit {data:#x} sent twice")
+                crossing = self.offered[lane][data]
+                assert word["xing"] == crossing & 0xFFFF, (
+                    f"cycle {cycle} lane {lane}: hit {data:#x} of {crossing:#x} sent as "
+                    f"{word['xing']:#x}")
+                self.delivered_set[lane].add(data)
+                self.delivered[lane].setdefault(crossing, []).append(data)
+            else:
+                crossing = self.crossing_of[lane].get(word["xing"])
+                assert crossing is not None, (
+                    f"cycle {cycle} lane {lane}: marker of unclosed {word['xing']:#x}")
+                marker = (word["data"] & 0xFFF, (word["data"] >> 12) & 0xF)
+                self.markers[lane].setdefault(crossing, []).append(marker)
+        for lane in range(self.num_links):
+            if drops >> lane & 1:
+                self.events[lane].append(cycle)
+
+    def lost_hits(self, lane, crossing):
+        return len(self.list_hits[lane].get(crossing, [])) - len(self.delivered[lane].get(crossing, []))
+
+    def marker(self, lane, crossing):
+        markers = self.markers[lane].get(crossing, [])
+        assert len(markers) == 1, f"lane {lane} crossing {crossing:#x}: {len(markers)} markers"
+        return markers[0]
+
+    def check(self):
+        for lane in range(self.num_links):
+            self.check_hits(lane)
+            self.check_lists(lane)
+
+    def check_hits(self, lane):
+        offered = len(self.offered[lane])
+        delivered = len(self.delivered_set[lane])
+        events = len(self.events[lane])
+        assert offered == delivered + events, (
+            f"lane {lane}: {offered} hits offered, {delivered} sent, {events} overflow events")
+        for cycle in self.events[lane]:
+            data = self.offered_at[lane].get(cycle - self.EVENT_DELAY)
+            assert data is not None, (
+                f"lane {lane}: overflow event in cycle {cycle} with no hit offered before it")
+            assert data not in self.delivered_set[lane], (
+                f"lane {lane}: overflow event in cycle {cycle} for hit {data:#x}, which was sent")
+        for crossing, hits in self.list_hits[lane].items():
+            sent = self.delivered[lane].get(crossing, [])
+            assert sent == hits[:len(sent)], (
+                f"lane {lane} crossing {crossing:#x}: sent hits are not a prefix of the offered ones")
+
+    def check_lists(self, lane):
+        runs = self.runs[lane]
+        index = 0
+        while index < len(runs):
+            start, end, dropped, flags, run_flagged = runs[index]
+            crossings = [wrap(start + step) for step in range(distance(end, start) + 1)]
+            first_dropped, first_flags = self.marker(lane, start)
+            if first_flags & FLAG_LOST:
+                index = self.check_merged(lane, index)
+                continue
+            lost = self.lost_hits(lane, start)
+            self.exact_truncated += lost > 0
+            want_flags = flags | (FLAG_TRUNCATED if lost else 0)
+            assert (first_dropped, first_flags) == (min(DROP_MAX, dropped + lost), want_flags), (
+                f"lane {lane} crossing {start:#x}: marker dropped {first_dropped} flags "
+                f"{first_flags:#x}, {lost} hits lost, close gave dropped {dropped} flags {flags:#x}")
+            # The later crossings of a flagged run take the flags of its
+            # first list, the queue's own truncation included
+            for crossing in crossings[1:]:
+                want = (0, want_flags if run_flagged else 0)
+                seen = self.marker(lane, crossing)
+                assert seen == want, (
+                    f"lane {lane} crossing {crossing:#x}: marker {seen}, expected {want}")
+            index += 1
+
+    def check_merged(self, lane, index):
+        """Closes merged behind a full queue. Their groups cannot be told apart
+        from the markers, so a stretch of them is checked as one sum."""
+        runs = self.runs[lane]
+        want = 0
+        seen = 0
+        while index < len(runs):
+            start, end, dropped, _, _ = runs[index]
+            if not self.marker(lane, start)[1] & FLAG_LOST:
+                break
+            want += dropped + self.lost_hits(lane, start)
+            for step in range(distance(end, start) + 1):
+                crossing = wrap(start + step)
+                marker_dropped, marker_flags = self.marker(lane, crossing)
+                assert marker_flags & FLAG_LOST, (
+                    f"lane {lane} crossing {crossing:#x}: merged close without the lost flag")
+                seen += marker_dropped
+            self.lost_runs += 1
+            index += 1
+        if want < DROP_MAX:
+            assert seen == want, f"lane {lane}: merged closes carry {seen} dropped, {want} expected"
+        else:
+            assert seen <= want, (
+                f"lane {lane}: merged closes carry {seen} dropped, at most {want} expected")
+        return index
+
+    def summary(self):
+        return (f"{sum(len(hits) for hits in self.offered)} hits offered, "
+                f"{sum(len(sent) for sent in self.delivered_set)} sent, "
+                f"{sum(len(events) for events in self.events)} overflow events, "
+                f"{sum(len(runs) for runs in self.runs)} closes, {self.lost_runs} of them merged, "
+                f"{self.exact_truncated} unmerged lists with overflow drops")
 
 
 async def setup(dut, enable_xing=None):
@@ -632,3 +803,36 @@ async def look_ahead(dut):
         f"pairs send {rate:.3f} words a cycle, strict head order {strict_rate:.3f}")
     bench.now = wrap(first + count)
     await bench.drain()
+
+
+@cocotb.test()
+async def ring_guard_hold_accounting(dut):
+    """Collect held for well over RING_DEPTH crossings under full-rate hits and
+    frequent closes, so the ring guard stops every lane and the queues stay
+    full. The ledger counts every hit at the ports, apart from the lane model."""
+    bench = await setup(dut)
+    ledger = Ledger(bench.num_links, bench.enable_xing)
+    bench.ledger = ledger
+    for lane, source in enumerate(bench.sources):
+        source.serial = lane << 24
+        source.flag_mask = 0xF & ~FLAG_LOST
+    strobe_period = 2
+    hold = strobe_period * (bench.ring_depth + 100) + 800
+    flood = dict(rate=1.0, close_prob=0.25, run_prob=0.3, flag_prob=0.3, strobe_period=strobe_period,
+                 horizon="ahead", seal_prob=1.0)
+    await bench.run_phase(Phase(cycles=300, rate=0.6, strobe_period=strobe_period, horizon="ahead"))
+    await bench.run_phase(Phase(cycles=hold, collect_prob=0.0, **flood))
+    # Room opens now and then, so pending closes leave while hits keep coming
+    await bench.run_phase(Phase(cycles=1500, collect_prob=0.05, **flood))
+    await bench.run_phase(Phase(cycles=1500, collect_prob=0.01, ready_prob=0.5, **flood))
+    await bench.run_phase(Phase(cycles=1500, rate=0.4, strobe_period=strobe_period, horizon="ahead",
+                                seal_prob=1.0, collect_prob=1.0))
+    await bench.drain()
+    ledger.check()
+    dut._log.info(bench.summary())
+    dut._log.info(ledger.summary())
+    events = sum(len(lane_events) for lane_events in ledger.events)
+    assert events > 10 * bench.num_links, "too few hits met a full queue"
+    assert ledger.lost_runs > 0, "no close merged into a pending close"
+    assert ledger.exact_truncated > 0, "no unmerged list lost hits to a full queue"
+    assert sum(m.pending_count for m in bench.models) > 0
