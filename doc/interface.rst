@@ -776,7 +776,11 @@ low and link words are ignored. Every link counts as unlocked, so h moves on
 with NOW and every pending window seals. Triggers in flight finish, expired
 where their window cannot complete, and each port stops after a ``tlast``.
 ``STATUS.DRAINING`` is set from cycle B until the last fragment has left, and
-then the data path returns to its reset state and ``STATUS.IDLE`` is set. A
+then the data path returns to its reset state and ``STATUS.IDLE`` is set.
+The drain does not wait for the link queues. Hits still held in a queue or
+in the network when the data path returns to reset are discarded and counted
+in no counter. After a long output stall this can be up to a full queue (128
+words) per link. A
 geometry write during the drain gets SLVERR. A stalled port keeps the block
 draining until it takes its last beat.
 
