@@ -14,6 +14,7 @@ MODEL_TIMEOUT ?= 300
 KNOWN_FAILURES ?= dv/known_failures.txt
 
 include tools/tools.mk
+include tools/synth.mk
 
 UNITS := ingress queues network bank directory matcher regs
 PRESENT_UNITS := $(foreach unit,$(UNITS),$(if $(wildcard rtl/$(unit)/files.f),$(unit)))
@@ -58,7 +59,9 @@ help:
 	@echo "make lint    Verilator and slang on every unit and on the $(BUILDS)-link builds"
 	@echo "make test    every test folder with a run list (TEST_DIRS=dv/unit/NAME/ for one)"
 	@echo "make elab    synthesis front-end check of every unit and of the 16-link build"
+	@echo "make coverage  line and branch coverage of the top-level runs"
 	@echo "make model   the Murphi protocol models"
+	@echo "make synth   synthesis and timing of the full-size build, outside CI (output in build/synth)"
 	@echo "make test-long  the long runs (lossless and readout measurement, stalls), outside CI"
 	@echo "Output goes to $(BUILD) (set BUILD=build/NAME to keep your own)."
 
@@ -176,6 +179,43 @@ test: $(addprefix run/,$(TEST_RUNS))
 	echo "$$passed passed, $$failed failed" | tee $(BUILD)/test/summary.txt; \
 	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
 
+# Line and branch coverage of the top-level runs on Verilator, with one
+# model per parameter set. A failed run adds its coverage points but none of
+# its hits. COVERAGE_LINE_MIN and COVERAGE_BRANCH_MIN (percent) set the floors.
+COVERAGE_DIR := dv/top/
+COVERAGE_BUILD = $(BUILD)/coverage
+COVERAGE_OPT ?= -O1
+COVERAGE_JOBS ?= $(shell nproc)
+COVERAGE_LINE_MIN ?=
+COVERAGE_BRANCH_MIN ?=
+COVERAGE_RUN := python3 dv/coverage/run_verilator.py
+COVERAGE_RUNS :=
+
+define coverage_run
+COVERAGE_RUNS += $(call line_word,$(2),1)
+.PHONY: coverage-run/$(call line_word,$(2),1)
+coverage-run/$(call line_word,$(2),1):
+	@mkdir -p $(COVERAGE_BUILD)/runs/$(call line_word,$(2),1)
+	@rm -f $(COVERAGE_BUILD)/runs/$(call line_word,$(2),1)/{log,rc}.txt
+	@{ ( $$(call check_lists,$(1)sim.f) ) && \
+	  $(COVERAGE_RUN) --top $(call line_word,$(2),2) --module $(call line_word,$(2),3) \
+	  --module-dir $(1) --build $(COVERAGE_BUILD)/runs/$(call line_word,$(2),1) -f $(1)sim.f \
+	  --models $(COVERAGE_BUILD)/models --config dv/coverage/verilator.vlt --opt=$(COVERAGE_OPT) --jobs $(COVERAGE_JOBS) \
+	  --timeout $(TEST_TIMEOUT) $(call line_rest,$(2)); } \
+	  > $(COVERAGE_BUILD)/runs/$(call line_word,$(2),1)/log.txt 2>&1; \
+	  echo $$$$? > $(COVERAGE_BUILD)/runs/$(call line_word,$(2),1)/rc.txt
+	@echo "coverage/$(call line_word,$(2),1): $$$$(tail -n 1 $(COVERAGE_BUILD)/runs/$(call line_word,$(2),1)/log.txt)"
+endef
+
+$(foreach line,$(call test_lines,$(COVERAGE_DIR)),$(eval $(call coverage_run,$(COVERAGE_DIR),$(line))))
+
+.PHONY: coverage
+coverage: $(addprefix coverage-run/,$(COVERAGE_RUNS))
+	python3 dv/coverage/coverage_report.py --out $(COVERAGE_BUILD) --rtl rtl/akt.f \
+	  $(addprefix --run $(COVERAGE_BUILD)/runs/,$(COVERAGE_RUNS)) \
+	  $(if $(COVERAGE_LINE_MIN),--min-line $(COVERAGE_LINE_MIN)) \
+	  $(if $(COVERAGE_BRANCH_MIN),--min-branch $(COVERAGE_BRANCH_MIN))
+
 # Protocol models, outside CI
 MODELS := $(wildcard model/*.m)
 
@@ -190,3 +230,24 @@ murphi-%: model/%.m
 	tail -n 12 $(BUILD)/model/$*.log; \
 	if [ $$status = 124 ]; then echo "model $*: cut off after $(MODEL_TIMEOUT) s"; fi; \
 	exit $$status
+
+# Formal proofs of the 4-port network, each step assuming the ones before it
+FORMAL_TASKS := lemmas waits bound intact
+
+.PHONY: formal
+formal: $(addprefix formal-network-,$(FORMAL_TASKS))
+
+formal-network-%:
+	@mkdir -p $(BUILD)/formal
+	@rm -rf $(BUILD)/formal/network_$*
+	@cd formal/network && TMPDIR=/tmp sby -f network.sby -d $(abspath $(BUILD))/formal/network_$* $* \
+	  > $(abspath $(BUILD))/formal/network_$*.log 2>&1; \
+	status=$$(cat $(abspath $(BUILD))/formal/network_$*/status 2>/dev/null); \
+	echo "formal network $*: $${status:-no status}"; \
+	case "$$status" in PASS*) ;; *) exit 1 ;; esac
+
+# Mutants: each row of the table applied to a copy of the project and run
+# against its test. A survivor fails unless it is waived with a reason.
+.PHONY: mutants
+mutants:
+	python3 dv/mutants/run.py --build $(BUILD)/mutants --jobs $(shell nproc)
