@@ -19,6 +19,13 @@ FLAGS_W = 4
 DROP_W = 12
 DIR_TAG_W = 8
 UNLIMITED = 1 << 15
+USED_W = 17
+
+# Cycles from a stored event, and from a driven release, to used_cells. The
+# bank count moves with the stored event and two cycles after the release
+# input, then the two-stage total adds two more.
+USED_STORE_LAG = 2
+USED_RELEASE_LAG = 4
 
 
 def pack(values, width):
@@ -89,6 +96,9 @@ class BankTb:
         self.offered = 0
         self.held = 0
         self.tag = 0
+        self.released_cells = 0
+        self.used_history = {}
+        self.used_nonzero = 0
 
     # Traffic
     def add_list(self, bank, link, xing, hits, dropped=0, flags=0):
@@ -183,6 +193,8 @@ class BankTb:
             release_valid.append(int(rel is not None))
             release_link.append(rel[0] if rel else 0)
             release_count.append(rel[1] if rel else 0)
+            if rel is not None:
+                self.released_cells += rel[1]
         dut.splice_valid.value = pack(splice_valid, 1)
         dut.splice_head.value = pack(heads, CELL_W)
         dut.splice_tail.value = pack(tails, CELL_W)
@@ -222,6 +234,7 @@ class BankTb:
                     assert expected == (kind, link), \
                         f"bank {b} cycle {self.cycle}: event {(kind, link)}, model {expected}"
                     self.stats[kind] += 1
+        self.check_used_cells()
         if any(rsp_valid):
             self.check_walks(rsp_valid)
         for b in range(n):
@@ -247,6 +260,17 @@ class BankTb:
                 self.release[b] = (closed.link, len(closed.cells))
                 self.splice_offer[b] = None
                 self.spliced += 1
+
+    def check_used_cells(self):
+        """used_cells against the cells the model has seen stored and released."""
+        stored = self.used_history.get(self.cycle - USED_STORE_LAG, (0, 0))[0]
+        released = self.used_history.get(self.cycle - USED_RELEASE_LAG, (0, 0))[1]
+        self.used_history[self.cycle] = (self.stats["stored"], self.released_cells)
+        self.used_history.pop(self.cycle - max(USED_STORE_LAG, USED_RELEASE_LAG), None)
+        used = unpack(self.dut.used_cells, USED_W, 1)[0]
+        assert used == stored - released, \
+            f"cycle {self.cycle}: used_cells {used}, model {stored - released}"
+        self.used_nonzero += used != 0
 
     def accept_word(self, bank, word):
         kind, link, xing, data = word
@@ -409,6 +433,7 @@ async def test_random_traffic(dut):
     tb.check_quiet()
     tb.check_conserved()
     assert tb.walked > 0 and tb.spliced > tb.walked
+    assert tb.used_nonzero > 0, "used_cells never checked while cells were in use"
     dut._log.info("cycles %d lists %d walked %d spliced %d stored %d counters %s",
                   tb.cycle, tb.closed_seen, tb.walked, tb.spliced, tb.stats["stored"], tb.counters)
 
@@ -654,6 +679,7 @@ async def test_quota(dut):
     dut._log.info("cycles %d stored %d dropped %d", tb.cycle, tb.stats["stored"],
                   tb.stats["drop"])
     assert tb.stats["drop"] > 0 and tb.stats["stored"] > 0
+    assert tb.used_nonzero > 0, "used_cells never checked while cells were in use"
 
 
 @cocotb.test()

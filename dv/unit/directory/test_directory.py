@@ -100,8 +100,13 @@ class Trigger:
         self.hand_cycle = None
         self.reads_left = 0
         self.read_done_sent = False
+        self.read_done_cycle = None
+        self.unpin_cycle = None
         self.frag_due = None
         self.done = False
+        # Fixed matcher delays in cycles, random when None
+        self.read_done_delay = None
+        self.frag_delay = None
 
     def window_slots(self, cfg):
         return [wrap(self.first + i) % cfg.ring for i in range(cfg.window)]
@@ -733,7 +738,10 @@ class Bench:
                     self.error(f"{trigger}: bank {bank} entry of {crossing:#x} is {got:#x}")
             trigger.reads_left -= 1
             if trigger.reads_left == 0 and not trigger.hold_read_done:
-                self.read_done_queue.append((self.cycle + self.rng.randint(0, 12), trigger))
+                delay = trigger.read_done_delay
+                if delay is None:
+                    delay = self.rng.randint(0, 12)
+                self.read_done_queue.append((self.cycle + delay, trigger))
         elif self.rsp_expect and self.rsp_expect[0][0] <= self.cycle:
             self.error("directory response missing")
             self.rsp_expect.popleft()
@@ -747,9 +755,13 @@ class Bench:
         if self.read_done_pulse is not None:
             trigger = self.read_done_pulse
             trigger.read_done_sent = True
+            trigger.read_done_cycle = self.cycle
             if not trigger.expired:
                 self.unpin_expect.append(trigger)
-            trigger.frag_due = self.cycle + self.rng.randint(1, 40)
+            delay = trigger.frag_delay
+            if delay is None:
+                delay = self.rng.randint(1, 40)
+            trigger.frag_due = self.cycle + delay
 
     def check_pins(self, collect):
         cfg = self.cfg
@@ -777,9 +789,18 @@ class Bench:
                     self.error("unpin without a read_done")
                 else:
                     trigger = self.unpin_expect.popleft()
+                    trigger.unpin_cycle = self.cycle
                     if self.dec_run != trigger.window_slots(cfg):
                         self.error(f"{trigger}: unpinned {self.dec_run}")
                 self.dec_run = []
+
+        # Windows are unpinned one at a time, so a read_done waits for at most
+        # MAX_TRIG windows of WINDOW cycles and a cycle each between them
+        if self.unpin_expect:
+            oldest = self.unpin_expect[0]
+            bound = cfg.max_trig * (cfg.window + 1) + 4
+            if self.cycle - oldest.read_done_cycle == bound + 1:
+                self.error(f"{oldest}: pins not released {bound} cycles after its read_done")
         self.pins = +self.pins
         if self.pins:
             self.pins_recent = self.cycle
@@ -1099,6 +1120,51 @@ async def ring_wait_passes_guard(bench):
     bench.counts["ring_wait_passes_guard"] = 1
 
 
+async def unpin_slot_reuse(bench):
+    """A trigger slot taken again while its old window waits to be unpinned.
+
+    Every trigger slot holds a read window. Their read_dones come in a burst,
+    the lowest slot's last, and that trigger ends at once, so its slot is taken
+    again while its unpin waits behind all the others. The new window is read
+    at once too, and the old window must still be the one unpinned.
+    """
+    cfg = bench.cfg
+    await bench.wait_until(lambda: bench.in_flight == 0 and not bench.pins, 20000, "idle unit")
+    # The first trigger takes the lowest slot, its window apart from the others
+    first = bench.queue_accept(bench.bcid_of(wrap(bench.now - cfg.latency - cfg.window - 1)), 1,
+                               want_expired=False)
+    first.hold_read_done = True
+    first.frag_delay = 1
+    others = []
+    for _ in range(cfg.max_trig - 1):
+        other = bench.queue_accept(bench.bcid_of(wrap(bench.now - cfg.latency)), 0,
+                                   want_expired=False)
+        other.hold_read_done = True
+        other.hold_frag_done = True
+        others.append(other)
+    await bench.wait_commands()
+    await bench.wait_until(lambda: all(t.reads_left == 0 and t.expired is False
+                                       for t in [first] + others), 20000, "windows read")
+
+    # Taken once the first trigger has ended
+    reuse = bench.queue_accept(bench.bcid_of(wrap(bench.now - cfg.latency)), 1,
+                               want_expired=False)
+    reuse.read_done_delay = 0
+    for trigger in others + [first]:
+        trigger.hold_read_done = False
+        bench.read_done_queue.append((bench.cycle, trigger))
+    await bench.wait_until(lambda: reuse.done, 20000, "trigger in the reused slot")
+    for other in others:
+        other.hold_frag_done = False
+    await bench.wait_until(lambda: all(t.done for t in others) and not bench.unpin_expect,
+                           20000, "held triggers")
+    covered = (reuse.slot == first.slot and first.unpin_cycle is not None
+               and reuse.accept_cycle < first.unpin_cycle)
+    if not covered:
+        bench.error("no slot was taken again while its window waited to be unpinned")
+    bench.counts["unpin_slot_reuse"] = int(covered)
+
+
 async def run_smoke(dut):
     cfg = Config(dut)
     bench = await start(dut, cfg, cocotb.RANDOM_SEED)
@@ -1151,6 +1217,7 @@ async def run_smoke(dut):
     await stall_accept(bench, cfg.stall_limit, 10, True)
     await stall_accept(bench, cfg.stall_limit - 1, 10, False)
     await stall_accept(bench, 20, 0, False)
+    await unpin_slot_reuse(bench)
 
     await random_traffic(bench, 3 * cfg.window + 40)
 
@@ -1180,7 +1247,8 @@ async def run_smoke(dut):
         if sum(gaps) / len(gaps) > cfg.period / 2:
             bench.error("collector frees a backlog at less than twice the crossing rate")
     for key in sorted(bench.counts):
-        if key.startswith(("same_cycle", "stall_", "pin_wait", "admi", "protected", "ring_wait", "expired_")):
+        if key.startswith(("same_cycle", "stall_", "pin_wait", "admi", "protected", "ring_wait", "expired_",
+                           "unpin_")):
             dut._log.info("%s: %d", key, bench.counts[key])
     assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
 

@@ -13,6 +13,8 @@ CELL_BITS = 11
 TAG_BITS = 6
 HIT_BITS = 32
 BANK_CELLS = 2048
+LIST_SLOTS = 16
+SLOT_BITS = 4
 
 _clock_task = None
 
@@ -106,6 +108,8 @@ class MatcherEnv:
         self.written = {}
         self.handles = {}
         self.checked_beats = 0
+        self.slot_age = [[], []]
+        self.order_checks = 0
 
     def handle(self, name):
         found = self.handles.get(name)
@@ -187,6 +191,7 @@ class MatcherEnv:
         self.frag_done_count = [0, 0]
         self.last_beats = [0, 0]
         self.presented = {}
+        self.slot_age = [[], []]
         self.put("rst", 0)
         self.reset_end = self.cycle
 
@@ -211,6 +216,7 @@ class MatcherEnv:
         rng = self.rng
         n = self.num_links
         status = self.get("status")
+        self.check_walk_order()
 
         # Triggers
         trig_ready = status & 3
@@ -333,6 +339,53 @@ class MatcherEnv:
             beat = (self.get(prefix + "_tdata"), keep, last)
             self.take_beat(trig_class, beat)
         self.put("control", control)
+
+    def check_walk_order(self):
+        """Lists are walked in fragment order: where lists of one context wait
+        for the same bank, the one given the bank is the first allocated."""
+        want = self.get("walk_want")
+        events = self.get("walk_events")
+        event_bits = LIST_SLOTS + SLOT_BITS + 1
+        link_bits = max(1, (self.num_links - 1).bit_length())
+        slot_banks = picks = None
+        for context in range(2):
+            age = self.slot_age[context]
+            waiting = field(want, context, LIST_SLOTS)
+            if waiting & (waiting - 1):
+                if slot_banks is None:
+                    slot_banks = self.get("walk_slot_bank")
+                    picks = self.get("walk_pick")
+                by_bank = collections.defaultdict(set)
+                for slot in range(LIST_SLOTS):
+                    if (waiting >> slot) & 1:
+                        bank = field(slot_banks, context * LIST_SLOTS + slot, link_bits)
+                        by_bank[bank].add(slot)
+                for bank, slots in by_bank.items():
+                    if len(slots) < 2:
+                        continue
+                    unknown = slots.difference(age)
+                    if unknown:
+                        self.error(f"context {context}: slots {sorted(unknown)} waiting but never "
+                                   f"allocated")
+                        continue
+                    oldest = next(slot for slot in age if slot in slots)
+                    pick = field(picks, context * self.num_links + bank, SLOT_BITS)
+                    self.order_checks += 1
+                    if pick != oldest:
+                        self.error(f"context {context} bank {bank}: slot {pick} offered, "
+                                   f"slot {oldest} allocated earlier (waiting {sorted(slots)})")
+
+            # Slot ages for the next cycle
+            word = field(events, context, event_bits)
+            retiring = word >> (SLOT_BITS + 1)
+            if retiring:
+                age[:] = [slot for slot in age if not (retiring >> slot) & 1]
+            if word & 1:
+                slot = (word >> 1) & ((1 << SLOT_BITS) - 1)
+                if slot in age:
+                    self.error(f"context {context}: slot {slot} allocated while in use")
+                    age.remove(slot)
+                age.append(slot)
 
     def take_beat(self, trig_class, beat):
         queue = self.expected[trig_class]

@@ -2,8 +2,12 @@
 module tb_matcher
   import akt_pkg::*;
 #(
-    parameter int NUM_LINKS  = 16,
-    parameter int RING_DEPTH = 512
+    parameter int NUM_LINKS = 16,
+    parameter int RING_DEPTH = 512,
+    // The matcher's list slots per context
+    localparam int ListSlots = 16,
+    localparam int SlotW = $clog2(ListSlots),
+    localparam int LinkW = $clog2(NUM_LINKS)
 ) (
     input logic clk,
     input logic rst,
@@ -51,7 +55,13 @@ module tb_matcher
     output logic [NumClasses-1:0] port_idle,
 
     // The small outputs again in one word, so the testbench reads them at once
-    output logic [63:0] status
+    output logic [63:0] status,
+
+    // Walker slots of both contexts, for the check of the per-bank read order
+    output logic [NumClasses-1:0][ListSlots-1:0]                 walk_want,
+    output logic [NumClasses-1:0][ListSlots-1:0][    LinkW-1:0] walk_slot_bank,
+    output logic [NumClasses-1:0][NUM_LINKS-1:0][    SlotW-1:0] walk_pick,
+    output logic [NumClasses-1:0][ListSlots+SlotW:0]             walk_events
 );
 
   logic [NumClasses-1:0] trig_valid;
@@ -136,6 +146,18 @@ module tb_matcher
     read_done,
     trig_ready
   };
+
+  for (genvar index = 0; index < NumClasses; index++) begin : g_walk_state
+    assign walk_want[index] = u_matcher.g_context[index].u_walker.want;
+    assign walk_slot_bank[index] = u_matcher.g_context[index].u_walker.slot_bank;
+    assign walk_pick[index] = u_matcher.bank_req_slot[index];
+    // Slots retiring, then the slot allocated
+    assign walk_events[index] = {
+      u_matcher.g_context[index].u_walker.retire,
+      u_matcher.alloc_slot[index],
+      u_matcher.alloc_valid[index]
+    };
+  end
 
   akt_matcher #(
       .NUM_LINKS (NUM_LINKS),

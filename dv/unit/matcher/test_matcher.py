@@ -112,9 +112,10 @@ async def test_random_traffic(dut):
                         release)
     await env.run(200000)
     dut._log.info(f"{len(env.done)} fragments, {env.checked_beats} beats checked, "
-                  f"{env.cycle} cycles")
+                  f"{env.cycle} cycles, {env.order_checks} banks with lists waiting together")
     check_clean(env)
     assert len(env.done) == 160
+    assert env.order_checks > 0, "no two lists waited for one bank"
 
 
 @cocotb.test()
