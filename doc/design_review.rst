@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design by working concrete cases through it:
 operations that meet on the same state, full queues, errors and resets in
 mid-operation, and its budgets. A second review of the plan added cases 14 to
-19. Each row gives the failing case, its severity, what was changed, and the
+19, and the crossing lifecycle model found cases 20 to 22 in the rules as
+first written. Each row gives the failing case, its severity, what was changed, and the
 test or run that covers it. "No test yet" means the case is not yet covered
 and is listed among the known issues in the README.
 
@@ -152,3 +153,26 @@ and is listed among the known issues in the README.
      - A link does not lock on a header whose low bits match two crossings
        between h and NOW.
      - ``test_lock_refused_while_header_bits_are_ambiguous`` (top)
+   * - 20
+     - The collector has committed g and is still freeing it when a trigger
+       with first crossing g is admitted. The same-cycle rule does not expire
+       it, so it pins a crossing whose lists are being freed.
+     - high
+     - Expiry is tested against the committed pointer, which passes a
+       crossing when its free begins.
+     - Crossing lifecycle model; no simulation test yet
+   * - 21
+     - A trigger's first pin lands a cycle after its admission, so the
+       collector sees the crossing unpinned and frees it under the pin.
+     - high
+     - The collector makes no commit in the cycles after an admission until
+       the first pin is visible (the collector's commit is held for two
+       cycles after an admission).
+     - Crossing lifecycle model; directory unit test
+   * - 22
+     - A silent link holds h, and another link's marker of g + RING_DEPTH
+       writes slot g while g's lists are still being freed.
+     - high
+     - The ring guard must use g as moved after the free of the crossing has
+       read its directory entries.
+     - Crossing lifecycle model; no simulation test yet
