@@ -158,9 +158,10 @@ and is listed among the known issues in the README.
        with first crossing g is admitted. The same-cycle rule does not expire
        it, so it pins a crossing whose lists are being freed.
      - high
-     - Expiry is tested against the committed pointer, which passes a
-       crossing when its free begins.
-     - Crossing lifecycle model; no simulation test yet
+     - Expiry is tested against the committed pointer. The collector reads a
+       crossing's directory entries ahead and moves g at the commit, before
+       the splices, so g is that pointer.
+     - Crossing lifecycle model; no directed simulation test yet
    * - 21
      - A trigger's first pin lands a cycle after its admission, so the
        collector sees the crossing unpinned and frees it under the pin.
@@ -173,6 +174,7 @@ and is listed among the known issues in the README.
      - A silent link holds h, and another link's marker of g + RING_DEPTH
        writes slot g while g's lists are still being freed.
      - high
-     - The ring guard must use g as moved after the free of the crossing has
-       read its directory entries.
-     - Crossing lifecycle model; no simulation test yet
+     - The ring guard uses g, which moves only after the collector has read
+       the crossing's directory entries, so a new marker can take the slot
+       while the old lists are spliced from the values already read.
+     - Crossing lifecycle model; no directed simulation test yet
