@@ -39,12 +39,20 @@ def waivers(path):
 
 def apply(copy, row):
     path = copy / row["path"]
-    lines = path.read_text().splitlines(keepends=True)
-    text = lines[row["line"] - 1]
-    if text.strip() != row["old"]:
+    if not path.exists():
         return False
+    lines = path.read_text().splitlines(keepends=True)
+    number = row["line"] - 1
+    if number >= len(lines) or lines[number].strip() != row["old"]:
+        # Edits above the line move it; it is gone only if its text is
+        # no longer in the file exactly once
+        matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return False
+        number = matches[0]
+    text = lines[number]
     indent = text[:len(text) - len(text.lstrip())]
-    lines[row["line"] - 1] = indent + row["new"] + "\n"
+    lines[number] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
     return True
 
