@@ -53,10 +53,12 @@ module akt_switch_element_checker
     end
   end
 
-  for (genvar i = 0; i < 2; i++) begin : g_input
-    logic landing;
+  // Declared outside the loop, because the coverage simulator reads $past of
+  // a wire declared inside a generate loop wrongly on its second iteration
+  logic [1:0] landing;
 
-    assign landing = pop[i] ? slot_valid[i][1] : slot_valid[i][0];
+  for (genvar i = 0; i < 2; i++) begin : g_input
+    assign landing[i] = pop[i] ? slot_valid[i][1] : slot_valid[i][0];
 
     // Buffer
     a_buffer_packed :
@@ -70,11 +72,11 @@ module akt_switch_element_checker
 
     a_push_lands :
     assert property (@(posedge clk) disable iff (rst) push[i] |=> slot_valid[i][$past(
-        landing
+        landing[i]
     )] && same_word(
-        slot_word[i][$past(landing)], $past(in_word[i])
+        slot_word[i][$past(landing[i])], $past(in_word[i])
     ) && slot_word[i][$past(
-        landing
+        landing[i]
     )].blocked == $past(
         in_word[i].blocked
     ));
