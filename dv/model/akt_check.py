@@ -112,7 +112,7 @@ def check_link(expectation, word, hits):
     if fields["link"] != expectation.link:
         problems.append(f"link word names link {fields['link']}")
     if expectation.exact:
-        if word != expectation.word:
+        if word not in (expectation.words or [expectation.word]):
             want = split_link_word(expectation.word)
             problems.append(
                 f"link word {word:#010x} (count {fields['count']}, dropped {fields['dropped']}, "
@@ -125,6 +125,11 @@ def check_link(expectation, word, hits):
     sent = expectation.sent
     count = fields["count"]
     flags = fields["flags"]
+    if sent is None:
+        # which crossing the link filed each hit under is not known
+        if count > expectation.max_len or flags & ~expectation.flags_allowed:
+            problems.append(f"count {count} or flags {flag_names(flags)} out of range")
+        return problems
     if hits != sent[:len(hits)]:
         problems.append("hits are not a prefix of what the link sent in the window: " +
                         first_difference(hits, sent[:len(hits)]))
@@ -154,7 +159,10 @@ def check_hit_invariants(link, hits, trigger, decode):
     seen = set()
     previous = None
     for hit in hits:
-        hit_link, xing_bits, sequence = decode(hit)
+        decoded = decode(hit)
+        if decoded is None:
+            continue
+        hit_link, xing_bits, sequence = decoded
         if hit_link != link:
             problems.append(f"hit {hit:#010x} of link {hit_link}")
         if xing_bits not in window:

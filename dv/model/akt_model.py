@@ -26,7 +26,6 @@ RETENTION_SLACK = 4
 # A queue that the ring guard may have held can drop words until it drains.
 GUARD_SLACK = 2
 QUEUE_DRAIN_CYCLES = 400
-QUOTA_SLACK = 2
 
 # A write this close after the last fragment of a drain may see the block
 # draining or idle.
@@ -79,22 +78,29 @@ class HitList:
     flags_opt may or may not be set.
     """
 
-    __slots__ = ("link", "xing", "sent", "stored", "min_stored", "hits_exact", "dropped", "dropped_exact",
-                 "flags", "flags_opt", "closed", "maybe_truncating", "note")
+    __slots__ = ("link", "xing", "sent", "stored", "stored_cycles", "min_stored", "max_stored", "hits_exact",
+                 "dropped", "dropped_exact", "dropped_alt", "flags", "flags_opt", "closed", "maybe_truncating",
+                 "drop_reasons", "cut", "quota_drops", "note")
 
     def __init__(self, link, xing):
         self.link = link
         self.xing = xing
         self.sent = []
         self.stored = []
+        self.stored_cycles = []
         self.min_stored = 0
+        self.max_stored = None
         self.hits_exact = True
         self.dropped = 0
         self.dropped_exact = True
+        self.dropped_alt = None
         self.flags = 0
         self.flags_opt = 0
         self.closed = False
         self.maybe_truncating = False
+        self.drop_reasons = set()
+        self.cut = None
+        self.quota_drops = 0
         self.note = ""
 
     @property
@@ -116,7 +122,12 @@ class HitList:
         return len(self.stored) if self.hits_exact else self.min_stored
 
     def high_count(self):
-        return len(self.stored) if self.hits_exact else len(self.sent)
+        if self.hits_exact:
+            return len(self.stored)
+        return self.max_stored if self.max_stored is not None else len(self.sent)
+
+    def dropped_options(self):
+        return sorted(self.dropped_alt) if self.dropped_alt else [self.dropped]
 
 
 class Lane:
@@ -126,19 +137,31 @@ class Lane:
         self.link = link
         self.locked = False
         self.cur = None
+        self.cur_bcid = None
         self.closed_upto = first_xing
         self.late_mode = False
         self.late_until = -1
         self.late_list = None
         self.open_unlocked = None
         self.unlocked_drops = 0
+        self.unlocked_headers = 0
         self.resync_until = -1
         self.diverged_from = None
         self.last_block_cycle = None
+        self.block_from = None
         self.last_hit_cycle = -1
         self.last_header_cycle = -1
         self.prev_list = None
         self.lists = {}
+        self.h_closed = {}
+        self.police = []
+
+    def start_police(self, cycle, burst):
+        """Four readings of the bucket: gain before or after the take in a cycle, and whether a hit
+        dropped only because its list is already truncated still takes a token."""
+        self.police = [{"gain_first": gain_first, "sticky_takes": sticky_takes, "tokens": burst * 256,
+                        "last": cycle, "truncated": None}
+                       for gain_first in (True, False) for sticky_takes in (True, False)]
 
     def get_list(self, xing):
         hit_list = self.lists.get(xing)
@@ -184,6 +207,7 @@ class LinkExpectation:
         self.link = link
         self.exact = True
         self.word = None
+        self.words = ()
         self.hits = None
         self.sent = []
         self.min_len = 0
@@ -214,6 +238,7 @@ class Expectation:
         self.write_responses = []
         self.enable_xings = []
         self.notes = []
+        self.errors = []
         self.open_lists = 0
 
 
@@ -222,9 +247,10 @@ class Record:
 
     Cycle k is the k-th clock period after rst fell; a value driven in cycle k
     is sampled at the edge that ends it. strobes holds (cycle, bc0), words
-    (cycle, link, header, error, data), writes (cycle, addr, data, strb) at the
-    cycle both write channels completed, commands (cycle, word, low_strobes),
-    and fragment_ends the cycle of each port's last beats in port order.
+    (cycle, link, header, error, data), writes (cycle, addr, data, strb, b) at
+    the cycle both write channels completed, with b the first cycle of its
+    BVALID (None when not seen), commands (cycle, word, low_strobes), and
+    fragment_ends the cycle of each port's last beats in port order.
     """
 
     def __init__(self):
@@ -236,10 +262,17 @@ class Record:
 
 
 class Model:
-    def __init__(self, num_links=16, ring_depth=512, max_trig=16):
+    """arrival_xings bounds, in crossings, how long a hit may take from its link to its bank; the
+    quota and used-cell bounds count a crossing as certainly retained only that far from collection.
+    Once the model loses track of a link in wild_links, it no longer knows which crossing the link
+    filed each hit under, so that link's later parts are checked for their count and flags only."""
+
+    def __init__(self, num_links=16, ring_depth=512, max_trig=16, arrival_xings=12, wild_links=()):
         self.num_links = num_links
+        self.wild_links = set(wild_links)
         self.ring_depth = ring_depth
         self.max_trig = max_trig
+        self.arrival_xings = arrival_xings
         self.total_cells = BANK_CELLS * num_links
         self.regs = {
             "ORBIT_LEN": 3564,
@@ -263,16 +296,20 @@ class Model:
         self.loaded = False
         self.strobe_cycles = [None]
         self.bcid_of = [None]
+        self.all_strobes = []
 
         self.enabled = False
         self.draining = False
+        self.enable_pending = False
         self.disable_cycle = None
+        self.periods = []
         self.e = 0
         self.h = 0
         self.h_cycles = [0]
         self.h_values = [0]
         self.h_pass = {}
         self.period_start = 0
+        self.pending = []
 
         self.lanes = [Lane(link) for link in range(num_links)]
         self.triggers = []
@@ -295,7 +332,7 @@ class Model:
         return self.regs["LATENCY"] + self.regs["WINDOW"] + self.regs["LATE_MARGIN"]
 
     def idle(self):
-        return not self.enabled and not self.draining
+        return not self.enabled and not self.draining and not self.enable_pending
 
     # Registers
     def drain_state(self, cycle):
@@ -311,28 +348,38 @@ class Model:
             return True
         return None if cycle > end else True
 
-    def write_register(self, cycle, addr, data, strb):
+    def register_name(self, addr):
+        """The register at a byte address, the low two bits ignored; None where unmapped."""
+        addr &= ~3
+        for base, name in ((LINK_RESERVE_BASE, "LINK_RESERVE"), (LINK_CAP_BASE, "LINK_CAP")):
+            if base <= addr < base + 4 * self.num_links:
+                return name, (addr - base) // 4
+        name = next((key for key, value in ADDR.items() if value == addr), None)
+        return name, None
+
+    def write_register(self, cycle, addr, data, strb, b_cycle=None):
         """Apply one register write and return the response it must get."""
         if strb != 0xF:
             return SLVERR
-        for base, table in ((LINK_RESERVE_BASE, self.reserve), (LINK_CAP_BASE, self.cap)):
-            if base <= addr < base + 4 * self.num_links and addr % 4 == 0:
-                if not self.idle() or data > 32768:
-                    return SLVERR
-                table[(addr - base) // 4] = data
-                return OKAY
-        name = next((key for key, value in ADDR.items() if value == addr), None)
+        name, link = self.register_name(addr)
+        if name in ("LINK_RESERVE", "LINK_CAP"):
+            if not self.idle() or data > 32768:
+                return SLVERR
+            (self.reserve if name == "LINK_RESERVE" else self.cap)[link] = data
+            return OKAY
         if name is None or name in READ_ONLY:
             return SLVERR
         if name == "CTRL":
-            return self.write_ctrl(cycle, data)
+            return self.write_ctrl(cycle, data, b_cycle)
         if name == "RESYNC":
+            if data >> self.num_links:
+                return SLVERR
             for link in range(self.num_links):
                 if data >> link & 1:
                     self.resync(cycle, link)
             return OKAY
         if name == "WINDOW":
-            if not self.idle() or not 1 <= data & 0xF <= 15:
+            if not self.idle() or data & ~0xF0F or not 1 <= data & 0xF <= 15:
                 return SLVERR
             self.regs["WINDOW"] = data & 0xF
             self.regs["OFFSET"] = (data >> 8) & 0xF
@@ -360,55 +407,88 @@ class Model:
             return False
         return sum(self.reserve) <= self.total_cells
 
-    def write_ctrl(self, cycle, data):
+    def write_ctrl(self, cycle, data, b_cycle):
+        """Check a CTRL write at its handshake; its effect comes at the edge that raises BVALID."""
+        if data & ~(CTRL_ENABLE | CTRL_COUNTER_CLEAR):
+            return SLVERR
         enable = bool(data & CTRL_ENABLE)
-        if enable and not self.enabled:
+        enabled = self.enabled or self.enable_pending
+        if enable and not enabled:
             if self.draining or not self.geometry_consistent():
                 return SLVERR
+        effect = b_cycle if b_cycle is not None else cycle + 2
         if data & CTRL_COUNTER_CLEAR:
-            self.clear_cycles.append(cycle)
-            for counter in self.glb.values():
-                counter.clear()
-            for link in range(self.num_links):
-                for counter in self.lnk[link].values():
-                    counter.clear()
-                self.hits_sent[link] = 0
-                self.uncounted[link] = 0
-                self.headers_dropped[link].clear()
-        if enable and not self.enabled:
-            self.start(cycle)
-        elif not enable and self.enabled:
-            self.stop(cycle)
+            self.pending.append((effect, -1, self.clear_counters, ()))
+        if enable and not enabled:
+            # e comes from NOW in the handshake cycle; words and commands from B + 1
+            self.enable_pending = True
+            self.pending.append((effect, 1.5, self.start, (self.now_in_cycle + 1,)))
+        elif not enable and enabled:
+            self.pending.append((effect, -1, self.stop, ()))
+        self.pending.sort(key=lambda item: (item[0], item[1]))
         return OKAY
 
-    def start(self, cycle):
-        self.e = self.now_in_cycle + 1
+    def clear_counters(self, cycle):
+        self.clear_cycles.append(cycle)
+        if not self.idle():
+            # counting lags the events, so a clear in traffic leaves every counter uncertain
+            self.counters_loose = [True] * self.num_links
+            self.expect.notes.append(f"counter clear at cycle {cycle} while enabled: link counters not checked")
+        for counter in self.glb.values():
+            counter.clear()
+        for link in range(self.num_links):
+            for counter in self.lnk[link].values():
+                counter.clear()
+            self.hits_sent[link] = 0
+            self.uncounted[link] = 0
+            self.headers_dropped[link].clear()
+
+    def apply_pending(self, cycle, order):
+        while self.pending and (self.pending[0][0], self.pending[0][1]) < (cycle, order):
+            effect_cycle, _, action, arguments = self.pending.pop(0)
+            action(effect_cycle, *arguments)
+
+    def start(self, cycle, e):
+        self.enable_pending = False
+        self.e = e
         self.expect.enable_xings.append(self.e)
         self.enabled = True
         self.draining = False
         self.h = self.e
         self.period_start = cycle + 1
+        self.periods.append([cycle + 1, None])
         self.h_cycles.append(cycle + 1)
         self.h_values.append(self.h)
         self.lanes = [Lane(link, self.e) for link in range(self.num_links)]
+        for lane in self.lanes:
+            lane.start_police(cycle, self.regs["POLICE_BURST"])
         self.held = [[0] * self.num_links for _ in range(self.num_links)]
         self.held_floor = self.e
 
     def stop(self, cycle):
+        """ENABLE clears at the start of cycle B: words from B on are ignored, and every link counts as unlocked."""
         self.enabled = False
         self.draining = True
         self.disable_cycle = cycle
+        if self.periods:
+            self.periods[-1][1] = cycle
         # Hits still held in a queue when the drain ends are never stored, and the
         # specification counts them nowhere, so those near h may or may not count.
         floor = self.h_at(cycle - H_LAG) - 1
         for lane in self.lanes:
-            held = sum(len(hit_list.stored) for xing, hit_list in lane.lists.items() if xing >= floor)
+            lane_floor = floor
+            if lane.last_block_cycle is not None and cycle - lane.last_block_cycle <= QUEUE_DRAIN_CYCLES:
+                # a queue the ring guard held may still hold words of every crossing since
+                lane_floor = min(floor, lane.block_from)
+            held = sum(len(hit_list.stored) for xing, hit_list in lane.lists.items() if xing >= lane_floor)
+            quota = sum(hit_list.quota_drops for xing, hit_list in lane.lists.items() if xing >= lane_floor)
             self.lnk[lane.link]["HITS_STORED"].lo -= held
-            self.uncounted[lane.link] += held
+            self.lnk[lane.link]["QUOTA_DROPS"].lo -= quota
+            self.uncounted[lane.link] += held + quota
         for lane in self.lanes:
             if lane.locked:
                 hit_list = lane.lists[lane.cur]
-                hit_list.dropped_exact = False
+                hit_list.flags |= ERROR
                 hit_list.annotate("open at disable")
                 lane.open_unlocked = hit_list
                 lane.locked = False
@@ -445,17 +525,17 @@ class Model:
         previous = low + 256 * ((orbit_len - 1 - low) // 256)
         return self.bcid + orbit_len - previous, previous
 
-    def successor(self, xing, low):
-        base = self.bcid_of[xing] if 0 <= xing < len(self.bcid_of) else None
+    def successor(self, xing, base, low):
+        """The first crossing after xing (whose bcid is base) with these low bcid bits, and its bcid."""
         if base is None:
-            return None
+            return None, None
         orbit_len = self.regs["ORBIT_LEN"]
         step = ((low - base - 1) & 0xFF) + 1
         if base + step < orbit_len:
-            return xing + step
+            return xing + step, base + step
         if low >= orbit_len:
-            return None
-        return xing + (orbit_len - base) + low
+            return None, None
+        return xing + (orbit_len - base) + low, low
 
     def now_at(self, cycle):
         """NOW during a cycle already processed."""
@@ -500,7 +580,6 @@ class Model:
             late_list = lane.lists[lane.cur]
             late_list.flags |= LATE
             late_list.closed = True
-            late_list.dropped_exact = False
             if lane.last_hit_cycle >= cycle - 1:
                 late_list.uncertain_hits("hit with the late strobe")
                 late_list.min_stored = max(0, len(late_list.stored) - 1)
@@ -510,17 +589,18 @@ class Model:
             lane.late_list = late_list
             lane.closed_upto = lane.cur + 1
             lane.unlocked_drops = 0
+            lane.unlocked_headers = 0
         while lane.closed_upto < self.h:
             xing = lane.closed_upto
             if lane.open_unlocked is not None and lane.open_unlocked.xing == xing:
+                # the crossing the link was in when it unlocked keeps its stored hits
                 hit_list = lane.open_unlocked
                 lane.open_unlocked = None
             else:
                 hit_list = lane.get_list(xing)
             hit_list.flags |= ERROR
-            hit_list.flags_opt |= TRUNCATED
-            hit_list.dropped_exact = hit_list.dropped_exact and not hit_list.stored
             hit_list.closed = True
+            lane.h_closed[xing] = cycle
             lane.closed_upto += 1
 
     # Lanes
@@ -533,13 +613,12 @@ class Model:
     def unlock(self, lane, cycle, reason):
         hit_list = lane.lists[lane.cur]
         hit_list.flags |= ERROR
-        hit_list.flags_opt |= TRUNCATED
-        hit_list.dropped_exact = False
         hit_list.annotate(reason)
         lane.open_unlocked = hit_list
         lane.prev_list = None
         lane.locked = False
         lane.unlocked_drops = 0
+        lane.unlocked_headers = 0
         self.update_h(cycle + 1)
 
     def resync(self, cycle, link):
@@ -547,37 +626,136 @@ class Model:
         if not self.enabled:
             return
         lane.resync_until = cycle + 1 + WRITE_LAG
+        if lane.late_mode:
+            lane.late_mode = False
+            if cycle + WRITE_LAG >= lane.late_until:
+                self.diverge(lane, f"resync at cycle {cycle} near a late close")
         if lane.locked:
             hit_list = lane.lists[lane.cur]
             self.unlock(lane, cycle, "resync")
             hit_list.uncertain_hits("resync")
 
-    def possible_drop(self, lane, hit_list, cycle):
-        if self.regs["POLICE_RATE"] < 256:
-            return "POLICE_DROPS", TRUNCATED, "policer"
+    # Drops
+    def police(self, lane, hit_list, cycle):
+        """The policer's verdict over its four readings: store, drop or maybe."""
+        rate = self.regs["POLICE_RATE"]
+        cap = self.regs["POLICE_BURST"] * 256
+        passed = 0
+        for bucket in lane.police:
+            gained = cycle - bucket["last"] - (0 if bucket["gain_first"] else 1)
+            tokens = min(cap, bucket["tokens"] + rate * max(0, gained))
+            if bucket["truncated"] == hit_list.xing:
+                if bucket["sticky_takes"] and tokens >= 256:
+                    tokens -= 256
+            elif tokens >= 256:
+                tokens -= 256
+                passed += 1
+            else:
+                bucket["truncated"] = hit_list.xing
+            if not bucket["gain_first"]:
+                tokens = min(cap, tokens + rate)
+            bucket["tokens"] = tokens
+            bucket["last"] = cycle
+        if not lane.police or passed == len(lane.police):
+            return "store"
+        return "drop" if passed == 0 else "maybe"
+
+    def held_low(self, link, bank):
+        """Hits of a link in a bank that are certainly stored and certainly not yet collected."""
+        lane = self.lanes[link]
+        first = max(self.now + self.arrival_xings - self.retention + 1, self.e)
+        first += (bank - link - first) % self.num_links
+        total = 0
+        for xing in range(first, self.now + 1, self.num_links):
+            hit_list = lane.lists.get(xing)
+            if hit_list is not None:
+                total += hit_list.low_count()
+        return total
+
+    def quota(self, link, hit_list):
+        banks = self.num_links
+        bank = (hit_list.xing + link) % banks
+        reserve = self.reserve[link] // banks
+        cap = self.cap[link] // banks
+        high = self.held[link][bank]
+        if high < reserve:
+            return "store"
+        if self.held_low(link, bank) >= cap:
+            return "drop"
+        pool = BANK_CELLS - sum(value // banks for value in self.reserve)
+        # other links' words a few crossings behind this one may reach the bank first
+        in_flight = 4 * self.arrival_xings
+        shared = max(0, high - reserve) + sum(
+            max(0, self.held[other][bank] + in_flight - self.reserve[other] // banks)
+            for other in range(banks) if other != link)
+        if high < cap and shared < pool:
+            return "store"
+        return "maybe"
+
+    def classify(self, lane, hit_list, cycle):
+        """What happens to a hit of a locked link: (store, drop or maybe, the drop reasons it may count under)."""
+        police = self.police(lane, hit_list, cycle)
+        if police == "drop":
+            return "drop", {"POLICE_DROPS"}
+        reasons = set()
+        if police == "maybe":
+            reasons.add("POLICE_DROPS")
         if lane.last_block_cycle is not None and cycle - lane.last_block_cycle <= QUEUE_DRAIN_CYCLES:
-            return "OVERFLOW_DROPS", TRUNCATED | LOST, "queue full"
-        if self.quota_tight(lane.link, hit_list.xing):
-            return "QUOTA_DROPS", TRUNCATED, "quota"
-        return None
+            reasons.add("OVERFLOW_DROPS")
+        quota = self.quota(lane.link, hit_list)
+        if quota == "drop" and not reasons:
+            return "drop", {"QUOTA_DROPS"}
+        if quota != "store":
+            reasons.add("QUOTA_DROPS")
+        return ("maybe", reasons) if reasons else ("store", reasons)
+
+    def count_drop(self, counters, reasons, hit_list=None):
+        if len(reasons) == 1:
+            name = next(iter(reasons))
+            counters[name].add()
+            if name == "QUOTA_DROPS" and hit_list is not None:
+                hit_list.quota_drops += 1
+        else:
+            for name in reasons:
+                counters[name].maybe()
 
     def store_hit(self, lane, hit_list, cycle, hit):
         counters = self.lnk[lane.link]
-        possible = self.possible_drop(lane, hit_list, cycle)
-        if possible or hit_list.maybe_truncating:
-            if possible:
-                counter_name, flags, note = possible
-                hit_list.uncertain_hits(note)
-                hit_list.flags_opt |= flags
-                hit_list.maybe_truncating = True
-                counters[counter_name].maybe()
+        outcome, reasons = self.classify(lane, hit_list, cycle)
+        if hit_list.cut is not None:
+            # truncation is sticky: counted under the reason of the list's first drop
+            self.count_drop(counters, hit_list.cut, hit_list)
+            if hit_list.hits_exact:
+                hit_list.dropped += 1
+            return
+        if outcome == "drop":
+            if hit_list.maybe_truncating:
+                # an earlier hit may have cut the list already
+                hit_list.max_stored = len(hit_list.stored)
+                reasons = reasons | hit_list.drop_reasons
             else:
-                for name in ("QUOTA_DROPS", "POLICE_DROPS", "OVERFLOW_DROPS"):
-                    counters[name].maybe()
+                hit_list.dropped += 1
+            hit_list.flags |= TRUNCATED
+            hit_list.flags_opt &= ~TRUNCATED
+            hit_list.cut = reasons
+            self.count_drop(counters, reasons, hit_list)
+            return
+        if outcome == "maybe":
+            hit_list.uncertain_hits(" or ".join(sorted(name.split("_")[0].lower() for name in reasons)))
+            if not hit_list.flags & TRUNCATED:
+                hit_list.flags_opt |= TRUNCATED
+            if "OVERFLOW_DROPS" in reasons:
+                hit_list.flags_opt |= LOST
+            hit_list.maybe_truncating = True
+            hit_list.drop_reasons |= reasons
+        if hit_list.maybe_truncating:
             counters["HITS_STORED"].maybe()
+            for name in hit_list.drop_reasons:
+                counters[name].maybe()
         else:
             counters["HITS_STORED"].add()
         hit_list.stored.append(hit)
+        hit_list.stored_cycles.append(cycle)
         if hit_list.xing >= self.held_floor:
             self.held[lane.link][(hit_list.xing + lane.link) % self.num_links] += 1
 
@@ -586,6 +764,11 @@ class Model:
         counters = self.lnk[link]
         if error:
             counters["ERRORS"].add()
+            if lane.late_mode:
+                # late hits stop at an error word
+                lane.late_mode = False
+                if cycle <= lane.late_until:
+                    self.diverge(lane, f"error word at cycle {cycle} near a late close")
             if lane.locked:
                 self.unlock(lane, cycle, "link error")
             return
@@ -606,6 +789,7 @@ class Model:
             if cycle <= lane.late_until:
                 late_list.uncertain_hits("hit at the late close")
                 late_list.stored.append(data)
+                late_list.stored_cycles.append(cycle)
                 counters["HITS_STORED"].maybe()
                 counters["LATE_HITS"].maybe()
             else:
@@ -617,6 +801,7 @@ class Model:
                 if cycle <= lane.resync_until:
                     open_list.uncertain_hits("resync")
                     open_list.stored.append(data)
+                    open_list.stored_cycles.append(cycle)
                     counters["HITS_STORED"].maybe()
                     counters["UNLOCKED_DROPS"].maybe()
                     return
@@ -635,11 +820,12 @@ class Model:
                 late_list.flags &= ~LATE
                 late_list.flags_opt |= LATE
                 late_list.annotate("header at the late close")
-                normal = self.successor(late_list.xing, low)
+                normal, _ = self.successor(late_list.xing, lane.cur_bcid, low)
                 if normal != self.try_lock(lane, cycle, low, dry_run=True):
                     self.diverge(lane, f"header at cycle {cycle} races the late close")
         if lane.locked:
-            target = self.successor(lane.cur, low)
+            # the link keeps the bcid it locked with, even one from before BC0 loaded the counter
+            target, target_bcid = self.successor(lane.cur, lane.cur_bcid, low)
             if target is None or target > self.now:
                 counters["ERRORS"].add()
                 self.unlock(lane, cycle, "order error")
@@ -650,6 +836,7 @@ class Model:
             for xing in range(lane.cur + 1, target):
                 lane.get_list(xing).closed = True
             lane.cur = target
+            lane.cur_bcid = target_bcid
             lane.closed_upto = target
             lane.get_list(target)
             self.update_h(cycle + 1)
@@ -657,7 +844,7 @@ class Model:
         if self.try_lock(lane, cycle, low) is None:
             counters["UNLOCKED_DROPS"].add()
             self.headers_dropped[lane.link].add()
-            lane.unlocked_drops += 1
+            lane.unlocked_headers += 1
 
     def previous_match_distance(self, candidate_bcid):
         """Crossings back from a bcid to the previous one with the same low bits."""
@@ -668,6 +855,10 @@ class Model:
             return remainder
         return remainder + 256
 
+    def now_after(self, cycle):
+        """NOW in a later cycle, from the strobes the testbench drove."""
+        return self.now + sum(1 for strobe in self.all_strobes[self.now:self.now + 4] if strobe < cycle)
+
     def try_lock(self, lane, cycle, low, dry_run=False):
         if not self.loaded or not self.enabled:
             return None
@@ -675,42 +866,76 @@ class Model:
         if back is None:
             return None
         target = self.now - back
-        previous = self.previous_match_distance(candidate_bcid)
+        previous = target - self.previous_match_distance(candidate_bcid)
         h_low = self.h_at(cycle - H_LAG)
+        now_late = self.now_after(cycle + H_LAG)
+        margin = self.regs["LATE_MARGIN"]
 
-        def decide(h_value):
-            return (target >= self.e and target >= h_value and target >= lane.closed_upto
-                    and target - previous < h_value)
+        # a crossing that h passed only just now may still be open in the block,
+        # and then the relock closes it instead, as the first of its run
+        recent = [xing for xing in range(h_low, lane.closed_upto) if lane.h_closed.get(xing, -1) >= cycle - H_LAG]
+        closed_low = min(recent) if recent else lane.closed_upto
 
-        verdict = decide(self.h)
-        if verdict != decide(h_low):
+        def decide(h_value, now_value, closed):
+            return (target >= self.e and target >= h_value and target >= closed
+                    and previous < h_value and previous < now_value - margin)
+
+        verdict = decide(self.h, self.now, lane.closed_upto)
+        if any(decide(h_value, now_value, closed) != verdict
+               for h_value, closed in ((self.h, lane.closed_upto), (h_low, closed_low))
+               for now_value in (self.now, now_late)):
             if dry_run:
                 return None
-            self.diverge(lane, f"lock at cycle {cycle} races h")
+            self.diverge(lane, f"lock at cycle {cycle} races h or NOW")
         if not verdict:
             return None
         if dry_run:
             return target
 
-        recent = any(self.h_pass.get(xing, -1) >= cycle - H_LAG for xing in range(h_low, lane.closed_upto))
+        for xing in recent:
+            hit_list = lane.get_list(xing)
+            hit_list.flags_opt |= TRUNCATED
+            hit_list.dropped_exact = False
+            hit_list.annotate("closed by h as the link relocked")
         first = True
         for xing in range(lane.closed_upto, target):
             if lane.open_unlocked is not None and lane.open_unlocked.xing == xing:
                 hit_list = lane.open_unlocked
             else:
                 hit_list = lane.get_list(xing)
+            had_drops = hit_list.dropped or hit_list.flags & TRUNCATED
             hit_list.flags |= ERROR | TRUNCATED
             hit_list.flags_opt &= ~TRUNCATED
-            hit_list.dropped = min(FIELD_MAX, lane.unlocked_drops) if first else 0
-            hit_list.dropped_exact = hit_list.hits_exact and not recent and "resync" not in hit_list.note
+            if first:
+                # a refused header is dropped like a hit, so it may count here too
+                hit_list.dropped = min(FIELD_MAX, lane.unlocked_drops)
+                if lane.unlocked_headers:
+                    hit_list.dropped_alt = {min(FIELD_MAX, lane.unlocked_drops),
+                                            min(FIELD_MAX, lane.unlocked_drops + lane.unlocked_headers)}
+                hit_list.dropped_exact = (hit_list.hits_exact and not recent and not had_drops
+                                          and "resync" not in hit_list.note)
+            else:
+                hit_list.dropped = 0
+                hit_list.dropped_exact = hit_list.hits_exact and not recent
             hit_list.closed = True
             first = False
+        if lane.open_unlocked is not None and lane.open_unlocked.xing == target:
+            # the specification gives no flags for a relock on the open crossing
+            reopened = lane.open_unlocked
+            reopened.flags &= ~ERROR
+            reopened.flags_opt |= ERROR | TRUNCATED
+            reopened.dropped_exact = False
+            reopened.annotate("relocked on the crossing it was in")
+            self.expect.notes.append(f"link {lane.link} relocked at cycle {cycle} on the crossing it was in "
+                                     f"when it unlocked")
         lane.open_unlocked = None
         lane.prev_list = None
         lane.locked = True
         lane.cur = target
+        lane.cur_bcid = candidate_bcid
         lane.closed_upto = target
         lane.unlocked_drops = 0
+        lane.unlocked_headers = 0
         lane.get_list(target)
         self.update_h(cycle + 1)
         return target
@@ -751,6 +976,8 @@ class Model:
 
     def check_guard(self, lane, cycle):
         if lane.locked and lane.cur >= self.guard_floor + self.ring_depth - GUARD_SLACK:
+            if lane.last_block_cycle is None or cycle - lane.last_block_cycle > QUEUE_DRAIN_CYCLES:
+                lane.block_from = lane.cur
             lane.last_block_cycle = cycle
         if lane.last_block_cycle is not None and cycle - lane.last_block_cycle <= QUEUE_DRAIN_CYCLES:
             if lane.locked:
@@ -758,19 +985,6 @@ class Model:
                 hit_list.flags_opt |= TRUNCATED | LOST
                 hit_list.dropped_exact = False
                 hit_list.annotate("queue may be full")
-
-    def quota_tight(self, link, xing):
-        banks = self.num_links
-        bank = (xing + link) % banks
-        held = self.held[link][bank] + QUOTA_SLACK
-        reserve = self.reserve[link] // banks
-        if held < reserve:
-            return False
-        if held >= self.cap[link] // banks:
-            return True
-        pool = BANK_CELLS - sum(value // banks for value in self.reserve)
-        shared = sum(max(0, self.held[other][bank] - self.reserve[other] // banks) for other in range(banks))
-        return shared + QUOTA_SLACK >= pool
 
     # Triggers
     def command(self, cycle, word, low_strobes):
@@ -822,6 +1036,13 @@ class Model:
     def classify_collection(self, trigger, cycle):
         first = trigger.first
         retention = self.retention
+        for older in self.triggers[:trigger.index]:
+            if (not older.expired and older.last is not None and older.last >= first + self.ring_depth
+                    and (older.end_cycle is None or older.end_cycle >= cycle)):
+                # an older trigger waiting for room lets the collector pass this one's window
+                trigger.expired_either = True
+                trigger.notes.append("an older trigger waits for room in the ring")
+                return
         if first + retention > self.now:
             return
         recently = False
@@ -865,7 +1086,9 @@ class Model:
         class_count = {PHYS: 0, SPY: 0}
         guard_now = None
         last_strobe_cycle = None
+        self.all_strobes = [cycle for cycle, _ in record.strobes]
         for cycle, kind, _, payload in events:
+            self.apply_pending(cycle, kind)
             if guard_now != self.now and self.enabled:
                 self.move_guard_floor(cycle)
                 guard_now = self.now
@@ -876,7 +1099,8 @@ class Model:
             elif kind == 1:
                 word, low = payload
                 if not self.enabled:
-                    self.expect.notes.append(f"command taken at cycle {cycle} while disabled")
+                    self.expect.errors.append(f"a command was taken in cycle {cycle}, while the block was "
+                                              f"not enabled or in the cycle B of a CTRL write")
                     continue
                 trigger = self.command(cycle, word, low)
                 if trigger is not None:
@@ -890,11 +1114,13 @@ class Model:
                 last_strobe_cycle = cycle
             else:
                 write_cycle, addr, data, strb = payload[:4]
+                b_cycle = payload[4] if len(payload) > 4 else None
                 # NOW in the cycle of the write is the value before a strobe of that cycle
                 self.now_in_cycle = self.now - (1 if last_strobe_cycle == write_cycle else 0)
                 known = self.drain_state(write_cycle)
-                response = self.write_register(write_cycle, addr, data, strb)
+                response = self.write_register(write_cycle, addr, data, strb, b_cycle)
                 self.expect.write_responses.append((write_cycle, addr, data, response if known else None))
+        self.apply_pending(1 << 60, 0)
         self.finish()
         return self.expect
 
@@ -902,8 +1128,9 @@ class Model:
         for trigger in self.triggers:
             if trigger.complete_xing is not None and 0 < trigger.complete_xing < len(self.strobe_cycles):
                 trigger.complete_strobe_cycle = self.strobe_cycles[trigger.complete_xing]
-            if (self.disable_cycle is not None and trigger.cycle <= self.disable_cycle and not trigger.expired
-                    and self.h_pass.get(trigger.last, self.disable_cycle + 1) > self.disable_cycle):
+            disable = next((last for first, last in self.periods if last is not None and trigger.cycle <= last), None)
+            if (disable is not None and not trigger.expired and trigger.last is not None
+                    and self.h_pass.get(trigger.last, disable + 1) > disable):
                 trigger.expired_either = True
                 trigger.notes.append("window open at disable")
                 self.glb["EXPIRED"].maybe()
@@ -919,6 +1146,10 @@ class Model:
                     self.glb[name].add()
                 elif end >= cleared - 2:
                     self.glb[name].maybe()
+        for lane in self.lanes:
+            if lane.diverged_from is not None:
+                # order errors depend on lock decisions the model could not follow
+                self.lnk[lane.link]["ERRORS"].hi = 1 << 40
         self.expect.global_counters = self.glb
         self.expect.link_counters = self.lnk
         self.expect.hits_sent = self.hits_sent
@@ -927,11 +1158,45 @@ class Model:
         self.expect.counters_loose = self.counters_loose
         self.expect.h = self.h
         self.expect.e = self.e
+        self.expect.periods = self.periods
+        self.expect.diverged = [lane.link for lane in self.lanes if lane.diverged_from is not None]
         self.expect.loaded = self.loaded
         self.expect.now = self.now
         self.expect.bcid = self.bcid
         self.expect.orbit = self.orbit
         self.expect.regs = dict(self.regs)
+
+    def h_bounds(self, start, end, lag=12):
+        """The range HORIZON may read in a read issued in cycle start and answered in cycle end."""
+        return self.h_at(start - lag), self.h_at(end + 1)
+
+    def now_bounds(self, start, end):
+        return self.now_at(start), self.now_at(end + 1)
+
+    def used_cell_bounds(self, start, end, arrival_cycles):
+        """Cells that must and that may hold hits during a read: a hit counts as surely stored once it is
+        arrival_cycles old, and its crossing as surely kept while it is arrival_xings from collection."""
+        now_start = self.now_at(start)
+        now_end = self.now_at(end + 1)
+        kept_from = now_end + self.arrival_xings - self.retention + 1
+        floor = now_start - self.retention - RETENTION_SLACK
+        for trigger in self.triggers:
+            if trigger.first is not None and not trigger.expired and trigger.cycle <= end and (
+                    trigger.end_cycle is None or trigger.end_cycle + 200 >= start):
+                floor = min(floor, trigger.first)
+        low = high = 0
+        for lane in self.lanes:
+            for xing, hit_list in lane.lists.items():
+                if xing < floor:
+                    continue
+                certain = hit_list.low_count()
+                for index, cycle in enumerate(hit_list.stored_cycles):
+                    if cycle > end:
+                        break
+                    high += 1
+                    if index < certain and xing >= kept_from and cycle <= start - arrival_cycles:
+                        low += 1
+        return low, high
 
     def fragment(self, trigger):
         fragment = FragmentExpectation(trigger)
@@ -984,16 +1249,24 @@ class Model:
         expectation = LinkExpectation(link)
         lists = self.window_lists(link, trigger)
         expectation.sent = [hit for hit_list in lists for hit in hit_list.sent]
+        lane = trigger.lanes[link]
+        if link in self.wild_links and lane.diverged_from is not None and trigger.last >= lane.diverged_from:
+            expectation.exact = False
+            expectation.sent = None
+            expectation.max_len = FIELD_MAX
+            expectation.flags_allowed = ALL_FLAGS
+            expectation.note = "crossings of a wild link the model lost track of"
+            return expectation
 
         if all(hit_list.exact for hit_list in lists):
             hits = []
-            dropped = 0
+            dropped = {0}
             flags = 0
             added = 0
             ended = False
             for hit_list in lists:
                 flags |= hit_list.flags
-                dropped += hit_list.dropped
+                dropped = {total + more for total in dropped for more in hit_list.dropped_options()}
                 if ended:
                     added += len(hit_list.stored)
                     continue
@@ -1005,17 +1278,25 @@ class Model:
             if added:
                 flags |= TRUNCATED
             expectation.hits = hits
-            expectation.word = link_word(link, flags, min(FIELD_MAX, dropped + added), len(hits))
+            expectation.words = [link_word(link, flags, min(FIELD_MAX, total + added), len(hits))
+                                 for total in sorted(dropped)]
+            expectation.word = expectation.words[0]
             return expectation
 
         expectation.exact = False
         low = high = 0
         low_done = high_done = False
         required = allowed = 0
+        may_end = False
+        may_add = False
         notes = []
         for hit_list in lists:
+            if may_end and hit_list.high_count():
+                may_add = True
             required |= hit_list.flags
             allowed |= hit_list.flags | hit_list.flags_opt
+            if hit_list.flags | hit_list.flags_opt:
+                may_end = True
             if hit_list.note:
                 notes.append(f"crossing {hit_list.xing}: {hit_list.note}")
             if not low_done:
@@ -1024,10 +1305,13 @@ class Model:
             if not high_done:
                 high += hit_list.high_count()
                 high_done = bool(hit_list.flags)
+        if may_add or high >= FIELD_MAX:
+            # stored counts moved to the dropped count set truncated too
+            allowed |= TRUNCATED
         expectation.min_len = min(low, FIELD_MAX)
         expectation.max_len = min(high, FIELD_MAX)
         expectation.flags_req = required
-        expectation.flags_allowed = allowed | TRUNCATED
+        expectation.flags_allowed = allowed
         expectation.note = "; ".join(notes)
         return expectation
 

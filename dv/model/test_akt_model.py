@@ -210,15 +210,73 @@ def test_enable_crossing_and_bcid_extension():
     for cycle in range(5, 60, 10):
         model.strobe(cycle, 1 if cycle == 5 else 0)
     assert (model.now, model.bcid, model.orbit) == (6, 5, 0)
-    model.bcid_of[model.now] = 2999
-    assert model.successor(model.now, 0) == model.now + 1
-    model.bcid_of[model.now] = 2990
-    assert model.successor(model.now, 0) == model.now + 10
+    assert model.successor(model.now, 2999, 0) == (model.now + 1, 0)
+    assert model.successor(model.now, 2990, 0) == (model.now + 10, 0)
+    assert model.successor(model.now, 5, 9) == (model.now + 4, 9)
     model.regs["ORBIT_LEN"] = 2820
     model.bcid = 4
     # low bits 1 at bcid 4 take bcid 1; bcid 2817 of the last orbit matches too, 4 crossings before it
     assert model.latest_with_low_bits(1) == (3, 1)
     assert model.previous_match_distance(1) == 4
+
+
+def small_record(writes, words, strobes=range(5, 400, 10)):
+    record = Record()
+    record.strobes = [(cycle, int(cycle == 5)) for cycle in strobes]
+    record.writes = list(writes)
+    record.words = sorted(words)
+    return record
+
+
+def test_ctrl_takes_effect_at_bvalid():
+    """Words count from B + 1 after an enable and up to B - 1 before a disable."""
+    model = Model(num_links=4)
+    writes = [(1, ADDR["ORBIT_LEN"], 100, 0xF, 3), (2, ADDR["LATENCY"], 20, 0xF, 4),
+              (3, ADDR["LATE_MARGIN"], 4, 0xF, 5), (20, ADDR["CTRL"], 1, 0xF, 23), (200, ADDR["CTRL"], 0, 0xF, 203)]
+    # link 1 never sends a header, so every hit it sends while enabled is an unlocked drop
+    words = [(cycle, 1, 0, 0, hit_word(1, 2, cycle)) for cycle in (21, 22, 23, 24, 202, 203, 204)]
+    expect = model.run(small_record(writes, words))
+    # strobes in cycles 5 and 15 make NOW 2 in the handshake cycle
+    assert expect.enable_xings == [3]
+    assert expect.link_counters[1]["UNLOCKED_DROPS"].lo == 2
+
+
+def test_command_in_cycle_b_is_an_error():
+    model = Model(num_links=4)
+    record = small_record([(20, ADDR["CTRL"], 1, 0xF, 23)], [])
+    record.commands = [(23, command_word(1, 0, PHYS), 0), (24, command_word(2, 0, PHYS), 0)]
+    expect = model.run(record)
+    assert len(expect.errors) == 1 and "cycle 23" in expect.errors[0]
+
+
+def test_policer_readings_agree_on_a_clear_case():
+    """POLICE_RATE 128 and POLICE_BURST 2: hits in four cycles in a row, the fourth finds half a token."""
+    model = Model(num_links=4)
+    model.regs["POLICE_RATE"] = 128
+    model.regs["POLICE_BURST"] = 2
+    lane = Lane(0)
+    lane.start_police(0, 2)
+    hit_list = lane.get_list(10)
+    verdicts = [model.police(lane, hit_list, cycle) for cycle in range(1, 7)]
+    assert verdicts == ["store", "store", "store", "drop", "drop", "drop"]
+    # the next list starts afresh once the bucket has refilled
+    later = lane.get_list(11)
+    assert model.police(lane, later, 40) == "store"
+
+
+def test_quota_cap_drop_is_certain():
+    """A link with a cap of 2 cells per bank holding two certainly retained hits in that bank."""
+    model = Model(num_links=4)
+    model.e = 0
+    model.now = 100
+    model.cap[1] = 8
+    model.reserve[1] = 0
+    lane = model.lanes[1]
+    older = lane.get_list(96)
+    older.sent = older.stored = [1, 2]
+    model.held[1][(96 + 1) % 4] = 2
+    assert model.quota(1, lane.get_list(100)) == "drop"
+    assert model.quota(1, lane.get_list(101)) == "store"
 
 
 if __name__ == "__main__":

@@ -51,6 +51,7 @@ class Epoch:
         self.frames = {PHYS: [], SPY: []}
         self.stimulus = None
         self.busy_cycles = []
+        self.ready_cycles = []
         self.enable_xings = []
         self.notes = []
 
@@ -79,6 +80,9 @@ class TopEnv:
 
         self.stimulus = Stimulus(1, self.num_links)
         self.stimulus_base = 0
+        self.model_options = {}
+        self.unchecked_invariants = set()
+        self.check_reads = True
         self.commands = []
         self.command_presented = None
         self.low_strobes = 0
@@ -86,6 +90,7 @@ class TopEnv:
         self.watch_writes = 0
         self.pending_write = None
         self.watch_busy = False
+        self.watch_ready = False
         self.last_drive = {}
         self.next_stimulus = None
         self.first_access = None
@@ -223,9 +228,15 @@ class TopEnv:
                 write["w"] = cycle
             if write["aw"] is not None and write["w"] is not None and write["cycle"] is None:
                 write["cycle"] = max(write["aw"], write["w"])
-                self.epoch.record.writes.append((write["cycle"], write["addr"], write["data"], write["strb"]))
+            elif write["cycle"] is not None and write["b"] is None and signal_int(dut.s_axil_bvalid):
+                # a CTRL write takes effect with the first cycle of its BVALID
+                write["b"] = cycle
+                self.epoch.record.writes.append((write["cycle"], write["addr"], write["data"], write["strb"],
+                                                 cycle))
         if self.watch_busy:
             self.epoch.busy_cycles.append((cycle, signal_int(dut.busy)))
+        if self.watch_ready:
+            self.epoch.ready_cycles.append((cycle, ready))
 
     # An access presented in the first cycle after reset, driven by hand because the
     # register master only starts one cycle after rst falls
@@ -347,17 +358,22 @@ class TopEnv:
         addr = ADDR[name] if isinstance(name, str) else name
         data = value.to_bytes(4, "little")[:strb_bytes]
         self.pending_write = {"addr": addr, "data": value, "strb": (1 << strb_bytes) - 1, "aw": None, "w": None,
-                              "cycle": None}
+                              "cycle": None, "b": None}
         self.watch_writes += 1
         try:
             response = await self.axil.write(addr, data)
+            # the cycle loop may see the last edge after we do
+            for _ in range(2):
+                if self.pending_write["b"] is not None:
+                    break
+                await RisingEdge(self.dut.clk)
         finally:
             self.watch_writes -= 1
         write = self.pending_write
         self.pending_write = None
         resp = int(response.resp) if response is not None else None
-        if write["cycle"] is None and response is not None:
-            self.problems.append(f"write of {addr:#05x} completed without both handshakes seen")
+        if (write["cycle"] is None or write["b"] is None) and response is not None:
+            self.problems.append(f"write of {addr:#05x} completed without both handshakes and BVALID seen")
         self.epoch.write_results.append((write["cycle"], addr, value, resp))
         if expect is not None and resp != expect:
             self.problems.append(f"write {value:#x} to {addr:#05x} got response {resp}, expected {expect}")
@@ -367,6 +383,17 @@ class TopEnv:
         addr = ADDR[name] if isinstance(name, str) else name
         start = self.cycle
         response = await self.axil.read(addr, 4)
+        value = int.from_bytes(response.data, "little")
+        resp = int(response.resp)
+        self.epoch.reads.append((start, self.cycle, addr, value, resp))
+        if expect_resp is not None and resp != expect_resp:
+            self.problems.append(f"read of {addr:#05x} got response {resp}, expected {expect_resp}")
+        return value
+
+    async def read_bytes(self, addr, length, expect_resp=OKAY):
+        """A read of the upper bytes of a word, issued at the unaligned address itself."""
+        start = self.cycle
+        response = await self.axil.read(addr, length)
         value = int.from_bytes(response.data, "little")
         resp = int(response.resp)
         self.epoch.reads.append((start, self.cycle, addr, value, resp))
@@ -452,6 +479,7 @@ class TopEnv:
         status = await self.disable_and_drain() if drain else await self.read("STATUS")
         self.collect_frames()
         counters = await self.read_counters() if check_counters else None
+        self.last_counters = counters
         registers = {name: await self.read(name) for name in ("STATUS", "IN_FLIGHT", "USED_CELLS", "LOCKED",
                                                               "ENABLE_XING", "BUILD", "ID")}
         self.check_epoch(self.epoch, counters, registers, expect_lossless=expect_lossless, drained=drain)
@@ -496,7 +524,8 @@ class TopEnv:
         end = self.epoch_end(epoch)
         record.words = [word for word in self.stimulus_of(epoch).records() if word[0] < end]
         record.fragment_ends = {cls: [end_cycle for _, end_cycle in epoch.frames[cls]] for cls in (PHYS, SPY)}
-        model = Model(self.num_links, self.ring_depth, self.max_trig)
+        model = Model(self.num_links, self.ring_depth, self.max_trig, **self.model_options)
+        self.last_model = model
         return model.run(record)
 
     def stimulus_of(self, epoch):
@@ -511,6 +540,7 @@ class TopEnv:
             expect_lossless = range(self.num_links)
         lossless = set(expect_lossless or ())
         expect = self.run_model(epoch)
+        self.last_expect = expect
         problems = []
         if run_option("AKT_DUMP", 0):
             self.dump_epoch(epoch, counters, registers)
@@ -527,6 +557,15 @@ class TopEnv:
                 problems.append(f"ENABLE_XING reads {seen} after enable {index}, the model gives {want}")
 
         # fragments
+        problems += expect.errors
+        if self.check_reads:
+            problems += self.check_register_reads(epoch, expect)
+
+        def decode(hit):
+            link, xing_bits, sequence = decode_hit(hit)
+            # a link sending made-up crossings has no window to check its hits against
+            return None if link in self.unchecked_invariants else (link, xing_bits, sequence)
+
         for cls, label in ((PHYS, "physics"), (SPY, "spy")):
             frames = epoch.frames[cls]
             wanted = expect.fragments[cls]
@@ -534,7 +573,7 @@ class TopEnv:
                 problems.append(f"{label} port carried {len(frames)} fragments, {len(wanted)} accepts were taken")
             for index, ((beats, _), fragment) in enumerate(zip(frames, wanted)):
                 words, packing = beats_to_words(beats)
-                lines = packing + check_fragment(fragment, words, self.num_links, decode_hit)
+                lines = packing + check_fragment(fragment, words, self.num_links, decode)
                 for line in lines[:6]:
                     problems.append(f"{label} fragment {index}, {fragment.trigger.describe()}: {line}")
                 if lossless and not fragment.trigger.expired:
@@ -587,6 +626,33 @@ class TopEnv:
         self.problems += problems
         self.write_report(epoch, expect, counters)
         return expect
+
+    def check_register_reads(self, epoch, expect):
+        """NOW and HORIZON reads against the model, and h never moving back within an enable."""
+        problems = []
+        model = self.last_model
+        horizon = ADDR["HORIZON"]
+        previous = None
+        for start, end, addr, value, resp in epoch.reads:
+            if resp != OKAY:
+                continue
+            period = next((index for index, (first, last) in enumerate(expect.periods)
+                           if first + 2 <= start and (last is None or end < last)), None)
+            if addr == ADDR["NOW"]:
+                low, high = model.now_bounds(start, end)
+                if not low <= value <= high:
+                    problems.append(f"NOW read in cycles {start} to {end} gave {value}, the model gives {low}..{high}")
+            if addr != horizon or period is None:
+                continue
+            if previous is not None and previous[0] == period and value < previous[1]:
+                problems.append(f"HORIZON moved back from {previous[1]} to {value} in cycle {start}")
+            previous = (period, value)
+            if not expect.diverged:
+                low, high = model.h_bounds(start, end)
+                if not low <= value <= high:
+                    problems.append(f"HORIZON read in cycles {start} to {end} gave {value}, the model gives "
+                                    f"{low}..{high}")
+        return problems
 
     def dump_epoch(self, epoch, counters, registers):
         """Keep what the epoch drove and saw, for a look at a mismatch outside the simulator."""

@@ -2,15 +2,15 @@
 
 import random
 
-from akt_traffic import (PHYS, SPY, Stimulus, Timeline, TriggerPlan, backpressure, build_links, build_strobes,
-                         plans_for, poisson_triggers)
+from akt_traffic import (PERIOD, PHYS, SPY, Stimulus, Timeline, TriggerPlan, backpressure, build_links,
+                         build_strobes, plans_for, poisson_triggers)
 
 
 class Scenario:
     """One epoch's stimulus: strobes, links, accepts and port backpressure."""
 
     def __init__(self, num_links, cycles, seed, orbit_len=300, latency=40, window=3, offset=1, late_margin=16,
-                 bc0_xing=12, max_delay=8, mean_hits=2.0, gap_probability=0.05):
+                 bc0_xing=12, max_delay=8, mean_hits=2.0, gap_probability=0.05, period=PERIOD):
         self.num_links = num_links
         self.cycles = cycles
         self.rng = random.Random(seed)
@@ -19,7 +19,7 @@ class Scenario:
         self.window = window
         self.offset = offset
         self.late_margin = late_margin
-        self.timeline = Timeline(orbit_len, Timeline.bc0_before(orbit_len, bc0_xing))
+        self.timeline = Timeline(orbit_len, Timeline.bc0_before(orbit_len, bc0_xing), period=period)
         self.bc0_cycle = self.timeline.strobe_cycle(bc0_xing)
         self.stimulus = Stimulus(cycles, num_links)
         self.plans = plans_for(num_links, self.rng, max_delay=max_delay, mean_hits=mean_hits,
@@ -54,9 +54,11 @@ class Scenario:
         self.built = True
         return self
 
-    def poisson(self, first_cycle, last_cycle, mean_spacing=150, spy_fraction=0.3, spread=2):
+    def poisson(self, first_cycle, last_cycle, mean_spacing=150, spy_fraction=0.3, spread=2, lead=None):
+        """Poisson accepts, each for the crossing lead (LATENCY unless given) before the one it is sent in."""
+        lead = self.latency if lead is None else lead
         self.next_id = poisson_triggers(self.triggers, self.timeline, self.rng, first_cycle, last_cycle,
-                                        mean_spacing, self.latency, spy_fraction, self.next_id, spread)
+                                        mean_spacing, lead, spy_fraction, self.next_id, spread)
 
     def accept(self, cycle, xing, trigger_class=PHYS, bcid=None, opcode=1):
         """An accept for the crossing t = xing, sent not before cycle."""

@@ -8,7 +8,7 @@ import os
 import cocotb
 
 from akt_env import OKAY, PHYS, SLVERR, SPY, STATUS_DRAINING, STATUS_IDLE, STATUS_LOADED, TestFailure, TopEnv
-from akt_regs import ADDR, BLOCK_ID
+from akt_regs import ADDR, BLOCK_ID, command_word, global_counter_addr
 from akt_scenario import Scenario
 from akt_traffic import hit_word
 
@@ -26,16 +26,18 @@ def latency_for(ring_depth, late_margin=16, window=3):
     return min(40, ring_depth - 8 - late_margin - window - 2)
 
 
-async def configured(dut, name, scenario, enable_cycle, extra=()):
-    """Start, configure before the first BC0 and enable at enable_cycle."""
+async def configured(dut, name, scenario, enable_cycle, extra=(), model_options=None):
+    """Start, configure before the first BC0 and enable at enable_cycle (None leaves it disabled)."""
     env = TopEnv(dut, name, seed=scenario.rng.randrange(1 << 30))
     env.budget = scenario.cycles
+    env.model_options = dict(model_options or {})
     await env.start(scenario)
     await env.configure(scenario.orbit_len, scenario.latency, scenario.window, scenario.offset,
                         scenario.late_margin, extra)
     if env.cycle >= scenario.bc0_cycle:
         raise TestFailure(f"{name}: configuration ran to cycle {env.cycle}, past the first BC0")
-    await env.enable(at_cycle=enable_cycle)
+    if enable_cycle is not None:
+        await env.enable(at_cycle=enable_cycle)
     return env
 
 
@@ -239,7 +241,8 @@ async def test_reset_in_mid_traffic_and_first_cycle_access(dut):
     await env.enable(at_cycle=enable_cycle)
     await env.finish(expect_lossless=True, final=False)
 
-    env.request_first_access("write", ADDR["LATENCY"], 37)
+    # unaligned, to show that the low two address bits are ignored
+    env.request_first_access("write", ADDR["LATENCY"] + 2, 37)
     await env.reset(3)
     env.budget = 400
     access, _, resp = await env.first_access_response()
@@ -348,7 +351,7 @@ async def test_stalled_port_with_triggers_arriving(dut):
     stall_xings = knob("AKT_STALL_XINGS", ring_depth + 40)
     stall_start = 1400
     stall_end = stall_start + 10 * stall_xings
-    cycles = stall_end + 3000
+    cycles = stall_end + 3600
     scenario = Scenario(links, cycles, seed_of(11), orbit_len=4000, latency=latency)
     enable_cycle = scenario.bc0_cycle + 20
     held_xing = scenario.xing_at(stall_start + 10) - scenario.latency
@@ -370,6 +373,9 @@ async def test_stalled_port_with_triggers_arriving(dut):
         env.problems.append("busy never rose while the physics port was stalled")
     elif first_busy > storage_stop:
         env.problems.append(f"busy rose in cycle {first_busy}, after storage stops near cycle {storage_stop}")
+    # let the collector catch up and the queues drain before the disable, so that few hits are left
+    # in a queue when the drain ends
+    await env.wait_until_cycle(stall_end + 2400)
     await env.finish()
 
 
@@ -401,10 +407,11 @@ async def test_late_margin_24_with_silent_link(dut):
 
 @cocotb.test()
 async def test_accept_after_long_backpressure_expires(dut):
-    """An accept that waits while cmd_tready is low for ORBIT_LEN - LATENCY strobes is expired, the others are not."""
+    """An accept that waits while cmd_tready is low for ORBIT_LEN - LATENCY strobes is expired, the others are not,
+    and so is one held across a disable and the next enable."""
     links = len(dut.link_valid)
     max_trig = knob("AKT_MAX_TRIG", 16)
-    scenario = Scenario(links, 4200, seed_of(15), orbit_len=100, latency=20, late_margin=4, max_delay=3)
+    scenario = Scenario(links, 5000, seed_of(15), orbit_len=100, latency=20, late_margin=4, max_delay=3)
     enable_cycle = scenario.bc0_cycle + 20
     start = scenario.trigger_start(enable_cycle)
     stall_start = start + 20
@@ -415,9 +422,25 @@ async def test_accept_after_long_backpressure_expires(dut):
     # one taken just after the stall, well inside the limit
     scenario.accept(stall_end + 200, scenario.xing_at(stall_end + 200) - scenario.latency, SPY)
     scenario.backpressure(ready_probability=0.9, phys_stalls=[(stall_start, stall_end)])
-    scenario.build(hits_until_cycle=stall_end + 400)
+    scenario.build(hits_until_cycle=4000)
     env = await configured(dut, "accept_after_long_backpressure_expires", scenario, enable_cycle)
+    await env.wait_fragments()
+    await env.disable_and_drain()
+
+    # the count of strobes with cmd_tready low runs on while the block is disabled
+    held = env.cycle + 10
+    env.add_commands([(held, command_word(0x5A5A, scenario.bcid(scenario.xing_at(held) - 2), PHYS))])
+    await env.wait_until_cycle(held + 10 * (scenario.orbit_len - scenario.latency + 8))
+    await env.enable()
+    await env.wait_cycles(300)
+    later = env.cycle
+    env.add_commands([(later, command_word(0x5A5B, scenario.bcid(scenario.xing_at(later) - scenario.latency),
+                                           SPY))])
     await env.finish()
+    taken = [word for _, word in env.epoch.transfers]
+    if len(taken) < max_trig + 4:
+        env.problems.append(f"only {len(taken)} commands were taken")
+    env.raise_problems()
 
 
 @cocotb.test()
@@ -515,6 +538,26 @@ async def test_register_map_rules(dut):
         if seen != value:
             env.problems.append(f"{name} reads {seen} after a write of {value}")
 
+    # the low two address bits are ignored (a read of the upper bytes puts the unaligned address on
+    # araddr), and a bit outside a register's fields is refused
+    for name, value in (("WINDOW", 0x103), ("BUF_BUSY_LEVEL", 2048 * links)):
+        for offset in (1, 2, 3):
+            seen = await env.read_bytes(ADDR[name] + offset, 4 - offset)
+            if seen != value >> (8 * offset):
+                env.problems.append(f"a read at {ADDR[name] + offset:#05x} gave bytes {seen:#x}, {name} holds "
+                                    f"{value:#x}")
+    outside = [("WINDOW", 0x113), ("WINDOW", 0x1103), ("CTRL", 0x4), ("SPY_WEIGHT", 1 << 31)]
+    if links < 32:
+        outside.append(("RESYNC", 1 << links))
+    for name, value in outside:
+        await env.write(name, value, expect=SLVERR)
+    seen = await env.read("WINDOW")
+    if seen != 0x103:
+        env.problems.append(f"WINDOW reads {seen:#x} after refused writes")
+    seen = await env.read(0x200 + 28, expect_resp=SLVERR)
+    if seen:
+        env.problems.append(f"unmapped link counter 7 read returned {seen:#x} with SLVERR")
+
     # each inconsistent set is refused at enable and leaves the block idle
     retention_limit = ring_depth - 8
     inconsistent = (
@@ -540,6 +583,24 @@ async def test_register_map_rules(dut):
     await env.write("CTRL", 1, expect=OKAY)
     if not await env.read("CTRL") & 1:
         env.problems.append("CTRL.ENABLE reads 0 while enabled")
+
+    # a counter read shows events up to two cycles before it, and a refused write clears nothing
+    env.add_commands([(env.cycle, command_word(0x77, 5, PHYS, opcode=2))])
+    await env.wait_for(lambda: env.epoch.transfers, "the unknown command", poll=1)
+    await env.wait_until_cycle(env.epoch.transfers[-1][0] + 3)
+    unknown = global_counter_addr("CMD_UNKNOWN")
+    seen = await env.read(unknown)
+    if seen != 1:
+        env.problems.append(f"CMD_UNKNOWN reads {seen} three cycles after an unknown command")
+    await env.write("CTRL", 0x7, expect=SLVERR)
+    await env.write("CTRL", 0x3, strb_bytes=2, expect=SLVERR)
+    seen = await env.read(unknown)
+    if seen != 1:
+        env.problems.append(f"CMD_UNKNOWN reads {seen} after refused writes of COUNTER_CLEAR")
+    await env.write("CTRL", 0x3, expect=OKAY)
+    seen = await env.read(unknown)
+    if seen != 0:
+        env.problems.append(f"CMD_UNKNOWN reads {seen} after COUNTER_CLEAR")
     await env.finish()
 
 

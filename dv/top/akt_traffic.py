@@ -122,6 +122,23 @@ class Stimulus:
     def records(self):
         return sorted(self.words, key=lambda word: (word[0], word[1]))
 
+    def clear_link(self, link):
+        """Remove every word of one link."""
+        bit = 1 << link
+        mask = ~(0xFFFFFFFF << (32 * link))
+        kept = []
+        for word in self.words:
+            if word[1] != link:
+                kept.append(word)
+                continue
+            cycle = word[0]
+            self.valid[cycle] &= ~bit
+            self.header[cycle] &= ~bit
+            self.error[cycle] &= ~bit
+            self.data[cycle] &= mask
+        self.words = kept
+        self.sent_hits[link] = 0
+
 
 def build_strobes(stimulus, timeline, bc0_mode="orbit", extra_bc0=(), strobe_from=0):
     xing = 1
@@ -198,6 +215,60 @@ class TriggerPlan:
 
     def sort(self):
         self.items.sort(key=lambda item: item[0])
+
+
+def add_babbler(stimulus, timeline, link, rng, first_cycle, last_cycle, bad_probability=0.15):
+    """A link at full rate that jumps to random recent crossings and sends random far-off headers.
+
+    Each crossing starts with a header for one of the five latest crossings, always after the one
+    before it, and some of the later words are headers from 40 to 250 crossings back, which
+    unlock the link. The fresh headers stay clear of h and NOW, so that every lock is decided
+    away from the bounds.
+    """
+    cycle = first_cycle
+    toggle = 0
+    last_target = None
+    last_now = None
+    sequence = 0
+    while cycle < min(last_cycle, stimulus.cycles):
+        now = timeline.now_at(cycle)
+        if now != last_now:
+            low = now - rng.randint(0, 4)
+            target = max(low, last_target + 1) if last_target is not None else low
+            if target > now:
+                target = now
+            if last_target is None or target > last_target:
+                stimulus.add_word(cycle, link, 1, 0, (rng.getrandbits(24) << 8) | (timeline.bcid(target) & 0xFF))
+                last_target = target
+                last_now = now
+                cycle += 2 + toggle
+                toggle ^= 1
+                continue
+        if rng.random() < bad_probability:
+            back = rng.randint(40, 250)
+            stimulus.add_word(cycle, link, 1, 0, (rng.getrandbits(24) << 8) | (timeline.bcid(now - back) & 0xFF))
+        else:
+            stimulus.add_word(cycle, link, 0, 0, hit_word(link, last_target or 0, sequence, rng.getrandbits(9)))
+            stimulus.sent_hits[link] += 1
+            sequence = (sequence + 1) & 0x3FF
+        cycle += 2 + toggle
+        toggle ^= 1
+
+
+def add_wild_babbler(stimulus, timeline, link, rng, first_cycle, last_cycle, header_probability=0.25):
+    """A link at full rate whose headers carry random low bits, in no order at all."""
+    cycle = first_cycle
+    toggle = 0
+    sequence = 0
+    while cycle < min(last_cycle, stimulus.cycles):
+        if rng.random() < header_probability:
+            stimulus.add_word(cycle, link, 1, 0, rng.getrandbits(32))
+        else:
+            stimulus.add_word(cycle, link, 0, 0, hit_word(link, timeline.now_at(cycle), sequence, rng.getrandbits(9)))
+            stimulus.sent_hits[link] += 1
+            sequence = (sequence + 1) & 0x3FF
+        cycle += 2 + toggle
+        toggle ^= 1
 
 
 def poisson_triggers(plan, timeline, rng, first_cycle, last_cycle, mean_spacing, latency, spy_fraction=0.25,

@@ -1,5 +1,6 @@
 """Top-level tests for a short ring, where a stalled port fills it quickly."""
 
+from akt_top_drop_tests import test_spy_stall_alone  # noqa: F401
 from akt_top_tests import (  # noqa: F401
     test_main_path_skew_backpressure,
     test_stalled_port_with_triggers_arriving,

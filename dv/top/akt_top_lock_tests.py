@@ -1,0 +1,336 @@
+"""Top-level tests of enable timing, the orbit counter, and link locking and closes."""
+
+import cocotb
+
+from akt_env import OKAY, PHYS, SPY, STATUS_LOADED, TopEnv
+from akt_regs import ADDR
+from akt_scenario import Scenario
+from akt_top_tests import configured, seed_of
+from akt_traffic import hit_word
+
+
+def triggers_around(scenario, xings, cycle_after=3, classes=(PHYS, SPY)):
+    """One accept for each crossing, sent LATENCY crossings after it."""
+    for index, xing in enumerate(xings):
+        scenario.accept(scenario.cycle_of(xing + scenario.latency) + cycle_after, xing,
+                        classes[index % len(classes)])
+
+
+async def read_horizon_every(env, cycles, until):
+    while env.cycle < until:
+        await env.read("HORIZON")
+        await env.wait_cycles(cycles)
+
+
+@cocotb.test()
+async def test_enable_and_disable_take_effect_at_bvalid(dut):
+    """Hits in every cycle around an enable and a disable: taken from B + 1 after the enable, up to B - 1 before the
+    disable."""
+    links = len(dut.link_valid)
+    scenario = Scenario(links, 5200, seed_of(21), orbit_len=300, latency=40)
+    enable_cycle = scenario.bc0_cycle + 40
+    disable_cycle = 2600
+    link = 0
+    plan = scenario.plans[link]
+    plan.delay = 0
+
+    # every cycle from 12 before the enable write to 30 after it, and the same around the disable
+    enable_xing = scenario.xing_at(enable_cycle)
+    plan.silence(enable_xing - 3, enable_xing + 4)
+    for cycle in range(enable_cycle - 12, enable_cycle + 30):
+        plan.extra.append((cycle, 0, 0, hit_word(link, enable_xing, cycle - enable_cycle + 12)))
+    disable_xing = scenario.xing_at(disable_cycle)
+    plan.silence(disable_xing + 1, disable_xing + 5)
+    plan.hit_counts[disable_xing] = 0
+    for cycle in range(scenario.cycle_of(disable_xing) + 6, disable_cycle + 30):
+        plan.extra.append((cycle, 0, 0, hit_word(link, disable_xing, cycle % 1000)))
+
+    # an accept offered before the enable must wait for B + 1
+    scenario.accept(enable_cycle - 30, enable_xing - 50, PHYS)
+    scenario.poisson(scenario.trigger_start(enable_cycle), disable_cycle - 200, mean_spacing=250)
+    for offset in (-2, -1):
+        scenario.accept(disable_cycle - 15 + offset, disable_xing + offset, SPY if offset % 2 else PHYS)
+    scenario.backpressure(ready_probability=1.0)
+    scenario.build(hits_until_cycle=4000)
+    env = await configured(dut, "enable_and_disable_take_effect_at_bvalid", scenario, None)
+
+    env.watch_ready = True
+    await env.enable(at_cycle=enable_cycle)
+    await env.wait_until_cycle(disable_cycle)
+    await env.write("CTRL", 0, expect=OKAY)
+    await env.wait_cycles(20)
+    env.watch_ready = False
+    ready = env.epoch.ready_cycles
+    writes = [write for write in env.epoch.record.writes if write[1] == ADDR["CTRL"]]
+    for (_, _, data, _, b_cycle) in writes:
+        seen = [value for cycle, value in ready if cycle == b_cycle]
+        if not seen or seen[0]:
+            env.problems.append(f"cmd_tready {seen} in cycle B {b_cycle} of the CTRL write of {data}")
+        if data == 0:
+            high = [cycle for cycle, value in ready if cycle >= b_cycle and value]
+            if high:
+                env.problems.append(f"cmd_tready high in cycle {high[0]}, after the disable's B {b_cycle}")
+    first = env.epoch.transfers[0][0] if env.epoch.transfers else None
+    if first is None or first > writes[0][4] + 40:
+        env.problems.append(f"the accept offered before the enable was taken in cycle {first}, "
+                            f"B was {writes[0][4]}")
+    await env.wait_fragments()
+    status = await env.read("STATUS")
+    while status & 1 == 0:
+        await env.wait_cycles(32)
+        status = await env.read("STATUS")
+    await env.enable(at_cycle=disable_cycle + 800)
+    await env.finish(expect_lossless=[other for other in range(links) if other != link])
+
+
+@cocotb.test()
+async def test_orbit_len_written_after_first_bc0(dut):
+    """BC0 runs every orbit; ORBIT_LEN is written after the first one, so links lock and accepts hold data only after
+    the next BC0."""
+    links = len(dut.link_valid)
+    scenario = Scenario(links, 5400, seed_of(22), orbit_len=100, latency=20, late_margin=8, bc0_xing=12,
+                        max_delay=3)
+    next_bc0 = scenario.timeline.first_bc0_xing(after=13)
+    enable_cycle = scenario.bc0_cycle + 300
+    # expired: the counter is not loaded between the write and the next BC0
+    for cycle in range(enable_cycle + 100, scenario.cycle_of(next_bc0) - 20, 150):
+        xing = scenario.xing_at(cycle) - scenario.latency
+        scenario.accept(cycle, xing, PHYS if cycle % 300 else SPY)
+    scenario.poisson(scenario.cycle_of(next_bc0 + scenario.latency + 8), 4000, mean_spacing=200)
+    scenario.backpressure(ready_probability=0.8)
+    scenario.build(hits_until_cycle=4200)
+    env = TopEnv(dut, "orbit_len_written_after_first_bc0", seed=seed_of(22))
+    env.budget = scenario.cycles
+    await env.start(scenario)
+    await env.wait_until_cycle(scenario.bc0_cycle + 40)
+    status = await env.read("STATUS")
+    if not status & STATUS_LOADED:
+        env.problems.append(f"STATUS {status:#x} not LOADED after the first BC0")
+    await env.configure(scenario.orbit_len, scenario.latency, scenario.window, scenario.offset,
+                        scenario.late_margin)
+    status = await env.read("STATUS")
+    if status & STATUS_LOADED:
+        env.problems.append(f"STATUS {status:#x} still LOADED after the write to ORBIT_LEN")
+    await env.enable(at_cycle=enable_cycle)
+    await env.wait_until_cycle(scenario.cycle_of(next_bc0) - 30)
+    locked = await env.read("LOCKED")
+    if locked:
+        env.problems.append(f"LOCKED {locked:#x} before the BC0 that loads the counter")
+    await env.wait_until_cycle(scenario.cycle_of(next_bc0 + 12))
+    locked = await env.read("LOCKED")
+    if locked != (1 << links) - 1:
+        env.problems.append(f"LOCKED {locked:#x} ten crossings after the BC0 that loads the counter")
+    bcid = await env.read("BCID")
+    now_bcid = (env.cycle - scenario.cycle_of(next_bc0)) // 10
+    if not now_bcid - 2 <= bcid <= now_bcid + 1:
+        env.problems.append(f"BCID reads {bcid}, about {now_bcid} crossings after the BC0")
+    await env.finish(expect_lossless=True)
+
+
+@cocotb.test()
+async def test_relock_after_link_error_carries_dropped_count(dut):
+    """A link_error word in mid-crossing, the next header missing: both crossings close with error and truncated, the
+    first with the hits lost while unlocked."""
+    links = len(dut.link_valid)
+    scenario = Scenario(links, 4400, seed_of(23), orbit_len=300, latency=40)
+    enable_cycle = scenario.bc0_cycle + 20
+    delays = [plan.delay for plan in scenario.plans]
+    cases = []
+    for index, cycle in enumerate((1300, 2100)):
+        # a link in the middle of the skew, then the slowest
+        link = sorted(range(links), key=lambda other: delays[other])[links // 2] if index == 0 else \
+            delays.index(max(delays))
+        plan = scenario.plans[link]
+        xing = scenario.xing_at(cycle)
+        plan.hit_counts[xing] = 6
+        plan.errors[xing] = [3]
+        plan.hit_counts[xing + 1] = 3
+        plan.headers_skipped.add(xing + 1)
+        cases.append((link, xing))
+        triggers_around(scenario, [xing + offset for offset in (-1, 0, 1, 2, 3)])
+    scenario.poisson(scenario.trigger_start(enable_cycle), 3300, mean_spacing=400)
+    scenario.backpressure(ready_probability=0.8)
+    scenario.build(hits_until_cycle=3500)
+    env = await configured(dut, "relock_after_link_error_carries_dropped_count", scenario, enable_cycle)
+    await env.finish(expect_lossless=[other for other in range(links) if other not in {link for link, _ in cases}],
+                     final=False)
+    # the model gives these fragments exactly; name what a window over the error crossing must show
+    expect = env.last_expect
+    for link, xing in cases:
+        for fragment in expect.fragments[PHYS] + expect.fragments[SPY]:
+            trigger = fragment.trigger
+            if fragment.must_expire or not trigger.first <= xing <= trigger.last:
+                continue
+            part = fragment.links[link]
+            if not part.exact:
+                env.problems.append(f"link {link} crossing {xing}: the model is not certain of "
+                                    f"{trigger.describe()} ({part.note})")
+    env.raise_problems()
+
+
+@cocotb.test()
+async def test_relock_refused_on_a_closed_crossing(dut):
+    """The slowest link jumps five crossings ahead, then an order error unlocks it; headers for the crossings it
+    skipped must not relock it."""
+    links = len(dut.link_valid)
+    scenario = Scenario(links, 4400, seed_of(24), orbit_len=300, latency=40)
+    enable_cycle = scenario.bc0_cycle + 20
+    delays = [plan.delay for plan in scenario.plans]
+    link = delays.index(max(delays))
+    plan = scenario.plans[link]
+    xing = scenario.xing_at(1500)
+    plan.hit_counts[xing] = 0
+    plan.header_bits[xing] = scenario.bcid(xing + 5) & 0xFF
+    plan.header_bits[xing + 1] = scenario.bcid(xing + 40) & 0xFF
+    plan.headers_skipped.add(xing + 5)
+    for later in range(xing + 1, xing + 6):
+        plan.hit_counts[later] = 2
+    triggers_around(scenario, [xing + offset for offset in range(-1, 9)])
+    scenario.poisson(scenario.trigger_start(enable_cycle), 3300, mean_spacing=400)
+    scenario.backpressure(ready_probability=0.8)
+    scenario.build(hits_until_cycle=3500)
+    env = await configured(dut, "relock_refused_on_a_closed_crossing", scenario, enable_cycle)
+    await env.wait_until_cycle(scenario.cycle_of(xing + plan.delay + 3) + 5)
+    locked = await env.read("LOCKED")
+    if locked >> link & 1:
+        env.problems.append(f"link {link} is locked on a header for a crossing it has already closed")
+    await env.wait_until_cycle(scenario.cycle_of(xing + plan.delay + 8))
+    locked = await env.read("LOCKED")
+    if not locked >> link & 1:
+        env.problems.append(f"link {link} has not relocked on the first header after its skipped crossings")
+    await env.finish(expect_lossless=[other for other in range(links) if other != link])
+
+
+@cocotb.test()
+async def test_hits_in_the_cycle_before_a_closing_strobe(dut):
+    """A locked link stops sending headers, and its last hits come in the cycle before and the cycle of the strobe
+    whose NOW - LATE_MARGIN passes their crossing; the strobe period of 11 cycles puts that strobe at every phase."""
+    links = len(dut.link_valid)
+    margin = 4
+    period = 11
+    repeats = 16
+    scenario = Scenario(links, 5200, seed_of(25), orbit_len=300, latency=20, late_margin=margin, max_delay=1,
+                        period=period)
+    enable_cycle = scenario.bc0_cycle + 20
+    start_xing = scenario.xing_at(scenario.trigger_start(enable_cycle)) + 4
+    closes = []
+    for repeat in range(repeats):
+        link = (3 * repeat + 1) % links
+        plan = scenario.plans[link]
+        # 13 crossings of 11 cycles apart moves the strobe by 15 cycles modulo 16 each time
+        xing = start_xing + repeat * (margin + 9)
+        closing = scenario.cycle_of(xing + margin + 1)
+        plan.hit_counts[xing] = 1
+        plan.silence(xing + 1, xing + margin + 1 + plan.delay)
+        plan.extra.append((closing - 1, 0, 0, hit_word(link, xing, 5)))
+        plan.extra.append((closing, 0, 0, hit_word(link, xing, 6)))
+        closes.append((link, xing, closing))
+        triggers_around(scenario, [xing - 1, xing, xing + 1], cycle_after=5)
+    scenario.poisson(scenario.trigger_start(enable_cycle), 4200, mean_spacing=500)
+    scenario.backpressure(ready_probability=0.9)
+    scenario.build(hits_until_cycle=4400)
+    phases = sorted({closing % 16 for _, _, closing in closes})
+    env = await configured(dut, "hits_in_the_cycle_before_a_closing_strobe", scenario, enable_cycle)
+    await env.finish(final=False)
+    if len(phases) < 16:
+        env.problems.append(f"the closing strobes cover phases {phases} of 16 only")
+    # the hit before the strobe is stored, the one with it stored or late, never both
+    expect = env.last_expect
+    for link, xing, closing in closes:
+        lane_lists = [trigger.lanes[link].lists.get(xing) for trigger in expect.triggers
+                      if trigger.lanes is not None and trigger.first is not None
+                      and trigger.first <= xing <= trigger.last]
+        hit_list = next((item for item in lane_lists if item is not None), None)
+        if hit_list is None or hit_list.low_count() < 2:
+            env.problems.append(f"link {link} crossing {xing}: the model does not require the hit of cycle "
+                                f"{closing - 1} to be stored")
+    env.raise_problems()
+
+
+@cocotb.test()
+async def test_relock_of_the_slowest_link_at_every_strobe_phase(dut):
+    """The slowest link takes a link_error word and relocks on a header placed 0 to 9 cycles after a strobe; HORIZON is
+    read all along and never moves back."""
+    links = len(dut.link_valid)
+    scenario = Scenario(links, 4200, seed_of(26), orbit_len=300, latency=40)
+    enable_cycle = scenario.bc0_cycle + 20
+    delays = [plan.delay for plan in scenario.plans]
+    link = delays.index(max(delays))
+    plan = scenario.plans[link]
+    start_xing = scenario.xing_at(scenario.trigger_start(enable_cycle)) + 2
+    for phase in range(10):
+        xing = start_xing + 12 * phase
+        # light crossings before, so that no word spills into the slot of the relock header
+        for before in range(xing - 4, xing - 1):
+            plan.hit_counts[before] = 1
+        plan.hit_counts[xing - 1] = 1
+        plan.errors[xing - 1] = [2]
+        plan.headers_skipped.add(xing)
+        plan.hit_counts[xing] = 0
+        strobe = scenario.cycle_of(xing + plan.delay)
+        plan.extra.append((strobe + phase, 1, 0, scenario.bcid(xing) & 0xFF))
+        plan.extra.append((strobe + phase + 1, 0, 0, hit_word(link, xing, 0)))
+        triggers_around(scenario, [xing - 2, xing - 1, xing, xing + 1])
+    end_xing = start_xing + 12 * 10
+    scenario.poisson(scenario.trigger_start(enable_cycle), 3600, mean_spacing=500)
+    scenario.backpressure(ready_probability=0.9)
+    scenario.build(hits_until_cycle=3700)
+    env = await configured(dut, "relock_of_the_slowest_link_at_every_strobe_phase", scenario, enable_cycle)
+    await read_horizon_every(env, 3, scenario.cycle_of(end_xing + 2))
+    await env.finish(expect_lossless=[other for other in range(links) if other != link], final=False)
+    horizon_reads = sum(1 for read in env.epoch.reads if read[2] == ADDR["HORIZON"])
+    if horizon_reads < 100:
+        env.problems.append(f"only {horizon_reads} reads of HORIZON")
+    env.raise_problems()
+
+
+@cocotb.test()
+async def test_lock_refused_on_an_alias_near_now_after_enable(dut):
+    """ORBIT_LEN 260, enabled one crossing after BC0 with h at e: the late links' headers of bcids 256 to 259, whose low
+    bits match bcids 0 to 3 of the new orbit, lock nothing, and no link locks before bcid 4."""
+    links = len(dut.link_valid)
+    scenario = Scenario(links, 3600, seed_of(27), orbit_len=260, latency=40, bc0_xing=40)
+    bc0_xing = 40
+    delays = sorted(range(links), key=lambda link: scenario.plans[link].delay)
+    for link, delay in zip(delays[-4:], (5, 6, 7, 8)):
+        scenario.plans[link].delay = delay
+    triggers_around(scenario, [bc0_xing + offset for offset in range(1, 9)])
+    scenario.poisson(scenario.cycle_of(bc0_xing + scenario.latency + 10), 2800, mean_spacing=300)
+    scenario.backpressure(ready_probability=0.9)
+    scenario.build(hits_until_cycle=3000)
+    env = await configured(dut, "lock_refused_on_an_alias_near_now_after_enable", scenario, None)
+    await env.enable(at_cycle=scenario.cycle_of(bc0_xing) + 2)
+    if env.epoch.enable_xings[-1] != bc0_xing + 1:
+        env.problems.append(f"the enable crossing is {env.epoch.enable_xings[-1]}, the test needs bcid 1 "
+                            f"({bc0_xing + 1})")
+    await env.wait_until_cycle(scenario.cycle_of(bc0_xing + 3) + 5)
+    locked = await env.read("LOCKED")
+    if locked:
+        env.problems.append(f"LOCKED {locked:#x} before any header of bcid 4 or later")
+    await env.finish(expect_lossless=True)
+
+
+@cocotb.test()
+async def test_unlocked_hits_with_crossings_closed_by_h(dut):
+    """A link_error word, then twenty crossings of hits with no header: h closes the first crossings with the error
+    flag alone, and the relock closes the rest with error and truncated, the first of them carrying every hit
+    dropped while unlocked."""
+    links = len(dut.link_valid)
+    # a window of one crossing shows each list on its own
+    scenario = Scenario(links, 4000, seed_of(28), orbit_len=300, latency=40, window=1, offset=0)
+    enable_cycle = scenario.bc0_cycle + 20
+    delays = [plan.delay for plan in scenario.plans]
+    link = sorted(range(links), key=lambda other: delays[other])[links // 3]
+    plan = scenario.plans[link]
+    xing = scenario.xing_at(1400)
+    plan.hit_counts[xing] = 4
+    plan.errors[xing] = [3]
+    for later in range(xing + 1, xing + 20):
+        plan.headers_skipped.add(later)
+        plan.hit_counts[later] = 2
+    triggers_around(scenario, [xing + offset for offset in range(-1, 22)])
+    scenario.poisson(scenario.trigger_start(enable_cycle), 3000, mean_spacing=500)
+    scenario.backpressure(ready_probability=0.9)
+    scenario.build(hits_until_cycle=3200)
+    env = await configured(dut, "unlocked_hits_with_crossings_closed_by_h", scenario, enable_cycle)
+    await env.finish(expect_lossless=[other for other in range(links) if other != link])

@@ -1,0 +1,143 @@
+"""Long top-level runs that measure the targets: isolation from a babbling link, and fair sharing."""
+
+import random
+
+import cocotb
+
+from akt_env import TestFailure
+from akt_regs import link_counter_addr
+from akt_scenario import Scenario
+from akt_top_tests import configured, knob, seed_of
+from akt_traffic import add_babbler, add_wild_babbler
+
+BABBLER = 5
+
+
+def lossless_scenario(links, cycles):
+    """The lossless run: 75 % load, up to 8 crossings of skew, latency 400, window 3, accepts at 1 MHz."""
+    scenario = Scenario(links, cycles + 9000, seed_of(13), orbit_len=3564, latency=400, bc0_xing=12)
+    enable_cycle = scenario.bc0_cycle + 20
+    scenario.poisson(scenario.trigger_start(enable_cycle, margin=2), enable_cycle + cycles, mean_spacing=400,
+                     spy_fraction=0.25, spread=0)
+    scenario.build(hits_until_cycle=enable_cycle + cycles + 600)
+    return scenario, enable_cycle
+
+
+def write_measure(env, line):
+    with open(env.report_dir / "readout_report.txt", "a") as report:
+        report.write(line + "\n")
+    env.log.info("%s", line)
+
+
+@cocotb.test()
+async def test_isolation_babbling_link(dut):
+    """The lossless run, then the same twice with one link babbling at full rate on random crossings: the others
+    lose nothing and their readout p99.9 rises at most 10 %."""
+    links = len(dut.link_valid)
+    cycles = knob("AKT_LONG_CYCLES", 100000)
+    scenario, enable_cycle = lossless_scenario(links, cycles)
+    env = await configured(dut, "isolation_baseline", scenario, enable_cycle)
+    await env.finish(expect_lossless=True, final=False)
+    baseline = env.last_report["readout"]
+
+    babbled, enable_cycle = lossless_scenario(links, cycles)
+    babbled.stimulus.clear_link(BABBLER)
+    add_babbler(babbled.stimulus, babbled.timeline, BABBLER, random.Random(seed_of(14)), enable_cycle + 400,
+                enable_cycle + cycles + 600)
+    env.name = "isolation_babbling_link"
+    env.unchecked_invariants = {BABBLER}
+    env.budget = 0
+    await env.reset(4, babbled)
+    env.budget = babbled.cycles
+    await env.configure(babbled.orbit_len, babbled.latency, babbled.window, babbled.offset, babbled.late_margin)
+    await env.enable(at_cycle=enable_cycle)
+    others = [link for link in range(links) if link != BABBLER]
+    await env.finish(expect_lossless=others, final=False)
+    report(env, "recent crossings", baseline)
+
+    # the same once more, with headers of random low bits in no order, which the model follows
+    # only until the first lock decided at a bound
+    wild, enable_cycle = lossless_scenario(links, cycles)
+    wild.stimulus.clear_link(BABBLER)
+    add_wild_babbler(wild.stimulus, wild.timeline, BABBLER, random.Random(seed_of(15)), enable_cycle + 400,
+                     enable_cycle + cycles + 600)
+    env.name = "isolation_wild_babbling_link"
+    env.model_options = {"wild_links": {BABBLER}}
+    env.budget = 0
+    await env.reset(4, wild)
+    env.budget = wild.cycles
+    await env.configure(wild.orbit_len, wild.latency, wild.window, wild.offset, wild.late_margin)
+    await env.enable(at_cycle=enable_cycle)
+    await env.finish(expect_lossless=others, final=False)
+    report(env, "random low bits", baseline)
+    env.raise_problems()
+
+
+def report(env, kind, baseline):
+    babbling = env.last_report["readout"]
+    counters = env.last_counters[1][BABBLER]
+    rise = babbling["p99.9"] / baseline["p99.9"] - 1
+    write_measure(env, f"isolation ({kind}): readout p99.9 {baseline['p99.9']} cycles without and "
+                       f"{babbling['p99.9']} with link {BABBLER} babbling ({100 * rise:+.1f} %, target at most "
+                       f"+10 %); babbling link: {counters['HITS_STORED']} stored, {counters['UNLOCKED_DROPS']} "
+                       f"unlocked drops, {counters['ERRORS']} errors, {counters['QUOTA_DROPS']} quota drops, "
+                       f"{counters['LATE_HITS']} late; model lost track of links {env.last_expect.diverged}")
+    if counters["ERRORS"] < 100 or counters["HITS_STORED"] < 200 or counters["UNLOCKED_DROPS"] < 1000:
+        env.problems.append(f"link {BABBLER} did not babble as planned ({kind}): {counters}")
+    if rise > 0.10:
+        env.problems.append(f"readout p99.9 rose by {100 * rise:.1f} % with a babbling link ({kind}), "
+                            f"the target is 10 %")
+
+
+@cocotb.test()
+async def test_fair_sharing_pool_exhausted(dut):
+    """Every link at full rate with retention 919 on the 1024-crossing ring, so the shared pool runs out; each link's
+    stored hits over the exhausted span within 5 % of every other's."""
+    links = len(dut.link_valid)
+    ring_depth = knob("AKT_RING_DEPTH", 1024)
+    late_margin = 16
+    latency = ring_depth - 8 - late_margin - 3 - 97
+    cycles = knob("AKT_FAIR_CYCLES", 30000)
+    scenario = Scenario(links, cycles, seed_of(41), orbit_len=3564, latency=latency, gap_probability=0.0)
+    for plan in scenario.plans:
+        plan.fixed_hits = 3
+    enable_cycle = scenario.bc0_cycle + 20
+    scenario.poisson(scenario.cycle_of(scenario.xing_at(enable_cycle) + latency + 8), cycles - 1500,
+                     mean_spacing=400, spy_fraction=0.25, spread=0)
+    scenario.build(hits_until_cycle=cycles - 1200)
+    retention = scenario.retention
+    per_bank = 3 * retention / links
+    if per_bank <= 128:
+        raise TestFailure(f"retention {retention} holds {per_bank:.0f} cells of each link per bank, "
+                          f"which leaves the pool unexhausted")
+    env = await configured(dut, "fair_sharing_pool_exhausted", scenario, enable_cycle)
+
+    async def snapshot():
+        values = []
+        for link in range(links):
+            values.append((await env.read(link_counter_addr(link, "HITS_STORED")),
+                           await env.read(link_counter_addr(link, "QUOTA_DROPS"))))
+        return values
+
+    # the pool is full after about 2048 / 3 crossings; measure well past that
+    first_cycle = enable_cycle + 10 * (2048 // 3 + 300)
+    last_cycle = cycles - 1500
+    await env.wait_until_cycle(first_cycle)
+    before = await snapshot()
+    await env.wait_until_cycle(last_cycle)
+    after = await snapshot()
+    await env.finish(final=False)
+
+    stored = [after[link][0] - before[link][0] for link in range(links)]
+    dropped = [after[link][1] - before[link][1] for link in range(links)]
+    spread = max(stored) / min(stored) - 1 if min(stored) else float("inf")
+    write_measure(env, f"fair sharing: cycles {first_cycle} to {last_cycle}, retention {retention}, stored hits "
+                       f"per link {min(stored)} to {max(stored)} (spread {100 * spread:.2f} %, target within 5 %), "
+                       f"quota drops per link {min(dropped)} to {max(dropped)}")
+    if min(dropped) == 0:
+        env.problems.append(f"a link had no quota drop in the measured span, so the pool was not exhausted: "
+                            f"{dropped}")
+    if spread > 0.05:
+        env.problems.append(f"stored hits per link range from {min(stored)} to {max(stored)}, "
+                            f"{100 * spread:.2f} % apart, the target is 5 %")
+    env.raise_problems()
