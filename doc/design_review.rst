@@ -31,7 +31,7 @@ and is listed among the known issues in the README.
        leaks a list or files hits under a later crossing.
      - high
      - A link relocks only on a crossing after every crossing it has closed.
-     - No test yet
+     - ``test_relock_refused_on_a_closed_crossing`` (top)
    * - 3
      - Pin counts alias across laps while a stalled port holds the collector,
        and a later trigger waits for a crossing the ring guard never lets in.
@@ -63,13 +63,13 @@ and is listed among the known issues in the README.
      - high
      - The registered h only moves forward, and lock, late, deskew and close
        decisions use that one value.
-     - No test yet
+     - ``test_relock_of_the_slowest_link_at_every_strobe_phase`` (top); the ingress checker's assertion that h never moves back, in every test
    * - 7
      - A stalled spy port stops physics once the collector is held.
      - medium
      - None in the architecture. The specification states the effect, and
        busy rises while a pin holds the collector past its retention.
-     - No test yet
+     - ``test_spy_stall_alone`` (top, long runs)
    * - 8
      - The 2048 x 11 link RAM has no macro with two ports.
      - medium
@@ -95,7 +95,7 @@ and is listed among the known issues in the README.
      - high
      - The ingress decides every close at its late-check stage with the same
        h and passes it in order with the words.
-     - No test yet
+     - ``test_hits_in_the_cycle_before_a_closing_strobe`` (top)
    * - 12
      - Per-list truncation breaks the prefix rule across a window.
      - medium
@@ -114,7 +114,7 @@ and is listed among the known issues in the README.
      - high
      - While ENABLE is clear every BC0 reloads bcid 0, and a write to
        ORBIT_LEN clears LOADED until the next BC0.
-     - ``test_bc0_and_enable_at_any_orbit_phase`` (top)
+     - ``test_orbit_len_written_after_first_bc0`` (top)
    * - 15
      - Hits lost between an unlock and a quick relock show as a clean empty
        crossing.
@@ -122,7 +122,7 @@ and is listed among the known issues in the README.
      - On relock every crossing the link had not closed below the locking
        crossing is closed with the error and truncated flags, and the first
        takes the count of hits dropped while unlocked.
-     - ``test_link_relock_while_others_run`` (top)
+     - ``test_link_relock_while_others_run``, ``test_relock_after_link_error_carries_dropped_count`` (top)
    * - 16
      - A long stall of a port needs unbounded storage for close records, or
        loses them.
@@ -152,7 +152,7 @@ and is listed among the known issues in the README.
      - high
      - A link does not lock on a header whose low bits match two crossings
        between h and NOW.
-     - ``test_lock_refused_while_header_bits_are_ambiguous`` (top)
+     - ``test_lock_refused_while_header_bits_are_ambiguous``, ``test_lock_refused_on_an_alias_near_now_after_enable`` (top); ``test_stale_header_short_wrap`` (ingress unit)
    * - 20
      - The collector has committed g and is still freeing it when a trigger
        with first crossing g is admitted. The same-cycle rule does not expire
