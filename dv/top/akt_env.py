@@ -104,6 +104,12 @@ class TopEnv:
         for logger in ("cocotb.akt_top.s_axil", "cocotb.akt_top.phys", "cocotb.akt_top.spy", "cocotb.akt_top"):
             logging.getLogger(logger).setLevel(logging.WARNING)
 
+    def rename(self, name):
+        """Name the next epoch's checks and reports."""
+        self.name = name
+        self.log = logging.getLogger(f"cocotb.tb.{name}")
+        self.log.setLevel(logging.INFO)
+
     # Clock, reset and the cycle loop
     async def start(self, scenario=None, reset_cycles=4):
         self.next_stimulus = scenario.parts() if scenario is not None else None

@@ -44,7 +44,7 @@ async def test_isolation_babbling_link(dut):
     babbled.stimulus.clear_link(BABBLER)
     add_babbler(babbled.stimulus, babbled.timeline, BABBLER, random.Random(seed_of(14)), enable_cycle + 400,
                 enable_cycle + cycles + 600)
-    env.name = "isolation_babbling_link"
+    env.rename("isolation_babbling_link")
     env.unchecked_invariants = {BABBLER}
     env.budget = 0
     await env.reset(4, babbled)
@@ -53,7 +53,7 @@ async def test_isolation_babbling_link(dut):
     await env.enable(at_cycle=enable_cycle)
     others = [link for link in range(links) if link != BABBLER]
     await env.finish(expect_lossless=others, final=False)
-    report(env, "recent crossings", baseline)
+    report(env, "recent crossings", baseline, cycles)
 
     # the same once more, with headers of random low bits in no order, which the model follows
     # only until the first lock decided at a bound
@@ -61,7 +61,7 @@ async def test_isolation_babbling_link(dut):
     wild.stimulus.clear_link(BABBLER)
     add_wild_babbler(wild.stimulus, wild.timeline, BABBLER, random.Random(seed_of(15)), enable_cycle + 400,
                      enable_cycle + cycles + 600)
-    env.name = "isolation_wild_babbling_link"
+    env.rename("isolation_wild_babbling_link")
     env.model_options = {"wild_links": {BABBLER}}
     env.budget = 0
     await env.reset(4, wild)
@@ -69,20 +69,24 @@ async def test_isolation_babbling_link(dut):
     await env.configure(wild.orbit_len, wild.latency, wild.window, wild.offset, wild.late_margin)
     await env.enable(at_cycle=enable_cycle)
     await env.finish(expect_lossless=others, final=False)
-    report(env, "random low bits", baseline)
+    report(env, "random low bits", baseline, cycles)
     env.raise_problems()
 
 
-def report(env, kind, baseline):
+def report(env, kind, baseline, cycles):
     babbling = env.last_report["readout"]
     counters = env.last_counters[1][BABBLER]
+    if not baseline.get("count") or not babbling.get("count"):
+        env.problems.append(f"no readout time to compare ({kind}): {baseline}, {babbling}")
+        return
     rise = babbling["p99.9"] / baseline["p99.9"] - 1
     write_measure(env, f"isolation ({kind}): readout p99.9 {baseline['p99.9']} cycles without and "
                        f"{babbling['p99.9']} with link {BABBLER} babbling ({100 * rise:+.1f} %, target at most "
                        f"+10 %); babbling link: {counters['HITS_STORED']} stored, {counters['UNLOCKED_DROPS']} "
                        f"unlocked drops, {counters['ERRORS']} errors, {counters['QUOTA_DROPS']} quota drops, "
                        f"{counters['LATE_HITS']} late; model lost track of links {env.last_expect.diverged}")
-    if counters["ERRORS"] < 100 or counters["HITS_STORED"] < 200 or counters["UNLOCKED_DROPS"] < 1000:
+    if (counters["ERRORS"] < cycles // 1000 or counters["HITS_STORED"] < cycles // 500
+            or counters["UNLOCKED_DROPS"] < cycles // 100):
         env.problems.append(f"link {BABBLER} did not babble as planned ({kind}): {counters}")
     if rise > 0.10:
         env.problems.append(f"readout p99.9 rose by {100 * rise:.1f} % with a babbling link ({kind}), "
