@@ -9,16 +9,13 @@ import shutil
 import subprocess
 import sys
 import time
-import xml.etree.ElementTree as ElementTree
 
 from coverage_report import list_files
 
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
+from cocotb_results import cocotb_config, cocotb_environment, judge, read_results  # noqa: E402
+
 VERILATOR = os.environ.get("VERILATOR", "verilator")
-
-
-def cocotb_config(*args):
-    return subprocess.run([sys.executable, "-m", "cocotb_tools.config", *args], check=True,
-                          capture_output=True, text=True).stdout.strip()
 
 
 def top_defaults(top, filelists, sources):
@@ -141,12 +138,6 @@ def main():
         if stale.exists():
             stale.unlink()
 
-    def judge(names_failed, passed, reason=None):
-        if reason:
-            print(f"{args.module}: {reason}")
-        print(f"{args.module}: {passed} passed, {len(names_failed)} failed")
-        return 0 if not names_failed else 1
-
     # Runs of one parameter set share a model, so a value that repeats the
     # default is dropped
     defaults = top_defaults(args.top, args.filelists, args.source)
@@ -158,23 +149,11 @@ def main():
     with open(models / (model.name + ".lock"), "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         if not build_model(args, model):
-            return judge(["*"], 0, f"model {model.name} did not build")
+            return judge(args.module, ["*"], 0, f"model {model.name} did not build")
     shutil.copyfile(model / "baseline.dat", build / "baseline.dat")
 
-    env = dict(os.environ)
-    env["COCOTB_TEST_MODULES"] = args.module
-    env["COCOTB_TOPLEVEL"] = args.top
-    env["COCOTB_RANDOM_SEED"] = str(args.seed)
-    env["COCOTB_RESULTS_FILE"] = str(results)
+    env = cocotb_environment(args, results)
     env["COCOTB_TRUST_INERTIAL_WRITES"] = "1"
-    env["PYGPI_PYTHON_BIN"] = cocotb_config("--python-bin")
-    env["GPI_USERS"] = cocotb_config("--libpython") + ";" + cocotb_config("--pygpi-entry-point")
-    paths = [str(pathlib.Path(d).resolve()) for d in args.module_dir]
-    if env.get("PYTHONPATH"):
-        paths.append(env["PYTHONPATH"])
-    env["PYTHONPATH"] = os.pathsep.join(paths)
-    if args.testcase:
-        env["COCOTB_TEST_FILTER"] = args.testcase
 
     # Start from zero even where the run asks for a random start. Random
     # start values in this model include the clock, the reset and the edge
@@ -193,35 +172,17 @@ def main():
     try:
         run = subprocess.run(command, cwd=build, env=env, timeout=args.timeout)
     except subprocess.TimeoutExpired:
-        return judge(["*"], 0, f"wall-clock time-out after {args.timeout} s")
+        return judge(args.module, ["*"], 0, f"wall-clock time-out after {args.timeout} s")
     print(f"{args.module}: ran {time.monotonic() - start:.0f} s")
 
-    if not results.exists():
-        return judge(["*"], 0, f"model exited {run.returncode} without results")
-
-    passed = 0
-    failed = []
-    for case in ElementTree.parse(results).getroot().iter("testcase"):
-        name = case.get("name")
-        if case.find("failure") is not None or case.find("error") is not None:
-            failed.append(name)
-            print(f"FAIL {case.get('classname')}.{name}")
-        elif case.find("skipped") is not None:
-            failed.append(name)
-            print(f"SKIPPED (counted as a failure) {case.get('classname')}.{name}")
-        else:
-            passed += 1
-    if passed + len(failed) == 0:
-        return judge(["*"], 0, "no test ran")
-    if run.returncode != 0 and not failed:
-        return judge(["*"], passed, f"model exited {run.returncode}")
-    if not raw.exists():
-        return judge(["*"], passed, "no coverage file")
+    passed, failed, reason = read_results(results, run.returncode, "model")
+    if reason is None and not raw.exists():
+        failed, reason = ["*"], "no coverage file"
 
     # Only a passing run leaves coverage.dat behind
     if not failed:
         raw.rename(coverage)
-    return judge(failed, passed)
+    return judge(args.module, failed, passed, reason)
 
 
 if __name__ == "__main__":
