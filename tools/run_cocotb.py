@@ -1,16 +1,13 @@
 #!/usr/bin/env python3
 """Run one cocotb test module on the Poppy simulator and judge its results."""
 import argparse
-import os
 import pathlib
 import subprocess
 import sys
-import xml.etree.ElementTree as ElementTree
 
-
-def cocotb_config(*args):
-    return subprocess.run([sys.executable, "-m", "cocotb_tools.config", *args], check=True,
-                          capture_output=True, text=True).stdout.strip()
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "dv"))
+from cocotb_results import (cocotb_config, cocotb_environment, judge,  # noqa: E402
+                            load_known, read_results)
 
 
 def main():
@@ -41,19 +38,7 @@ def main():
     if results.exists():
         results.unlink()
 
-    env = dict(os.environ)
-    env["COCOTB_TEST_MODULES"] = args.module
-    env["COCOTB_TOPLEVEL"] = args.top
-    env["COCOTB_RANDOM_SEED"] = str(args.seed)
-    env["COCOTB_RESULTS_FILE"] = str(results)
-    env["PYGPI_PYTHON_BIN"] = cocotb_config("--python-bin")
-    env["GPI_USERS"] = cocotb_config("--libpython") + ";" + cocotb_config("--pygpi-entry-point")
-    paths = [str(pathlib.Path(d).resolve()) for d in args.module_dir]
-    if env.get("PYTHONPATH"):
-        paths.append(env["PYTHONPATH"])
-    env["PYTHONPATH"] = os.pathsep.join(paths)
-    if args.testcase:
-        env["COCOTB_TEST_FILTER"] = args.testcase
+    env = cocotb_environment(args, results)
 
     command = ["poppy", "sim", "--timescale", "1ns/1ps",
                "-vpi", cocotb_config("--lib-name-path", "vpi", "icarus"),
@@ -67,56 +52,16 @@ def main():
     if args.random_init:
         command += ["--two-state=random:" + str(args.seed), "--two-state-module", args.random_init]
 
-    known = set()
-    if args.known and args.name and pathlib.Path(args.known).exists():
-        for line in pathlib.Path(args.known).read_text().splitlines():
-            words = line.split("#")[0].split()
-            if len(words) >= 2 and words[0] == args.name:
-                known.add(words[1])
-
-    def judge(names_failed, passed, reason=None):
-        """Split failures into known ones and new ones, and print the closing lines."""
-        if reason:
-            print(f"{args.module}: {reason}")
-        new = [name for name in names_failed if name not in known and "*" not in known]
-        listed = [name for name in names_failed if name not in new]
-        for name in listed:
-            print(f"KNOWN FAILURE {args.name} {name}")
-        for name in sorted(known - set(names_failed) - {"*"}):
-            print(f"LISTED AS KNOWN BUT DID NOT FAIL {args.name} {name}")
-        if listed:
-            print(f"{args.module}: {len(listed)} known failures")
-        print(f"{args.module}: {passed} passed, {len(new)} failed")
-        return 0 if not new else 1
+    known = load_known(args.known, args.name)
 
     try:
         run = subprocess.run(command, cwd=build, env=env, timeout=args.timeout)
     except subprocess.TimeoutExpired:
-        return judge(["*"], 0, f"wall-clock time-out after {args.timeout} s")
+        return judge(args.module, ["*"], 0, f"wall-clock time-out after {args.timeout} s",
+                     known, args.name)
 
-    if not results.exists():
-        return judge(["*"], 0, f"simulator exited {run.returncode} without results")
-
-    passed = 0
-    failed = []
-    for case in ElementTree.parse(results).getroot().iter("testcase"):
-        name = case.get("name")
-        if case.find("failure") is not None or case.find("error") is not None:
-            failed.append(name)
-            print(f"FAIL {case.get('classname')}.{name}")
-        elif case.find("skipped") is not None:
-            failed.append(name)
-            print(f"SKIPPED (counted as a failure) {case.get('classname')}.{name}")
-        else:
-            passed += 1
-    if passed + len(failed) == 0:
-        return judge(["*"], 0, "no test ran")
-    if run.returncode != 0:
-        # A failed bound assertion makes the simulator exit non-zero even when
-        # every test case passed, so it counts on its own
-        print(f"{args.module}: simulator exited {run.returncode}")
-        failed.append("simulator-exit")
-    return judge(failed, passed)
+    passed, failed, reason = read_results(results, run.returncode, "simulator")
+    return judge(args.module, failed, passed, reason, known, args.name)
 
 
 if __name__ == "__main__":
