@@ -84,7 +84,11 @@ def main():
     existing = table.read_text().splitlines() if table.exists() else []
     rows = [row for row in existing if row and not row.startswith("#") and not row.startswith("id\t")]
     taken = {tuple(row.split("\t")[1:3]) for row in rows}
-    next_id = len(rows) + 1
+    # Ids of rows that left the table are never given again
+    retired = [line for line in existing if line.startswith("# Retired: ")]
+    used = [int(row.split("\t")[0][1:]) for row in rows]
+    used += [int(ident[1:]) for line in retired for ident in re.findall(r"M\d+", line)]
+    next_id = max(used, default=0) + 1
 
     pool = {"control": [], "data": []}
     for path in sorted(pathlib.Path("rtl", args.unit).glob("*.sv")):
