@@ -1,1 +1,2 @@
 akt_link_ingress_checker.sv
+akt_link_ingress_cover.sv

@@ -1,2 +1,4 @@
 akt_matcher_checker.sv
 akt_fragment_builder_checker.sv
+akt_matcher_cover.sv
+akt_fragment_builder_cover.sv

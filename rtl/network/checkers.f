@@ -1,2 +1,3 @@
 akt_switch_element_checker.sv
 akt_network_checker.sv
+akt_network_cover.sv

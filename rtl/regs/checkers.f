@@ -1,1 +1,2 @@
 akt_regs_checker.sv
+akt_regs_cover.sv

@@ -1,0 +1,100 @@
+// Cover points of the banks, on their interfaces
+module akt_banks_cover
+  import akt_pkg::*;
+#(
+    parameter int NUM_BANKS = 16
+) (
+    input logic clk,
+    input logic rst,
+
+    input logic [NUM_BANKS-1:0] net_valid,
+    input logic [NUM_BANKS-1:0] net_ready,
+
+    input logic [NUM_BANKS-1:0] acquire_valid,
+    input logic [NUM_BANKS-1:0] acquire_grant,
+
+    input logic       [NUM_BANKS-1:0] dir_valid,
+    input dir_entry_t [NUM_BANKS-1:0] dir_entry,
+
+    input logic [NUM_BANKS-1:0] walk_valid,
+    input logic [NUM_BANKS-1:0] walk_ready,
+
+    input logic [NUM_BANKS-1:0] splice_valid,
+    input logic [NUM_BANKS-1:0] splice_ready,
+
+    input logic [NUM_BANKS-1:0] stored,
+    input logic [NUM_BANKS-1:0] quota_drop
+);
+
+  logic [NUM_BANKS-1:0] walk_fire;
+  logic [NUM_BANKS-1:0] splice_fire;
+  logic [NUM_BANKS-1:0] close_empty;
+  logic [NUM_BANKS-1:0] close_flagged;
+  logic [NUM_BANKS-1:0] close_long;
+
+  assign walk_fire   = walk_valid & walk_ready;
+  assign splice_fire = splice_valid & splice_ready;
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    assign close_empty[bank] = dir_valid[bank] && dir_entry[bank].count == '0;
+    assign close_flagged[bank] = dir_valid[bank] && dir_entry[bank].flags != '0
+        && dir_entry[bank].count != '0;
+    assign close_long[bank] = dir_valid[bank] && dir_entry[bank].count > ListCountW'(8);
+  end
+
+  // Storage and quota
+  c_hit_stored :
+  cover property (@(posedge clk) disable iff (rst) stored != '0);
+
+  c_quota_drop :
+  cover property (@(posedge clk) disable iff (rst) quota_drop != '0);
+
+  c_acquire_refused :
+  cover property (@(posedge clk) disable iff (rst) (acquire_valid & ~acquire_grant) != '0);
+
+  c_net_held :
+  cover property (@(posedge clk) disable iff (rst) (net_valid & ~net_ready) != '0);
+
+  // List closes
+  c_close_empty_list :
+  cover property (@(posedge clk) disable iff (rst) close_empty != '0);
+
+  c_close_flagged_list :
+  cover property (@(posedge clk) disable iff (rst) close_flagged != '0);
+
+  c_close_long_list :
+  cover property (@(posedge clk) disable iff (rst) close_long != '0);
+
+  // Reads and frees meeting stores
+  c_walk_held :
+  cover property (@(posedge clk) disable iff (rst) (walk_valid & ~walk_ready) != '0);
+
+  c_store_with_walk :
+  cover property (@(posedge clk) disable iff (rst) (stored & walk_fire) != '0);
+
+  c_splice_held :
+  cover property (@(posedge clk) disable iff (rst) (splice_valid & ~splice_ready) != '0);
+
+  c_store_with_splice :
+  cover property (@(posedge clk) disable iff (rst) (stored & splice_fire) != '0);
+
+endmodule
+
+bind akt_banks akt_banks_cover #(
+    .NUM_BANKS(NUM_BANKS)
+) u_cover (
+    .clk          (clk),
+    .rst          (rst),
+    .net_valid    (net.valid),
+    .net_ready    (net.ready),
+    .acquire_valid(quota.acquire_valid),
+    .acquire_grant(quota.acquire_grant),
+    .dir_valid    (dir_wr.valid),
+    .dir_entry    (dir_wr.entry),
+    .walk_valid   (walk.req_valid),
+    .walk_ready   (walk.req_ready),
+    .splice_valid (splice.valid),
+    .splice_ready (splice.ready),
+    .stored       (stat.stored),
+    .quota_drop   (stat.quota_drop)
+);
