@@ -1,0 +1,663 @@
+Test plan
+=========
+
+The block is verified at the top level against the reference model. The
+top-level testbench (``dv/top``) drives every port of ``akt_top`` with cocotb,
+runs the same stimulus through the reference model (``dv/model``) and compares
+every fragment, every counter and the register reads. Each unit also has a
+testbench of its own (``dv/unit/NAME``) with a small model of that unit, which
+reaches cases the top level can only reach slowly or not at all. The
+assertions in the bound checker modules run in every test. The network's
+delivery bound is proved formally (``formal/network``), and the crossing
+lifecycle and the link-RAM pipeline are checked as Murphi models
+(``model/``).
+
+Where each set runs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set
+     - Written as
+     - Run by
+   * - Top-level tests
+     - (top), in ``dv/top/runs.txt``
+     - ``make test`` on the simulator and ``make coverage`` on Verilator
+   * - Unit tests
+     - (NAME unit), in ``dv/unit/NAME/runs.txt``
+     - ``make test``
+   * - Reference model checks
+     - (model), ``dv/model/test_*.py``
+     - ``make test``
+   * - Long runs
+     - (long), in ``dv/top/long/runs.txt``
+     - ``make test-long``, outside CI
+   * - Network proof
+     - (formal)
+     - ``make formal``
+   * - Protocol models
+     - (Murphi)
+     - ``make model``, outside CI
+
+Cover points
+------------
+
+Each unit has a cover module (``akt_*_cover``) that is bound like its checker
+and listed in the unit's ``checkers.f``. Its cover points sit on the unit's
+ports and interfaces, so they stay valid while the unit's internals change.
+The register block's points also read its write decode. A few older points
+live in the checkers themselves. Every point is a ``cover property``, which
+Verilator counts with ``--coverage-user``. We do not use covergroups, because
+Verilator records their bins but its ``get_coverage()`` returns 0.
+
+``make coverage`` fails when any cover point of ``rtl/`` is never hit, when
+this plan names a point that the model does not have, and when a point of a
+cover module is missing from this plan. It also fails below 90 % of the lines
+or 90 % of the branches of the shipped RTL (``rtl/akt.f``). Exclusions are
+kept in ``dv/coverage/exclusions.txt``, one place and its reason a line.
+
+In the tables a cover point is written as module and label. An item with no
+test says so.
+
+Features
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 40 26
+
+   * - #
+     - Feature
+     - Tests
+     - Cover points
+   * - F1
+     - Reset: ports quiet in reset, idle after it, an access in the first
+       cycle after reset is taken
+     - ``test_reset_in_mid_traffic_and_first_cycle_access`` (top);
+       ``reset_in_mid_access`` (regs unit); reset tests of every unit
+     - ``akt_regs_cover.c_address_before_data``
+   * - F2
+     - Crossing counter: NOW counts strobes, BC0 loads bcid 0, the bcid wraps
+       at ORBIT_LEN and the orbit number steps
+     - ``test_orbit_wrap_non_power_of_two``,
+       ``test_bc0_and_enable_at_any_orbit_phase`` (top);
+       ``test_counter_orbit``, ``test_orbit_wrap_3000`` (ingress unit)
+     - ``akt_link_ingress_cover.c_bc0_first_load``,
+       ``akt_link_ingress_cover.c_orbit_wrap``
+   * - F3
+     - BC0 reloads bcid 0 while ENABLE is clear; a write to ORBIT_LEN clears
+       LOADED
+     - ``test_orbit_len_written_after_first_bc0``,
+       ``test_bc0_and_enable_at_any_orbit_phase`` (top)
+     - ``akt_link_ingress_cover.c_bc0_reload_while_disabled``,
+       ``akt_link_ingress_cover.c_orbit_len_write_unloads``
+   * - F4
+     - Enable crossing e = NOW + 1 at the write's handshake, read in
+       ENABLE_XING; nothing before e is stored
+     - ``test_enable_and_disable_take_effect_at_bvalid`` (top);
+       ``enable_crossing_and_pulses``, ``enable_crossing_of_a_held_write``
+       (regs unit); ``test_enable_crossing_and_bcid_extension`` (model)
+     - ``akt_regs_cover.c_enable``
+   * - F5
+     - Link words and commands taken from B + 1 after an enable and up to
+       B - 1 before a disable
+     - ``test_enable_and_disable_take_effect_at_bvalid`` (top);
+       ``test_ctrl_takes_effect_at_bvalid``,
+       ``test_command_in_cycle_b_is_an_error`` (model)
+     - ``akt_trigger_unit_cover.c_accept_in_last_enabled_cycle``
+   * - F6
+     - Locking extension: an unlocked link locks on the latest crossing with
+       the header's low bits, not before e or h
+     - ``test_main_path_skew_backpressure`` (top);
+       ``test_lock_at_enable_with_skew`` (ingress unit)
+     - ``akt_link_ingress_cover.c_link_locks``
+   * - F7
+     - Ambiguous low bits at a non-power-of-two orbit refuse the lock
+     - ``test_lock_refused_while_header_bits_are_ambiguous``,
+       ``test_lock_refused_on_an_alias_near_now_after_enable`` (top);
+       ``test_orbit_wrap_2820_ambiguous``, ``test_stale_header_short_wrap``
+       (ingress unit)
+     - ``akt_link_ingress_cover.c_link_locks``
+   * - F8
+     - Successor extension across the orbit end; skipped crossings close as
+       empty lists
+     - ``test_orbit_wrap_non_power_of_two`` (top); ``test_orbit_wrap_3000``
+       (ingress unit)
+     - ``akt_link_ingress_cover.c_close_skips_crossings``
+   * - F9
+     - Order error: counted in ERRORS, unlocks the link
+     - ``test_link_relock_while_others_run``,
+       ``test_relock_refused_on_a_closed_crossing`` (top);
+       ``test_order_error`` (ingress unit)
+     - ``akt_link_ingress_cover.c_link_unlocks_running``
+   * - F10
+     - link_error words dropped, counted in ERRORS, unlock the link
+     - ``test_link_relock_while_others_run``,
+       ``test_relock_after_link_error_carries_dropped_count`` (top);
+       ``test_link_error_relock`` (ingress unit)
+     - ``akt_link_ingress_cover.c_link_error_word``,
+       ``akt_link_ingress_cover.c_error_on_header``
+   * - F11
+     - RESYNC unlocks a link, which relocks on a later header
+     - ``test_link_relock_while_others_run``,
+       ``test_lock_refused_while_header_bits_are_ambiguous`` (top);
+       ``test_resync_relock`` (ingress unit)
+     - ``akt_link_ingress_cover.c_resync_locked_link``,
+       ``akt_regs_cover.c_resync``
+   * - F12
+     - Unlocked links drop hits and count them in UNLOCKED_DROPS
+     - ``test_relock_after_link_error_carries_dropped_count`` (top);
+       ``test_link_error_relock`` (ingress unit)
+     - ``akt_link_ingress_cover.c_unlocked_drop``
+   * - F13
+     - Close horizon: maximum of e, NOW - LATE_MARGIN and the slowest locked
+       link; never moves back
+     - ``test_relock_of_the_slowest_link_at_every_strobe_phase``,
+       ``test_late_margin_24_with_silent_link`` (top);
+       ``test_relock_slowest_every_phase`` (ingress unit)
+     - ``akt_link_ingress_cover.c_horizon_at_margin``
+   * - F14
+     - Late close: h passes a locked link's crossing, the list gets the late
+       flag, later hits count in LATE_HITS
+     - ``test_hit_after_its_crossing_was_read_is_late`` (top);
+       ``test_late_close_and_silence`` (ingress unit)
+     - ``akt_link_ingress_checker.c_late_close``,
+       ``akt_link_ingress_cover.c_late_hit``
+   * - F15
+     - Error close: h passes a crossing that an unlocked link has not closed
+     - ``test_unlocked_hits_with_crossings_closed_by_h`` (top, a listed known
+       failure); ``test_late_close_and_silence`` (ingress unit)
+     - ``akt_link_ingress_cover.c_close_error``,
+       ``akt_link_ingress_checker.c_forced_run``
+   * - F16
+     - Relock close: the run below the locking crossing closes with error and
+       truncated, the first list carries the dropped count
+     - ``test_relock_after_link_error_carries_dropped_count`` (top);
+       ``test_link_error_relock`` (ingress unit)
+     - ``akt_link_ingress_checker.c_relock_run``,
+       ``akt_link_ingress_checker.c_run_dropped``
+   * - F17
+     - Policer: token bucket per link, drops counted in POLICE_DROPS
+     - ``test_policer_drops_counted_and_flagged`` (top);
+       ``test_policer_truncation`` (ingress unit)
+     - ``akt_link_ingress_cover.c_police_drop``,
+       ``akt_link_ingress_checker.c_police_truncated``,
+       ``akt_link_ingress_cover.c_close_truncated_with_count``
+   * - F18
+     - Queue overflow: hits dropped at a full queue, closes merged with the
+       lost flag and never lost
+     - ``test_stalled_port_with_triggers_arriving``,
+       ``test_spy_stall_alone`` (top, ring64); ``overflow_and_pending_close``
+       (queues unit)
+     - ``akt_ingress_queues_cover.c_overflow_drop``,
+       ``akt_ingress_queues_cover.c_marker_lost``,
+       ``akt_ingress_queue_checker.c_overflow``,
+       ``akt_ingress_queue_checker.c_pending_merge``,
+       ``akt_ingress_queue_checker.c_pending_replaced``
+   * - F19
+     - Deskew and markers in crossing order; steering of a queue pair
+     - Every top-level test; ``random_traffic``, ``pair_alternates``,
+       ``look_ahead``, ``latency`` (queues unit)
+     - ``akt_ingress_queues_checker.c_marker_sent``,
+       ``akt_ingress_queues_checker.c_marker_out_of_crossing_order``,
+       ``akt_ingress_queues_checker.c_pair_both``,
+       ``akt_ingress_queue_checker.c_look_ahead``,
+       ``akt_ingress_queue_checker.c_hit_past_marker``,
+       ``akt_ingress_queues_cover.c_marker_flagged``,
+       ``akt_ingress_queues_cover.c_marker_with_dropped_count``
+   * - F20
+     - Network: self-routing delivery, registered backpressure, blocked
+       counts and priority
+     - Every top-level test; all tests of the network unit; the delivery
+       bound (formal, 4x4)
+     - ``akt_network_cover.c_input_held``,
+       ``akt_ingress_queues_cover.c_net_held``,
+       ``akt_network_cover.c_output_held``,
+       ``akt_network_cover.c_blocked_count_saturated``,
+       ``akt_network_cover.c_marker_delivered``,
+       ``akt_network_checker.c_tracked_word``,
+       ``akt_switch_element_checker.c_tie``,
+       ``akt_switch_element_checker.c_saturated_contest``
+   * - F21
+     - Buffer quota: reserve, cap and shared pool per bank, drops counted in
+       QUOTA_DROPS
+     - ``test_quota_drops_counted_and_flagged`` (top); ``test_quota``,
+       ``test_shared_pool`` (bank unit)
+     - ``akt_banks_cover.c_quota_drop``,
+       ``akt_banks_cover.c_acquire_refused``
+   * - F22
+     - Truncation is sticky and stored hits are a prefix of what was sent
+     - ``test_policer_drops_counted_and_flagged``,
+       ``test_quota_drops_counted_and_flagged`` (top);
+       ``test_sticky_truncation`` (bank unit);
+       ``test_loose_link_keeps_prefix_rule`` (model)
+     - ``akt_banks_cover.c_close_flagged_list``
+   * - F23
+     - Storage in linked lists per link and crossing, list closes to the
+       directory
+     - Every top-level test; ``test_random_traffic``,
+       ``test_free_list_corners`` (bank unit)
+     - ``akt_banks_cover.c_hit_stored``,
+       ``akt_banks_cover.c_close_empty_list``,
+       ``akt_banks_cover.c_close_long_list``,
+       ``akt_banks_cover.c_net_held``
+   * - F24
+     - Collection in order once a crossing is retained, sealed and unpinned;
+       SEALED and COLLECT
+     - Every top-level test, which ends with USED_CELLS 0; ``smoke``
+       (directory unit)
+     - ``akt_banks_cover.c_splice_held``,
+       ``akt_banks_cover.c_store_with_splice``
+   * - F25
+     - Ring guard: a link's words wait until c - g < RING_DEPTH, so a long
+       stall stops storage and then resumes in order
+     - ``test_stalled_port_with_triggers_arriving``,
+       ``test_spy_stall_alone`` (top, ring64); ``frontiers_hold``,
+       ``ring_guard_hold_accounting`` (queues unit)
+     - ``akt_ingress_queues_cover.c_close_past_ring``
+   * - F26
+     - Commands: cmd_tready while enabled with fewer than MAX_TRIG in flight
+     - ``test_back_to_back_triggers_sharing_crossings`` (top, also trig2)
+     - ``akt_trigger_unit_cover.c_cmd_held_while_full``
+   * - F27
+     - Accepts of both classes, counted in ACCEPTS; unknown opcodes dropped and
+       counted in CMD_UNKNOWN
+     - ``test_main_path_skew_backpressure``, ``test_register_map_rules``
+       (top)
+     - ``akt_trigger_unit_cover.c_accept_physics``,
+       ``akt_trigger_unit_cover.c_accept_spy``,
+       ``akt_trigger_unit_cover.c_accept_counted``,
+       ``akt_trigger_unit_cover.c_cmd_unknown``
+   * - F28
+     - Bcid extension to t and the window t - OFFSET on, across the orbit end
+     - ``test_orbit_wrap_non_power_of_two`` (top);
+       ``test_enable_crossing_and_bcid_extension`` (model)
+     - ``akt_matcher_cover.c_take_window_after_trigger``
+   * - F29
+     - Expiry when the counter was not loaded
+     - ``test_bc0_and_enable_at_any_orbit_phase`` (top); ``smoke``
+       (directory unit)
+     - ``akt_trigger_unit_cover.c_accept_unloaded``
+   * - F30
+     - Expiry and command error for a bcid not below ORBIT_LEN, counted in
+       CMD_ERRORS
+     - ``smoke`` (directory unit). No top-level test
+     - ``akt_trigger_unit_cover.c_cmd_error``
+   * - F31
+     - Expiry after cmd_tready was low for ORBIT_LEN - LATENCY strobes,
+       also across a disable
+     - ``test_accept_after_long_backpressure_expires`` (top); ``smoke``,
+       ``stall_through_datapath_reset`` (directory unit)
+     - ``akt_trigger_unit_cover.c_expired``
+   * - F32
+     - Expiry when the window's first crossing was collected or is before e
+     - ``test_trigger_after_collection_expires`` (top, also ring64);
+       ``smoke`` (directory unit)
+     - ``akt_trigger_unit_cover.c_expired_at_admission``,
+       ``akt_matcher_cover.c_take_expired``
+   * - F33
+     - Pinning in trigger order when the window fits below g + RING_DEPTH;
+       a younger trigger passed by g expires at admission
+     - ``smoke`` (directory unit: pin wait, ring wait past the guard);
+       ``test_stalled_port_with_triggers_arriving`` (top)
+     - ``akt_trigger_unit_cover.c_admitted``,
+       ``akt_trigger_unit_cover.c_guard_hold``,
+       ``akt_trigger_unit_cover.c_pin_and_unpin``
+   * - F34
+     - Fragment format: header words, link words in link order, hits in
+       window and arrival order, expired fragments of four words
+     - Every top-level test; ``test_random_traffic`` (matcher unit);
+       ``test_hand_case`` (model)
+     - ``akt_matcher_cover.c_take_physics``,
+       ``akt_matcher_cover.c_take_spy``,
+       ``akt_matcher_cover.c_read_done``,
+       ``akt_matcher_cover.c_directory_held``,
+       ``akt_matcher_cover.c_walk_held``, ``akt_banks_cover.c_walk_held``,
+       ``akt_matcher_cover.c_list_longer_than_eight``,
+       ``akt_trigger_unit_cover.c_trigger_waits_for_matcher``
+   * - F35
+     - A link's part ends after its first flagged list, and at 4095 hits,
+       with the rest added to the dropped count
+     - ``test_truncation_cases``, ``test_hit_cap`` (matcher unit);
+       ``test_truncated_link_example`` (model)
+     - ``akt_matcher_cover.c_list_flagged``
+   * - F36
+     - Packing: two words a beat, tkeep 0x0F on a last beat of one word,
+       tlast, beats held while tready is low
+     - Every top-level test (the port checker); ``test_packing`` (model)
+     - ``akt_fragment_builder_cover.c_physics_last_half_beat``,
+       ``akt_fragment_builder_cover.c_physics_last_full_beat``,
+       ``akt_fragment_builder_cover.c_spy_last_half_beat``,
+       ``akt_fragment_builder_cover.c_spy_last_full_beat``,
+       ``akt_matcher_cover.c_single_word_end``,
+       ``akt_matcher_cover.c_pair_end``
+   * - F37
+     - Each port in trigger order; a stall of one port stalls only that port
+     - ``test_spy_stall_alone`` (top, ring64),
+       ``test_main_path_skew_backpressure`` (top)
+     - ``akt_fragment_builder_cover.c_physics_stalled``,
+       ``akt_fragment_builder_cover.c_spy_stalled``,
+       ``akt_fragment_builder_cover.c_spy_stalled_physics_moves``,
+       ``akt_matcher_cover.c_builder_held``
+   * - F38
+     - Spy share of the matcher set by SPY_WEIGHT
+     - ``test_spy_weight`` (matcher unit)
+     - ``akt_matcher_cover.c_both_contexts_busy``,
+       ``akt_trigger_unit_cover.c_both_classes_ready``
+   * - F39
+     - busy from triggers in flight, from used cells, and from a pin holding g
+       past its retention
+     - ``test_back_to_back_triggers_sharing_crossings``,
+       ``test_busy_from_buffer_level``,
+       ``test_stalled_port_with_triggers_arriving`` (top)
+     - ``akt_trigger_unit_cover.c_busy_triggers``,
+       ``akt_trigger_unit_cover.c_busy_cells``,
+       ``akt_trigger_unit_cover.c_busy_held``, ``akt_regs_cover.c_busy``
+   * - F40
+     - Register map: reset values, read back, read-only and reserved bits
+     - ``test_register_map_rules`` (top); ``header_offsets_and_reset_values``,
+       ``writable_fields_round_trip``, ``status_fields`` (regs unit)
+     - ``akt_regs_cover.c_write_error``, ``akt_regs_cover.c_read_error``
+   * - F41
+     - Responses in request order, a read one cycle after its address
+     - ``back_to_back_accesses``, ``random_accesses`` (regs unit)
+     - ``akt_regs_cover.c_write_response_held``,
+       ``akt_regs_cover.c_read_response_held``,
+       ``akt_regs_cover.c_data_before_address``
+   * - F42
+     - Counters: 32-bit saturating, a read shows events up to two cycles
+       before it, COUNTER_CLEAR
+     - ``test_register_map_rules`` (top); ``counters_follow_events``,
+       ``counters_saturate``, ``counter_clear_wins`` (regs unit)
+     - ``akt_regs_cover.c_counter_clear``
+   * - F43
+     - Disable drain: commands stop, triggers finish, ports stop after tlast,
+       DRAINING then IDLE
+     - ``test_disable_drains_fragments_in_flight``,
+       ``test_bc0_and_enable_at_any_orbit_phase`` (top);
+       ``test_disable_and_enable_again`` (model)
+     - ``akt_regs_cover.c_disable``, ``akt_regs_checker.c_drain``,
+       ``akt_trigger_unit_cover.c_drain_with_triggers``
+   * - F44
+     - Hits still queued when the drain ends are discarded and counted
+       nowhere
+     - No test checks the discarded words
+     - None
+   * - F45
+     - Build parameters: NUM_LINKS 4, 8 and 16, RING_DEPTH 64 to 1024,
+       MAX_TRIG 2 to 16, read in BUILD
+     - Top-level runs links16, links8, links4, ring64, ring1024 and trig2;
+       ``test_register_map_rules`` (top)
+     - ``akt_network_cover.c_every_output_moves``,
+       ``akt_ingress_queues_cover.c_net_all_ports``
+   * - F46
+     - Lossless matching and readout time at 75 % load
+     - ``test_lossless_100k_cycles_readout_time`` (long)
+     - None
+   * - F47
+     - Isolation of a babbling link and fair sharing of the pool
+     - ``test_isolation_babbling_link``, ``test_fair_sharing_pool_exhausted``
+       (long)
+     - None
+
+Error cases
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 40 26
+
+   * - #
+     - Error case
+     - Tests
+     - Cover points
+   * - E1
+     - A write without all four strobes gets SLVERR and changes nothing
+     - ``test_register_map_rules`` (top); ``error_responses`` (regs unit)
+     - ``akt_regs_cover.c_partial_strobe``
+   * - E2
+     - Out-of-range values and bits outside a register's fields get SLVERR
+     - ``test_register_map_rules`` (top); ``error_responses`` (regs unit)
+     - ``akt_regs_cover.c_value_refused``
+   * - E3
+     - Unmapped addresses and writes to read-only registers get SLVERR, an
+       unmapped read returns 0
+     - ``test_register_map_rules`` (top); ``error_responses`` (regs unit)
+     - ``akt_regs_cover.c_read_error``
+   * - E4
+     - Geometry writes while not idle get SLVERR
+     - ``test_register_map_rules``,
+       ``test_disable_drains_fragments_in_flight`` (top);
+       ``geometry_blocked_while_not_idle`` (regs unit)
+     - ``akt_regs_cover.c_geometry_while_active``
+   * - E5
+     - ENABLE with OFFSET >= WINDOW or LATENCY < WINDOW gets SLVERR
+     - ``test_register_map_rules`` (top); ``consistency_check_at_enable``
+       (regs unit)
+     - ``akt_regs_cover.c_enable_refused_order``
+   * - E6
+     - ENABLE with LATENCY + WINDOW + LATE_MARGIN > RING_DEPTH - 8 gets SLVERR
+     - ``test_register_map_rules`` (top); ``consistency_check_at_enable``
+       (regs unit)
+     - ``akt_regs_cover.c_enable_refused_retention``
+   * - E7
+     - ENABLE with ORBIT_LEN <= LATENCY + WINDOW + LATE_MARGIN gets SLVERR
+     - ``test_register_map_rules`` (top); ``consistency_check_at_enable``
+       (regs unit)
+     - ``akt_regs_cover.c_enable_refused_orbit``
+   * - E8
+     - ENABLE with the reserves above 2048 x NUM_LINKS gets SLVERR
+     - ``test_register_map_rules`` (top); ``consistency_check_at_enable``
+       (regs unit)
+     - ``akt_regs_cover.c_enable_refused_reserves``
+   * - E9
+     - ENABLE = 1 while DRAINING gets SLVERR
+     - ``test_disable_drains_fragments_in_flight`` (top)
+     - ``akt_regs_cover.c_enable_while_draining``
+   * - E10
+     - A refused CTRL write with COUNTER_CLEAR clears nothing
+     - ``test_register_map_rules`` (top)
+     - ``akt_regs_cover.c_refused_clear``
+   * - E11
+     - A misplaced BC0 while loaded and enabled is counted in ORBIT_ERRORS
+     - ``test_bc0_and_enable_at_any_orbit_phase`` (top);
+       ``test_counter_orbit`` (ingress unit)
+     - ``akt_link_ingress_cover.c_bc0_misplaced``
+   * - E12
+     - At ORBIT_LEN below 256, header low bits at or above ORBIT_LEN are an
+       order error for a locked link
+     - No test
+     - ``akt_link_ingress_cover.c_orbit_below_256`` (the short orbit runs;
+       the out-of-orbit header is not sent)
+   * - E13
+     - A link that falls silent is unlocked by h and relocks by the locking
+       rule
+     - ``test_hit_after_its_crossing_was_read_is_late``,
+       ``test_late_margin_24_with_silent_link`` (top);
+       ``test_late_close_and_silence`` (ingress unit)
+     - ``akt_link_ingress_cover.c_link_unlocks_running``
+
+Corner cases
+------------
+
+The cases where requests meet, and the limits of the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 40 26
+
+   * - #
+     - Corner case
+     - Tests
+     - Cover points
+   * - C1
+     - A hit in the cycle of the strobe or header that closes its crossing
+     - ``test_hits_in_the_cycle_before_a_closing_strobe`` (top);
+       ``test_strobe_meets_hit`` (ingress unit)
+     - ``akt_link_ingress_cover.c_hit_with_strobe``
+   * - C2
+     - An accept in the cycle the collector frees its first crossing is
+       expired
+     - ``smoke`` (directory unit, accepts timed against the commit)
+     - None on the interfaces
+   * - C3
+     - A counter clear and an increment in one cycle read 0
+     - ``counter_clear_wins`` (regs unit)
+     - ``akt_regs_cover.c_clear_with_event``
+   * - C4
+     - A geometry write during the drain
+     - ``test_disable_drains_fragments_in_flight`` (top)
+     - ``akt_regs_cover.c_geometry_while_active``
+   * - C5
+     - Two accepts whose windows share crossings both get every hit
+     - ``test_back_to_back_triggers_sharing_crossings`` (top, also trig2)
+     - ``akt_matcher_cover.c_take_both``
+   * - C6
+     - A write and a read on the register port in one cycle
+     - ``random_accesses`` (regs unit); the register master of every top-level
+       test
+     - ``akt_regs_cover.c_write_and_read_together``
+   * - C7
+     - Fragments of the two ports in any order between them
+     - ``test_main_path_skew_backpressure`` (top)
+     - ``akt_fragment_builder_cover.c_both_ports_move``,
+       ``akt_fragment_builder_cover.c_fragments_in_one_cycle``
+   * - C8
+     - ORBIT_LEN up to 4095
+     - ``test_stalled_port_with_triggers_arriving`` (top, ORBIT_LEN 4000);
+       ``test_random_faults`` (ingress unit)
+     - None
+   * - C9
+     - Skips across the end of an orbit whose low byte is under 25 can be
+       extended to the wrong crossing
+     - ``test_skip_across_short_wrap`` (ingress unit, a listed known failure
+       that records the limit)
+     - None
+   * - C10
+     - Crossings compared modulo 2\ :sup:`32`
+     - ``test_now_wraps`` (ingress unit); ``full_rate`` (queues unit)
+     - None
+   * - C11
+     - Stored and dropped counts saturate at 4095
+     - ``test_drop_saturation`` (bank unit); ``test_hit_cap`` (matcher unit)
+     - None
+
+Design review
+-------------
+
+The rows of ``doc/design_review.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 40 26
+
+   * - #
+     - Case
+     - Tests
+     - Cover points
+   * - R1
+     - A slow link that unlocks relocks
+     - ``test_link_relock_while_others_run``,
+       ``test_hit_after_its_crossing_was_read_is_late`` (top)
+     - ``akt_link_ingress_cover.c_link_locks``
+   * - R2
+     - No relock on a crossing already closed
+     - ``test_relock_refused_on_a_closed_crossing`` (top);
+       ``test_no_relock_behind_close`` (ingress unit)
+     - ``akt_link_ingress_cover.c_close_skips_crossings``
+   * - R3
+     - Pins wait for g + RING_DEPTH; an accept with a bcid out of the orbit is
+       a command error
+     - ``test_stalled_port_with_triggers_arriving`` (top, ring64; stall650 in
+       the long runs); ``smoke`` (directory unit)
+     - ``akt_trigger_unit_cover.c_guard_hold``,
+       ``akt_trigger_unit_cover.c_cmd_error``
+   * - R4
+     - No lock and every accept expired before the first BC0
+     - ``test_bc0_and_enable_at_any_orbit_phase`` (top)
+     - ``akt_trigger_unit_cover.c_accept_unloaded``
+   * - R5
+     - Disable drains fragments in flight
+     - ``test_disable_drains_fragments_in_flight`` (top)
+     - ``akt_trigger_unit_cover.c_drain_with_triggers``
+   * - R6
+     - The registered h never moves back
+     - ``test_relock_of_the_slowest_link_at_every_strobe_phase`` (top); the
+       ingress checker in every test
+     - ``akt_link_ingress_cover.c_horizon_at_margin``
+   * - R7
+     - A stalled spy port stops physics once the collector is held
+     - ``test_spy_stall_alone`` (top, ring64; spystall512 in the long runs)
+     - ``akt_fragment_builder_cover.c_spy_stalled_physics_moves``,
+       ``akt_trigger_unit_cover.c_busy_held``
+   * - R8
+     - Link RAM of four register files with a same-row bypass
+     - ``test_lanes_and_bypass`` (bank unit, link RAM); ``test_free_list_corners``
+       (bank unit); link-RAM pipeline (Murphi)
+     - ``akt_banks_cover.c_store_with_walk``
+   * - R9
+     - No crossing before e is stored, so no cell leaks
+     - Every top-level test, which ends with USED_CELLS 0 after the drain
+     - None
+   * - R10
+     - Markers of empty crossings do not overtake hits at 4 and 8 links
+     - Top-level runs links8 and links4
+     - ``akt_ingress_queues_checker.c_marker_out_of_crossing_order``
+   * - R11
+     - A close does not overtake a hit inside the ingress
+     - ``test_hits_in_the_cycle_before_a_closing_strobe`` (top)
+     - ``akt_link_ingress_cover.c_hit_with_strobe``
+   * - R12
+     - A link's part ends at its first flagged list
+     - ``test_link_relock_while_others_run``,
+       ``test_hit_after_its_crossing_was_read_is_late`` (top);
+       ``test_truncation_cases`` (matcher unit)
+     - ``akt_matcher_cover.c_list_flagged``
+   * - R13
+     - LATE_MARGIN at most 24
+     - ``test_late_margin_24_with_silent_link`` (top)
+     - ``akt_regs_cover.c_value_refused``
+   * - R14
+     - BC0 reloads while disabled; ORBIT_LEN clears LOADED
+     - ``test_orbit_len_written_after_first_bc0`` (top)
+     - ``akt_link_ingress_cover.c_bc0_reload_while_disabled``,
+       ``akt_link_ingress_cover.c_orbit_len_write_unloads``
+   * - R15
+     - The relock run carries the hits dropped while unlocked
+     - ``test_link_relock_while_others_run``,
+       ``test_relock_after_link_error_carries_dropped_count`` (top)
+     - ``akt_link_ingress_checker.c_run_dropped``
+   * - R16
+     - A close meeting a full queue waits in one pending close and merges
+     - ``test_stalled_port_with_triggers_arriving`` (top, ring64);
+       ``overflow_and_pending_close`` (queues unit)
+     - ``akt_ingress_queues_cover.c_marker_lost``
+   * - R17
+     - An accept after long backpressure is expired
+     - ``test_accept_after_long_backpressure_expires`` (top)
+     - ``akt_trigger_unit_cover.c_expired``
+   * - R18
+     - 32-bit crossing counts
+     - ``test_now_wraps`` (ingress unit) and ``full_rate`` (queues unit) run
+       the 32-bit wrap. No test runs a stall past 65,536 crossings
+     - None
+   * - R19
+     - No lock on low bits that match two crossings between h and NOW
+     - ``test_lock_refused_while_header_bits_are_ambiguous``,
+       ``test_lock_refused_on_an_alias_near_now_after_enable`` (top);
+       ``test_stale_header_short_wrap`` (ingress unit)
+     - ``akt_link_ingress_cover.c_link_locks``
+   * - R20
+     - Expiry against the committed collector pointer
+     - Crossing lifecycle (Murphi); ``smoke`` (directory unit, accepts timed
+       against the commit). No top-level test
+     - ``akt_trigger_unit_cover.c_expired_at_admission``
+   * - R21
+     - The collector holds its commit for two cycles after an admission
+     - Crossing lifecycle (Murphi); ``smoke`` (directory unit)
+     - ``akt_trigger_unit_cover.c_admitted``
+   * - R22
+     - A new marker takes slot g while g's old lists are spliced
+     - Crossing lifecycle (Murphi). No simulation test
+     - ``akt_ingress_queues_cover.c_close_past_ring``,
+       ``akt_banks_cover.c_store_with_splice``
