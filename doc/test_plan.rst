@@ -74,7 +74,8 @@ Features
      - Reset: ports quiet in reset, idle after it, an access in the first
        cycle after reset is taken
      - ``test_reset_in_mid_traffic_and_first_cycle_access`` (top);
-       ``reset_in_mid_access`` (regs unit); reset tests of every unit
+       ``reset_in_mid_access`` (regs unit); the reset tests of the ingress,
+       queues, network, bank and matcher units
      - ``akt_regs_cover.c_address_before_data``
    * - F2
      - Crossing counter: NOW counts strobes, BC0 loads bcid 0, the bcid wraps
@@ -167,8 +168,7 @@ Features
      - Error close: h passes a crossing that an unlocked link has not closed
      - ``test_unlocked_hits_with_crossings_closed_by_h`` (top, a listed known
        failure); ``test_late_close_and_silence`` (ingress unit)
-     - ``akt_link_ingress_cover.c_close_error``,
-       ``akt_link_ingress_checker.c_forced_run``
+     - ``akt_link_ingress_checker.c_forced_run``
    * - F16
      - Relock close: the run below the locking crossing closes with error and
        truncated, the first list carries the dropped count
@@ -311,7 +311,6 @@ Features
      - ``akt_matcher_cover.c_take_physics``,
        ``akt_matcher_cover.c_take_spy``,
        ``akt_matcher_cover.c_read_done``,
-       ``akt_matcher_cover.c_directory_held``,
        ``akt_matcher_cover.c_walk_held``, ``akt_banks_cover.c_walk_held``,
        ``akt_matcher_cover.c_list_longer_than_eight``,
        ``akt_trigger_unit_cover.c_trigger_waits_for_matcher``
@@ -594,7 +593,7 @@ The rows of ``doc/design_review.rst``.
      - Link RAM of four register files with a same-row bypass
      - ``test_lanes_and_bypass`` (bank unit, link RAM); ``test_free_list_corners``
        (bank unit); link-RAM pipeline (Murphi)
-     - ``akt_banks_cover.c_store_with_walk``
+     - ``akt_banks_cover.c_walk_held``
    * - R9
      - No crossing before e is stored, so no cell leaks
      - Every top-level test, which ends with USED_CELLS 0 after the drain

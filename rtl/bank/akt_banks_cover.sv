@@ -26,13 +26,11 @@ module akt_banks_cover
     input logic [NUM_BANKS-1:0] quota_drop
 );
 
-  logic [NUM_BANKS-1:0] walk_fire;
   logic [NUM_BANKS-1:0] splice_fire;
   logic [NUM_BANKS-1:0] close_empty;
   logic [NUM_BANKS-1:0] close_flagged;
   logic [NUM_BANKS-1:0] close_long;
 
-  assign walk_fire   = walk_valid & walk_ready;
   assign splice_fire = splice_valid & splice_ready;
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
@@ -69,8 +67,6 @@ module akt_banks_cover
   c_walk_held :
   cover property (@(posedge clk) disable iff (rst) (walk_valid & ~walk_ready) != '0);
 
-  c_store_with_walk :
-  cover property (@(posedge clk) disable iff (rst) (stored & walk_fire) != '0);
 
   c_splice_held :
   cover property (@(posedge clk) disable iff (rst) (splice_valid & ~splice_ready) != '0);

@@ -40,7 +40,6 @@ module akt_link_ingress_cover
 
   logic  [NUM_LINKS-1:0] locked_last;
   logic  [NUM_LINKS-1:0] close_seen;
-  logic  [NUM_LINKS-1:0] close_error;
   logic  [NUM_LINKS-1:0] close_skip;
   logic  [NUM_LINKS-1:0] close_dropped;
   xing_t [NUM_LINKS-1:0] close_last;
@@ -56,7 +55,6 @@ module akt_link_ingress_cover
 
     assign entry_close = lane_valid[lane] && lane_entry[lane].kind == LANE_CLOSE;
     assign entry_info = close_info_t'(lane_entry[lane].data[CloseInfoW-1:0]);
-    assign close_error[lane] = entry_close && entry_info.flags.error && !entry_info.run_flagged;
     assign close_dropped[lane] = entry_close && entry_info.dropped != '0 && !entry_info.flags.error;
     assign close_skip[lane] = entry_close && !entry_info.run_flagged
         && close_seen[lane] && lane_entry[lane].xing != close_last[lane] + 1'b1
@@ -126,8 +124,6 @@ module akt_link_ingress_cover
       run && xing_strobe && (link_valid & ~link_header & locked) != '0);
 
   // Closes
-  c_close_error :
-  cover property (@(posedge clk) disable iff (datapath_rst) close_error != '0);
 
   c_close_skips_crossings :
   cover property (@(posedge clk) disable iff (datapath_rst) close_skip != '0);

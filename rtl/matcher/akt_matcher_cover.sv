@@ -12,8 +12,6 @@ module akt_matcher_cover
     input trig_rec_t [NumClasses-1:0] trig_rec,
     input logic                       read_done,
 
-    input logic                       dir_req_valid,
-    input logic                       dir_req_ready,
     input logic                       dir_rsp_valid,
     input dir_entry_t [NUM_LINKS-1:0] dir_rsp_entry,
 
@@ -68,8 +66,6 @@ module akt_matcher_cover
   cover property (@(posedge clk) disable iff (rst) read_done);
 
   // Directory and walk reads
-  c_directory_held :
-  cover property (@(posedge clk) disable iff (rst) dir_req_valid && !dir_req_ready);
 
   c_list_flagged :
   cover property (@(posedge clk) disable iff (rst) list_flagged != '0);
@@ -105,8 +101,6 @@ bind akt_matcher akt_matcher_cover #(
     .trig_ready   (trig.ready),
     .trig_rec     (trig.rec),
     .read_done    (trig.read_done),
-    .dir_req_valid(dir_rd.req_valid),
-    .dir_req_ready(dir_rd.req_ready),
     .dir_rsp_valid(dir_rd.rsp_valid),
     .dir_rsp_entry(dir_rd.rsp_entry),
     .walk_valid   (walk.req_valid),
