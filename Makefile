@@ -59,7 +59,7 @@ help:
 	@echo "make lint    Verilator and slang on every unit and on the $(BUILDS)-link builds"
 	@echo "make test    every test folder with a run list (TEST_DIRS=dv/unit/NAME/ for one)"
 	@echo "make elab    synthesis front-end check of every unit and of the 16-link build"
-	@echo "make coverage  line and branch coverage of the top-level runs"
+	@echo "make coverage  line, branch and cover-point coverage on Verilator (runs in dv/coverage/runs.txt)"
 	@echo "make model   the Murphi protocol models"
 	@echo "make synth   synthesis and timing of the full-size build, outside CI (output in build/synth)"
 	@echo "make test-long  the long runs (lossless and readout measurement, stalls), outside CI"
@@ -180,39 +180,49 @@ test: $(addprefix run/,$(TEST_RUNS))
 	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
 
 # Line and branch coverage of the top-level runs on Verilator, with one
-# model per parameter set. A failed run adds its coverage points but none of
-# its hits. COVERAGE_LINE_MIN and COVERAGE_BRANCH_MIN (percent) set the floors.
-COVERAGE_DIR := dv/top/
+# model per parameter set, and the cover points of the bound cover modules.
+# A failed run adds its coverage points but none of its hits. The floors are
+# percent of the shipped RTL (rtl/akt.f), after the exclusions file, and
+# every cover point must be hit.
+COVERAGE_LIST := dv/coverage/runs.txt
 COVERAGE_BUILD = $(BUILD)/coverage
 COVERAGE_OPT ?= -O1
 COVERAGE_JOBS ?= $(shell nproc)
-COVERAGE_LINE_MIN ?=
-COVERAGE_BRANCH_MIN ?=
+COVERAGE_LINE_MIN ?= 90
+COVERAGE_BRANCH_MIN ?= 90
+COVERAGE_EXCLUDE := dv/coverage/exclusions.txt
+COVERAGE_PLAN := doc/test_plan.rst
 COVERAGE_RUN := python3 dv/coverage/run_verilator.py
 COVERAGE_RUNS :=
 
+# One line of the list: name, test folder, top, cocotb module, then runner
+# options. A run is known to the known-failure list by its test folder and
+# name, as in make test.
 define coverage_run
-COVERAGE_RUNS += $(call line_word,$(2),1)
-.PHONY: coverage-run/$(call line_word,$(2),1)
-coverage-run/$(call line_word,$(2),1):
-	@mkdir -p $(COVERAGE_BUILD)/runs/$(call line_word,$(2),1)
-	@rm -f $(COVERAGE_BUILD)/runs/$(call line_word,$(2),1)/{log,rc}.txt
-	@{ ( $$(call check_lists,$(1)sim.f) ) && \
-	  $(COVERAGE_RUN) --top $(call line_word,$(2),2) --module $(call line_word,$(2),3) \
-	  --module-dir $(1) --build $(COVERAGE_BUILD)/runs/$(call line_word,$(2),1) -f $(1)sim.f \
-	  --models $(COVERAGE_BUILD)/models --config dv/coverage/verilator.vlt --opt=$(COVERAGE_OPT) --jobs $(COVERAGE_JOBS) \
-	  --timeout $(TEST_TIMEOUT) $(call line_rest,$(2)); } \
-	  > $(COVERAGE_BUILD)/runs/$(call line_word,$(2),1)/log.txt 2>&1; \
-	  echo $$$$? > $(COVERAGE_BUILD)/runs/$(call line_word,$(2),1)/rc.txt
-	@echo "coverage/$(call line_word,$(2),1): $$$$(tail -n 1 $(COVERAGE_BUILD)/runs/$(call line_word,$(2),1)/log.txt)"
+COVERAGE_RUNS += $(call line_word,$(1),1)
+.PHONY: coverage-run/$(call line_word,$(1),1)
+coverage-run/$(call line_word,$(1),1):
+	@mkdir -p $(COVERAGE_BUILD)/runs/$(call line_word,$(1),1)
+	@rm -f $(COVERAGE_BUILD)/runs/$(call line_word,$(1),1)/{log,rc}.txt
+	@{ ( $$(call check_lists,$(call line_word,$(1),2)/sim.f) ) && \
+	  $(COVERAGE_RUN) --top $(call line_word,$(1),3) --module $(call line_word,$(1),4) \
+	  --module-dir $(call line_word,$(1),2) --build $(COVERAGE_BUILD)/runs/$(call line_word,$(1),1) \
+	  -f $(call line_word,$(1),2)/sim.f --models $(COVERAGE_BUILD)/models --config dv/coverage/verilator.vlt \
+	  --opt=$(COVERAGE_OPT) --jobs $(COVERAGE_JOBS) --timeout $(TEST_TIMEOUT) \
+	  --name $(notdir $(call line_word,$(1),2))/$(call line_word,$(1),1) --known $(KNOWN_FAILURES) \
+	  $(wordlist 5,999,$(subst |, ,$(1))); } \
+	  > $(COVERAGE_BUILD)/runs/$(call line_word,$(1),1)/log.txt 2>&1; \
+	  echo $$$$? > $(COVERAGE_BUILD)/runs/$(call line_word,$(1),1)/rc.txt
+	@echo "coverage/$(call line_word,$(1),1): $$$$(tail -n 1 $(COVERAGE_BUILD)/runs/$(call line_word,$(1),1)/log.txt)"
 endef
 
-$(foreach line,$(call test_lines,$(COVERAGE_DIR)),$(eval $(call coverage_run,$(COVERAGE_DIR),$(line))))
+$(foreach line,$(call test_lines,$(dir $(COVERAGE_LIST))),$(eval $(call coverage_run,$(line))))
 
 .PHONY: coverage
 coverage: $(addprefix coverage-run/,$(COVERAGE_RUNS))
 	python3 dv/coverage/coverage_report.py --out $(COVERAGE_BUILD) --rtl rtl/akt.f \
 	  $(addprefix --run $(COVERAGE_BUILD)/runs/,$(COVERAGE_RUNS)) \
+	  --exclude $(COVERAGE_EXCLUDE) --plan $(COVERAGE_PLAN) \
 	  $(if $(COVERAGE_LINE_MIN),--min-line $(COVERAGE_LINE_MIN)) \
 	  $(if $(COVERAGE_BRANCH_MIN),--min-branch $(COVERAGE_BRANCH_MIN))
 

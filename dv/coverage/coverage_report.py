@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
-"""Merge the coverage of passing runs and report line and branch coverage of the RTL."""
+"""Merge the coverage of passing runs and report line, branch and cover-point coverage of the RTL."""
 import argparse
 import collections
 import os
 import pathlib
+import re
 import subprocess
 import sys
 
@@ -80,6 +81,56 @@ def read_info(path):
     return lines
 
 
+def read_exclusions(path):
+    """Excluded places as (file, first line, last line, kind, reason).
+
+    One a line: file, line or range (12 or 12-20), kind (line, branch or
+    all), then the reason. A line without a reason is an error.
+    """
+    exclusions = []
+    problems = []
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        text = text.split("#", 1)[0].strip()
+        if not text:
+            continue
+        words = text.split(None, 3)
+        found = re.fullmatch(r"(\d+)(?:-(\d+))?", words[1]) if len(words) > 1 else None
+        if len(words) < 4 or not found or words[2] not in ("line", "branch", "all"):
+            problems.append(f"{path}:{number}: expected FILE LINE[-LINE] line|branch|all REASON")
+            continue
+        first = int(found.group(1))
+        last = int(found.group(2) or first)
+        exclusions.append((os.path.normpath(words[0]), first, last, words[2], words[3]))
+    return exclusions, problems
+
+
+def excluded(exclusions, name, line, kind, used):
+    for index, (file, first, last, what, _) in enumerate(exclusions):
+        if file == name and first <= line <= last and what in (kind, "all"):
+            used.add(index)
+            return True
+    return False
+
+
+def read_info_lines(path):
+    """Line numbers and counts of each file in an lcov file."""
+    lines = collections.defaultdict(list)
+    name = None
+    for line in path.read_text().splitlines():
+        tag, _, value = line.partition(":")
+        if tag == "SF":
+            name = os.path.normpath(value)
+        elif tag == "DA":
+            number, count = value.split(",")[:2]
+            lines[name].append((int(number), int(count)))
+    return lines
+
+
+def plan_points(path):
+    """Cover points that the test plan names, as module.label."""
+    return set(re.findall(r"\b(akt_\w+\.c_\w+)\b", path.read_text()))
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
@@ -95,7 +146,16 @@ def main():
     parser.add_argument("--run", action="append", default=[], help="run folder")
     parser.add_argument("--min-line", type=float, default=None, help="least line coverage, percent")
     parser.add_argument("--min-branch", type=float, default=None, help="least branch coverage, percent")
+    parser.add_argument("--exclude", default=None, help="exclusion file, one place and reason a line")
+    parser.add_argument("--plan", default=None, help="test plan that names the cover points")
     args = parser.parse_args()
+
+    exclusions, problems = [], []
+    if args.exclude:
+        exclusions, problems = read_exclusions(pathlib.Path(args.exclude))
+    for problem in problems:
+        print(problem)
+    used = set()
 
     out = pathlib.Path(args.out)
     merge = out / "merge"
@@ -133,11 +193,30 @@ def main():
 
     # Lines come from the lcov file. Branches are counted from the merged
     # points, because the lcov file repeats a branch arm on every line it spans.
-    line_counts = read_info(out / "line.info")
+    read_info(out / "line.info")
+    line_counts = collections.defaultdict(list)
+    for name, pairs in read_info_lines(out / "line.info").items():
+        for number, count in pairs:
+            if not excluded(exclusions, name, number, "line", used):
+                line_counts[name].append(count)
     branch_counts = collections.defaultdict(list)
+    missed_branches = collections.defaultdict(set)
+    cover_points = {}
     for fields, count in read_points(merged):
-        if fields.get("t") == "branch":
+        kind = fields.get("t")
+        if kind == "branch":
+            if excluded(exclusions, fields["f"], int(fields["l"]), "branch", used):
+                continue
             branch_counts[fields["f"]].append(count)
+            if not count:
+                missed_branches[fields["f"]].add(int(fields["l"]))
+        elif kind == "user" and fields["f"].startswith("rtl" + os.sep):
+            module = fields.get("page", "").partition("/")[2]
+            label = fields.get("o", "cover")
+            name = f"{module}.{label}" if label != "cover" else f"{module}:{fields['l']}"
+            place = f"{fields['f']}:{fields['l']}"
+            hits, _ = cover_points.get(name, (0, place))
+            cover_points[name] = (hits + count, place)
 
     rtl = [str(name) for name in list_files(pathlib.Path(args.rtl))]
     rows = []
@@ -158,6 +237,15 @@ def main():
             continue
         table.append(f"{name:<{width}}  {lines_hit:>5}/{lines:<5} {shown(lines_hit, lines):>6}"
                      f"  {branches_hit:>5}/{branches:<5} {shown(branches_hit, branches):>6}")
+    table.append("")
+    table.append("Lines of missed branches")
+    for name in rtl:
+        if missed_branches.get(name):
+            table.append(f"{name}: {' '.join(str(line) for line in sorted(missed_branches[name]))}")
+    table.append("")
+    table.append("Cover points")
+    for name, (hits, place) in sorted(cover_points.items()):
+        table.append(f"{name:<60} {hits:>10}  {place}")
     (out / "coverage.txt").write_text("\n".join(table) + "\n")
 
     line_percent = percent(total[0], total[1])
@@ -166,7 +254,36 @@ def main():
     print(f"branch coverage: {branch_percent:.1f}% ({total[2]} of {total[3]} branches)")
     print(f"per file: {out / 'coverage.txt'}")
 
+    missed = sorted(name for name, (hits, _) in cover_points.items() if not hits)
+    print(f"cover points: {len(cover_points) - len(missed)} of {len(cover_points)} hit")
+    for name in missed:
+        print(f"coverage: cover point never hit: {name} ({cover_points[name][1]})")
+
     status = 0
+    if problems:
+        status = 1
+    for index, (file, first, last, kind, _) in enumerate(exclusions):
+        if index not in used:
+            print(f"coverage: exclusion {file} {first}-{last} {kind} matches no point")
+            status = 1
+    if not cover_points:
+        print("coverage: no cover point in the merged data")
+        status = 1
+    if missed:
+        status = 1
+    if args.plan:
+        named = plan_points(pathlib.Path(args.plan))
+        modules = {name.split(".")[0] for name in named}
+        for name in sorted(named - set(cover_points)):
+            print(f"coverage: {args.plan} names {name}, which the model does not have")
+            status = 1
+        for name in sorted(cover_points):
+            if name.split(".")[0].endswith("_cover") and name not in named:
+                print(f"coverage: cover point {name} is not in {args.plan}")
+                status = 1
+        if not modules:
+            print(f"coverage: {args.plan} names no cover point")
+            status = 1
     if failed:
         print(f"coverage: {len(failed)} of {len(args.run)} runs failed: {' '.join(failed)}")
         status = 1

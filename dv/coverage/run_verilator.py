@@ -13,7 +13,7 @@ import time
 from coverage_report import list_files
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
-from cocotb_results import cocotb_config, cocotb_environment, judge, read_results  # noqa: E402
+from cocotb_results import cocotb_config, cocotb_environment, judge, load_known, read_results  # noqa: E402
 
 VERILATOR = os.environ.get("VERILATOR", "verilator")
 
@@ -34,8 +34,12 @@ def top_defaults(top, filelists, sources):
     return {}
 
 
-def model_name(top, params, defines):
+def model_name(top, params, defines, visible, random_init):
     words = [top] + [re.sub(r"[^A-Za-z0-9_]+", "-", word) for word in params + defines]
+    if visible != "ports":
+        words.append(visible)
+    if random_init:
+        words.append("random")
     return ".".join(words)
 
 
@@ -55,20 +59,32 @@ def build_model(args, model):
     harness = pathlib.Path(cocotb_config("--share")) / "lib" / "verilator" / "verilator.cpp"
     command = [VERILATOR, "--cc", "--exe", "-Mdir", str(model), "--top-module", args.top,
                "--prefix", "Vtop", "-o", "Vtop", "--vpi", "--timescale", "1ns/1ps", "--assert",
+               "--x-initial", "unique",
                "--coverage-line", "--coverage-user", "--output-split-cfuncs", "1000",
                "-LDFLAGS", f"-Wl,-rpath,{library} -L{library} -lcocotbvpi_verilator"]
-    # The testbench reaches only the top ports. Making every signal visible
-    # instead (--public-flat-rw) made the akt_top build a third longer and
-    # its runs twice as slow.
-    visible = model / "top_ports.vlt"
-    rule = f'`verilator_config\npublic_flat_rw -module "{args.top}" -var "*"\n'
-    if not visible.exists() or visible.read_text() != rule:
-        visible.write_text(rule)
-    command.append(str(visible))
+    # The top-level testbench reaches only the top ports. Making every signal
+    # visible (--public-flat-rw) made the akt_top build a third longer and its
+    # runs twice as slow, so only unit testbenches that reach inside ask for it.
+    if args.visible == "all":
+        command.append("--public-flat-rw")
+    else:
+        visible = model / "top_ports.vlt"
+        rule = f'`verilator_config\npublic_flat_rw -module "{args.top}" -var "*"\n'
+        if not visible.exists() or visible.read_text() != rule:
+            visible.write_text(rule)
+        command.append(str(visible))
     command += args.config
     for filelist in args.filelists:
         command += ["-F", filelist]
     command += args.source
+    if args.random_init:
+        # The checks start with the first reset; see akt_start_checks.sv
+        checks = pathlib.Path(__file__).resolve().parent / "akt_start_checks.sv"
+        binding = model / "start_checks_bind.sv"
+        rule = f"bind {args.top} akt_start_checks u_start_checks (.rst(rst));\n"
+        if not binding.exists() or binding.read_text() != rule:
+            binding.write_text(rule)
+        command += [str(checks), str(binding)]
     command += ["-G" + param for param in args.params]
     command += ["-D" + define for define in args.defines]
     command.append(str(harness))
@@ -106,6 +122,21 @@ def build_model(args, model):
     return True
 
 
+def build_start_values(models):
+    """Shared library that sets the clock and reset before the first evaluation."""
+    source = pathlib.Path(__file__).resolve().parent / "start_values.c"
+    library = models / "start_values.so"
+    if library.exists() and library.stat().st_mtime >= source.stat().st_mtime:
+        return library
+    root = subprocess.run([VERILATOR, "--getenv", "VERILATOR_ROOT"], capture_output=True,
+                          text=True, check=True).stdout.strip()
+    built = models / f"start_values.{os.getpid()}.so"
+    subprocess.run([os.environ.get("CC", "cc"), "-shared", "-fPIC", "-O1", "-o", str(built),
+                    f"-I{root}/include/vltstd", str(source)], check=True)
+    built.rename(library)
+    return library
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--top", required=True)
@@ -124,10 +155,15 @@ def main():
     parser.add_argument("--seed", default="1")
     parser.add_argument("--testcase", default=None)
     parser.add_argument("--random-init", default=None,
-                        help="accepted for the same run lines; the model starts from zero")
+                        help="start every variable from a random value (the whole model)")
     parser.add_argument("--plusarg", action="append", default=[])
     parser.add_argument("--timeout", type=int, default=3000, help="wall-clock seconds")
+    parser.add_argument("--name", default=None, help="run name in the known-failure list")
+    parser.add_argument("--known", default=None, help="list of known failures")
+    parser.add_argument("--visible", choices=("ports", "all"), default="ports",
+                        help="signals the testbench can reach: the top ports, or every signal")
     args = parser.parse_args()
+    known = load_known(args.known, args.name)
 
     build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
@@ -144,27 +180,36 @@ def main():
     args.params = [param for param in args.params
                    if defaults.get(param.partition("=")[0]) != param.partition("=")[2]]
     models = pathlib.Path(args.models).resolve()
-    model = models / model_name(args.top, args.params, args.defines)
+    model = models / model_name(args.top, args.params, args.defines, args.visible, args.random_init)
     model.mkdir(parents=True, exist_ok=True)
     with open(models / (model.name + ".lock"), "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         if not build_model(args, model):
-            return judge(args.module, ["*"], 0, f"model {model.name} did not build")
+            return judge(args.module, ["*"], 0, f"model {model.name} did not build", name=args.name)
+        start_values = None
+        if args.random_init:
+            try:
+                start_values = build_start_values(models)
+            except subprocess.CalledProcessError as error:
+                return judge(args.module, ["*"], 0, f"start values library did not build: {error}",
+                             name=args.name)
     shutil.copyfile(model / "baseline.dat", build / "baseline.dat")
 
     env = cocotb_environment(args, results)
     env["COCOTB_TRUST_INERTIAL_WRITES"] = "1"
 
-    # Start from zero even where the run asks for a random start. Random
-    # start values in this model include the clock, the reset and the edge
-    # detectors, so the clocked assertions fire once at time zero, before
-    # the testbench has driven reset. The simulator runs check the random
-    # start.
+    # A random start draws every variable, the top ports included, so the
+    # start values library is loaded ahead of cocotb to hold the clock low
+    # and the reset high until the testbench drives them.
     #
     # A failed assertion is counted and the run goes on, as in the
     # simulator, so that every test reports. The model then exits 1.
+    reset_values = "0"
+    if start_values is not None:
+        env["GPI_USERS"] = f"{start_values},akt_start_values;" + env["GPI_USERS"]
+        reset_values = "2"
     command = [str((model / "Vtop").resolve()),
-               "+verilator+seed+" + str(args.seed), "+verilator+rand+reset+0",
+               "+verilator+seed+" + str(args.seed), "+verilator+rand+reset+" + reset_values,
                "+verilator+error+limit+1000000", f"+verilator+coverage+file+{raw}"]
     command += ["+" + plusarg for plusarg in args.plusarg]
 
@@ -172,17 +217,20 @@ def main():
     try:
         run = subprocess.run(command, cwd=build, env=env, timeout=args.timeout)
     except subprocess.TimeoutExpired:
-        return judge(args.module, ["*"], 0, f"wall-clock time-out after {args.timeout} s")
+        return judge(args.module, ["*"], 0, f"wall-clock time-out after {args.timeout} s", name=args.name)
     print(f"{args.module}: ran {time.monotonic() - start:.0f} s")
 
     passed, failed, reason = read_results(results, run.returncode, "model")
     if reason is None and not raw.exists():
         failed, reason = ["*"], "no coverage file"
 
-    # Only a passing run leaves coverage.dat behind
-    if not failed:
+    # Only a passing run leaves coverage.dat behind. A run whose only
+    # failures are listed known failures passes, as in make test, and its
+    # hits count.
+    status = judge(args.module, failed, passed, reason, known, args.name)
+    if status == 0 and raw.exists():
         raw.rename(coverage)
-    return judge(args.module, failed, passed, reason)
+    return status
 
 
 if __name__ == "__main__":
