@@ -179,15 +179,16 @@ test: $(addprefix run/,$(TEST_RUNS))
 	echo "$$passed passed, $$failed failed" | tee $(BUILD)/test/summary.txt; \
 	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
 
-# Line and branch coverage of the top-level runs on Verilator, with one
-# model per parameter set, and the cover points of the bound cover modules.
-# A failed run adds its coverage points but none of its hits. The floors are
-# percent of the shipped RTL (rtl/akt.f), after the exclusions file, and
-# every cover point must be hit.
+# Line and branch coverage of the runs in dv/coverage/runs.txt on Verilator,
+# with one model per parameter set, and the cover points of the bound cover
+# modules. A failed run adds its coverage points but none of its hits. The
+# floors are percent of the shipped RTL (rtl/akt.f), after the exclusions
+# file, and every cover point must be hit.
 COVERAGE_LIST := dv/coverage/runs.txt
 COVERAGE_BUILD = $(BUILD)/coverage
 COVERAGE_OPT ?= -O1
 COVERAGE_JOBS ?= $(shell nproc)
+COVERAGE_MODEL_JOBS ?= $(COVERAGE_JOBS)
 COVERAGE_LINE_MIN ?= 90
 COVERAGE_BRANCH_MIN ?= 90
 COVERAGE_EXCLUDE := dv/coverage/exclusions.txt
@@ -208,7 +209,7 @@ coverage-run/$(call line_word,$(1),1):
 	  $(COVERAGE_RUN) --top $(call line_word,$(1),3) --module $(call line_word,$(1),4) \
 	  --module-dir $(call line_word,$(1),2) --build $(COVERAGE_BUILD)/runs/$(call line_word,$(1),1) \
 	  -f $(call line_word,$(1),2)/sim.f --models $(COVERAGE_BUILD)/models --config dv/coverage/verilator.vlt \
-	  --opt=$(COVERAGE_OPT) --jobs $(COVERAGE_JOBS) --timeout $(TEST_TIMEOUT) \
+	  --opt=$(COVERAGE_OPT) --jobs $(COVERAGE_MODEL_JOBS) --timeout $(TEST_TIMEOUT) \
 	  --name $(notdir $(call line_word,$(1),2))/$(call line_word,$(1),1) --known $(KNOWN_FAILURES) \
 	  $(wordlist 5,999,$(subst |, ,$(1))); } \
 	  > $(COVERAGE_BUILD)/runs/$(call line_word,$(1),1)/log.txt 2>&1; \
@@ -218,8 +219,14 @@ endef
 
 $(foreach line,$(call test_lines,$(dir $(COVERAGE_LIST))),$(eval $(call coverage_run,$(line))))
 
+# The runs go side by side, COVERAGE_JOBS at a time, each compiling its
+# model on one job. A model compile is the longest step, and the runs and
+# the model builder are single-threaded, so this keeps the cores busier than
+# one run at a time with a parallel compile.
 .PHONY: coverage
-coverage: $(addprefix coverage-run/,$(COVERAGE_RUNS))
+coverage:
+	@$(MAKE) --no-print-directory -j$(COVERAGE_JOBS) COVERAGE_MODEL_JOBS=1 \
+	  $(addprefix coverage-run/,$(COVERAGE_RUNS))
 	python3 dv/coverage/coverage_report.py --out $(COVERAGE_BUILD) --rtl rtl/akt.f \
 	  $(addprefix --run $(COVERAGE_BUILD)/runs/,$(COVERAGE_RUNS)) \
 	  --exclude $(COVERAGE_EXCLUDE) --plan $(COVERAGE_PLAN) \

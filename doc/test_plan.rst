@@ -25,7 +25,8 @@ Where each set runs:
      - ``make test`` on the simulator and ``make coverage`` on Verilator
    * - Unit tests
      - (NAME unit), in ``dv/unit/NAME/runs.txt``
-     - ``make test``
+     - ``make test``, and for the directory, regs and network units also
+       ``make coverage``
    * - Reference model checks
      - (model), ``dv/model/test_*.py``
      - ``make test``
@@ -50,7 +51,15 @@ live in the checkers themselves. Every point is a ``cover property``, which
 Verilator counts with ``--coverage-user``. We do not use covergroups, because
 Verilator records their bins but its ``get_coverage()`` returns 0.
 
-``make coverage`` fails when any cover point of ``rtl/`` is never hit, when
+``make coverage`` runs the list in ``dv/coverage/runs.txt``. It takes the
+top-level runs with the most directed tests, and the unit testbenches that
+reach what the top level does not (command errors, register-port timing and
+network backpressure). The bank unit testbench does not build on Verilator,
+which cannot resolve its hierarchical references into an interface inside a
+generate loop. Bank backpressure is therefore tested on the simulator only,
+and its cover point is missed (see the README's known issues).
+
+It fails when any cover point of ``rtl/`` is never hit, when
 this plan names a point that the model does not have, and when a point of a
 cover module is missing from this plan. It also fails below 90 % of the lines
 or 90 % of the branches of the shipped RTL (``rtl/akt.f``). Exclusions are
@@ -102,9 +111,10 @@ Features
    * - F5
      - Link words and commands taken from B + 1 after an enable and up to
        B - 1 before a disable
-     - ``test_enable_and_disable_take_effect_at_bvalid`` (top);
+     - ``test_enable_and_disable_take_effect_at_bvalid`` (top, hits only);
        ``test_ctrl_takes_effect_at_bvalid``,
-       ``test_command_in_cycle_b_is_an_error`` (model)
+       ``test_command_in_cycle_b_is_an_error`` (model). No RTL test sends a
+       command in cycle B - 1
      - ``akt_trigger_unit_cover.c_accept_in_last_enabled_cycle``
    * - F6
      - Locking extension: an unlocked link locks on the latest crossing with
@@ -236,7 +246,7 @@ Features
      - Storage in linked lists per link and crossing, list closes to the
        directory
      - Every top-level test; ``test_random_traffic``,
-       ``test_free_list_corners`` (bank unit)
+       ``test_free_list_corners``, ``test_burst_backpressure`` (bank unit)
      - ``akt_banks_cover.c_hit_stored``,
        ``akt_banks_cover.c_close_empty_list``,
        ``akt_banks_cover.c_close_long_list``,
