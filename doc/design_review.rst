@@ -120,9 +120,10 @@ and is listed among the known issues in the README.
        crossing.
      - medium
      - On relock every crossing the link had not closed below the locking
-       crossing is closed with the error and truncated flags, and the first
-       takes the count of hits dropped while unlocked.
-     - ``test_link_relock_while_others_run``, ``test_relock_after_link_error_carries_dropped_count`` (top)
+       crossing is closed with the error and truncated flags. Each close while
+       the link is unlocked, by h or by the relock, takes the hits dropped
+       since the link's previous close.
+     - ``test_link_relock_while_others_run``, ``test_relock_after_link_error_carries_dropped_count``, ``test_unlocked_hits_with_crossings_closed_by_h`` (top); model tests of unlocked drops
    * - 16
      - A long stall of a port needs unbounded storage for close records, or
        loses them.

@@ -271,9 +271,34 @@ Closes happen in these ways:
   closed with the error flag. It is empty, except for the crossing the link
   was in when it unlocked, which keeps the hits stored before.
 * An unlocked link locks on crossing L. Every crossing below L that it has not
-  closed is closed, empty, with the error and truncated flags, and the first
-  of them takes as its dropped count the hits dropped while the link was
-  unlocked.
+  closed is closed, empty, with the error and truncated flags.
+
+While a link is unlocked, each list it closes takes as its dropped count the
+hits dropped since the link's previous close, or since it unlocked for the
+first close after the unlock. Closes go in crossing order, so when h passes
+several crossings at once the first of them takes the count. A hit dropped
+while h is moving past a crossing (up to 8 cycles after the strobe, as above)
+can go to either of the two closes around it, and when the link locks, every
+hit dropped before the locking header goes to the first crossing of the run.
+Summed over the lists from the unlock to the relock, the dropped counts equal
+the hits dropped while unlocked.
+
+For example, with LATE_MARGIN 16, a link with little skew that takes a
+link_error word in crossing 140 and then sends two hits a crossing with no
+header keeps crossing 140 open until h passes it, about 16 crossings later.
+That close keeps the hits of 140 stored before the error and takes the 31 or
+so hits dropped by then. Each later close by h takes the two hits dropped in
+the crossing before it. When the link relocks on 160, the first crossing of
+the run takes the hits dropped after the last close by h, and the others carry
+none.
+
+We give the count to the next close rather than keep it for the relock, so
+that it is never held for a relock that may not come (a disable, or a link
+that stays down), and it lands in a list closed at about the time of the drop,
+which a trigger over those crossings reads. The hits belong to crossings up to
+LATE_MARGIN after the list that counts them, so the dropped count of a list
+with the error flag is not that of its own crossing. The error flag says so,
+and the stored hits are still a prefix.
 
 When one word meets several rules in a locked link, a link_error word or an
 order error acts first, then a header (a normal close, even when h has already

@@ -80,7 +80,7 @@ class HitList:
 
     __slots__ = ("link", "xing", "sent", "stored", "stored_cycles", "min_stored", "max_stored", "hits_exact",
                  "dropped", "dropped_exact", "dropped_alt", "flags", "flags_opt", "closed", "maybe_truncating",
-                 "drop_reasons", "cut", "quota_drops", "note")
+                 "drop_reasons", "cut", "quota_drops", "share", "note")
 
     def __init__(self, link, xing):
         self.link = link
@@ -101,6 +101,7 @@ class HitList:
         self.drop_reasons = set()
         self.cut = None
         self.quota_drops = 0
+        self.share = None
         self.note = ""
 
     @property
@@ -127,7 +128,51 @@ class HitList:
         return self.max_stored if self.max_stored is not None else len(self.sent)
 
     def dropped_options(self):
-        return sorted(self.dropped_alt) if self.dropped_alt else [self.dropped]
+        base = sorted(self.dropped_alt) if self.dropped_alt else [self.dropped]
+        if self.share is None:
+            return base
+        return sorted({min(FIELD_MAX, value + more) for value in base for more in self.share.options()})
+
+
+class DropLog:
+    """Cycles of the words a link dropped since it last unlocked: hits, hits that may have been stored, and refused
+    headers."""
+
+    __slots__ = ("hits", "maybe", "headers")
+
+    def __init__(self):
+        self.hits = []
+        self.maybe = []
+        self.headers = []
+
+
+# a close that sees every word of the lane, as at a relock header
+NO_CLOSE = (-1, -1)
+
+
+class DropShare:
+    """The drops of a log that one close of an unlocked link carries: those after the link's previous close and
+    before this one. Each close is a span of cycles (first, last), a word in the span going either way."""
+
+    __slots__ = ("log", "after", "before")
+
+    def __init__(self, log, after, before):
+        self.log = log
+        self.after = after
+        self.before = before
+
+    def options(self):
+        def count(cycles, first, last):
+            return bisect.bisect_right(cycles, last) - bisect.bisect_left(cycles, first)
+
+        inner = (self.after[1] + 1, self.before[0] - 1)
+        outer = (self.after[0], self.before[1])
+        low = count(self.log.hits, *inner)
+        high = count(self.log.hits, *outer) + count(self.log.maybe, *outer)
+        # a refused header is dropped like a hit, so it may count too
+        headers_low = count(self.log.headers, *inner)
+        headers_high = count(self.log.headers, *outer)
+        return set(range(low, high + 1)) | set(range(low + headers_low, high + headers_high + 1))
 
 
 class Lane:
@@ -143,8 +188,8 @@ class Lane:
         self.late_until = -1
         self.late_list = None
         self.open_unlocked = None
-        self.unlocked_drops = 0
-        self.unlocked_headers = 0
+        self.drop_log = DropLog()
+        self.last_close = NO_CLOSE
         self.resync_until = -1
         self.diverged_from = None
         self.last_block_cycle = None
@@ -588,8 +633,10 @@ class Model:
             lane.late_until = cycle + H_LAG
             lane.late_list = late_list
             lane.closed_upto = lane.cur + 1
-            lane.unlocked_drops = 0
-            lane.unlocked_headers = 0
+            lane.drop_log = DropLog()
+            lane.last_close = NO_CLOSE
+        # each close while unlocked carries the drops since the link's previous close
+        close = (cycle - 1, cycle + H_LAG)
         while lane.closed_upto < self.h:
             xing = lane.closed_upto
             if lane.open_unlocked is not None and lane.open_unlocked.xing == xing:
@@ -600,6 +647,8 @@ class Model:
                 hit_list = lane.get_list(xing)
             hit_list.flags |= ERROR
             hit_list.closed = True
+            hit_list.share = DropShare(lane.drop_log, lane.last_close, close)
+            lane.last_close = close
             lane.h_closed[xing] = cycle
             lane.closed_upto += 1
 
@@ -617,8 +666,8 @@ class Model:
         lane.open_unlocked = hit_list
         lane.prev_list = None
         lane.locked = False
-        lane.unlocked_drops = 0
-        lane.unlocked_headers = 0
+        lane.drop_log = DropLog()
+        lane.last_close = NO_CLOSE
         self.update_h(cycle + 1)
 
     def resync(self, cycle, link):
@@ -804,9 +853,10 @@ class Model:
                     open_list.stored_cycles.append(cycle)
                     counters["HITS_STORED"].maybe()
                     counters["UNLOCKED_DROPS"].maybe()
+                    lane.drop_log.maybe.append(cycle)
                     return
             counters["UNLOCKED_DROPS"].add()
-            lane.unlocked_drops += 1
+            lane.drop_log.hits.append(cycle)
 
     def header(self, lane, cycle, low):
         counters = self.lnk[lane.link]
@@ -844,7 +894,7 @@ class Model:
         if self.try_lock(lane, cycle, low) is None:
             counters["UNLOCKED_DROPS"].add()
             self.headers_dropped[lane.link].add()
-            lane.unlocked_headers += 1
+            lane.drop_log.headers.append(cycle)
 
     def previous_match_distance(self, candidate_bcid):
         """Crossings back from a bcid to the previous one with the same low bits."""
@@ -907,15 +957,11 @@ class Model:
             hit_list.flags |= ERROR | TRUNCATED
             hit_list.flags_opt &= ~TRUNCATED
             if first:
-                # a refused header is dropped like a hit, so it may count here too
-                hit_list.dropped = min(FIELD_MAX, lane.unlocked_drops)
-                if lane.unlocked_headers:
-                    hit_list.dropped_alt = {min(FIELD_MAX, lane.unlocked_drops),
-                                            min(FIELD_MAX, lane.unlocked_drops + lane.unlocked_headers)}
+                # the words before the locking header are all in, so this close is exact
+                hit_list.share = DropShare(lane.drop_log, lane.last_close, (cycle, cycle))
                 hit_list.dropped_exact = (hit_list.hits_exact and not recent and not had_drops
                                           and "resync" not in hit_list.note)
             else:
-                hit_list.dropped = 0
                 hit_list.dropped_exact = hit_list.hits_exact and not recent
             hit_list.closed = True
             first = False
@@ -934,8 +980,8 @@ class Model:
         lane.cur = target
         lane.cur_bcid = candidate_bcid
         lane.closed_upto = target
-        lane.unlocked_drops = 0
-        lane.unlocked_headers = 0
+        lane.drop_log = DropLog()
+        lane.last_close = NO_CLOSE
         lane.get_list(target)
         self.update_h(cycle + 1)
         return target
@@ -1264,9 +1310,9 @@ class Model:
             flags = 0
             added = 0
             ended = False
-            for hit_list in lists:
+            for hit_list, options in zip(lists, joined_dropped_options(lists)):
                 flags |= hit_list.flags
-                dropped = {total + more for total in dropped for more in hit_list.dropped_options()}
+                dropped = {total + more for total in dropped for more in options}
                 if ended:
                     added += len(hit_list.stored)
                     continue
@@ -1314,6 +1360,31 @@ class Model:
         expectation.flags_allowed = allowed
         expectation.note = "; ".join(notes)
         return expectation
+
+
+def joined_dropped_options(lists):
+    """Each list's dropped options, where a run of consecutive closes of one unlocked link counts as one: a word
+    near a close inside the run goes to one list or the next, so only the run's ends are uncertain."""
+    result = []
+    index = 0
+    while index < len(lists):
+        first = lists[index]
+        end = index + 1
+        while (first.share is not None and end < len(lists) and lists[end].share is not None
+               and lists[end].share.log is first.share.log
+               and lists[end].share.after == lists[end - 1].share.before
+               and not lists[end].dropped_alt and not lists[end].dropped and not lists[end - 1].dropped_alt):
+            end += 1
+        if end - index == 1:
+            result.append(first.dropped_options())
+        else:
+            joined = HitList(first.link, first.xing)
+            joined.dropped = first.dropped
+            joined.share = DropShare(first.share.log, first.share.after, lists[end - 1].share.before)
+            result.append(joined.dropped_options())
+            result += [[0]] * (end - index - 1)
+        index = end
+    return result
 
 
 def readout_cycles(trigger):

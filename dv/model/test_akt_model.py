@@ -241,6 +241,73 @@ def test_ctrl_takes_effect_at_bvalid():
     assert expect.link_counters[1]["UNLOCKED_DROPS"].lo == 2
 
 
+def unlocked_link_record(last_drop_xing, extra_drops=(), relock=True, disable_cycle=None):
+    """Link 0 alone, strobes every 20 cycles and LATE_MARGIN 4, so h is NOW - 4 and passes crossing x at the strobe
+    of cycle 20x + 65. The link locks on crossing 2, takes a link_error word in crossing 10 and then sends two hits a
+    crossing 12 cycles after each strobe, clear of the 8 cycles in which a close may land, with no header."""
+    writes = [(1, ADDR["ORBIT_LEN"], 100, 0xF, 3), (2, ADDR["LATENCY"], 20, 0xF, 4),
+              (3, ADDR["LATE_MARGIN"], 4, 0xF, 5), (20, ADDR["CTRL"], 1, 0xF, 23)]
+    if disable_cycle is not None:
+        writes.append((disable_cycle, ADDR["CTRL"], 0, 0xF, disable_cycle + 3))
+    words = []
+    for xing in range(2, 11):
+        start = 20 * xing - 15
+        words += [(start + 2, 0, 1, 0, xing - 1), (start + 3, 0, 0, 0, hit_word(0, xing, 0))]
+    words.append((189, 0, 0, 1, 0))
+    for xing in range(11, last_drop_xing + 1):
+        start = 20 * xing - 15
+        words += [(start + 12, 0, 0, 0, hit_word(0, xing, 0)), (start + 13, 0, 0, 0, hit_word(0, xing, 1))]
+    words += [(cycle, 0, 0, 0, hit_word(0, 17, 2 + index)) for index, cycle in enumerate(extra_drops)]
+    if relock:
+        for xing in range(18, 25):
+            start = 20 * xing - 15
+            words += [(start + 12, 0, 1, 0, xing - 1), (start + 13, 0, 0, 0, hit_word(0, xing, 0))]
+    return small_record(writes, words, strobes=range(5, 700, 20))
+
+
+def test_unlocked_drops_go_to_the_next_close():
+    """Unlock in crossing 10, h closes 10 to 13, relock on 18. Crossing 10 closes at the strobe of cycle 285 with the
+    eight hits dropped before it, 11 to 13 with the two dropped since the close before, and the relock run 14 to 17
+    starts with the two hits dropped after the last close."""
+    model = Model(num_links=4)
+    expect = model.run(unlocked_link_record(17, extra_drops=(355, 356)))
+    lists = model.lanes[0].lists
+    assert expect.link_counters[0]["UNLOCKED_DROPS"].lo == 16
+    assert [lists[xing].dropped_options() for xing in range(10, 18)] == [[8], [2], [2], [2], [2], [0], [0], [0]]
+    assert [lists[xing].flags for xing in range(10, 18)] == [ERROR] * 4 + [ERROR | TRUNCATED] * 4
+    assert lists[10].stored == [hit_word(0, 10, 0)]
+    assert all(lists[xing].exact for xing in range(10, 18))
+
+
+def test_unlocked_drops_reach_a_list_after_a_disable():
+    """The same unlock with a disable in cycle 300 and no relock: the closes of the drain carry every hit dropped
+    before cycle B."""
+    model = Model(num_links=4)
+    expect = model.run(unlocked_link_record(17, relock=False, disable_cycle=300))
+    lists = model.lanes[0].lists
+    assert expect.link_counters[0]["UNLOCKED_DROPS"].lo == 10
+    assert [lists[xing].dropped_options() for xing in range(10, 13)] == [[8], [2], [0]]
+
+
+def test_window_over_closes_is_exact_where_each_close_is_not():
+    """Drops a cycle after each strobe may fall either side of its close, but a window over crossings 10 to 14 sums
+    them between two exact ends, the unlock and the relock."""
+    model = Model(num_links=4)
+    record = unlocked_link_record(17, extra_drops=(355, 356))
+    record.words = sorted(word if not (word[2] == 0 and word[3] == 0 and 200 < word[0] < 350 and word[0] % 20 == 17)
+                          else (word[0] - 11, *word[1:]) for word in record.words)
+    model.run(record)
+    lists = model.lanes[0].lists
+    # 298 is certain, 286 and 306 lie within the spans of the closes around it
+    assert lists[11].dropped_options() == [1, 2, 3]
+    trigger = Trigger(0, 0, command_word(1, 11, PHYS), 0)
+    trigger.first, trigger.last = 10, 14
+    trigger.lanes = model.lanes
+    expectation = model.link_expectation(0, trigger)
+    assert expectation.exact
+    assert sorted({split_link_word(word)["dropped"] for word in expectation.words}) == [16]
+
+
 def test_command_in_cycle_b_is_an_error():
     model = Model(num_links=4)
     record = small_record([(20, ADDR["CTRL"], 1, 0xF, 23)], [])

@@ -2,8 +2,9 @@
 
 import cocotb
 
+from akt_check import beats_to_words, split_fragment
 from akt_env import OKAY, PHYS, SPY, STATUS_LOADED, TopEnv
-from akt_regs import ADDR
+from akt_regs import ADDR, link_counter_addr, split_link_word
 from akt_scenario import Scenario
 from akt_top_tests import configured, seed_of
 from akt_traffic import hit_word
@@ -313,8 +314,9 @@ async def test_lock_refused_on_an_alias_near_now_after_enable(dut):
 @cocotb.test()
 async def test_unlocked_hits_with_crossings_closed_by_h(dut):
     """A link_error word, then twenty crossings of hits with no header: h closes the first crossings with the error
-    flag alone, and the relock closes the rest with error and truncated, the first of them carrying every hit
-    dropped while unlocked."""
+    flag alone, each carrying the hits dropped since the link's previous close, and the relock closes the rest with
+    error and truncated, the first of them carrying the hits dropped since the last close by h. Over the span the
+    dropped counts add up to UNLOCKED_DROPS."""
     links = len(dut.link_valid)
     # a window of one crossing shows each list on its own
     scenario = Scenario(links, 4000, seed_of(28), orbit_len=300, latency=40, window=1, offset=0)
@@ -333,4 +335,27 @@ async def test_unlocked_hits_with_crossings_closed_by_h(dut):
     scenario.backpressure(ready_probability=0.9)
     scenario.build(hits_until_cycle=3200)
     env = await configured(dut, "unlocked_hits_with_crossings_closed_by_h", scenario, enable_cycle)
-    await env.finish(expect_lossless=[other for other in range(links) if other != link])
+    # the words dropped before the first lock are counted too, so take the rise from here
+    await env.wait_until_cycle(scenario.cycle_of(xing - 2))
+    before = await env.read(link_counter_addr(link, "UNLOCKED_DROPS"))
+    await env.finish(expect_lossless=[other for other in range(links) if other != link], final=False)
+
+    # one fragment of one crossing for each crossing from the unlock to the relock
+    span = range(xing, xing + 20)
+    dropped = {}
+    for cls in (PHYS, SPY):
+        for (beats, _), fragment in zip(env.epoch.frames[cls], env.last_expect.fragments[cls]):
+            trigger = fragment.trigger
+            if trigger.first not in span:
+                continue
+            _, parts, _ = split_fragment(beats_to_words(beats)[0], links)
+            if parts:
+                dropped[trigger.first] = split_link_word(parts[link][0])["dropped"]
+    missing = [other for other in span if other not in dropped]
+    unlocked = env.last_counters[1][link]["UNLOCKED_DROPS"] - before
+    if missing:
+        env.problems.append(f"no fragment with data for crossings {missing}")
+    elif sum(dropped.values()) != unlocked:
+        env.problems.append(f"link {link} lists of crossings {xing} to {xing + 19} carry {sum(dropped.values())} "
+                            f"dropped hits ({dropped}), UNLOCKED_DROPS rose by {unlocked}")
+    env.raise_problems()
