@@ -146,7 +146,9 @@ and is listed among the known issues in the README.
      - Crossing counts that are compared are 32 bits (NOW, h, S, g, link and
        trigger crossings). Queue and network words carry 16 bits, which only
        name a ring slot. The limit moves to 2\ :sup:`31` crossings (53 s).
-     - No test yet
+     - ``stall_past_two_to_the_16`` (directory unit, run stall_16bit): a pin
+       holds g for 65,581 crossings across the 32-bit wrap, then every
+       crossing is freed in order
    * - 19
      - A link that locks near the end of an orbit whose length is close to a
        multiple of 256 stores hits under the wrong crossing.
@@ -162,7 +164,8 @@ and is listed among the known issues in the README.
      - Expiry is tested against the committed pointer. The collector reads a
        crossing's directory entries ahead and moves g at the commit, before
        the splices, so g is that pointer.
-     - Crossing lifecycle model; no directed simulation test yet
+     - Crossing lifecycle model; ``admission_while_the_collector_frees``
+       (directory unit, four builds)
    * - 21
      - A trigger's first pin lands a cycle after its admission, so the
        collector sees the crossing unpinned and frees it under the pin.
@@ -178,4 +181,5 @@ and is listed among the known issues in the README.
      - The ring guard uses g, which moves only after the collector has read
        the crossing's directory entries, so a new marker can take the slot
        while the old lists are spliced from the values already read.
-     - Crossing lifecycle model; no directed simulation test yet
+     - Crossing lifecycle model; ``slot_reused_while_the_collector_frees``
+       (directory unit, four builds)

@@ -4,8 +4,9 @@ import random
 
 import cocotb
 
-from akt_env import TestFailure
-from akt_regs import link_counter_addr
+from akt_check import beats_to_words, split_fragment
+from akt_env import PHYS, SPY, TestFailure
+from akt_regs import link_counter_addr, split_link_word
 from akt_scenario import Scenario
 from akt_top_tests import configured, knob, seed_of
 from akt_traffic import add_babbler, add_wild_babbler
@@ -97,11 +98,76 @@ def report(env, kind, baseline, cycles):
 async def test_fair_sharing_pool_exhausted(dut):
     """Every link at full rate with retention 919 on the 1024-crossing ring, so the shared pool runs out; each link's
     stored hits over the exhausted span within 5 % of every other's."""
+    await fair_sharing(dut, knob("AKT_FAIR_CYCLES", 30000))
+
+
+@cocotb.test()
+async def test_fair_sharing_shortened(dut):
+    """The fair-sharing run shortened to 20,000 cycles for CI. It measures from about cycle 9,900, once the pool has
+    run out, to cycle 18,500."""
+    await fair_sharing(dut, knob("AKT_FAIR_SHORT_CYCLES", 20000))
+
+
+@cocotb.test()
+async def test_lossless_and_isolation_shortened(dut):
+    """The lossless run and the babbling-link run on recent crossings, shortened to 20,000 cycles each for CI: no hit
+    lost and every fragment as the model gives it, readout p99.9 under 600 cycles, and with link 5 babbling the
+    others lose nothing, every loss of link 5 is flagged and the others' p99.9 rises at most 10 %."""
+    links = len(dut.link_valid)
+    cycles = knob("AKT_SHORT_CYCLES", 20000)
+    scenario, enable_cycle = lossless_scenario(links, cycles)
+    env = await configured(dut, "lossless_shortened", scenario, enable_cycle)
+    await env.finish(expect_lossless=True, final=False)
+    baseline = env.last_report["readout"]
+    write_measure(env, f"lossless ({cycles} cycles): {env.last_report['fragments']} fragments, hits lost "
+                       f"{sum(env.last_report['hits_lost'].values())}, readout p50 {baseline.get('p50')} p99.9 "
+                       f"{baseline.get('p99.9')} cycles (target under 600)")
+    if baseline.get("count", 0) < cycles // 1000 or baseline["p99.9"] >= 600:
+        env.problems.append(f"readout time p99.9 {baseline.get('p99.9')} cycles over {baseline.get('count')} "
+                            f"fragments, the target is under 600")
+
+    babbled, enable_cycle = lossless_scenario(links, cycles)
+    babbled.stimulus.clear_link(BABBLER)
+    add_babbler(babbled.stimulus, babbled.timeline, BABBLER, random.Random(seed_of(14)), enable_cycle + 400,
+                enable_cycle + cycles + 600)
+    env.rename("isolation_shortened")
+    env.unchecked_invariants = {BABBLER}
+    env.budget = 0
+    await env.reset(4, babbled)
+    env.budget = babbled.cycles
+    await env.configure(babbled.orbit_len, babbled.latency, babbled.window, babbled.offset, babbled.late_margin)
+    await env.enable(at_cycle=enable_cycle)
+    await env.finish(expect_lossless=[link for link in range(links) if link != BABBLER], final=False)
+    report(env, f"recent crossings, {cycles} cycles", baseline, cycles)
+    unflagged = unflagged_losses(env, BABBLER)
+    if unflagged:
+        env.problems.append(f"link {BABBLER} lost hits with no flag in {len(unflagged)} fragments, first "
+                            f"{unflagged[0]}")
+    env.raise_problems()
+
+
+def unflagged_losses(env, link):
+    """Fragments in which the link delivered fewer hits than it sent in the window with no flag set."""
+    found = []
+    for cls in (PHYS, SPY):
+        for (beats, _), fragment in zip(env.epoch.frames[cls], env.last_expect.fragments[cls]):
+            if fragment.trigger.expired:
+                continue
+            _, parts, _ = split_fragment(beats_to_words(beats)[0], env.num_links)
+            if not parts:
+                continue
+            word, hits = parts[link]
+            sent = fragment.links[link].sent
+            if sent is not None and len(hits) < len(sent) and not split_link_word(word)["flags"]:
+                found.append(fragment.trigger.describe())
+    return found
+
+
+async def fair_sharing(dut, cycles):
     links = len(dut.link_valid)
     ring_depth = knob("AKT_RING_DEPTH", 1024)
     late_margin = 16
     latency = ring_depth - 8 - late_margin - 3 - 97
-    cycles = knob("AKT_FAIR_CYCLES", 30000)
     scenario = Scenario(links, cycles, seed_of(41), orbit_len=3564, latency=latency, gap_probability=0.0)
     for plan in scenario.plans:
         plan.fixed_hits = 3

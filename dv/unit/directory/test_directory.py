@@ -1165,6 +1165,114 @@ async def unpin_slot_reuse(bench):
     bench.counts["unpin_slot_reuse"] = int(covered)
 
 
+def freeing(bench, crossing):
+    """Splices of a crossing's lists not yet taken by the banks."""
+    return any(item[0] == crossing for queue in bench.splice_expect for item in queue)
+
+
+async def steady_start(dut, seed):
+    """Past the first collection, with every list closed at once and commits at their quickest."""
+    cfg = Config(dut)
+    bench = await start(dut, cfg, seed)
+    bench.bc0_pending = True
+    await bench.wait_until(lambda: bench.loaded, 200, "BC0")
+    await random_traffic(bench, cfg.retention + 8)
+    await bench.wait_commands()
+    await bench.wait_until(lambda: bench.in_flight == 0 and not bench.pins, 20000, "idle unit")
+    bench.close_prob = [1.0] * cfg.banks
+    bench.splice_ready_prob = 1.0
+    bench.trig_ready_prob = 1.0
+    await bench.run_crossings(4)
+    return bench
+
+
+async def admit_while_freeing(bench, delay):
+    """An accept whose first crossing g was committed delay cycles before, while g's lists wait to be spliced."""
+    cfg = bench.cfg
+    bench.splice_ready_prob = 1.0
+    await bench.wait_until(lambda: not any(bench.splice_expect), 2000, "splices done")
+    # the banks take no splice from here, so the next commit stays in its freeing
+    bench.splice_ready_prob = 0.0
+    crossing = bench.collect
+    await bench.wait_until(lambda: bench.collect != crossing, 4 * cfg.period * cfg.retention, "commit")
+    if not freeing(bench, crossing):
+        bench.error(f"crossing {crossing:#x} was committed with nothing to splice")
+    await bench.run(delay)
+    freed_early = bench.queue_accept(bench.bcid_of(wrap(crossing + cfg.offset)), 0, want_expired=True)
+    held = bench.queue_accept(bench.bcid_of(wrap(crossing + 1 + cfg.offset)), 1)
+    await bench.wait_until(lambda: freed_early.hand_cycle is not None, 200, "admission")
+    if freed_early.hand_cycle is not None and freeing(bench, crossing):
+        bench.counts["admit_while_freeing"] += 1
+    bench.splice_ready_prob = 1.0
+    await bench.wait_until(lambda: freed_early.done and held.done, 20000, "triggers around the freeing")
+
+
+async def slot_written_while_freeing(bench, silent_bank):
+    """A pin holds g a lap behind NOW. When it goes, g commits while the banks take no splice, and the closes of
+    g + RING_DEPTH land in g's slot at once, except for one silent bank. The splices must carry g's entries and a
+    read of g + RING_DEPTH the new ones."""
+    cfg = bench.cfg
+    holder = bench.queue_accept(bench.bcid_of(wrap(bench.now - cfg.latency)), 1, want_expired=False)
+    holder.hold_read_done = True
+    await bench.wait_commands()
+    await bench.wait_until(lambda: holder.reads_left == 0 and holder.expired is False, 20000, "holder read")
+    await bench.run_crossings(cfg.ring - cfg.latency + 12)
+    crossing = holder.first
+    if bench.collect != crossing:
+        bench.error(f"collector at {bench.collect:#x}, not held at {crossing:#x}")
+    reuse = wrap(crossing + cfg.ring)
+    bench.log.info("g %#x held, its slot taken by %#x", crossing, reuse)
+
+    bench.splice_ready_prob = 0.0
+    bench.close_prob[silent_bank] = 0.0
+    holder.hold_read_done = False
+    bench.read_done_queue.append((bench.cycle, holder))
+    written = set()
+    for _ in range(400):
+        await bench.tick()
+        for bank, closed in bench.driven_closes:
+            if closed == reuse and freeing(bench, crossing):
+                written.add(bank)
+    if len(written) == cfg.banks - 1 and silent_bank not in written:
+        bench.counts["slot_written_while_freeing"] += 1
+    else:
+        bench.error(f"banks {sorted(written)} closed {reuse:#x} while {crossing:#x} was being freed")
+
+    bench.splice_ready_prob = 1.0
+    bench.close_prob = [1.0] * cfg.banks
+    reader = bench.queue_accept(bench.bcid_of(wrap(reuse + cfg.offset)), 0, want_expired=False)
+    await bench.wait_until(lambda: reader.done and holder.done, 40000, "reader of the reused slot")
+    # the lap of crossings held back is freed at about two cycles each, faster than they arrive
+    await bench.wait_until(lambda: sdiff(bench.collect, wrap(bench.now - cfg.retention)) >= 0, 20 * cfg.ring,
+                           "collector back at its retention")
+
+
+@cocotb.test()
+async def admission_while_the_collector_frees(dut):
+    """An accept admitted while the collector is still freeing its first crossing g, which it has committed, is
+    expired, 0 to 8 cycles after the commit. One whose window starts at g + 1 goes with it, under the same rules."""
+    bench = await steady_start(dut, cocotb.RANDOM_SEED + 200)
+    for delay in (0, 1, 2, 3, 5, 8):
+        await admit_while_freeing(bench, delay)
+    if bench.counts["admit_while_freeing"] != 6:
+        bench.error(f"{bench.counts['admit_while_freeing']} of 6 admissions came while the lists were freed")
+    await drain(bench)
+    bench.final_checks()
+    dut._log.info("admissions while freeing: %d", bench.counts["admit_while_freeing"])
+    assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
+
+
+@cocotb.test()
+async def slot_reused_while_the_collector_frees(dut):
+    """Closes of g + RING_DEPTH write g's slot while g's lists are being spliced, one bank silent for a while."""
+    bench = await steady_start(dut, cocotb.RANDOM_SEED + 300)
+    await slot_written_while_freeing(bench, silent_bank=bench.cfg.banks // 2)
+    await drain(bench)
+    bench.final_checks()
+    dut._log.info("slot written while freeing: %d", bench.counts["slot_written_while_freeing"])
+    assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
+
+
 async def run_smoke(dut):
     cfg = Config(dut)
     bench = await start(dut, cfg, cocotb.RANDOM_SEED)
