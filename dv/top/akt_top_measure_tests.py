@@ -98,14 +98,14 @@ def report(env, kind, baseline, cycles):
 async def test_fair_sharing_pool_exhausted(dut):
     """Every link at full rate with retention 919 on the 1024-crossing ring, so the shared pool runs out; each link's
     stored hits over the exhausted span within 5 % of every other's."""
-    await fair_sharing(dut, knob("AKT_FAIR_CYCLES", 30000))
+    await fair_sharing(dut, knob("AKT_FAIR_CYCLES", 30000), "fair_sharing_pool_exhausted")
 
 
 @cocotb.test()
 async def test_fair_sharing_shortened(dut):
     """The fair-sharing run shortened to 20,000 cycles for CI. It measures from about cycle 9,900, once the pool has
     run out, to cycle 18,500."""
-    await fair_sharing(dut, knob("AKT_FAIR_SHORT_CYCLES", 20000))
+    await fair_sharing(dut, knob("AKT_FAIR_SHORT_CYCLES", 20000), "fair_sharing_shortened")
 
 
 @cocotb.test()
@@ -163,7 +163,7 @@ def unflagged_losses(env, link):
     return found
 
 
-async def fair_sharing(dut, cycles):
+async def fair_sharing(dut, cycles, name):
     links = len(dut.link_valid)
     ring_depth = knob("AKT_RING_DEPTH", 1024)
     late_margin = 16
@@ -180,7 +180,7 @@ async def fair_sharing(dut, cycles):
     if per_bank <= 128:
         raise TestFailure(f"retention {retention} holds {per_bank:.0f} cells of each link per bank, "
                           f"which leaves the pool unexhausted")
-    env = await configured(dut, "fair_sharing_pool_exhausted", scenario, enable_cycle)
+    env = await configured(dut, name, scenario, enable_cycle)
 
     async def snapshot():
         values = []
