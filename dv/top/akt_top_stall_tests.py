@@ -1,0 +1,108 @@
+"""A port stall long enough that NOW - g passes 2^16 crossings, and the recovery from it."""
+
+import cocotb
+
+from akt_check import beats_to_words, split_fragment
+from akt_env import PHYS, SPY
+from akt_regs import command_word, split_link_word
+from akt_scenario import Scenario
+from akt_top_tests import configured, knob, seed_of
+
+ALIAS = 1 << 16
+
+
+@cocotb.test()
+async def test_stall_past_16_bit_crossing_counts(dut):
+    """The physics port stalls for 65,600 crossings with a trigger's window pinned, so that NOW - g passes 2^16. The
+    strobe comes every five cycles and the links send headers alone during the stall, which keeps the run near
+    600,000 cycles. g must hold and busy stay high across the 2^16 point, then the collector must free every crossing
+    held back and come back to its retention, and accepts after that get every hit of their windows."""
+    links = len(dut.link_valid)
+    period = 5
+    stall_xings = knob("AKT_STALL_XINGS", ALIAS + 64)
+    recovery_cycles = knob("AKT_RECOVERY_CYCLES", 400000)
+    stall_start = 2000
+    stall_end = stall_start + period * stall_xings
+    cycles = stall_end + recovery_cycles + 8000
+    scenario = Scenario(links, cycles, seed_of(18), orbit_len=4000, latency=40, period=period, mean_hits=0.0,
+                        gap_probability=0.0)
+    enable_cycle = scenario.bc0_cycle + 20
+    stall_first = scenario.xing_at(stall_start)
+    stall_last = scenario.xing_at(stall_end)
+    for plan in scenario.plans:
+        for xing in range(1, scenario.xing_at(cycles) + 2):
+            if not stall_first - 20 <= xing <= stall_last + 20:
+                plan.hit_counts[xing] = 1
+    held_xing = scenario.xing_at(stall_start + 10) - scenario.latency
+    held_first = held_xing - scenario.offset
+    scenario.poisson(scenario.trigger_start(enable_cycle), stall_start - 200, mean_spacing=300, spy_fraction=0.5)
+    scenario.accept(stall_start + 10, held_xing, PHYS)
+    scenario.backpressure(ready_probability=0.9, phys_stalls=[(stall_start, stall_end)])
+    scenario.build()
+    env = await configured(dut, "stall_past_16_bit_crossing_counts", scenario, enable_cycle)
+    retention = scenario.retention
+
+    # across NOW - g = 2^16 the pin must still hold g, and busy must say so
+    alias_cycle = scenario.cycle_of(held_first + ALIAS)
+    await env.wait_until_cycle(alias_cycle - 40 * period)
+    env.watch_busy = True
+    busy_from = len(env.epoch.busy_cycles)
+    await env.wait_until_cycle(alias_cycle + (retention + 40) * period)
+    env.watch_busy = False
+    low = [cycle for cycle, value in env.epoch.busy_cycles[busy_from:] if not value]
+    if low:
+        env.problems.append(f"busy low in {len(low)} cycles around NOW - g = 2^16, first {low[0]}")
+    collect = await env.read("COLLECT")
+    now = await env.read("NOW")
+    if collect != held_first or (now - collect) & 0xFFFFFFFF <= ALIAS:
+        env.problems.append(f"COLLECT {collect} and NOW {now} past the 2^16 point, the pin holds {held_first}")
+
+    # after the stall the collector must come back to its retention
+    await env.wait_until_cycle(stall_end)
+    recovered = None
+    while env.cycle < stall_end + recovery_cycles:
+        await env.wait_cycles(2000)
+        collect = await env.read("COLLECT")
+        now = await env.read("NOW")
+        if (now - collect) & 0xFFFFFFFF <= retention + 8:
+            recovered = env.cycle
+            break
+    if recovered is None:
+        env.problems.append(f"COLLECT {collect} still {(now - collect) & 0xFFFFFFFF} crossings behind NOW "
+                            f"{recovery_cycles} cycles after the stall")
+        await env.finish()
+        return
+    env.log.info("collector back at its retention %d cycles after the stall", recovered - stall_end)
+
+    # accepts once the queues have caught up, each for the crossing LATENCY back
+    start = recovered + 1000
+    accepts = []
+    for index in range(12):
+        cycle = start + 300 * index
+        xing = scenario.xing_at(cycle) - scenario.latency
+        word = command_word(scenario.next_id, scenario.bcid(xing), SPY if index % 2 else PHYS)
+        scenario.next_id += 1
+        accepts.append(word & 0xFFFFFFFF)
+        env.add_commands([(cycle, word)])
+    await env.wait_until_cycle(start + 300 * 12 + 1000)
+    await env.finish(final=False)
+
+    whole = 0
+    for cls in (PHYS, SPY):
+        for (beats, _), fragment in zip(env.epoch.frames[cls], env.last_expect.fragments[cls]):
+            trigger = fragment.trigger
+            if trigger.trigger_id not in accepts:
+                continue
+            _, parts, _ = split_fragment(beats_to_words(beats)[0], links)
+            if trigger.expired or not parts:
+                env.problems.append(f"{trigger.describe()}: expired or malformed after the recovery")
+                continue
+            for link, ((word, hits), expectation) in enumerate(zip(parts, fragment.links)):
+                fields = split_link_word(word)
+                if fields["flags"] or expectation.sent is None or hits != expectation.sent:
+                    env.problems.append(f"{trigger.describe()}: link {link} word {word:#010x} with "
+                                        f"{len(hits)} hits after the recovery")
+            whole += 1
+    if whole != len(accepts):
+        env.problems.append(f"{whole} of {len(accepts)} accepts after the recovery checked")
+    env.raise_problems()
