@@ -274,21 +274,21 @@ Closes happen in these ways:
   closed is closed, empty, with the error and truncated flags.
 
 While a link is unlocked, each list it closes takes as its dropped count the
-hits dropped since the link's previous close, or since it unlocked for the
-first close after the unlock. Closes go in crossing order, so when h passes
-several crossings at once the first of them takes the count. A hit dropped
-while h is moving past a crossing (up to 8 cycles after the strobe, as above)
-can go to either of the two closes around it, and when the link locks, every
-hit dropped before the locking header goes to the first crossing of the run.
-Summed over the lists from the unlock to the relock, the dropped counts equal
-the hits dropped while unlocked.
+hits dropped since its previous close (since the unlock, for the first of
+them). Closes go in crossing order, so when h passes several crossings at
+once the first of them takes the count. A hit dropped while h is moving past
+a crossing (up to 8 cycles after the strobe, as above) can go to either of
+the two closes around it. When the link locks, every hit dropped before the
+locking header goes to the first crossing of the run, and after a disable the
+closes of the drain take what is left. Summed over the lists from the unlock
+to the relock, the dropped counts equal the hits dropped while unlocked.
 
 For example, with LATE_MARGIN 16, a link with little skew that takes a
 link_error word in crossing 140 and then sends two hits a crossing with no
 header keeps crossing 140 open until h passes it, about 16 crossings later.
 That close keeps the hits of 140 stored before the error and takes the 31 or
-so hits dropped by then. Each later close by h takes the two hits dropped in
-the crossing before it. When the link relocks on 160, the first crossing of
+so hits dropped by then. Each later close by h takes the two hits dropped
+since the close before it. When the link relocks on 160, the first crossing of
 the run takes the hits dropped after the last close by h, and the others carry
 none.
 
