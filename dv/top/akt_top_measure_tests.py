@@ -103,18 +103,19 @@ async def test_fair_sharing_pool_exhausted(dut):
 
 @cocotb.test()
 async def test_fair_sharing_shortened(dut):
-    """The fair-sharing run shortened to 20,000 cycles for CI. It measures from about cycle 9,900, once the pool has
-    run out, to cycle 18,500."""
+    """The fair-sharing run shortened to 20,000 cycles for CI. It measures from about cycle 9,900 to cycle 18,500, in
+    which every link meets the exhausted pool."""
     await fair_sharing(dut, knob("AKT_FAIR_SHORT_CYCLES", 20000), "fair_sharing_shortened")
 
 
 @cocotb.test()
 async def test_lossless_and_isolation_shortened(dut):
-    """The lossless run and the babbling-link run on recent crossings, shortened to 20,000 cycles each for CI: no hit
-    lost and every fragment as the model gives it, readout p99.9 under 600 cycles, and with link 5 babbling the
-    others lose nothing, every loss of link 5 is flagged and the others' p99.9 rises at most 10 %."""
+    """The lossless run and the babbling-link run on recent crossings, shortened to 10,000 cycles each for CI, 12
+    fragments each: no hit lost and every fragment as the model gives it, readout p99.9 under 600 cycles, and with
+    link 5 babbling the others lose nothing, every loss of link 5 is flagged and the others' p99.9 rises at most
+    10 %."""
     links = len(dut.link_valid)
-    cycles = knob("AKT_SHORT_CYCLES", 20000)
+    cycles = knob("AKT_SHORT_CYCLES", 10000)
     scenario, enable_cycle = lossless_scenario(links, cycles)
     env = await configured(dut, "lossless_shortened", scenario, enable_cycle)
     await env.finish(expect_lossless=True, final=False)

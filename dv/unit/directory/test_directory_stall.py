@@ -10,21 +10,24 @@ ALIAS = 1 << 16
 
 
 async def lean_cycle(bench, strobe, closes=()):
-    """One cycle with only the time base and closes driven, for the long stretches the full bench is too slow for."""
+    """One cycle with only the time base and closes driven, for the long stretches the full bench is too slow for.
+    Returns g and S as they stood before this cycle's inputs, and writes only the inputs that change."""
     dut = bench.dut
     cfg = bench.cfg
     await FallingEdge(dut.clk)
+    seen = int(dut.xing_collect.value), int(dut.xing_sealed.value)
     if strobe:
         bench.now = wrap(bench.now + 1)
         bench.bcid += 1
         if bench.bcid == cfg.orbit_len:
             bench.bcid = 0
             bench.orbit += 1
-    quiet_inputs(bench)
-    dut.xing_strobe.value = int(strobe)
-    dut.xing_now.value = bench.now
-    dut.xing_bcid.value = bench.bcid
-    dut.xing_orbit.value = bench.orbit & 0xFFFFFFFF
+        dut.xing_now.value = bench.now
+        dut.xing_bcid.value = bench.bcid
+        dut.xing_orbit.value = bench.orbit & 0xFFFFFFFF
+    if strobe != bench.lean_strobe:
+        dut.xing_strobe.value = int(strobe)
+        bench.lean_strobe = strobe
     valid = 0
     xings = 0
     entries = 0
@@ -32,12 +35,25 @@ async def lean_cycle(bench, strobe, closes=()):
         valid |= 1 << bank
         xings |= (crossing & 0xFFFF) << (16 * bank)
         entries |= entry.pack() << (ENTRY_W * bank)
-    dut.dir_wr_valid.value = valid
-    dut.dir_wr_xing.value = xings
-    dut.dir_wr_entry.value = entries
-    await ReadOnly()
+    if valid or bench.lean_closes:
+        dut.dir_wr_valid.value = valid
+        dut.dir_wr_xing.value = xings
+        dut.dir_wr_entry.value = entries
+        bench.lean_closes = bool(valid)
     bench.cycle += 1
-    return int(dut.xing_collect.value), int(dut.xing_sealed.value)
+    return seen
+
+
+async def lean_start(bench):
+    """Leave the full bench at a falling edge with every input the lean loop does not drive held quiet."""
+    dut = bench.dut
+    await FallingEdge(dut.clk)
+    quiet_inputs(bench)
+    dut.xing_strobe.value = 0
+    dut.dir_wr_valid.value = 0
+    bench.lean_strobe = False
+    bench.lean_closes = False
+    bench.cycle += 1
 
 
 def quiet_inputs(bench):
@@ -160,6 +176,7 @@ async def stall_past_two_to_the_16(dut):
         bench.error(f"collector at {bench.collect:#x}, not held at {held:#x}")
 
     target_age = ALIAS + cfg.retention // 2
+    await lean_start(bench)
     collect, sealed = await stall_past_alias(bench, holder, target_age)
     resume(bench, collect, sealed)
     bench.log.info("g %#x held to NOW %#x, %d crossings", held, bench.now, sdiff(bench.now, held))
@@ -182,6 +199,7 @@ async def stall_past_two_to_the_16(dut):
     bench.closes_on = True
 
     until = wrap(late.last - cfg.ring + 1)
+    await lean_start(bench)
     collect, sealed = await catch_up(bench, until, rng)
     resume(bench, collect, sealed)
     bench.log.info("collector caught up to %#x, %d crossings freed in the lean loop", collect,
