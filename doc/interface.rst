@@ -281,7 +281,11 @@ a crossing (up to 8 cycles after the strobe, as above) can go to either of
 the two closes around it. When the link locks, every hit dropped before the
 locking header goes to the first crossing of the run, and after a disable the
 closes of the drain take what is left. Summed over the lists from the unlock
-to the relock, the dropped counts equal the hits dropped while unlocked.
+to the relock, the dropped counts equal the hits dropped while unlocked,
+unless the relock closes no crossing. That happens only when h has passed
+every crossing below L, so the hits dropped since the last close belong to
+closed crossings. Like late hits, they are counted in ``UNLOCKED_DROPS`` and
+in no list.
 
 For example, with LATE_MARGIN 16, a link with little skew that takes a
 link_error word in crossing 140 and then sends two hits a crossing with no
