@@ -106,3 +106,28 @@ async def test_stall_past_16_bit_crossing_counts(dut):
     if whole != len(accepts):
         env.problems.append(f"{whole} of {len(accepts)} accepts after the recovery checked")
     env.raise_problems()
+
+
+@cocotb.test()
+async def test_crossings_past_two_to_the_16(dut):
+    """No stall: NOW simply runs past crossing 65,536, with a strobe every three cycles and the links sending headers
+    alone until a little before it. Accepts on both sides of 65,536 must get every hit of their windows with no
+    flag."""
+    links = len(dut.link_valid)
+    period = 3
+    cycles = period * (ALIAS + 1400) + 4000
+    scenario = Scenario(links, cycles, seed_of(19), orbit_len=4000, latency=40, period=period, mean_hits=0.0,
+                        gap_probability=0.0)
+    enable_cycle = scenario.bc0_cycle + 20
+    quiet_until = ALIAS - 600
+    for plan in scenario.plans:
+        for xing in range(1, scenario.xing_at(cycles) + 2):
+            if xing < 200 or xing > quiet_until:
+                plan.hit_counts[xing] = 1
+    for xing in (ALIAS - 300, ALIAS - 2, ALIAS, ALIAS + 1, ALIAS + 300, ALIAS + 900):
+        scenario.accept(scenario.cycle_of(xing + scenario.latency) + 2, xing, PHYS if xing % 2 else SPY)
+    scenario.backpressure(ready_probability=0.9)
+    scenario.build()
+    env = await configured(dut, "crossings_past_two_to_the_16", scenario, enable_cycle)
+    await env.wait_until_cycle(scenario.cycle_of(ALIAS + 900 + scenario.latency) + 1000)
+    await env.finish(expect_lossless=True)
