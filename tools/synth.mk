@@ -8,6 +8,12 @@ SYNTH_SDC := syn/akt_top.sdc
 SYNTH_THREADS ?= $(shell nproc)
 SYNTH_CELL_LIMIT := 40000
 
+# Rows of the unit table, by instance path. The 16 front ends of the banks
+# share one row, and so do the 16 cell allocators.
+SYNTH_UNITS := u_link_ingress u_ingress_queues u_network u_banks/u_frontend \
+  u_banks/u_allocator u_buffer_manager u_crossing_directory u_garbage_collector \
+  u_trigger_unit u_matcher u_fragment_builder u_regs top
+
 # Slow-corner RVT cells of the ASAP7 platform, then the macros. The first
 # library sets the time unit (ps), and the macro libraries are in ns.
 ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -40,11 +46,10 @@ synth:
 	  { tail -n 20 $(SYNTH_BUILD)/synth.log; echo "synth: gatesyn failed"; exit 1; }
 	@grep -E '^Note: \[FLOW-04[01246]\]' $(SYNTH_BUILD)/synth.log || \
 	  { echo "synth: no result note in the log"; exit 1; }
-	@for key in standard_cells macro_cells cells area_um2 worst_setup_slack_ps; do \
-	  grep -q "^$$key " $(SYNTH_BUILD)/summary.txt || \
-	  { echo "synth: $$key missing from $(SYNTH_BUILD)/summary.txt"; exit 1; }; \
-	done
-	@cat $(SYNTH_BUILD)/summary.txt
+	@python3 tools/synth_units.py $(SYNTH_BUILD)/$(SYNTH_TOP).v $(SYNTH_BUILD)/cell_usage.txt \
+	  --top $(SYNTH_TOP) --macros $(basename $(SYNTH_MACRO_LIBS)) > $(SYNTH_BUILD)/units.txt
+	@awk -v units="$(SYNTH_UNITS)" -f tools/synth_table.awk $(SYNTH_BUILD)/summary.txt \
+	  $(SYNTH_BUILD)/units.txt
 	@awk '$$1 == "cells" { \
 	  print ($$2 > $(SYNTH_CELL_LIMIT) ? "over" : "within"), "the $(SYNTH_CELL_LIMIT)-cell limit for a whole-block layout" }' \
 	  $(SYNTH_BUILD)/summary.txt

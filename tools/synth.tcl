@@ -128,11 +128,26 @@ report_checks -path_count 10 -format end > $out/worst_endpoints.txt
 report_checks -path_count 10 > $out/worst_paths.txt
 report_check_types > $out/design_rules.txt
 
+# Unit of a register or pin, from its instance path. The cell allocators
+# and the front ends of the banks are counted apart from the rest of
+# u_banks. The unit table applies the same rule to every cell.
+proc unit_of {name} {
+  if {[regexp {^u_banks[./]g_bank\[[0-9]+\][./](u_allocator|u_frontend)[./]} $name -> part]} {
+    return "u_banks/$part"
+  }
+  if {[regexp {^(u_[A-Za-z0-9_]+)[./]} $name -> unit]} {
+    return $unit
+  }
+  return top
+}
+
 # Summary: standard cells and macros counted apart
 set standard_cells 0
 set macro_cells 0
+set area 0.0
 array set macro_count {}
 foreach cell [get_cells *] {
+  set area [expr {$area + [get_property $cell area]}]
   if {[get_property $cell is_macro]} {
     incr macro_cells
     set kind [get_property $cell ref_name]
@@ -145,23 +160,35 @@ foreach cell [get_cells *] {
     incr standard_cells
   }
 }
-set area 0.0
-foreach cell [get_cells *] {
-  set area [expr {$area + [get_property $cell area]}]
-}
 set slack [worst_slack -max]
 
-# Registers by unit, from the instance path of each flip-flop
+# Flip-flops by unit, as the register query also returns the macros
+set registers 0
 array set unit_registers {}
 foreach register [all_registers -cells] {
-  set unit [lindex [split [get_full_name $register] .] 0]
-  if {![string match u_* $unit]} {
-    set unit top
+  if {[get_property $register is_macro]} {
+    continue
   }
+  incr registers
+  set unit [unit_of [get_full_name $register]]
   if {[info exists unit_registers($unit)]} {
     incr unit_registers($unit)
   } else {
     set unit_registers($unit) 1
+  }
+}
+
+# Worst setup slack of the register and macro data pins of each unit, so
+# that a path counts in the unit where it ends. Untimed pins read 1e30.
+array set unit_slack {}
+foreach pin [all_registers -data_pins] {
+  set pin_slack [get_property $pin slack_max]
+  if {$pin_slack >= 1e29} {
+    continue
+  }
+  set unit [unit_of [get_full_name $pin]]
+  if {![info exists unit_slack($unit)] || $pin_slack < $unit_slack($unit)} {
+    set unit_slack($unit) $pin_slack
   }
 }
 
@@ -174,9 +201,13 @@ foreach kind [lsort [array names macro_count]] {
   puts $channel "macro $kind $macro_count($kind)"
 }
 puts $channel "cells [expr {$standard_cells + $macro_cells}]"
+puts $channel "registers $registers"
 puts $channel [format "area_um2 %.1f" $area]
 puts $channel [format "worst_setup_slack_ps %.1f" $slack]
 foreach unit [lsort [array names unit_registers]] {
-  puts $channel "registers $unit $unit_registers($unit)"
+  puts $channel "unit_registers $unit $unit_registers($unit)"
+}
+foreach unit [lsort [array names unit_slack]] {
+  puts $channel [format "unit_slack_ps %s %.1f" $unit $unit_slack($unit)]
 }
 close $channel
