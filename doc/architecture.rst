@@ -119,6 +119,20 @@ is bypassed. A read of another cell of that row never happens, because the
 pop waits for the write and the splice for the walk. The last free cell is
 popped without a read unless a splice writes its link in that cycle.
 
+The buffer manager counts the cells of each link in each bank in flops, one
+12-bit count per bank and link (256 in the 16-link build). A bank reads one
+count for its grant and one for a release in each cycle, and the arithmetic is
+done once per bank on the selected counts rather than beside every count. A
+grant's new count is written back in the next cycle. A grant of the same link
+in that cycle reads the value being written back, and a release of the link
+takes it in along with any grant of its own cycle, so no count is lost when
+updates meet. For example, a link holding 6 cells that is granted in cycles 10
+and 11, and whose release of 4 cells is applied in cycle 11, holds 4 cells
+from cycle 12 on. The share of a release that came from the pool leaves the
+pool count two cycles later. The used-cell count of the block is kept as one
+total of grants less released cells, three cycles behind a grant and four
+behind a release.
+
 Collection and triggers
 -----------------------
 

@@ -22,8 +22,11 @@ module akt_buffer_manager
   localparam int PoolSumW = UseW + LinkSelW;
   localparam int GroupSize = 4;
   localparam int NumGroups = (NUM_BANKS + GroupSize - 1) / GroupSize;
+  localparam int GrantCountW = $clog2(NUM_BANKS + 1);
+  localparam int ExcessW = UseW + 1;
 
   typedef logic [UseW-1:0] use_t;
+  typedef logic signed [ExcessW-1:0] excess_t;
 
   // Per-bank limits, from the configuration
   use_t reserve_q[NumLinks];
@@ -31,10 +34,13 @@ module akt_buffer_manager
   use_t pool_q;
   logic [PoolSumW-1:0] reserve_sum;
 
-  // Cell counts
+  // Cell counts. A grant's count is written back in the next cycle from
+  // one adder per bank, and the count it was taken from waits beside it.
   use_t used_q[NUM_BANKS][NumLinks];
+  logic pending_q[NUM_BANKS];
+  logic [LinkSelW-1:0] pending_sel_q[NUM_BANKS];
+  use_t pending_used_q[NUM_BANKS];
   use_t shared_q[NUM_BANKS];
-  use_t bank_used_q[NUM_BANKS];
 
   // Release pipeline: capture, apply to the link, work out the pool share,
   // take it off the pool
@@ -42,14 +48,17 @@ module akt_buffer_manager
   logic [LinkSelW-1:0] release_link_q[NUM_BANKS];
   use_t release_count_q[NUM_BANKS];
   logic share_valid_q[NUM_BANKS];
-  use_t share_used_q[NUM_BANKS];
+  excess_t share_excess_q[NUM_BANKS];
+  logic share_same_q[NUM_BANKS];
   use_t share_count_q[NUM_BANKS];
-  use_t share_reserve_q[NUM_BANKS];
   use_t take_q[NUM_BANKS];
   use_t release_used[NUM_BANKS];
 
-  // Used-cell total
-  logic [UsedCellsW:0] group_used_q[NumGroups];
+  // Used-cell total, kept as one count of grants less releases
+  logic [NUM_BANKS-1:0] grant_q;
+  logic [GrantCountW-1:0] grant_count_q;
+  logic [UsedCellsW:0] group_release_q[NumGroups];
+  logic [UsedCellsW:0] release_total_q;
   logic [UsedCellsW:0] used_cells_q;
 
   function automatic use_t clamp_limit(logic [QuotaW:0] programmed);
@@ -76,38 +85,63 @@ module akt_buffer_manager
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     logic [LinkSelW-1:0] acquire_sel;
+    use_t pending_next;
     use_t acquire_used;
     logic below_reserve;
     logic grant;
+    logic [LinkSelW-1:0] release_sel;
+    use_t release_held;
+    logic pending_released;
     logic same_link;
     use_t release_left;
-    use_t excess;
+    excess_t held_wide;
+    excess_t reserve_wide;
+    excess_t release_excess;
+    excess_t same_wide;
+    excess_t count_wide;
+    excess_t excess;
     use_t take;
 
-    // Grant
+    // Count of the link granted last cycle, written back in this one
+    assign pending_next = pending_used_q[b] + 1'b1;
+
+    // Grant. A link granted last cycle reads its count from the write-back.
     assign acquire_sel = quota.acquire_link[b][LinkSelW-1:0];
-    assign acquire_used = used_q[b][acquire_sel];
+    assign acquire_used = pending_q[b] && pending_sel_q[b] == acquire_sel ?
+        pending_next : used_q[b][acquire_sel];
     assign below_reserve = acquire_used < reserve_q[acquire_sel];
     assign grant = quota.acquire_valid[b] &&
         (below_reserve || (acquire_used < cap_q[acquire_sel] && shared_q[b] < pool_q));
     assign quota.acquire_grant[b] = grant;
 
-    // Release applied to the link, with a grant of the same cycle
-    assign same_link = grant && acquire_sel == release_link_q[b];
-    assign release_used[b] = used_q[b][release_link_q[b]] + use_t'(same_link);
-    assign release_left = release_used[b] - release_count_q[b];
+    // Release applied to the link, taking in a write-back of the link. A
+    // grant of the link in the same cycle is written back on top of the
+    // count left in the next cycle, so the late grant reaches no count.
+    assign release_sel = release_link_q[b];
+    assign pending_released = pending_q[b] && pending_sel_q[b] == release_sel;
+    assign release_held = pending_released ? pending_next : used_q[b][release_sel];
+    assign release_left = release_held - release_count_q[b];
+    assign same_link = grant && acquire_sel == release_sel;
+    assign release_used[b] = release_held + use_t'(same_link);
 
-    // Share of the released cells that came from the pool
-    assign excess = share_used_q[b] > share_reserve_q[b] ? share_used_q[b] - share_reserve_q[b] : '0;
-    assign take = share_count_q[b] < excess ? share_count_q[b] : excess;
+    // Share of the released cells that came from the pool. The count over
+    // the reserve is formed from registers in the release cycle, and the
+    // grant of that cycle is added a cycle later, off the grant's path.
+    assign held_wide = ExcessW'(release_held);
+    assign reserve_wide = ExcessW'(reserve_q[release_sel]);
+    assign release_excess = held_wide - reserve_wide;
+    assign same_wide = ExcessW'(share_same_q[b]);
+    assign count_wide = ExcessW'(share_count_q[b]);
+    assign excess = share_excess_q[b] + same_wide;
+    assign take = excess <= 0 ? '0 : excess > count_wide ? share_count_q[b] : use_t'(excess);
 
     always_ff @(posedge clk) begin
       if (rst) begin
         for (int l = 0; l < NumLinks; l++) begin
           used_q[b][l] <= '0;
         end
+        pending_q[b] <= 1'b0;
         shared_q[b] <= '0;
-        bank_used_q[b] <= '0;
         release_valid_q[b] <= 1'b0;
         share_valid_q[b] <= 1'b0;
         take_q[b] <= '0;
@@ -116,54 +150,63 @@ module akt_buffer_manager
         share_valid_q[b] <= release_valid_q[b];
         take_q[b] <= share_valid_q[b] ? take : '0;
 
-        if (grant && !(release_valid_q[b] && same_link)) begin
-          used_q[b][acquire_sel] <= acquire_used + 1'b1;
+        pending_q[b] <= grant;
+        if (pending_q[b] && !(release_valid_q[b] && pending_released)) begin
+          used_q[b][pending_sel_q[b]] <= pending_next;
         end
         if (release_valid_q[b]) begin
-          used_q[b][release_link_q[b]] <= release_left;
+          used_q[b][release_sel] <= release_left;
         end
 
         shared_q[b] <= shared_q[b] + use_t'(grant && !below_reserve) - take_q[b];
-        bank_used_q[b] <= bank_used_q[b] + use_t'(grant) -
-            (release_valid_q[b] ? release_count_q[b] : '0);
       end
     end
 
     always_ff @(posedge clk) begin
+      pending_sel_q[b] <= acquire_sel;
+      pending_used_q[b] <= release_valid_q[b] && same_link ? release_left : acquire_used;
       release_link_q[b] <= quota.release_link[b][LinkSelW-1:0];
       release_count_q[b] <= use_t'(quota.release_count[b]);
-      share_used_q[b] <= release_used[b];
+      share_excess_q[b] <= release_excess;
+      share_same_q[b] <= same_link;
       share_count_q[b] <= release_count_q[b];
-      share_reserve_q[b] <= reserve_q[release_link_q[b]];
     end
   end
 
-  // Used-cell total over two stages
+  // Used-cell total. Grants reach it three cycles after they are given and
+  // releases four cycles after they are asked, as per-bank counts summed
+  // over two stages would.
   always_ff @(posedge clk) begin
     if (rst) begin
+      grant_q <= '0;
+      grant_count_q <= '0;
       for (int g = 0; g < NumGroups; g++) begin
-        group_used_q[g] <= '0;
+        group_release_q[g] <= '0;
       end
+      release_total_q <= '0;
       used_cells_q <= '0;
     end else begin
+      grant_q <= quota.acquire_grant;
+      grant_count_q <= GrantCountW'($countones(grant_q));
       for (int g = 0; g < NumGroups; g++) begin
         logic [UsedCellsW:0] sum;
         sum = '0;
         for (int i = 0; i < GroupSize; i++) begin
-          if (g * GroupSize + i < NUM_BANKS) begin
-            sum += (UsedCellsW + 1)'(bank_used_q[g*GroupSize+i]);
+          if (g * GroupSize + i < NUM_BANKS && release_valid_q[g*GroupSize+i]) begin
+            sum += (UsedCellsW + 1)'(release_count_q[g*GroupSize+i]);
           end
         end
-        group_used_q[g] <= sum;
+        group_release_q[g] <= sum;
       end
       begin
         logic [UsedCellsW:0] total;
         total = '0;
         for (int g = 0; g < NumGroups; g++) begin
-          total += group_used_q[g];
+          total += group_release_q[g];
         end
-        used_cells_q <= total;
+        release_total_q <= total;
       end
+      used_cells_q <= used_cells_q + (UsedCellsW + 1)'(grant_count_q) - release_total_q;
     end
   end
 

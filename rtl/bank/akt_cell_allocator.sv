@@ -74,6 +74,10 @@ module akt_cell_allocator
   logic [PrefetchCountW-1:0] prefetch_count_next;
   free_count_t never_used_next;
   free_count_t free_count_next;
+  free_count_t free_less;
+  free_count_t free_with_splice;
+  free_count_t splice_less;
+  logic free_many;
 
   // Table lookup
   assign link_sel = alloc.link[LinkSelW-1:0];
@@ -194,8 +198,35 @@ module akt_cell_allocator
     end
   end
 
-  assign free_count_next = free_count_q - free_count_t'(pop_list) +
-      (splice_done ? free_count_t'(splice_count_q) : '0);
+  // Free count after this cycle, and whether it is above one. Walk reads
+  // decide the pop and the splice late in the cycle, so the four outcomes
+  // are formed from registers and the pop and the splice only pick one.
+  assign free_less = free_count_q - 1'b1;
+  assign free_with_splice = free_count_q + free_count_t'(splice_count_q);
+  assign splice_less = free_with_splice - 1'b1;
+
+  always_comb begin
+    case ({
+      splice_done, pop_list
+    })
+      2'b00: begin
+        free_count_next = free_count_q;
+        free_many = free_count_q > free_count_t'(1);
+      end
+      2'b01: begin
+        free_count_next = free_less;
+        free_many = free_count_q > free_count_t'(2);
+      end
+      2'b10: begin
+        free_count_next = free_with_splice;
+        free_many = free_with_splice > free_count_t'(1);
+      end
+      default: begin
+        free_count_next = splice_less;
+        free_many = free_with_splice > free_count_t'(2);
+      end
+    endcase
+  end
 
   // Prefetch queue
   assign never_used_next = never_used_q + free_count_t'(pop_fresh);
@@ -217,7 +248,7 @@ module akt_cell_allocator
       end
       prefetch_count_q <= prefetch_count_next;
       pop_urgent_q <= prefetch_count_next < PrefetchCountW'(UrgentLevel) &&
-          never_used_next == free_count_t'(BankCells) && free_count_next > free_count_t'(1);
+          never_used_next == free_count_t'(BankCells) && free_many;
     end
   end
 

@@ -62,7 +62,8 @@ module akt_bank_tb
     output logic [NUM_BANKS-1:0]       event_row_clash,
     output logic [NUM_BANKS-1:0]       event_wait_cell,
     output logic [NUM_BANKS-1:0]       event_walk_held,
-    output logic [NUM_BANKS-1:0]       event_splice_held
+    output logic [NUM_BANKS-1:0]       event_splice_held,
+    output logic [NUM_BANKS-1:0]       event_release_grant
 );
 
   akt_cfg_if #(.NUM_LINKS(NUM_BANKS)) cfg ();
@@ -160,6 +161,7 @@ module akt_bank_tb
         u_banks.g_bank[b].u_allocator.free_count_q != '0 &&
         !u_banks.g_bank[b].u_allocator.alloc.front_write &&
         u_banks.g_bank[b].u_allocator.write_blocked;
+    assign event_release_grant[b] = u_manager.release_valid_q[b] && u_manager.g_bank[b].same_link;
   end
 
   akt_banks #(

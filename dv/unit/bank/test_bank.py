@@ -92,7 +92,7 @@ class BankTb:
         self.stats = {"stored": 0, "drop": 0}
         self.counters = {name: 0 for name in (
             "splice_empty", "last_pop_splice", "bypass", "row_clash", "wait_cell", "walk_held",
-            "splice_held")}
+            "splice_held", "release_grant")}
         self.offered = 0
         self.held = 0
         self.tag = 0
@@ -778,3 +778,102 @@ async def test_reset_in_traffic(dut):
     await tb.run_until_idle(30000)
     tb.check_quiet()
     tb.check_conserved()
+
+
+def model_lists(tb, bank, link, steps):
+    """Cells of the lists that the bank model builds for `steps`, each a
+    number of hits or "splice" of the oldest list still held."""
+    model = BankModel(bank, tb.num_banks, tb.ring_depth, tb.reserve, tb.cap)
+    held, counts = [], []
+    for step in steps:
+        if step == "splice":
+            model.splice(held.pop(0))
+            continue
+        for _ in range(step):
+            model.hit(link, 0)
+        closed = model.marker(link, 0, 0, 0)
+        held.append(closed)
+        counts.append(len(closed.cells))
+    return counts
+
+
+@cocotb.test()
+async def test_back_to_back_limits(dut):
+    """Hits of one link on every cycle run into the reserve, then the cap,
+    so each grant reads the count that the grant before it wrote."""
+    tb = BankTb(dut)
+    n = tb.num_banks
+    # Per bank: reserve 3 and cap 5 for even links, reserve 4 and cap 2 for odd
+    tb.reserve = [(3 if link % 2 == 0 else 4) * n for link in range(n)]
+    tb.cap = [(5 if link % 2 == 0 else 2) * n for link in range(n)]
+    tb.net_rate = 1.0
+    tb.walk_rate = 0.0
+    await tb.start()
+    closed = [[] for _ in range(n)]
+    tb.on_closed = lambda c: closed[c.bank].append(c)
+    for b in range(n):
+        tb.add_list(b, b, n, 9)
+    await tb.run_until_idle(2000)
+    tb.check_quiet()
+    for b in range(n):
+        counts = [len(c.cells) for c in closed[b]]
+        expected = model_lists(tb, b, b, [9])
+        assert counts == expected, f"bank {b}: lists of {counts} cells, model {expected}"
+        tb.to_splice[b].extend(closed[b])
+    await tb.run_until_idle(2000)
+    tb.check_conserved()
+
+
+@cocotb.test()
+async def test_release_meets_grant(dut):
+    """A list's cells return while hits of the same link are being granted,
+    so a release and a grant of one link meet in one cycle. A lost or doubled
+    count shows in how many hits the link stores afterwards."""
+    tb = BankTb(dut)
+    n = tb.num_banks
+    # Per bank: reserve 4, cap 16; the pool is never the limit
+    tb.reserve = [4 * n] * n
+    tb.cap = [16 * n] * n
+    tb.net_rate = 1.0
+    tb.walk_rate = 0.0
+    tb.splice_rate = 1.0
+    tb.splices_on = False
+    await tb.start()
+    closed = [[] for _ in range(n)]
+    tb.on_closed = lambda c: closed[c.bank].append(c)
+
+    # First list of each bank holds 6 cells, two of them from the pool
+    for b in range(n):
+        tb.add_list(b, b, n, 6)
+    await tb.run_until_idle(2000)
+    tb.check_quiet()
+
+    # A second list streams 10 hits, and the first is spliced a few cycles
+    # into it, the delay differing from bank to bank
+    for b in range(n):
+        tb.add_list(b, b, 2 * n, 10)
+    for delay in range(6):
+        await tb.step()
+        for b in range(n):
+            if b % 6 == delay:
+                tb.to_splice[b].append(closed[b][0])
+        tb.splices_on = True
+    await tb.run_until_idle(2000)
+    tb.check_quiet()
+    assert tb.counters["release_grant"] >= n // 2, \
+        f"a release met a grant of its link {tb.counters['release_grant']} times"
+
+    # A third list fills the link up to its cap
+    for b in range(n):
+        tb.add_list(b, b, 3 * n, 12)
+    await tb.run_until_idle(2000)
+    tb.check_quiet()
+    for b in range(n):
+        counts = [len(c.cells) for c in closed[b]]
+        expected = model_lists(tb, b, b, [6, 10, "splice", 12])
+        assert counts == expected, f"bank {b}: lists of {counts} cells, model {expected}"
+        tb.to_splice[b].extend(closed[b][1:])
+    await tb.run_until_idle(2000)
+    tb.check_conserved()
+    dut._log.info("release met grant %d times, stored %d dropped %d",
+                  tb.counters["release_grant"], tb.stats["stored"], tb.stats["drop"])
