@@ -181,6 +181,7 @@ foreach register [all_registers -cells] {
 # Worst setup slack of the register and macro data pins of each unit, so
 # that a path counts in the unit where it ends. Untimed pins read 1e30.
 array set unit_slack {}
+array set unit_pin {}
 foreach pin [all_registers -data_pins] {
   set pin_slack [get_property $pin slack_max]
   if {$pin_slack >= 1e29} {
@@ -189,7 +190,17 @@ foreach pin [all_registers -data_pins] {
   set unit [unit_of [get_full_name $pin]]
   if {![info exists unit_slack($unit)] || $pin_slack < $unit_slack($unit)} {
     set unit_slack($unit) $pin_slack
+    set unit_pin($unit) $pin
   }
+}
+
+# The worst path into each unit in full
+close [open $out/unit_paths.txt w]
+foreach unit [lsort [array names unit_pin]] {
+  set channel [open $out/unit_paths.txt a]
+  puts $channel "Unit $unit"
+  close $channel
+  report_checks -to $unit_pin($unit) >> $out/unit_paths.txt
 }
 
 set channel [open $out/summary.txt w]
