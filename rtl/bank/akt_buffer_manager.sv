@@ -101,6 +101,8 @@ module akt_buffer_manager
     excess_t count_wide;
     excess_t excess;
     use_t take;
+    (* keep *) use_t shared_less;
+    (* keep *) use_t shared_more;
 
     // Count of the link granted last cycle, written back in this one
     assign pending_next = pending_used_q[b] + 1'b1;
@@ -123,6 +125,12 @@ module akt_buffer_manager
     assign release_left = release_held - release_count_q[b];
     assign same_link = grant && acquire_sel == release_sel;
     assign release_used[b] = release_held + use_t'(same_link);
+
+    // Pool count after this cycle, formed both ways from registers. Kept
+    // apart, because synthesis would otherwise fold the choice back into
+    // an adder whose carry is the late grant.
+    assign shared_less = shared_q[b] - take_q[b];
+    assign shared_more = shared_less + 1'b1;
 
     // Share of the released cells that came from the pool. The count over
     // the reserve is formed from registers in the release cycle, and the
@@ -158,7 +166,7 @@ module akt_buffer_manager
           used_q[b][release_sel] <= release_left;
         end
 
-        shared_q[b] <= shared_q[b] + use_t'(grant && !below_reserve) - take_q[b];
+        shared_q[b] <= grant && !below_reserve ? shared_more : shared_less;
       end
     end
 

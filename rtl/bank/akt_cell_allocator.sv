@@ -74,9 +74,9 @@ module akt_cell_allocator
   logic [PrefetchCountW-1:0] prefetch_count_next;
   free_count_t never_used_next;
   free_count_t free_count_next;
-  free_count_t free_less;
-  free_count_t free_with_splice;
-  free_count_t splice_less;
+  (* keep *) free_count_t free_less;
+  (* keep *) free_count_t free_with_splice;
+  (* keep *) free_count_t splice_less;
   logic free_many;
 
   // Table lookup
@@ -201,6 +201,8 @@ module akt_cell_allocator
   // Free count after this cycle, and whether it is above one. Walk reads
   // decide the pop and the splice late in the cycle, so the four outcomes
   // are formed from registers and the pop and the splice only pick one.
+  // The outcomes are kept apart, because synthesis would otherwise fold the
+  // choice back into an adder whose carry is the late pop.
   assign free_less = free_count_q - 1'b1;
   assign free_with_splice = free_count_q + free_count_t'(splice_count_q);
   assign splice_less = free_with_splice - 1'b1;

@@ -860,8 +860,8 @@ async def test_release_meets_grant(dut):
         tb.splices_on = True
     await tb.run_until_idle(2000)
     tb.check_quiet()
-    assert tb.counters["release_grant"] >= n // 2, \
-        f"a release met a grant of its link {tb.counters['release_grant']} times"
+    assert tb.counters["release_grant"] >= n, \
+        f"a release met a grant of its link {tb.counters['release_grant']} times in {n} banks"
 
     # A third list fills the link up to its cap
     for b in range(n):
