@@ -23,6 +23,12 @@ SYNTH_LIBS = $(addprefix $(ASAP7_LIB_DIR)/,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS
 # The platform's own list of cells that layout must not use
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
+# $(call synth_command,FILE_LIST,PARAMETERS,OUTPUT_FOLDER,THREADS[,STAGES_FOLDER])
+synth_command = gatesyn tools/synth.tcl -top $(SYNTH_TOP) -list $(1) \
+  $(addprefix -param ,$(2)) -sdc $(SYNTH_SDC) -out $(3) -threads $(4) \
+  $(if $(5),-stages $(5)) $(foreach cell,$(SYNTH_DONT_USE),-dont_use '$(cell)') \
+  $(addprefix -lib ,$(SYNTH_LIBS))
+
 .PHONY: synth
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
@@ -33,10 +39,8 @@ synth:
 	@mkdir -p $(SYNTH_BUILD)
 	@rm -f $(SYNTH_BUILD)/*.txt $(SYNTH_BUILD)/$(SYNTH_TOP).v
 	@echo "synthesis of $(SYNTH_TOP) ($(SYNTH_LIST) $(SYNTH_PARAMS)), log in $(SYNTH_BUILD)/synth.log"
-	@gatesyn tools/synth.tcl -top $(SYNTH_TOP) -list $(SYNTH_LIST) \
-	  $(addprefix -param ,$(SYNTH_PARAMS)) -sdc $(SYNTH_SDC) -out $(SYNTH_BUILD) \
-	  -threads $(SYNTH_THREADS) $(foreach cell,$(SYNTH_DONT_USE),-dont_use '$(cell)') \
-	  $(addprefix -lib ,$(SYNTH_LIBS)) > $(SYNTH_BUILD)/synth.log 2>&1 || \
+	@$(call synth_command,$(SYNTH_LIST),$(SYNTH_PARAMS),$(SYNTH_BUILD),$(SYNTH_THREADS)) \
+	  > $(SYNTH_BUILD)/synth.log 2>&1 || \
 	  { tail -n 20 $(SYNTH_BUILD)/synth.log; echo "synth: gatesyn failed"; exit 1; }
 	@grep -E '^Note: \[FLOW-04[01246]\]' $(SYNTH_BUILD)/synth.log || \
 	  { echo "synth: no result note in the log"; exit 1; }

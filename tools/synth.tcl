@@ -14,6 +14,7 @@ set threads 1
 set params {}
 set libs {}
 set dont_use {}
+set stages ""
 set words $argv
 while {[llength $words] > 0} {
   set words [lassign $words option]
@@ -30,6 +31,7 @@ while {[llength $words] > 0} {
     -param {lappend params $value}
     -lib {lappend libs $value}
     -dont_use {lappend dont_use $value}
+    -stages {set stages $value}
     default {usage "unknown option $option"}
   }
 }
@@ -115,7 +117,13 @@ link_design $top
 
 read_sdc $sdc
 
-synthesize
+# Inner stages guide the equivalence checker and leave the netlist as it is
+if {$stages eq ""} {
+  synthesize
+} else {
+  file mkdir $stages
+  synthesize -stages $stages
+}
 
 # Results
 file mkdir $out
