@@ -15,6 +15,7 @@ KNOWN_FAILURES ?= dv/known_failures.txt
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
 
 UNITS := ingress queues network bank directory matcher regs
 PRESENT_UNITS := $(foreach unit,$(UNITS),$(if $(wildcard rtl/$(unit)/files.f),$(unit)))
@@ -62,6 +63,9 @@ help:
 	@echo "make coverage  line and branch coverage of the top-level runs"
 	@echo "make model   the Murphi protocol models"
 	@echo "make synth   synthesis and timing of the full-size build, outside CI (output in build/synth)"
+	@echo "make pnr     synthesis and layout of the 8-link, 128-crossing build, outside CI (output in $(BUILD)/pnr)"
+	@echo "make pnr-eq  equivalence of the routed netlist with the RTL, after make pnr"
+	@echo "make gls     gate-level tests of the synthesized netlist, after make pnr-synth"
 	@echo "make test-long  the long runs (lossless and readout measurement, stalls), outside CI"
 	@echo "Output goes to $(BUILD) (set BUILD=build/NAME to keep your own)."
 

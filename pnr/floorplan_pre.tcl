@@ -1,0 +1,3 @@
+# Reset paths untimed until placement
+
+set_false_path -from [get_ports rst]

@@ -1,0 +1,130 @@
+#!/usr/bin/env python3
+"""Print the figures of a finished layout and judge it against the sign-off rules."""
+
+import argparse
+import json
+import pathlib
+import re
+import sys
+
+CORNERS = ("WC", "BC")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_text(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    return path.read_text()
+
+
+def read_checks(path):
+    """Slack per corner and net counts, as written at the end of the flow."""
+    figures = {}
+    for number, line in enumerate(read_text(path).splitlines(), 1):
+        if not line.strip():
+            continue
+        match = re.fullmatch(r"(setup_slack|hold_slack) (\w+) (-?\d+(?:\.\d+)?)", line)
+        if match:
+            figures[(match[1], match[2])] = float(match[3])
+            continue
+        match = re.fullmatch(r"(signal_nets|unrouted_nets) (\d+)", line)
+        if match:
+            figures[match[1]] = int(match[2])
+            continue
+        raise ReportError(f"{path}:{number}: cannot read '{line}'")
+    wanted = [(kind, corner) for corner in CORNERS for kind in ("setup_slack", "hold_slack")]
+    for key in wanted + ["signal_nets", "unrouted_nets"]:
+        if key not in figures:
+            raise ReportError(f"{path}: no {' '.join(key) if isinstance(key, tuple) else key}")
+    return figures
+
+
+def read_drc(path):
+    """Violations that the detailed router left, one 'violation type' line each."""
+    count = 0
+    for number, line in enumerate(read_text(path).splitlines(), 1):
+        if line.startswith("violation type:"):
+            count += 1
+        elif line and not line.startswith((" ", "\t")):
+            raise ReportError(f"{path}:{number}: cannot read '{line}'")
+    return count
+
+
+def read_metrics(path):
+    try:
+        metrics = json.loads(read_text(path))
+    except json.JSONDecodeError as error:
+        raise ReportError(f"{path}: {error}") from error
+    names = {
+        "cells": "finish__design__instance__count",
+        "standard_cells": "finish__design__instance__count__stdcell",
+        "macros": "finish__design__instance__count__macros",
+        "area": "finish__design__instance__area",
+        "utilization": "finish__design__instance__utilization",
+    }
+    figures = {}
+    for key, name in names.items():
+        if not isinstance(metrics.get(name), (int, float)):
+            raise ReportError(f"{path}: no {name}")
+        figures[key] = metrics[name]
+    return figures
+
+
+def read_router_errors(path):
+    metrics = json.loads(read_text(path))
+    name = "detailedroute__route__drc_errors"
+    if not isinstance(metrics.get(name), (int, float)):
+        raise ReportError(f"{path}: no {name}")
+    return int(metrics[name])
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--flow", required=True, help="the flow's work folder")
+    parser.add_argument("--design", required=True)
+    parser.add_argument("--platform", default="asap7")
+    parser.add_argument("--variant", default="base")
+    args = parser.parse_args()
+
+    flow = pathlib.Path(args.flow)
+    reports = flow / "reports" / args.platform / args.design / args.variant
+    logs = flow / "logs" / args.platform / args.design / args.variant
+
+    try:
+        checks = read_checks(reports / "6_checks.rpt")
+        drc = read_drc(reports / "5_route_drc.rpt")
+        router_errors = read_router_errors(logs / "5_2_route.json")
+        design = read_metrics(logs / "6_report.json")
+    except ReportError as error:
+        print(f"layout report: {error}")
+        return 1
+
+    print(f"cells {design['cells']} ({design['standard_cells']} standard cells, "
+          f"{design['macros']} macros)")
+    print(f"area {design['area']:.0f} um2, utilization {100 * design['utilization']:.1f} %")
+    for corner in CORNERS:
+        print(f"corner {corner}: worst setup slack {checks[('setup_slack', corner)]:.1f} ps, "
+              f"worst hold slack {checks[('hold_slack', corner)]:.1f} ps")
+    print(f"router DRC violations {drc} (router count {router_errors})")
+    print(f"unrouted nets {checks['unrouted_nets']} of {checks['signal_nets']}")
+
+    faults = []
+    for corner in CORNERS:
+        for kind in ("setup", "hold"):
+            if checks[(f"{kind}_slack", corner)] < 0:
+                faults.append(f"{kind} at {corner}")
+    if drc or router_errors:
+        faults.append("router DRC violations")
+    if checks["unrouted_nets"]:
+        faults.append("unrouted nets")
+    if checks["signal_nets"] == 0:
+        faults.append("no signal nets")
+    print("layout: " + ("fails: " + ", ".join(faults) if faults else "passes"))
+    return 1 if faults else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
