@@ -16,10 +16,11 @@ PNR_REPORT = python3 pnr/report.py --flow $(PNR_FLOW) --design $(SYNTH_TOP)
 
 .PHONY: pnr pnr-synth pnr-layout pnr-report
 
+# The report runs after a failed layout too, to show how far it came
 pnr:
 	$(MAKE) --no-print-directory pnr-synth
-	$(MAKE) --no-print-directory pnr-layout
-	$(MAKE) --no-print-directory pnr-report
+	status=0; $(MAKE) --no-print-directory pnr-layout || status=1; \
+	$(MAKE) --no-print-directory pnr-report || status=1; exit $$status
 
 pnr-synth:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
@@ -37,7 +38,7 @@ pnr-synth:
 	@cat $(PNR_SYNTH)/summary.txt
 
 # The flow's own make runs in the build folder, so that files it drops in
-# the working folder stay there. -o keeps it from synthesizing again.
+# the working folder stay there. Its synthesis step only copies NETLIST.
 pnr-layout:
 	@test -f $(PNR_NETLIST) || { echo "pnr: no netlist, run make pnr-synth"; exit 1; }
 	@command -v laypnr > /dev/null || { echo "pnr: laypnr is not on PATH"; exit 1; }
@@ -57,10 +58,11 @@ pnr-report:
 
 # Equivalence of the routed netlist with the RTL (eqcheck). The checker
 # refuses inputs in its working folder and paths through links, so it runs
-# in the real folder with its inputs one folder below.
+# in the real folder with its inputs one folder below. The macros are read
+# from their Liberty files in the reference too, as in synthesis, because
+# the stages of synthesis name them as library cells.
 PNR_EQ = $(PNR_BUILD)/eq
-PNR_MACROS := fakeram7_2048x39 fakeregfile_128x64
-PNR_EQ_LIBS = $(addprefix $(ASAP7_LIB_DIR)/,$(SYNTH_CELL_LIBS))
+PNR_EQ_LIBS = $(SYNTH_LIBS)
 PNR_EQ_BUDGET ?= 3000
 PNR_EQ_NETLIST ?= $(PNR_RESULTS)/6_final.v
 
@@ -70,15 +72,15 @@ pnr-eq:
 	@test -d $(PNR_SYNTH)/stages || { echo "pnr-eq: no synthesis stages, run make pnr-synth"; exit 1; }
 	@rm -rf $(PNR_EQ)
 	@mkdir -p $(PNR_EQ)/in
-	@gatesyn ref --top $(SYNTH_TOP) $(addprefix --blackbox ,$(PNR_MACROS)) \
-	  -F $(PNR_LIST) $(ELAB_MACRO_MODELS) $(addprefix -G ,$(PNR_PARAMS)) --findings $(PNR_EQ)/in/findings.txt \
+	@gatesyn ref --top $(SYNTH_TOP) $(addprefix --lib ,$(SYNTH_LIBS)) \
+	  -F $(PNR_LIST) $(addprefix -G ,$(PNR_PARAMS)) --findings $(PNR_EQ)/in/findings.txt \
 	  -o $(PNR_EQ)/in/ref.v > $(PNR_EQ)/ref.log 2>&1 || \
 	  { tail -n 20 $(PNR_EQ)/ref.log; echo "pnr-eq: the reference was not written"; exit 1; }
 	@cp $(PNR_EQ_NETLIST) $(PNR_EQ)/in/netlist.v
 	@cp -r $(PNR_SYNTH)/stages $(PNR_EQ)/in/stages
 	@{ echo "input_paths:"; \
-	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-	  echo "  - ['in/netlist.v', 'in/ref.v.boxes']"; \
+	  echo "  - 'in/ref.v'"; \
+	  echo "  - 'in/netlist.v'"; \
 	  echo "verilog_design1_top: '$(SYNTH_TOP)'"; \
 	  echo "verilog_design2_top: '$(SYNTH_TOP)'"; \
 	  libs=""; for lib in $(PNR_EQ_LIBS); do libs="$$libs$${libs:+, }'$$lib'"; done; \
