@@ -27,11 +27,15 @@ export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
-# Floorplan and placement
-export CORE_UTILIZATION ?= 45
+# Floorplan and placement. At 45 % utilization and a density of 0.60 the
+# router left 5,156 violations, and at these values 3,854. Nearly all lie on
+# M4 within 5 um of a macro's pin edge. The macros have every pin on M4 along
+# one edge, and with a halo of 2 um the macro placer sets 41 of the 56 with
+# another macro under 6 um away on that side.
+export CORE_UTILIZATION ?= 35
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export PLACE_DENSITY ?= 0.60
+export PLACE_DENSITY ?= 0.40
 
 # The reset port fans out to thousands of gates and gets its buffer tree
 # in placement. The floorplan's timing repair leaves its paths out.

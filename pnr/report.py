@@ -74,11 +74,36 @@ def read_metrics(path):
 
 
 def read_router_errors(path):
-    metrics = json.loads(read_text(path))
+    try:
+        metrics = json.loads(read_text(path))
+    except json.JSONDecodeError as error:
+        raise ReportError(f"{path}: {error}") from error
     name = "detailedroute__route__drc_errors"
     if not isinstance(metrics.get(name), (int, float)):
         raise ReportError(f"{path}: no {name}")
     return int(metrics[name])
+
+
+def read_route_estimate(path):
+    """Figures of the global-route stage, timed on estimated wires over all corners."""
+    try:
+        metrics = json.loads(read_text(path))
+    except json.JSONDecodeError as error:
+        raise ReportError(f"{path}: {error}") from error
+    names = {
+        "cells": "globalroute__design__instance__count",
+        "macros": "globalroute__design__instance__count__macros",
+        "area": "globalroute__design__instance__area",
+        "utilization": "globalroute__design__instance__utilization",
+        "setup": "globalroute__timing__setup__ws",
+        "hold": "globalroute__timing__hold__ws",
+    }
+    figures = {}
+    for key, name in names.items():
+        if not isinstance(metrics.get(name), (int, float)):
+            raise ReportError(f"{path}: no {name}")
+        figures[key] = metrics[name]
+    return figures
 
 
 def main():
@@ -93,36 +118,59 @@ def main():
     reports = flow / "reports" / args.platform / args.design / args.variant
     logs = flow / "logs" / args.platform / args.design / args.variant
 
-    try:
-        checks = read_checks(reports / "6_checks.rpt")
-        drc = read_drc(reports / "5_route_drc.rpt")
-        router_errors = read_router_errors(logs / "5_2_route.json")
-        design = read_metrics(logs / "6_report.json")
-    except ReportError as error:
-        print(f"layout report: {error}")
-        return 1
+    # Each source is read on its own, so that a failed run still shows what it reached
+    sources = {
+        "estimate": lambda: read_route_estimate(logs / "5_1_grt.json"),
+        "design": lambda: read_metrics(logs / "6_report.json"),
+        "checks": lambda: read_checks(reports / "6_checks.rpt"),
+        "drc": lambda: read_drc(reports / "5_route_drc.rpt"),
+        "router_errors": lambda: read_router_errors(logs / "5_2_route.json"),
+    }
+    found = {}
+    errors = []
+    for name, reader in sources.items():
+        try:
+            found[name] = reader()
+        except ReportError as error:
+            errors.append(str(error))
 
-    print(f"cells {design['cells']} ({design['standard_cells']} standard cells, "
-          f"{design['macros']} macros)")
-    print(f"area {design['area']:.0f} um2, utilization {100 * design['utilization']:.1f} %")
-    for corner in CORNERS:
-        print(f"corner {corner}: worst setup slack {checks[('setup_slack', corner)]:.1f} ps, "
-              f"worst hold slack {checks[('hold_slack', corner)]:.1f} ps")
-    print(f"router DRC violations {drc} (router count {router_errors})")
-    print(f"unrouted nets {checks['unrouted_nets']} of {checks['signal_nets']}")
+    estimate = found.get("estimate")
+    if estimate:
+        print(f"after global route: {estimate['cells']} cells ({estimate['macros']} macros), "
+              f"area {estimate['area']:.0f} um2, utilization {100 * estimate['utilization']:.1f} %, "
+              f"estimated worst setup slack {estimate['setup']:.1f} ps and hold slack "
+              f"{estimate['hold']:.1f} ps over both corners")
+    design = found.get("design")
+    if design:
+        print(f"cells {design['cells']} ({design['standard_cells']} standard cells, "
+              f"{design['macros']} macros)")
+        print(f"area {design['area']:.0f} um2, utilization {100 * design['utilization']:.1f} %")
+    checks = found.get("checks")
+    if checks:
+        for corner in CORNERS:
+            print(f"corner {corner}: worst setup slack {checks[('setup_slack', corner)]:.1f} ps, "
+                  f"worst hold slack {checks[('hold_slack', corner)]:.1f} ps")
+        print(f"unrouted nets {checks['unrouted_nets']} of {checks['signal_nets']}")
+    if "router_errors" in found:
+        print(f"router DRC violations {found['router_errors']}")
+    if "drc" in found:
+        print(f"router DRC report entries {found['drc']}")
 
-    faults = []
-    for corner in CORNERS:
-        for kind in ("setup", "hold"):
-            if checks[(f"{kind}_slack", corner)] < 0:
-                faults.append(f"{kind} at {corner}")
-    if drc or router_errors:
+    faults = [f"layout report: {error}" for error in errors]
+    if checks:
+        for corner in CORNERS:
+            for kind in ("setup", "hold"):
+                if checks[(f"{kind}_slack", corner)] < 0:
+                    faults.append(f"negative {kind} slack at {corner}")
+        if checks["unrouted_nets"]:
+            faults.append("unrouted nets")
+        if checks["signal_nets"] == 0:
+            faults.append("no signal nets")
+    if found.get("router_errors") or found.get("drc"):
         faults.append("router DRC violations")
-    if checks["unrouted_nets"]:
-        faults.append("unrouted nets")
-    if checks["signal_nets"] == 0:
-        faults.append("no signal nets")
-    print("layout: " + ("fails: " + ", ".join(faults) if faults else "passes"))
+    for fault in faults:
+        print(fault)
+    print("layout: " + ("fails" if faults else "passes"))
     return 1 if faults else 0
 
 
