@@ -37,12 +37,13 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.40
 
-# The reset port fans out to thousands of gates and gets its buffer tree
-# in placement. The floorplan's timing repair leaves its paths out.
+# The reset nets get their final buffer trees only in placement, so the
+# floorplan's timing repair times data paths alone and leaves out the paths
+# from the reset port. They are timed again from placement on.
 export PRE_FLOORPLAN_TCL = $(PNR_DIR)/floorplan_pre.tcl
 export POST_FLOORPLAN_TCL = $(PNR_DIR)/floorplan_post.tcl
 
-# Slack per corner, wiring and router faults for the report
+# Slack per corner and unrouted nets for the report
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/final_checks.tcl
 
 export NUM_CORES ?= 4
