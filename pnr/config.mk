@@ -28,10 +28,9 @@ export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # Floorplan and placement. At 45 % utilization and a density of 0.60 the
-# router left 5,156 violations, and at these values 3,854. Nearly all lie on
-# M4 within 5 um of a macro's pin edge. The macros have every pin on M4 along
-# one edge, and with a halo of 2 um the macro placer sets 41 of the 56 with
-# another macro under 6 um away on that side.
+# router left 5,156 violations, and at these values 3,854. Of those, 3,831
+# lie on M4 within 5 um of the pin edges of the 48 register-file macros, and
+# none at the eight RAM macros.
 export CORE_UTILIZATION ?= 35
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
