@@ -136,13 +136,13 @@ def main():
 
     estimate = found.get("estimate")
     if estimate:
-        print(f"after global route: {estimate['cells']} cells ({estimate['macros']} macros), "
+        print(f"after global route: {estimate['cells']} instances ({estimate['macros']} macros), "
               f"area {estimate['area']:.0f} um2, utilization {100 * estimate['utilization']:.1f} %, "
               f"estimated worst setup slack {estimate['setup']:.1f} ps and hold slack "
               f"{estimate['hold']:.1f} ps over both corners")
     design = found.get("design")
     if design:
-        print(f"cells {design['cells']} ({design['standard_cells']} standard cells, "
+        print(f"instances {design['cells']} ({design['standard_cells']} standard cells, "
               f"{design['macros']} macros)")
         print(f"area {design['area']:.0f} um2, utilization {100 * design['utilization']:.1f} %")
     checks = found.get("checks")
