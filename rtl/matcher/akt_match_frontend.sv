@@ -1,15 +1,15 @@
 // Front end of one matcher context. We take the class's triggers in order,
 // read each window's directory entries one crossing a cycle and apply the
-// truncation rule per link, keeping the lists to walk and the link words in
-// one of two table buffers. The sequencer turns a full buffer into fragment
-// items (header words, link words and one item per list to walk) and gives
-// every list a walk slot, at most one list and one link word a cycle.
+// truncation rule per link. Every answer is written whole into one row of the
+// entry table, and the link words go into one more row once the window is
+// read. The sequencer turns a full buffer into items (header and link words,
+// each with the number of lists after it) and gives every list a walk slot.
 module akt_match_frontend
   import akt_pkg::*;
 #(
     parameter int NUM_LINKS = 16,
-    parameter int LIST_SLOTS = 8,
-    parameter int ITEM_DEPTH = 16,
+    parameter int LIST_SLOTS = 16,
+    parameter int ITEM_DEPTH = 8,
     localparam int SlotW = $clog2(LIST_SLOTS),
     localparam int LinkW = $clog2(NUM_LINKS)
 ) (
@@ -28,11 +28,11 @@ module akt_match_frontend
     input  logic                       list_valid,
     input  dir_entry_t [NUM_LINKS-1:0] list_entry,
 
-    // Items to the walker, item 0 first
-    output logic [1:0]           item_valid,
-    output logic [1:0]           item_list,
-    output logic [1:0]           item_end,
-    output logic [1:0][HitW-1:0] item_data,
+    // Items to the output, item 0 first
+    output logic [1:0]              item_valid,
+    output logic [1:0][   HitW-1:0] item_data,
+    output logic [1:0][WindowW-1:0] item_lists,
+    output logic [1:0]              item_end,
 
     // Walk slot of a new list
     output logic                   alloc_valid,
@@ -41,12 +41,12 @@ module akt_match_frontend
     output cell_t                  alloc_head,
     output logic  [ListCountW-1:0] alloc_count,
 
-    // Last item of a trigger
+    // Last list of a trigger
     output logic      trig_end_valid,
     output trig_idx_t trig_end_slot,
     output logic      trig_end_expired,
 
-    // Walker progress, counts of 0 to 2
+    // Progress of the output and the walker, counts of 0 to 2
     input logic [1:0] items_popped,
     input logic [1:0] slots_retired,
     input logic       done_room,
@@ -55,12 +55,19 @@ module akt_match_frontend
 );
 
   localparam int WindowRows = 1 << WindowW;
-  localparam int RowW = WindowW + 1;
-  localparam int TableW = CellW + ListCountW;
+  localparam int EntryW = CellW + ListCountW;
+  localparam int LinkInfoW = $bits(list_flags_t) + DropW + ListCountW;
+  localparam int TileW = 64;
+  localparam int TableDepth = 128;
+  localparam int TableAddrW = $clog2(TableDepth);
+  localparam int RowBits = NUM_LINKS * (EntryW > LinkInfoW ? EntryW : LinkInfoW);
+  localparam int TableTiles = (RowBits + TileW - 1) / TileW;
+  localparam int TableW = TableTiles * TileW;
   localparam int ItemCountW = $clog2(ITEM_DEPTH + 1);
   localparam int NumGroups = (NUM_LINKS + 3) / 4;
   localparam int GroupSumW = ListCountW + 2;
   localparam int TotalW = 16;
+  localparam int DropSumW = DropW + 2;
 
   typedef enum logic [1:0] {
     FE_IDLE,
@@ -75,11 +82,10 @@ module akt_match_frontend
     SEQ_LINKS
   } seq_phase_e;
 
-  function automatic logic [DropW-1:0] add_saturate(input logic [DropW-1:0] a,
-                                                    input logic [DropW-1:0] b);
-    logic [DropW:0] sum;
-    sum = {1'b0, a} + {1'b0, b};
-    return sum[DropW] ? '1 : sum[DropW-1:0];
+  // Table rows: {buffer, link row, crossing index}
+  function automatic logic [TableAddrW-1:0] table_row(input logic buffer, input logic link_part,
+                                                      input logic [WindowW-1:0] index);
+    return TableAddrW'({buffer, link_part, index});
   endfunction
 
   // Buffers
@@ -88,7 +94,6 @@ module akt_match_frontend
   logic read_buffer;
   trig_rec_t [1:0] meta;
   logic [1:0][TotalW-1:0] total_hits;
-  link_word_t [1:0][NUM_LINKS-1:0] link_words;
   logic [1:0][NUM_LINKS-1:0][WindowRows-1:0] list_mask;
 
   // Directory pass
@@ -104,17 +109,21 @@ module akt_match_frontend
   // Per-link accumulators
   logic [NUM_LINKS-1:0][ListCountW-1:0] acc_count;
   logic [NUM_LINKS-1:0][DropW-1:0] acc_dropped;
-  logic [NUM_LINKS-1:0][DropW-1:0] acc_cut;
   list_flags_t [NUM_LINKS-1:0] acc_flags;
   logic [NUM_LINKS-1:0] acc_ended;
   logic [NUM_LINKS-1:0] acc_truncated;
   logic [NUM_LINKS-1:0][ListCountW-1:0] list_take;
   logic [NumGroups-1:0][GroupSumW-1:0] group_sum;
 
-  // List tables, one RAM a link
-  logic [NUM_LINKS-1:0] table_re;
-  logic [RowW-1:0] table_raddr;
-  logic [NUM_LINKS-1:0][TableW-1:0] table_rdata;
+  // Entry table
+  logic table_re;
+  logic [TableAddrW-1:0] table_raddr;
+  logic [TableW-1:0] table_rdata;
+  logic table_we;
+  logic [TableAddrW-1:0] table_waddr;
+  logic [TableW-1:0] table_wdata;
+  logic [TableW-1:0] entry_row;
+  logic [TableW-1:0] link_row;
 
   assign trig_ready = fe_state == FE_IDLE && !buffer_full[write_buffer] && !rst;
   assign trig_fire = trig_valid && trig_ready;
@@ -128,42 +137,64 @@ module akt_match_frontend
     logic [ListCountW-1:0] room;
     logic [ListCountW-1:0] count;
     logic [ListCountW-1:0] excess;
+    logic [DropSumW-1:0] dropped_sum;
 
     assign count = list_entry[link].count;
     assign room = ~acc_count[link];
     assign list_take[link] = acc_ended[link] ? '0 : (count > room ? room : count);
     assign excess = count - list_take[link];
 
+    // The dropped count and the cut hits saturate together, as one sum
+    assign dropped_sum = DropSumW'(acc_dropped[link]) + DropSumW'(list_entry[link].dropped) +
+        DropSumW'(excess);
+
     always_ff @(posedge clk) begin
       if (trig_fire) begin
         acc_count[link] <= '0;
         acc_dropped[link] <= '0;
-        acc_cut[link] <= '0;
         acc_flags[link] <= '0;
         acc_ended[link] <= 1'b0;
         acc_truncated[link] <= 1'b0;
       end else if (list_write) begin
         acc_count[link] <= acc_count[link] + list_take[link];
-        acc_dropped[link] <= add_saturate(acc_dropped[link], list_entry[link].dropped);
-        acc_cut[link] <= add_saturate(acc_cut[link], excess);
+        acc_dropped[link] <= dropped_sum[DropSumW-1:DropW] != '0 ? '1 : dropped_sum[DropW-1:0];
         acc_flags[link] <= acc_flags[link] | list_entry[link].flags;
         acc_ended[link] <= acc_ended[link] || list_entry[link].flags != '0 ||
             list_take[link] != count;
         acc_truncated[link] <= acc_truncated[link] || list_take[link] != count;
       end
     end
+  end
 
+  // Rows of the table
+  always_comb begin
+    entry_row = '0;
+    link_row  = '0;
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      entry_row[link*EntryW+:EntryW] = {list_entry[link].head, list_take[link]};
+      link_row[link*LinkInfoW+:LinkInfoW] = {
+        acc_flags[link] | {3'b000, acc_truncated[link]}, acc_dropped[link], acc_count[link]
+      };
+    end
+  end
+
+  assign table_we = list_write || fe_state == FE_TOTAL;
+  assign table_waddr = table_row(write_buffer, fe_state == FE_TOTAL,
+                                 fe_state == FE_TOTAL ? '0 : response_index);
+  assign table_wdata = fe_state == FE_TOTAL ? link_row : entry_row;
+
+  for (genvar tile = 0; tile < TableTiles; tile++) begin : g_table
     akt_ram_1r1w #(
-        .DEPTH(2 * WindowRows),
-        .WIDTH(TableW)
+        .DEPTH(TableDepth),
+        .WIDTH(TileW)
     ) u_table (
         .clk(clk),
-        .re(table_re[link]),
+        .re(table_re),
         .raddr(table_raddr),
-        .rdata(table_rdata[link]),
-        .we(list_write),
-        .waddr({write_buffer, response_index}),
-        .wdata({list_entry[link].head, list_take[link]}),
+        .rdata(table_rdata[tile*TileW+:TileW]),
+        .we(table_we),
+        .waddr(table_waddr),
+        .wdata(table_wdata[tile*TileW+:TileW]),
         .wmask('1)
     );
   end
@@ -245,16 +276,6 @@ module akt_match_frontend
         list_mask[write_buffer][link][response_index] <= list_take[link] != '0;
       end
     end
-    if (fe_state == FE_TOTAL) begin
-      for (int link = 0; link < NUM_LINKS; link++) begin
-        link_words[write_buffer][link] <= '{
-            link: link_idx_t'(link),
-            flags: acc_flags[link] | {3'b000, acc_truncated[link]},
-            dropped: add_saturate(acc_dropped[link], acc_cut[link]),
-            count: acc_count[link]
-        };
-      end
-    end
     if (fe_state == FE_STORE) begin
       total_hits[write_buffer] <= total_sum;
     end
@@ -268,15 +289,19 @@ module akt_match_frontend
   logic [ItemCountW-1:0] item_reserved;
   logic [SlotW:0] slot_reserved;
   logic [SlotW-1:0] alloc_pointer;
+  logic link_row_read;
+  logic [NUM_LINKS-1:0][LinkInfoW-1:0] seq_link_info;
 
   trig_rec_t seq_meta;
   frag_info_t seq_info;
   frag_size_t seq_size;
+  link_word_t seq_word;
   logic room_two;
   logic room_one;
   logic slot_room;
   logic [WindowW-1:0] pick_index;
   logic [WindowRows-1:0] mask_rest;
+  logic [WindowW:0] mask_lists;
   logic last_link;
 
   logic step;
@@ -284,8 +309,8 @@ module akt_match_frontend
   logic pick;
   logic seq_trig_end;
   logic [1:0] next_valid;
-  logic [1:0] next_list;
   logic [1:0] next_end;
+  logic [1:0][WindowW-1:0] next_lists;
   logic [1:0][HitW-1:0] next_data;
 
   assign seq_meta  = meta[read_buffer];
@@ -305,6 +330,13 @@ module akt_match_frontend
   end
 
   always_comb begin
+    mask_lists = '0;
+    for (int row = 0; row < WindowRows; row++) begin
+      mask_lists = mask_lists + (WindowW + 1)'(link_mask[row]);
+    end
+  end
+
+  always_comb begin
     seq_info = '{
         magic: FragMagic,
         reserved: '0,
@@ -316,16 +348,19 @@ module akt_match_frontend
         bcid: seq_meta.bcid
     };
     seq_size = '{reserved: '0, num_links: 8'(NUM_LINKS), hits: total_hits[read_buffer]};
+    seq_word = link_word_t'({link_idx_t'(seq_link), seq_link_info[seq_link]});
   end
 
+  // A link takes one step for its word and first list, then one a list. Its
+  // word carries the number of lists, which the output fetches in slot order.
   always_comb begin
     step = 1'b0;
     link_done = 1'b0;
     pick = 1'b0;
     seq_trig_end = 1'b0;
     next_valid = '0;
-    next_list = '0;
     next_end = '0;
+    next_lists = '0;
     next_data = '0;
 
     case (seq_phase)
@@ -347,34 +382,28 @@ module akt_match_frontend
       end
       default: begin
         if (!link_started) begin
-          if (room_two) begin
+          if (room_one && (link_mask == '0 || slot_room)) begin
             step = 1'b1;
-            pick = link_mask != '0 && slot_room;
-            link_done = link_mask == '0 || (pick && mask_rest == '0);
-            next_valid = {pick, 1'b1};
-            next_list = {pick, 1'b0};
-            next_data = {HitW'(alloc_pointer), HitW'(link_words[read_buffer][seq_link])};
-            next_end[pick] = link_done && last_link;
+            pick = link_mask != '0;
+            link_done = link_mask == '0 || mask_rest == '0;
+            next_valid = 2'b01;
+            next_data[0] = HitW'(seq_word);
+            next_lists[0] = WindowW'(mask_lists);
+            next_end[0] = last_link;
           end
-        end else if (room_one && slot_room) begin
+        end else if (slot_room) begin
           step = 1'b1;
           pick = 1'b1;
           link_done = mask_rest == '0;
-          next_valid = 2'b01;
-          next_list = 2'b01;
-          next_data = {{HitW{1'b0}}, HitW'(alloc_pointer)};
-          next_end[0] = link_done && last_link;
         end
         seq_trig_end = link_done && last_link;
       end
     endcase
   end
 
-  always_comb begin
-    table_re = '0;
-    table_re[seq_link] = pick;
-  end
-  assign table_raddr = {read_buffer, pick_index};
+  assign table_re = pick || (step && seq_phase == SEQ_HEAD0);
+  assign table_raddr = table_row(read_buffer, seq_phase == SEQ_HEAD0,
+                                 seq_phase == SEQ_HEAD0 ? '0 : pick_index);
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -386,10 +415,12 @@ module akt_match_frontend
       item_reserved <= '0;
       slot_reserved <= '0;
       alloc_pointer <= '0;
+      link_row_read <= 1'b0;
     end else begin
       item_reserved <= item_reserved + ItemCountW'(next_valid[0]) +
           ItemCountW'(next_valid[1]) - ItemCountW'(items_popped);
       slot_reserved <= slot_reserved + (SlotW + 1)'(pick) - (SlotW + 1)'(slots_retired);
+      link_row_read <= step && seq_phase == SEQ_HEAD0;
       if (pick) begin
         alloc_pointer <= alloc_pointer + 1'b1;
       end
@@ -424,6 +455,15 @@ module akt_match_frontend
     end
   end
 
+  // Link words of the fragment being sequenced, read once a fragment
+  always_ff @(posedge clk) begin
+    if (link_row_read) begin
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        seq_link_info[link] <= table_rdata[link*LinkInfoW+:LinkInfoW];
+      end
+    end
+  end
+
   // Buffer ownership: the directory pass fills, the sequencer empties
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -441,11 +481,7 @@ module akt_match_frontend
     end
   end
 
-  // Stage B: items, slot and trigger end leave with the table data
-  logic [1:0] b_valid;
-  logic [1:0] b_list;
-  logic [1:0] b_end;
-  logic [1:0][HitW-1:0] b_data;
+  // Stage B: slot and trigger end leave with the table data
   logic b_alloc;
   logic [SlotW-1:0] b_slot;
   logic [LinkW-1:0] b_bank;
@@ -453,20 +489,21 @@ module akt_match_frontend
   logic b_trig_end;
   trig_idx_t b_trig_slot;
   logic b_expired;
+  logic [EntryW-1:0] b_entry;
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      b_valid <= '0;
+      item_valid <= '0;
       b_alloc <= 1'b0;
       b_trig_end <= 1'b0;
     end else begin
-      b_valid <= next_valid;
+      item_valid <= next_valid;
       b_alloc <= pick;
       b_trig_end <= step && seq_trig_end;
     end
-    b_list <= next_list;
-    b_end <= next_end;
-    b_data <= next_data;
+    item_data <= next_data;
+    item_lists <= next_lists;
+    item_end <= next_end;
     b_slot <= alloc_pointer;
     b_bank <= seq_meta.first[LinkW-1:0] + LinkW'(pick_index) + seq_link;
     b_link <= seq_link;
@@ -474,19 +511,16 @@ module akt_match_frontend
     b_expired <= seq_meta.expired;
   end
 
-  assign item_valid = b_valid;
-  assign item_list = b_list;
-  assign item_end = b_end;
-  assign item_data = b_data;
+  assign b_entry = table_rdata[b_link*EntryW+:EntryW];
   assign alloc_valid = b_alloc;
   assign alloc_slot = b_slot;
   assign alloc_bank = b_bank;
-  assign alloc_head = table_rdata[b_link][TableW-1-:CellW];
-  assign alloc_count = table_rdata[b_link][ListCountW-1:0];
+  assign alloc_head = b_entry[EntryW-1-:CellW];
+  assign alloc_count = b_entry[ListCountW-1:0];
   assign trig_end_valid = b_trig_end;
   assign trig_end_slot = b_trig_slot;
   assign trig_end_expired = b_expired;
 
-  assign busy = fe_state != FE_IDLE || buffer_full != '0 || b_valid != '0 || b_trig_end;
+  assign busy = fe_state != FE_IDLE || buffer_full != '0 || item_valid != '0 || b_trig_end;
 
 endmodule

@@ -1,9 +1,9 @@
 // Trigger matcher with a physics and a spy context. Each context reads its
-// triggers' windows from the crossing directory, walks the lists in fragment
-// order and passes the fragment words to the builder two at a time. The two
-// contexts share the directory read port, the bank walk ports and read_done,
-// and the weighted scheduler limits spy to SPY_WEIGHT of every 16 cycles in
-// which both have walk reads ready.
+// triggers' windows from the crossing directory into an entry table, walks the
+// lists in fragment order into its hit RAMs and passes the fragment words to
+// the builder two at a time. The contexts share the directory read port, the
+// bank walk ports and read_done, and the weighted scheduler limits spy to
+// SPY_WEIGHT of every 16 cycles in which both have walk reads ready.
 module akt_matcher
   import akt_pkg::*;
 #(
@@ -20,13 +20,16 @@ module akt_matcher
 );
 
   localparam int ListSlots = 16;
-  localparam int HitDepth = 8;
-  localparam int ItemDepth = 32;
+  localparam int HitDepth = 64;
+  localparam int ItemDepth = 8;
   localparam int DoneDepth = 4;
   localparam int DirCredits = 8;
+  localparam int SlotGroups = 4;
+  localparam int HitAddrW = 7;
   localparam int SlotW = $clog2(ListSlots);
   localparam int LinkW = $clog2(NUM_LINKS);
   localparam int RingW = $clog2(RING_DEPTH);
+  localparam int HitPtrW = $clog2(HitDepth);
   localparam int CreditW = $clog2(DirCredits + 1);
   localparam int CreditPtrW = $clog2(DirCredits);
   localparam int HistoryLen = SpyWeightMax - 1;
@@ -40,9 +43,9 @@ module akt_matcher
   dir_entry_t [NUM_LINKS-1:0] list_entry;
 
   logic [NumClasses-1:0][1:0] item_valid;
-  logic [NumClasses-1:0][1:0] item_list;
-  logic [NumClasses-1:0][1:0] item_end;
   logic [NumClasses-1:0][1:0][HitW-1:0] item_data;
+  logic [NumClasses-1:0][1:0][WindowW-1:0] item_lists;
+  logic [NumClasses-1:0][1:0] item_end;
   logic [NumClasses-1:0] alloc_valid;
   logic [NumClasses-1:0][SlotW-1:0] alloc_slot;
   logic [NumClasses-1:0][LinkW-1:0] alloc_bank;
@@ -55,6 +58,17 @@ module akt_matcher
   logic [NumClasses-1:0][1:0] slots_retired;
   logic [NumClasses-1:0] done_room;
 
+  logic [NumClasses-1:0][SlotW-1:0] oldest_slot;
+  logic [NumClasses-1:0][ListSlots-1:0] slot_active;
+  logic [NumClasses-1:0][ListSlots-1:0][HitPtrW:0] slot_fill;
+  logic [NumClasses-1:0][ListSlots-1:0][ListCountW-1:0] slot_remaining;
+  logic [NumClasses-1:0][ListSlots-1:0][HitPtrW-2:0] slot_row;
+  logic [NumClasses-1:0][ListSlots-1:0][1:0] slot_fetch;
+  logic [NumClasses-1:0][SlotGroups-1:0] hit_re;
+  logic [NumClasses-1:0][SlotGroups-1:0][HitAddrW-1:0] hit_raddr;
+  logic [NumClasses-1:0][SlotGroups-1:0][2*HitW-1:0] hit_rdata;
+  logic [NumClasses-1:0][SlotW+1:0] done_seq;
+
   logic [NumClasses-1:0] has_work;
   logic [NumClasses-1:0][NUM_LINKS-1:0] bank_req_valid;
   logic [NumClasses-1:0][NUM_LINKS-1:0][SlotW-1:0] bank_req_slot;
@@ -66,17 +80,14 @@ module akt_matcher
   logic [NumClasses-1:0] done_ack;
   logic [NumClasses-1:0] frontend_busy;
   logic [NumClasses-1:0] walker_busy;
+  logic [NumClasses-1:0] output_busy;
 
-  logic [NUM_LINKS-1:0] walk_rsp_valid;
   hit_word_t [NUM_LINKS-1:0] walk_rsp_hit;
   cell_t [NUM_LINKS-1:0] walk_rsp_next;
-  logic [NUM_LINKS-1:0][WalkTagW-1:0] walk_rsp_tag;
 
   for (genvar bank = 0; bank < NUM_LINKS; bank++) begin : g_rsp
-    assign walk_rsp_valid[bank] = walk.rsp_valid[bank];
-    assign walk_rsp_hit[bank]   = walk.rsp_hit[bank];
-    assign walk_rsp_next[bank]  = walk.rsp_next[bank];
-    assign walk_rsp_tag[bank]   = walk.rsp_tag[bank];
+    assign walk_rsp_hit[bank]  = walk.rsp_hit[bank];
+    assign walk_rsp_next[bank] = walk.rsp_next[bank];
   end
 
   // Contexts
@@ -97,9 +108,9 @@ module akt_matcher
         .list_valid(list_valid[context_index]),
         .list_entry(list_entry),
         .item_valid(item_valid[context_index]),
-        .item_list(item_list[context_index]),
-        .item_end(item_end[context_index]),
         .item_data(item_data[context_index]),
+        .item_lists(item_lists[context_index]),
+        .item_end(item_end[context_index]),
         .alloc_valid(alloc_valid[context_index]),
         .alloc_slot(alloc_slot[context_index]),
         .alloc_bank(alloc_bank[context_index]),
@@ -118,16 +129,10 @@ module akt_matcher
         .NUM_LINKS (NUM_LINKS),
         .LIST_SLOTS(ListSlots),
         .HIT_DEPTH (HitDepth),
-        .ITEM_DEPTH(ItemDepth),
-        .DONE_DEPTH(DoneDepth),
-        .CONTEXT   (1'(context_index))
+        .DONE_DEPTH(DoneDepth)
     ) u_walker (
         .clk(clk),
         .rst(rst),
-        .item_valid(item_valid[context_index]),
-        .item_list(item_list[context_index]),
-        .item_end(item_end[context_index]),
-        .item_data(item_data[context_index]),
         .alloc_valid(alloc_valid[context_index]),
         .alloc_slot(alloc_slot[context_index]),
         .alloc_bank(alloc_bank[context_index]),
@@ -136,30 +141,63 @@ module akt_matcher
         .trig_end_valid(trig_end_valid[context_index]),
         .trig_end_slot(trig_end_slot[context_index]),
         .trig_end_expired(trig_end_expired[context_index]),
-        .items_popped(items_popped[context_index]),
-        .slots_retired(slots_retired[context_index]),
-        .done_room(done_room[context_index]),
         .has_work(has_work[context_index]),
         .bank_req_valid(bank_req_valid[context_index]),
         .bank_req_slot(bank_req_slot[context_index]),
         .bank_req_cell(bank_req_cell[context_index]),
         .bank_accept(bank_accept[context_index]),
-        .rsp_valid(walk_rsp_valid),
         .rsp_hit(walk_rsp_hit),
         .rsp_next(walk_rsp_next),
-        .rsp_tag(walk_rsp_tag),
+        .oldest_slot(oldest_slot[context_index]),
+        .slot_active(slot_active[context_index]),
+        .slot_fill(slot_fill[context_index]),
+        .slot_remaining(slot_remaining[context_index]),
+        .slot_row(slot_row[context_index]),
+        .slot_fetch(slot_fetch[context_index]),
+        .hit_re(hit_re[context_index]),
+        .hit_raddr(hit_raddr[context_index]),
+        .hit_rdata(hit_rdata[context_index]),
+        .done_req(done_req[context_index]),
+        .done_slot(done_slot[context_index]),
+        .done_ack(done_ack[context_index]),
+        .done_room(done_room[context_index]),
+        .done_seq(done_seq[context_index]),
+        .busy(walker_busy[context_index])
+    );
+
+    akt_match_output #(
+        .LIST_SLOTS(ListSlots),
+        .HIT_DEPTH (HitDepth),
+        .ITEM_DEPTH(ItemDepth)
+    ) u_output (
+        .clk(clk),
+        .rst(rst),
+        .item_valid(item_valid[context_index]),
+        .item_data(item_data[context_index]),
+        .item_lists(item_lists[context_index]),
+        .item_end(item_end[context_index]),
+        .oldest_slot(oldest_slot[context_index]),
+        .slot_active(slot_active[context_index]),
+        .slot_fill(slot_fill[context_index]),
+        .slot_remaining(slot_remaining[context_index]),
+        .slot_row(slot_row[context_index]),
+        .slot_fetch(slot_fetch[context_index]),
+        .hit_re(hit_re[context_index]),
+        .hit_raddr(hit_raddr[context_index]),
+        .hit_rdata(hit_rdata[context_index]),
+        .items_popped(items_popped[context_index]),
+        .slots_retired(slots_retired[context_index]),
+        .done_seq(done_seq[context_index]),
         .out_valid(frag.valid[context_index]),
         .out_ready(frag.ready[context_index]),
         .out_data(frag.data[context_index]),
         .out_pair(frag.pair[context_index]),
         .out_last(frag.last[context_index]),
-        .done_req(done_req[context_index]),
-        .done_slot(done_slot[context_index]),
-        .done_ack(done_ack[context_index]),
-        .busy(walker_busy[context_index])
+        .busy(output_busy[context_index])
     );
 
-    assign frag.busy[context_index] = frontend_busy[context_index] || walker_busy[context_index];
+    assign frag.busy[context_index] = frontend_busy[context_index] ||
+        walker_busy[context_index] || output_busy[context_index];
   end
 
   // Directory reads: alternate between the contexts, and remember whose each
@@ -208,21 +246,19 @@ module akt_matcher
 
   // Entries by link, checked against the crossing's tag. An entry whose tag
   // does not match is taken as an empty list with the error flag, so the
-  // link's part ends there rather than walk a list of another lap.
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      list_valid <= '0;
-    end else begin
-      list_valid[0] <= dir_rd.rsp_valid && !rsp_owner;
-      list_valid[1] <= dir_rd.rsp_valid && rsp_owner;
-    end
+  // link's part ends there rather than walk a list of another lap. The
+  // directory's answer is registered, so the front ends take it directly.
+  assign list_valid[0] = dir_rd.rsp_valid && !rsp_owner;
+  assign list_valid[1] = dir_rd.rsp_valid && rsp_owner;
+
+  always_comb begin
     for (int link = 0; link < NUM_LINKS; link++) begin
       dir_entry_t entry;
       entry = dir_rd.rsp_entry[LinkW'(dir_rd.rsp_xing[LinkW-1:0]+LinkW'(link))];
       if (entry.tag == DirTagW'(dir_rd.rsp_xing >> RingW)) begin
-        list_entry[link] <= entry;
+        list_entry[link] = entry;
       end else begin
-        list_entry[link] <= '{flags: '{error: 1'b1, default: 1'b0}, default: '0};
+        list_entry[link] = '{flags: '{error: 1'b1, default: 1'b0}, default: '0};
       end
     end
   end

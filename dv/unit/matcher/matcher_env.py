@@ -5,7 +5,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 
 import fragment_model as model
 
@@ -17,6 +17,24 @@ LIST_SLOTS = 16
 SLOT_BITS = 4
 
 _clock_task = None
+_answer_task = None
+_answer_env = None
+
+
+async def _drive_answers(dut):
+    """Walk answers change just after the rising edge, as a bank's registered
+    outputs do, so logic that uses them in the same cycle sees them."""
+    while True:
+        await RisingEdge(dut.clk)
+        env = _answer_env
+        if env is None or env.pending_answers is None:
+            continue
+        values, reads = env.pending_answers
+        env.pending_answers = None
+        for name, value in values:
+            env.put(name, value)
+        for context, count in enumerate(reads):
+            env.reads[context] += count
 
 
 def read(handle):
@@ -96,6 +114,7 @@ class MatcherEnv:
         self.slot_owner = {}
         self.dir_answers = {}
         self.walk_answers = collections.defaultdict(list)
+        self.pending_answers = None
         self.errors = []
         self.done = []
         self.reads = [0, 0]
@@ -140,6 +159,10 @@ class MatcherEnv:
         global _clock_task
         if _clock_task is None or _clock_task.done():
             _clock_task = cocotb.start_soon(Clock(self.dut.clk, 4, unit="ns").start())
+        global _answer_task, _answer_env
+        _answer_env = self
+        if _answer_task is None or _answer_task.done():
+            _answer_task = cocotb.start_soon(_drive_answers(self.dut))
         dut = self.dut
         self.put("rst", 1)
         self.put("spy_weight", self.spy_weight)
@@ -174,6 +197,7 @@ class MatcherEnv:
         """Datapath reset in mid-traffic: everything in flight is forgotten."""
         dut = self.dut
         self.put("rst", 1)
+        self.pending_answers = None
         self.drive_idle()
         for _ in range(cycles):
             await FallingEdge(dut.clk)
@@ -185,6 +209,7 @@ class MatcherEnv:
         self.slot_owner = {}
         self.dir_answers = {}
         self.walk_answers = collections.defaultdict(list)
+        self.pending_answers = None
         self.read_done_needed = []
         self.reads = [0, 0]
         self.hits_expected = [0, 0]
@@ -315,17 +340,17 @@ class MatcherEnv:
                 self.walk_answers[self.cycle + 2].append((bank, hit, following, tag))
             if len(contexts) > 1:
                 self.error("walk requests of both contexts in one cycle")
+        # Answers for the next cycle, driven at the coming rising edge
         rsp_valid = rsp_hit = rsp_next = rsp_tag = 0
-        for bank, hit, following, tag in self.walk_answers.pop(self.cycle, []):
+        reads = [0, 0]
+        for bank, hit, following, tag in self.walk_answers.pop(self.cycle + 1, []):
             rsp_valid |= 1 << bank
             rsp_hit |= hit << (bank * HIT_BITS)
             rsp_next |= following << (bank * CELL_BITS)
             rsp_tag |= tag << (bank * TAG_BITS)
-            self.reads[tag >> (TAG_BITS - 1)] += 1
-        self.put("walk_rsp_valid", rsp_valid)
-        self.put("walk_rsp_hit", rsp_hit)
-        self.put("walk_rsp_next", rsp_next)
-        self.put("walk_rsp_tag", rsp_tag)
+            reads[tag >> (TAG_BITS - 1)] += 1
+        self.pending_answers = ([("walk_rsp_valid", rsp_valid), ("walk_rsp_hit", rsp_hit),
+                                 ("walk_rsp_next", rsp_next), ("walk_rsp_tag", rsp_tag)], reads)
 
         # Ports
         for trig_class, prefix in ((0, "phys"), (1, "spy")):

@@ -312,10 +312,40 @@ async def test_long_lists(dut):
         dut._log.info(f"lists of {list_hits} hits: {rates[list_hits]:.2f} words a cycle "
                       f"after the first fragment")
     assert rates[8] > 1.9, f"rate {rates[8]:.2f} words a cycle with lists of 8 hits"
+    assert rates[20] >= 1.8, f"rate {rates[20]:.2f} words a cycle with lists of 20 hits"
 
-    # Past its buffer a list gets one read every three cycles, so a 20-hit list
-    # takes 4 + 12 * 3 cycles: the rate can fall to half a word a cycle, not below
-    assert rates[20] >= 0.5, f"rate {rates[20]:.2f} words a cycle with lists of 20 hits"
+
+@cocotb.test()
+async def test_single_list_rate(dut):
+    """One list alone in its bank, the bank taking a read every cycle."""
+    num_links, ring_depth = geometry(dut)
+    rng = make_rng(9)
+    image = model.BufferImage(num_links, ring_depth)
+    builder = ImageBuilder(image, rng)
+    xing = 3000
+    list_hits = 300
+    builder.put_list(xing, 0, list_hits)
+    bank = xing % num_links
+    env = MatcherEnv(dut, image, rng, dir_latency=3, dir_ready=1.0, bank_ready=1.0,
+                     port_ready=(1.0, 1.0))
+    await env.start()
+    env.add_trigger(model.Trigger(0, 0, xing, 1, offset=0))
+    accepts = []
+    for _ in range(5000):
+        await FallingEdge(dut.clk)
+        valid = read(dut.walk_req_valid)
+        env.step()
+        if (valid >> bank) & 1:
+            accepts.append(env.cycle)
+        if env.outstanding() == 0 and not env.read_done_needed:
+            break
+    await env.run(10)
+    check_clean(env)
+    assert len(accepts) == list_hits, f"{len(accepts)} reads for {list_hits} hits"
+    rate = (len(accepts) - 1) / (accepts[-1] - accepts[0])
+    dut._log.info(f"one list of {list_hits} hits: {rate:.2f} hits a cycle")
+    # The answer of one read gives the next pointer, two cycles after it
+    assert rate >= 0.5, f"single list read at {rate:.2f} hits a cycle"
 
 
 @cocotb.test()

@@ -1,0 +1,444 @@
+// Word output of one matcher context. The fetch stage walks the items in
+// order (header and link words, each followed by its lists in slot order) and
+// takes up to two segments a cycle, each an item word or one hit RAM row of a
+// list, into a short word queue. The packer sends two words a transfer, or
+// one when it ends the fragment, so every fragment starts on a fresh beat.
+module akt_match_output
+  import akt_pkg::*;
+#(
+    parameter int LIST_SLOTS = 16,
+    parameter int HIT_DEPTH = 64,
+    parameter int ITEM_DEPTH = 8,
+    localparam int SlotW = $clog2(LIST_SLOTS),
+    localparam int SlotGroups = 4,
+    localparam int GroupW = $clog2(SlotGroups),
+    localparam int HitAddrW = 7,
+    localparam int HitPtrW = $clog2(HIT_DEPTH),
+    localparam int RowPtrW = HitPtrW - 1
+) (
+    input logic clk,
+    input logic rst,
+
+    // Items from the sequencer, item 0 first
+    input logic [1:0]              item_valid,
+    input logic [1:0][   HitW-1:0] item_data,
+    input logic [1:0][WindowW-1:0] item_lists,
+    input logic [1:0]              item_end,
+
+    // Slots of the walker
+    output logic [     SlotW-1:0]                  oldest_slot,
+    input  logic [LIST_SLOTS-1:0]                  slot_active,
+    input  logic [LIST_SLOTS-1:0][      HitPtrW:0] slot_fill,
+    input  logic [LIST_SLOTS-1:0][ListCountW-1:0] slot_remaining,
+    input  logic [LIST_SLOTS-1:0][   RowPtrW-1:0] slot_row,
+    output logic [LIST_SLOTS-1:0][           1:0] slot_fetch,
+
+    // Hit RAM reads
+    output logic [SlotGroups-1:0]               hit_re,
+    output logic [SlotGroups-1:0][HitAddrW-1:0] hit_raddr,
+    input  logic [SlotGroups-1:0][  2*HitW-1:0] hit_rdata,
+
+    // Progress back to the sequencer
+    output logic [1:0] items_popped,
+    output logic [1:0] slots_retired,
+
+    // Triggers whose read_done has gone
+    input logic [SlotW+1:0] done_seq,
+
+    // Fragment words
+    output logic              out_valid,
+    input  logic              out_ready,
+    output logic [2*HitW-1:0] out_data,
+    output logic              out_pair,
+    output logic              out_last,
+
+    output logic busy
+);
+
+  localparam int ItemPtrW = $clog2(ITEM_DEPTH);
+  localparam int ItemCountW = $clog2(ITEM_DEPTH + 1);
+  localparam int WordDepth = 8;
+  localparam int QueuePtrW = $clog2(WordDepth);
+  localparam int QueueCountW = $clog2(WordDepth + 1);
+  localparam int FetchMax = 4;
+  localparam int SeqW = SlotW + 2;
+
+  if (SlotGroups * HIT_DEPTH / 2 * (LIST_SLOTS / SlotGroups) != SlotGroups * (1 << HitAddrW))
+  begin : g_sizes
+    $error("akt_match_output: slots and hit depth do not fill the hit RAMs");
+  end
+
+  // Item queue
+  logic [ITEM_DEPTH-1:0][HitW-1:0] queue_item_word;
+  logic [ITEM_DEPTH-1:0][WindowW-1:0] queue_item_lists;
+  logic [ITEM_DEPTH-1:0] queue_item_end;
+  logic [ItemPtrW-1:0] item_write_ptr;
+  logic [ItemPtrW-1:0] item_read_ptr;
+  logic [ItemCountW-1:0] item_count;
+
+  logic [ItemPtrW-1:0] head1_ptr;
+  logic head0_ok;
+  logic head1_ok;
+  logic [HitW-1:0] head0_word;
+  logic [HitW-1:0] head1_word;
+  logic [WindowW-1:0] head0_lists;
+  logic [WindowW-1:0] head1_lists;
+  logic head0_end;
+  logic head1_end;
+
+  assign head1_ptr = item_read_ptr + 1'b1;
+  assign head0_ok = item_count != '0;
+  assign head1_ok = item_count >= ItemCountW'(2);
+  assign head0_word = queue_item_word[item_read_ptr];
+  assign head1_word = queue_item_word[head1_ptr];
+  assign head0_lists = queue_item_lists[item_read_ptr];
+  assign head1_lists = queue_item_lists[head1_ptr];
+  assign head0_end = queue_item_end[item_read_ptr];
+  assign head1_end = queue_item_end[head1_ptr];
+
+  // Fetch state: the lists left of the current item, the first in slot
+  // oldest_slot
+  logic in_list;
+  logic [WindowW-1:0] lists_left;
+  logic list_end;
+
+  // Segments taken in this cycle
+  logic [SlotW-1:0] next_slot;
+  logic [1:0] head_need;
+  logic [1:0] next_need;
+  logic head_row_ok;
+  logic next_row_ok;
+  logic head_row_ends;
+  logic next_row_ends;
+  logic fetch_room;
+
+  logic a_valid;
+  logic a_row;
+  logic [1:0] a_count;
+  logic a_last;
+  logic [SlotW-1:0] a_slot;
+  logic a_ends_list;
+  logic b_valid;
+  logic b_row;
+  logic [1:0] b_count;
+  logic b_last;
+  logic [SlotW-1:0] b_slot;
+  logic b_ends_list;
+  logic [HitW-1:0] a_word;
+  logic [HitW-1:0] b_word;
+
+  logic next_in_list;
+  logic [WindowW-1:0] next_lists_left;
+  logic next_list_end;
+  logic [1:0] pop_items;
+  logic [1:0] retire_count;
+
+  // Fetch stage registers
+  logic p_a_valid;
+  logic p_a_row;
+  logic [1:0] p_a_count;
+  logic p_a_last;
+  logic [GroupW-1:0] p_a_group;
+  logic [HitW-1:0] p_a_word;
+  logic p_b_valid;
+  logic p_b_row;
+  logic [1:0] p_b_count;
+  logic p_b_last;
+  logic [GroupW-1:0] p_b_group;
+  logic [HitW-1:0] p_b_word;
+  logic [2:0] p_words;
+
+  // Word queue
+  logic [1:0] pop_words;
+  logic [WordDepth-1:0][HitW-1:0] queue_word;
+  logic [WordDepth-1:0] queue_last;
+  logic [QueuePtrW-1:0] queue_write_ptr;
+  logic [QueuePtrW-1:0] queue_read_ptr;
+  logic [QueueCountW-1:0] queue_count;
+
+  function automatic logic [1:0] row_need(input logic [ListCountW-1:0] remaining);
+    return remaining >= ListCountW'(2) ? 2'd2 : 2'd1;
+  endfunction
+
+  assign next_slot = oldest_slot + 1'b1;
+  assign head_need = row_need(slot_remaining[oldest_slot]);
+  assign next_need = row_need(slot_remaining[next_slot]);
+  assign head_row_ok = slot_active[oldest_slot] &&
+      slot_fill[oldest_slot] >= (HitPtrW + 1)'(head_need);
+  assign next_row_ok = slot_active[next_slot] && slot_fill[next_slot] >= (HitPtrW + 1)'(next_need);
+  assign head_row_ends = slot_remaining[oldest_slot] <= ListCountW'(2);
+  assign next_row_ends = slot_remaining[next_slot] <= ListCountW'(2);
+
+  // Room for the most a fetch can bring, counting the words still in flight
+  // and those the packer takes now
+  assign p_words = (p_a_valid ? {1'b0, p_a_count} : 3'd0) + (p_b_valid ? {1'b0, p_b_count} : 3'd0);
+  assign fetch_room = queue_count + QueueCountW'(p_words) - QueueCountW'(pop_words) <=
+      QueueCountW'(WordDepth - FetchMax);
+
+  always_comb begin
+    a_valid = 1'b0;
+    a_row = 1'b0;
+    a_count = 2'd1;
+    a_last = 1'b0;
+    a_slot = oldest_slot;
+    a_ends_list = 1'b0;
+    a_word = head0_word;
+    b_valid = 1'b0;
+    b_row = 1'b0;
+    b_count = 2'd1;
+    b_last = 1'b0;
+    b_slot = oldest_slot;
+    b_ends_list = 1'b0;
+    b_word = head0_word;
+    next_in_list = in_list;
+    next_lists_left = lists_left;
+    next_list_end = list_end;
+    pop_items = '0;
+
+    if (fetch_room) begin
+      if (in_list) begin
+        // A row of the current list, then the next list's first row or the
+        // next item
+        if (head_row_ok) begin
+          a_valid = 1'b1;
+          a_row = 1'b1;
+          a_count = head_need;
+          a_ends_list = head_row_ends;
+          a_last = head_row_ends && lists_left == WindowW'(1) && list_end;
+          if (head_row_ends) begin
+            next_lists_left = lists_left - 1'b1;
+            if (lists_left != WindowW'(1)) begin
+              if (next_row_ok) begin
+                b_valid = 1'b1;
+                b_row = 1'b1;
+                b_slot = next_slot;
+                b_count = next_need;
+                b_ends_list = next_row_ends;
+                b_last = next_row_ends && lists_left == WindowW'(2) && list_end;
+                if (next_row_ends) begin
+                  next_lists_left = lists_left - WindowW'(2);
+                  next_in_list = lists_left != WindowW'(2);
+                end
+              end
+            end else begin
+              next_in_list = 1'b0;
+              if (head0_ok) begin
+                b_valid = 1'b1;
+                b_word = head0_word;
+                b_last = head0_end && head0_lists == '0;
+                pop_items = 2'd1;
+                next_in_list = head0_lists != '0;
+                next_lists_left = head0_lists;
+                next_list_end = head0_end;
+              end
+            end
+          end
+        end
+      end else if (head0_ok) begin
+        // An item word, then its first list's first row or the next item
+        a_valid = 1'b1;
+        a_word = head0_word;
+        a_last = head0_end && head0_lists == '0;
+        pop_items = 2'd1;
+        next_in_list = head0_lists != '0;
+        next_lists_left = head0_lists;
+        next_list_end = head0_end;
+        if (head0_lists != '0) begin
+          if (head_row_ok) begin
+            b_valid = 1'b1;
+            b_row = 1'b1;
+            b_count = head_need;
+            b_ends_list = head_row_ends;
+            b_last = head_row_ends && head0_lists == WindowW'(1) && head0_end;
+            if (head_row_ends) begin
+              next_lists_left = head0_lists - 1'b1;
+              next_in_list = head0_lists != WindowW'(1);
+            end
+          end
+        end else if (head1_ok) begin
+          b_valid = 1'b1;
+          b_word = head1_word;
+          b_last = head1_end && head1_lists == '0;
+          pop_items = 2'd2;
+          next_in_list = head1_lists != '0;
+          next_lists_left = head1_lists;
+          next_list_end = head1_end;
+        end
+      end
+    end
+  end
+
+  assign retire_count = 2'(a_valid && a_row && a_ends_list) + 2'(b_valid && b_row && b_ends_list);
+  assign items_popped = pop_items;
+  assign slots_retired = retire_count;
+
+  always_comb begin
+    slot_fetch = '0;
+    hit_re = '0;
+    hit_raddr = '0;
+    if (a_valid && a_row) begin
+      slot_fetch[a_slot] = a_count;
+      hit_re[GroupW'(a_slot)] = 1'b1;
+      hit_raddr[GroupW'(a_slot)] = HitAddrW'({a_slot[SlotW-1:GroupW], slot_row[a_slot]});
+    end
+    if (b_valid && b_row) begin
+      slot_fetch[b_slot] = b_count;
+      hit_re[GroupW'(b_slot)] = 1'b1;
+      hit_raddr[GroupW'(b_slot)] = HitAddrW'({b_slot[SlotW-1:GroupW], slot_row[b_slot]});
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      in_list <= 1'b0;
+      lists_left <= '0;
+      list_end <= 1'b0;
+      oldest_slot <= '0;
+      p_a_valid <= 1'b0;
+      p_b_valid <= 1'b0;
+    end else begin
+      in_list <= next_in_list;
+      lists_left <= next_lists_left;
+      list_end <= next_list_end;
+      oldest_slot <= oldest_slot + SlotW'(retire_count);
+      p_a_valid <= a_valid;
+      p_b_valid <= b_valid;
+    end
+    p_a_row <= a_row;
+    p_a_count <= a_count;
+    p_a_last <= a_last;
+    p_a_group <= GroupW'(a_slot);
+    p_a_word <= a_word;
+    p_b_row <= b_row;
+    p_b_count <= b_count;
+    p_b_last <= b_last;
+    p_b_group <= GroupW'(b_slot);
+    p_b_word <= b_word;
+  end
+
+  // Words of the fetch, in order, with the hit RAM data
+  logic [FetchMax-1:0][HitW-1:0] push_word;
+  logic [FetchMax-1:0] push_last;
+  logic [2:0] push_count;
+
+  always_comb begin
+    logic [2*HitW-1:0] a_data;
+    logic [2*HitW-1:0] b_data;
+    logic [FetchMax-1:0][HitW-1:0] words;
+    logic [FetchMax-1:0] lasts;
+
+    a_data = p_a_row ? hit_rdata[p_a_group] : {{HitW{1'b0}}, p_a_word};
+    b_data = p_b_row ? hit_rdata[p_b_group] : {{HitW{1'b0}}, p_b_word};
+    words = '0;
+    lasts = '0;
+    push_count = '0;
+    if (p_a_valid) begin
+      words[0] = a_data[HitW-1:0];
+      words[1] = a_data[2*HitW-1:HitW];
+      lasts[p_a_count-1'b1] = p_a_last;
+      push_count = {1'b0, p_a_count};
+    end
+    if (p_b_valid) begin
+      words[push_count] = b_data[HitW-1:0];
+      words[push_count+1'b1] = b_data[2*HitW-1:HitW];
+      lasts[2'(push_count+3'(p_b_count)-1'b1)] = p_b_last;
+      push_count = push_count + {1'b0, p_b_count};
+    end
+    push_word = words;
+    push_last = lasts;
+  end
+
+  // Packer
+  logic [QueuePtrW-1:0] queue_next_ptr;
+  logic load;
+  logic send;
+  logic send_pair;
+  logic send_last;
+  logic [SeqW-1:0] fragment_seq;
+
+  assign queue_next_ptr = queue_read_ptr + 1'b1;
+  assign load = !out_valid || out_ready;
+
+  always_comb begin
+    send = 1'b0;
+    send_pair = 1'b0;
+    send_last = 1'b0;
+    pop_words = '0;
+    if (queue_count != '0 && queue_last[queue_read_ptr]) begin
+      send = 1'b1;
+      send_last = 1'b1;
+      pop_words = 2'd1;
+    end else if (queue_count >= QueueCountW'(2)) begin
+      send = 1'b1;
+      send_pair = 1'b1;
+      send_last = queue_last[queue_next_ptr];
+      pop_words = 2'd2;
+    end
+
+    // Hold a fragment's last word until its read_done has gone, so that
+    // read_done always comes before frag_done of the same trigger
+    if (!load || (send_last && done_seq == fragment_seq)) begin
+      send = 1'b0;
+      pop_words = '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      out_valid <= 1'b0;
+      fragment_seq <= '0;
+    end else begin
+      if (load) begin
+        out_valid <= send;
+      end
+      if (send && send_last) begin
+        fragment_seq <= fragment_seq + 1'b1;
+      end
+    end
+    if (load && send) begin
+      out_data <= {send_pair ? queue_word[queue_next_ptr] : {HitW{1'b0}}, queue_word[queue_read_ptr]};
+      out_pair <= send_pair;
+      out_last <= send_last;
+    end
+  end
+
+  // Queues
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      item_write_ptr <= '0;
+      item_read_ptr <= '0;
+      item_count <= '0;
+      queue_write_ptr <= '0;
+      queue_read_ptr <= '0;
+      queue_count <= '0;
+    end else begin
+      item_write_ptr <= item_write_ptr + ItemPtrW'(item_valid[0]) + ItemPtrW'(item_valid[1]);
+      item_read_ptr <= item_read_ptr + ItemPtrW'(pop_items);
+      item_count <= item_count + ItemCountW'(item_valid[0]) + ItemCountW'(item_valid[1]) -
+          ItemCountW'(pop_items);
+      queue_write_ptr <= queue_write_ptr + QueuePtrW'(push_count);
+      queue_read_ptr <= queue_read_ptr + QueuePtrW'(pop_words);
+      queue_count <= queue_count + QueueCountW'(push_count) - QueueCountW'(pop_words);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < 2; index++) begin
+      if (item_valid[index]) begin
+        queue_item_word[ItemPtrW'(item_write_ptr+index)] <= item_data[index];
+        queue_item_lists[ItemPtrW'(item_write_ptr+index)] <= item_lists[index];
+        queue_item_end[ItemPtrW'(item_write_ptr+index)] <= item_end[index];
+      end
+    end
+    for (int index = 0; index < FetchMax; index++) begin
+      if (index < 32'(push_count)) begin
+        queue_word[QueuePtrW'(queue_write_ptr+index)] <= push_word[index];
+        queue_last[QueuePtrW'(queue_write_ptr+index)] <= push_last[index];
+      end
+    end
+  end
+
+  assign busy = item_count != '0 || in_list || p_a_valid || p_b_valid || queue_count != '0 ||
+      out_valid;
+
+endmodule

@@ -1,0 +1,63 @@
+// Assertions for akt_match_output
+module akt_match_output_checker #(
+    parameter int ITEM_DEPTH = 8,
+    parameter int WORD_DEPTH = 8
+) (
+    input logic clk,
+    input logic rst,
+
+    input logic [1:0] item_valid,
+    input logic [1:0] items_popped,
+    input int         item_count,
+    input int         queue_count,
+    input int         push_count,
+    input int         pop_words,
+    input logic       in_list,
+    input int         lists_left,
+    input logic       out_valid,
+    input logic       out_ready,
+    input logic       out_last,
+    input logic       out_pair
+);
+
+  // Queues stay within their depth
+  a_item_queue :
+  assert property (@(posedge clk) disable iff (rst)
+      item_count + int'(item_valid[0]) + int'(item_valid[1]) - int'(items_popped) <= ITEM_DEPTH);
+
+  a_item_pop :
+  assert property (@(posedge clk) disable iff (rst) int'(items_popped) <= item_count);
+
+  a_word_queue :
+  assert property (@(posedge clk) disable iff (rst)
+      queue_count + push_count - pop_words <= WORD_DEPTH && pop_words <= queue_count);
+
+  a_lists_left :
+  assert property (@(posedge clk) disable iff (rst) in_list |-> lists_left != 0);
+
+  // The transfer holds while the builder is not ready
+  a_out_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      out_valid && !out_ready |=> out_valid && $stable(out_last) && $stable(out_pair));
+
+endmodule
+
+bind akt_match_output akt_match_output_checker #(
+    .ITEM_DEPTH(ITEM_DEPTH),
+    .WORD_DEPTH(WordDepth)
+) u_akt_match_output_checker (
+    .clk(clk),
+    .rst(rst),
+    .item_valid(item_valid),
+    .items_popped(items_popped),
+    .item_count(int'(item_count)),
+    .queue_count(int'(queue_count)),
+    .push_count(int'(push_count)),
+    .pop_words(int'(pop_words)),
+    .in_list(in_list),
+    .lists_left(int'(lists_left)),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_last(out_last),
+    .out_pair(out_pair)
+);

@@ -1,0 +1,108 @@
+// Assertions for akt_match_walker
+module akt_match_walker_checker #(
+    parameter int LIST_SLOTS = 16,
+    parameter int HIT_DEPTH = 64,
+    parameter int SLOT_GROUPS = 4,
+    parameter int ADDR_W = 7,
+    parameter int COUNT_W = 12
+) (
+    input logic clk,
+    input logic rst,
+
+    input logic                                  alloc_valid,
+    input logic [    $clog2(LIST_SLOTS)-1:0]     alloc_slot,
+    input logic [            LIST_SLOTS-1:0]     slot_active,
+    input logic [            LIST_SLOTS-1:0]     slot_sent,
+    input logic [            LIST_SLOTS-1:0]     slot_arrive,
+    input logic [            LIST_SLOTS-1:0]     accept,
+    input logic [LIST_SLOTS-1:0][$clog2(HIT_DEPTH):0] slot_fill,
+    input logic [LIST_SLOTS-1:0][   COUNT_W-1:0] slot_issue_left,
+    input logic [LIST_SLOTS-1:0][   COUNT_W-1:0] slot_remaining,
+    input logic [LIST_SLOTS-1:0][           1:0] slot_fetch,
+
+    input logic [SLOT_GROUPS-1:0]             hit_re,
+    input logic [SLOT_GROUPS-1:0][ADDR_W-1:0] hit_raddr,
+    input logic [SLOT_GROUPS-1:0]             hit_we,
+    input logic [SLOT_GROUPS-1:0][ADDR_W-1:0] hit_waddr
+);
+
+  localparam int Members = LIST_SLOTS / SLOT_GROUPS;
+
+  // New lists take free slots
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (rst) alloc_valid |-> !slot_active[alloc_slot]);
+
+  for (genvar slot = 0; slot < LIST_SLOTS; slot++) begin : g_slot
+    // The answer of an accepted read arrives two cycles later, and a slot
+    // has one read in flight
+    a_answer_after_two :
+    assert property (@(posedge clk) disable iff (rst)
+        accept[slot] |-> ##2 slot_arrive[slot]);
+
+    a_arrive_accepted :
+    assert property (@(posedge clk) disable iff (rst) slot_arrive[slot] |-> $past(accept[slot], 2));
+
+    a_one_in_flight :
+    assert property (@(posedge clk) disable iff (rst) accept[slot] |-> !slot_sent[slot]);
+
+    // Read-ahead credit: hits held and in flight fit the slot's buffer
+    a_credit :
+    assert property (@(posedge clk) disable iff (rst)
+        slot_active[slot] |->
+        int'(slot_fill[slot]) + int'(slot_sent[slot]) + int'(slot_arrive[slot]) <= HIT_DEPTH);
+
+    a_accept_within_count :
+    assert property (@(posedge clk) disable iff (rst)
+        accept[slot] |-> slot_active[slot] && slot_issue_left[slot] != '0);
+
+    // The output fetches only hits that have arrived, and never past the list
+    a_fetch_arrived :
+    assert property (@(posedge clk) disable iff (rst)
+        slot_fetch[slot] != '0 |->
+        slot_active[slot] && int'(slot_fetch[slot]) <= int'(slot_fill[slot]) &&
+        int'(slot_fetch[slot]) <= int'(slot_remaining[slot]));
+  end
+
+  for (genvar group = 0; group < SLOT_GROUPS; group++) begin : g_group
+    logic [Members-1:0] arriving;
+
+    for (genvar member = 0; member < Members; member++) begin : g_member
+      assign arriving[member] = slot_arrive[member*SLOT_GROUPS+group];
+    end
+
+    // Every answer has its group's write port
+    a_one_write :
+    assert property (@(posedge clk) disable iff (rst) $onehot0(arriving));
+
+    // The macro's read of a row written in the same cycle is undefined
+    a_no_read_of_written_row :
+    assert property (@(posedge clk) disable iff (rst)
+        hit_re[group] && hit_we[group] |-> hit_raddr[group] != hit_waddr[group]);
+  end
+
+endmodule
+
+bind akt_match_walker akt_match_walker_checker #(
+    .LIST_SLOTS(LIST_SLOTS),
+    .HIT_DEPTH(HIT_DEPTH),
+    .SLOT_GROUPS(SlotGroups),
+    .ADDR_W(HitAddrW),
+    .COUNT_W(akt_pkg::ListCountW)
+) u_akt_match_walker_checker (
+    .clk(clk),
+    .rst(rst),
+    .alloc_valid(alloc_valid),
+    .alloc_slot(alloc_slot),
+    .slot_active(slot_active),
+    .slot_sent(slot_sent),
+    .slot_arrive(slot_arrive),
+    .accept(accept),
+    .slot_fill(slot_fill),
+    .slot_issue_left(slot_issue_left),
+    .slot_remaining(slot_remaining),
+    .slot_fetch(slot_fetch),
+    .hit_re(hit_re),
+    .hit_raddr(hit_raddr),
+    .hit_we(hit_we),
+    .hit_waddr(hit_waddr)
+);
