@@ -165,6 +165,38 @@ foreach register [all_registers -cells] {
   }
 }
 
+# Cells by unit, and the worst endpoints inside each unit
+array set unit_cells {}
+array set unit_ends {}
+foreach cell [get_cells *] {
+  set unit [lindex [split [get_full_name $cell] .] 0]
+  if {![string match u_* $unit]} {
+    set unit top
+  }
+  if {[info exists unit_cells($unit)]} {
+    incr unit_cells($unit)
+  } else {
+    set unit_cells($unit) 1
+  }
+}
+foreach register [all_registers -cells] {
+  set unit [lindex [split [get_full_name $register] .] 0]
+  if {[string match u_* $unit]} {
+    lappend unit_ends($unit) $register
+  }
+}
+foreach cell [get_cells *] {
+  if {[get_property $cell is_macro]} {
+    set unit [lindex [split [get_full_name $cell] .] 0]
+    if {[string match u_* $unit]} {
+      lappend unit_ends($unit) $cell
+    }
+  }
+}
+foreach unit [lsort [array names unit_ends]] {
+  report_checks -path_count 5 -format end -to $unit_ends($unit) > $out/endpoints_$unit.txt
+}
+
 set channel [open $out/summary.txt w]
 puts $channel "top $top"
 puts $channel "parameters [concat $list_params $params]"
@@ -176,6 +208,9 @@ foreach kind [lsort [array names macro_count]] {
 puts $channel "cells [expr {$standard_cells + $macro_cells}]"
 puts $channel [format "area_um2 %.1f" $area]
 puts $channel [format "worst_setup_slack_ps %.1f" $slack]
+foreach unit [lsort [array names unit_cells]] {
+  puts $channel "unit_cells $unit $unit_cells($unit)"
+}
 foreach unit [lsort [array names unit_registers]] {
   puts $channel "registers $unit $unit_registers($unit)"
 }
