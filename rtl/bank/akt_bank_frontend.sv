@@ -209,6 +209,10 @@ module akt_bank_frontend
   assign walk.rsp_next[BANK] = walk_next_q;
   assign walk.rsp_tag[BANK] = walk_tag2_q;
 
+  // The link RAM's read data, one cycle after a walk read, lets the matcher
+  // chase the list without waiting for the registered answer
+  assign walk.rsp_link[BANK] = link_rdata;
+
   // Splices go to the allocator
   assign alloc.splice_valid = splice.valid[BANK] && !rst;
   assign alloc.splice_head = splice.head[BANK];

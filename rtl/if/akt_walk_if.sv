@@ -1,4 +1,5 @@
-// Matcher walk reads of list cells, answered two cycles after acceptance
+// Matcher walk reads of list cells. The hit and the next cell are answered two
+// cycles after acceptance, and the next cell also one cycle after on rsp_link.
 interface akt_walk_if #(
     parameter int NUM_BANKS = 16
 );
@@ -11,6 +12,7 @@ interface akt_walk_if #(
   logic [NUM_BANKS-1:0] rsp_valid;
   hit_word_t [NUM_BANKS-1:0] rsp_hit;
   cell_t [NUM_BANKS-1:0] rsp_next;
+  cell_t [NUM_BANKS-1:0] rsp_link;
   logic [NUM_BANKS-1:0][WalkTagW-1:0] rsp_tag;
 
   modport matcher(
@@ -21,6 +23,7 @@ interface akt_walk_if #(
       input rsp_valid,
       input rsp_hit,
       input rsp_next,
+      input rsp_link,
       input rsp_tag
   );
 
@@ -32,6 +35,7 @@ interface akt_walk_if #(
       output rsp_valid,
       output rsp_hit,
       output rsp_next,
+      output rsp_link,
       output rsp_tag
   );
 endinterface

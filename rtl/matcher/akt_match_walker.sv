@@ -1,10 +1,9 @@
 // List walker of one matcher context. Each list to walk holds a slot, taken
 // in fragment order, with its next cell, its reads left and room for
-// HIT_DEPTH hits in the slot group's hit RAM. A slot has one read in flight,
-// and because a bank answers exactly two cycles after it accepts, the slot
-// issues its next read in the cycle its answer arrives, with the answer's next
-// pointer. At most one read per slot group is offered in a cycle, so every
-// answer finds its hit RAM's write port free.
+// HIT_DEPTH hits in the slot group's hit RAM. The bank gives the next cell one
+// cycle after it accepts a read, so a slot can read one cell every cycle, and
+// the hit arrives a cycle later. At most one read per slot group is offered in
+// a cycle, so every answer finds its hit RAM's write port free.
 module akt_match_walker
   import akt_pkg::*;
 #(
@@ -44,6 +43,7 @@ module akt_match_walker
     input  logic  [NUM_LINKS-1:0]                bank_accept,
     input  hit_word_t [NUM_LINKS-1:0]            rsp_hit,
     input  cell_t [NUM_LINKS-1:0]                rsp_next,
+    input  cell_t [NUM_LINKS-1:0]                rsp_link,
 
     // Slot state for the output, and the hits it fetched
     input  logic      [   SlotW-1:0]                 oldest_slot,
@@ -102,9 +102,10 @@ module akt_match_walker
     assign allocate = alloc_valid && alloc_slot == SlotW'(slot);
     assign accept[slot] = bank_accept[bank] && bank_req_slot[bank] == SlotW'(slot);
 
-    // The hit in flight and the one asked for now both need room
-    assign want[slot] = slot_active[slot] && slot_issue_left[slot] != '0 && !slot_sent[slot] &&
-        slot_fill[slot] <= (HitPtrW + 1)'(HIT_DEPTH - 2);
+    // The hits in flight and the one asked for now all need room
+    assign want[slot] = slot_active[slot] && slot_issue_left[slot] != '0 &&
+        slot_fill[slot] + (HitPtrW + 1)'(slot_sent[slot]) + (HitPtrW + 1)'(slot_arrive[slot]) <=
+        (HitPtrW + 1)'(HIT_DEPTH - 1);
     assign retire[slot] = slot_fetch[slot] != '0 &&
         slot_remaining[slot] == ListCountW'(slot_fetch[slot]);
 
@@ -188,8 +189,16 @@ module akt_match_walker
     assign bank_req_slot[bank] = pick;
     assign bank_req_valid[bank] = bank_has[bank] && group_grant[GroupW'(pick)][bank];
 
-    // A slot whose answer arrives now continues from the answer's pointer
-    assign bank_req_cell[bank] = slot_arrive[pick] ? rsp_next[bank] : slot_cell[pick];
+    // A slot continues from the newest pointer the bank has given it
+    always_comb begin
+      if (slot_sent[pick]) begin
+        bank_req_cell[bank] = rsp_link[bank];
+      end else if (slot_arrive[pick]) begin
+        bank_req_cell[bank] = rsp_next[bank];
+      end else begin
+        bank_req_cell[bank] = slot_cell[pick];
+      end
+    end
   end
 
   for (genvar slot = 0; slot < LIST_SLOTS; slot++) begin : g_offered

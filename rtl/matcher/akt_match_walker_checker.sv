@@ -33,23 +33,23 @@ module akt_match_walker_checker #(
   assert property (@(posedge clk) disable iff (rst) alloc_valid |-> !slot_active[alloc_slot]);
 
   for (genvar slot = 0; slot < LIST_SLOTS; slot++) begin : g_slot
-    // The answer of an accepted read arrives two cycles later, and a slot
-    // has one read in flight
+    // The answer of an accepted read arrives two cycles later
     a_answer_after_two :
-    assert property (@(posedge clk) disable iff (rst)
-        accept[slot] |-> ##2 slot_arrive[slot]);
+    assert property (@(posedge clk) disable iff (rst) accept[slot] |-> ##2 slot_arrive[slot]);
 
     a_arrive_accepted :
     assert property (@(posedge clk) disable iff (rst) slot_arrive[slot] |-> $past(accept[slot], 2));
-
-    a_one_in_flight :
-    assert property (@(posedge clk) disable iff (rst) accept[slot] |-> !slot_sent[slot]);
 
     // Read-ahead credit: hits held and in flight fit the slot's buffer
     a_credit :
     assert property (@(posedge clk) disable iff (rst)
         slot_active[slot] |->
         int'(slot_fill[slot]) + int'(slot_sent[slot]) + int'(slot_arrive[slot]) <= HIT_DEPTH);
+
+    a_credit_at_accept :
+    assert property (@(posedge clk) disable iff (rst)
+        accept[slot] |->
+        int'(slot_fill[slot]) + int'(slot_sent[slot]) + int'(slot_arrive[slot]) < HIT_DEPTH);
 
     a_accept_within_count :
     assert property (@(posedge clk) disable iff (rst)

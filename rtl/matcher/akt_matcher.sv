@@ -84,10 +84,12 @@ module akt_matcher
 
   hit_word_t [NUM_LINKS-1:0] walk_rsp_hit;
   cell_t [NUM_LINKS-1:0] walk_rsp_next;
+  cell_t [NUM_LINKS-1:0] walk_rsp_link;
 
   for (genvar bank = 0; bank < NUM_LINKS; bank++) begin : g_rsp
     assign walk_rsp_hit[bank]  = walk.rsp_hit[bank];
     assign walk_rsp_next[bank] = walk.rsp_next[bank];
+    assign walk_rsp_link[bank] = walk.rsp_link[bank];
   end
 
   // Contexts
@@ -148,6 +150,7 @@ module akt_matcher
         .bank_accept(bank_accept[context_index]),
         .rsp_hit(walk_rsp_hit),
         .rsp_next(walk_rsp_next),
+        .rsp_link(walk_rsp_link),
         .oldest_slot(oldest_slot[context_index]),
         .slot_active(slot_active[context_index]),
         .slot_fill(slot_fill[context_index]),

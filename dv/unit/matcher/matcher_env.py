@@ -180,6 +180,7 @@ class MatcherEnv:
         self.put("walk_rsp_valid", 0)
         self.put("walk_rsp_hit", 0)
         self.put("walk_rsp_next", 0)
+        self.put("walk_rsp_link", 0)
         self.put("walk_rsp_tag", 0)
 
     def error(self, text):
@@ -316,6 +317,7 @@ class MatcherEnv:
         # Banks
         request_valid = (status >> 12) & ((1 << n) - 1)
         ready_mask = 0
+        links = 0
         for bank in range(n):
             if rng.random() < self.bank_ready:
                 ready_mask |= 1 << bank
@@ -338,6 +340,7 @@ class MatcherEnv:
                 else:
                     hit, following = self.image.cells[bank][cell]
                 self.walk_answers[self.cycle + 2].append((bank, hit, following, tag))
+                links |= following << (bank * CELL_BITS)
             if len(contexts) > 1:
                 self.error("walk requests of both contexts in one cycle")
         # Answers for the next cycle, driven at the coming rising edge
@@ -349,8 +352,14 @@ class MatcherEnv:
             rsp_next |= following << (bank * CELL_BITS)
             rsp_tag |= tag << (bank * TAG_BITS)
             reads[tag >> (TAG_BITS - 1)] += 1
+        # The next cell of a read accepted now comes on rsp_link in the next cycle;
+        # between walk reads it holds no meaning, so the model drives it random
+        for bank in range(n):
+            if not (request_valid >> bank) & 1 or not (ready_mask >> bank) & 1:
+                links |= rng.randrange(BANK_CELLS) << (bank * CELL_BITS)
         self.pending_answers = ([("walk_rsp_valid", rsp_valid), ("walk_rsp_hit", rsp_hit),
-                                 ("walk_rsp_next", rsp_next), ("walk_rsp_tag", rsp_tag)], reads)
+                                 ("walk_rsp_next", rsp_next), ("walk_rsp_tag", rsp_tag),
+                                 ("walk_rsp_link", links)], reads)
 
         # Ports
         for trig_class, prefix in ((0, "phys"), (1, "spy")):

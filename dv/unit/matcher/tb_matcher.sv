@@ -39,6 +39,7 @@ module tb_matcher
     input  logic      [NUM_LINKS-1:0]               walk_rsp_valid,
     input  hit_word_t [NUM_LINKS-1:0]               walk_rsp_hit,
     input  cell_t     [NUM_LINKS-1:0]               walk_rsp_next,
+    input  cell_t     [NUM_LINKS-1:0]               walk_rsp_link,
     input  logic      [NUM_LINKS-1:0][WalkTagW-1:0] walk_rsp_tag,
 
     // Ports
@@ -124,6 +125,7 @@ module tb_matcher
   assign walk.rsp_valid = walk_rsp_valid;
   assign walk.rsp_hit = walk_rsp_hit;
   assign walk.rsp_next = walk_rsp_next;
+  assign walk.rsp_link = walk_rsp_link;
   assign walk.rsp_tag = walk_rsp_tag;
 
   assign fragment = stat.fragment;

@@ -344,8 +344,7 @@ async def test_single_list_rate(dut):
     assert len(accepts) == list_hits, f"{len(accepts)} reads for {list_hits} hits"
     rate = (len(accepts) - 1) / (accepts[-1] - accepts[0])
     dut._log.info(f"one list of {list_hits} hits: {rate:.2f} hits a cycle")
-    # The answer of one read gives the next pointer, two cycles after it
-    assert rate >= 0.5, f"single list read at {rate:.2f} hits a cycle"
+    assert rate > 0.99, f"single list read at {rate:.2f} hits a cycle"
 
 
 @cocotb.test()
