@@ -22,6 +22,8 @@ module akt_bank_frontend_checker
     input logic [WalkTagW-1:0] walk_tag,
     input logic rsp_valid,
     input logic [WalkTagW-1:0] rsp_tag,
+    input cell_t rsp_next,
+    input cell_t rsp_link,
     input logic splice_accept,
     input cell_t splice_head,
     input cell_t splice_tail,
@@ -121,6 +123,13 @@ module akt_bank_frontend_checker
   ));
   assert property (@(posedge clk) disable iff (rst) rsp_valid |-> $past(walk_accept, 2));
 
+  // The next cell given a cycle after the read is the read cell's pointer,
+  // and the registered answer repeats it
+  assert property (@(posedge clk) disable iff (rst)
+      walk_accept |=> rsp_link == link_shadow_q[$past(walk_cell)]);
+  assert property (@(posedge clk) disable iff (rst)
+      walk_accept |-> ##2 rsp_next == $past(rsp_link));
+
   // RAM ports
   assert property (@(posedge clk) disable iff (rst) !(walk_accept && data_we));
   assert property (@(posedge clk) disable iff (rst) !(walk_accept && alloc_link_re));
@@ -153,6 +162,8 @@ bind akt_bank_frontend akt_bank_frontend_checker #(
     .walk_tag(walk.req_tag[BANK]),
     .rsp_valid(walk.rsp_valid[BANK]),
     .rsp_tag(walk.rsp_tag[BANK]),
+    .rsp_next(walk.rsp_next[BANK]),
+    .rsp_link(walk.rsp_link[BANK]),
     .splice_accept(splice.valid[BANK] && splice.ready[BANK]),
     .splice_head(splice.head[BANK]),
     .splice_tail(splice.tail[BANK]),

@@ -160,14 +160,26 @@ module akt_match_output
     return remaining >= ListCountW'(2) ? 2'd2 : 2'd1;
   endfunction
 
+  // Row state of every slot first, then the two slots are selected, which
+  // keeps the wide count multiplexers out of the fetch decision
+  logic [LIST_SLOTS-1:0] slot_row_ok;
+  logic [LIST_SLOTS-1:0] slot_row_ends;
+  logic [LIST_SLOTS-1:0][1:0] slot_need;
+
+  for (genvar slot = 0; slot < LIST_SLOTS; slot++) begin : g_slot_row
+    assign slot_need[slot] = row_need(slot_remaining[slot]);
+    assign slot_row_ok[slot] = slot_active[slot] &&
+        slot_fill[slot] >= (HitPtrW + 1)'(slot_need[slot]);
+    assign slot_row_ends[slot] = slot_remaining[slot] <= ListCountW'(2);
+  end
+
   assign next_slot = oldest_slot + 1'b1;
-  assign head_need = row_need(slot_remaining[oldest_slot]);
-  assign next_need = row_need(slot_remaining[next_slot]);
-  assign head_row_ok = slot_active[oldest_slot] &&
-      slot_fill[oldest_slot] >= (HitPtrW + 1)'(head_need);
-  assign next_row_ok = slot_active[next_slot] && slot_fill[next_slot] >= (HitPtrW + 1)'(next_need);
-  assign head_row_ends = slot_remaining[oldest_slot] <= ListCountW'(2);
-  assign next_row_ends = slot_remaining[next_slot] <= ListCountW'(2);
+  assign head_need = slot_need[oldest_slot];
+  assign next_need = slot_need[next_slot];
+  assign head_row_ok = slot_row_ok[oldest_slot];
+  assign next_row_ok = slot_row_ok[next_slot];
+  assign head_row_ends = slot_row_ends[oldest_slot];
+  assign next_row_ends = slot_row_ends[next_slot];
 
   // Room for the most a fetch can bring, counting the words still in flight
   // and those the packer takes now

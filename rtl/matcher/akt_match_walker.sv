@@ -2,8 +2,9 @@
 // in fragment order, with its next cell, its reads left and room for
 // HIT_DEPTH hits in the slot group's hit RAM. The bank gives the next cell one
 // cycle after it accepts a read, so a slot can read one cell every cycle, and
-// the hit arrives a cycle later. At most one read per slot group is offered in
-// a cycle, so every answer finds its hit RAM's write port free.
+// the hit arrives a cycle later. Offers to the banks are chosen a cycle ahead,
+// at most one per slot group, so every answer finds its hit RAM's write port
+// free.
 module akt_match_walker
   import akt_pkg::*;
 #(
@@ -89,7 +90,7 @@ module akt_match_walker
   logic [LIST_SLOTS-1:0] slot_sent;
   logic [LIST_SLOTS-1:0] slot_arrive;
 
-  logic [LIST_SLOTS-1:0] want;
+  logic [LIST_SLOTS-1:0] want_next;
   logic [LIST_SLOTS-1:0] accept;
   logic [LIST_SLOTS-1:0] retire;
   logic [SeqW-1:0] alloc_seq;
@@ -102,10 +103,13 @@ module akt_match_walker
     assign allocate = alloc_valid && alloc_slot == SlotW'(slot);
     assign accept[slot] = bank_accept[bank] && bank_req_slot[bank] == SlotW'(slot);
 
-    // The hits in flight and the one asked for now all need room
-    assign want[slot] = slot_active[slot] && slot_issue_left[slot] != '0 &&
-        slot_fill[slot] + (HitPtrW + 1)'(slot_sent[slot]) + (HitPtrW + 1)'(slot_arrive[slot]) <=
-        (HitPtrW + 1)'(HIT_DEPTH - 1);
+    // Offers are registered, so a slot's want is for the next cycle. Its
+    // reads in flight then are the one accepted now and the one sent before,
+    // and those and the one asked for all need room. A new slot waits a cycle.
+    assign want_next[slot] = slot_active[slot] && !allocate &&
+        slot_issue_left[slot] != ListCountW'(accept[slot]) &&
+        slot_fill[slot] + (HitPtrW + 1)'(slot_arrive[slot]) + (HitPtrW + 1)'(slot_sent[slot]) +
+        (HitPtrW + 1)'(accept[slot]) <= (HitPtrW + 1)'(HIT_DEPTH - 1);
     assign retire[slot] = slot_fetch[slot] != '0 &&
         slot_remaining[slot] == ListCountW'(slot_fetch[slot]);
 
@@ -155,10 +159,12 @@ module akt_match_walker
     end
   end
 
-  // One candidate a bank, oldest list first
+  // One offer a bank for the next cycle, oldest list first
   logic [NUM_LINKS-1:0] bank_has;
+  logic [NUM_LINKS-1:0][SlotW-1:0] bank_pick;
   logic [LIST_SLOTS-1:0] offered;
   logic [SlotGroups-1:0][NUM_LINKS-1:0] group_grant;
+  logic [NUM_LINKS-1:0] offer_valid;
 
   for (genvar bank = 0; bank < NUM_LINKS; bank++) begin : g_bank
     logic [LIST_SLOTS-1:0] request;
@@ -166,7 +172,7 @@ module akt_match_walker
     logic [SlotW-1:0] pick;
 
     for (genvar slot = 0; slot < LIST_SLOTS; slot++) begin : g_request
-      assign request[slot] = want[slot] && slot_bank[slot] == LinkW'(bank);
+      assign request[slot] = want_next[slot] && slot_bank[slot] == LinkW'(bank);
     end
 
     assign request_upper = request & ({LIST_SLOTS{1'b1}} << oldest_slot);
@@ -186,23 +192,23 @@ module akt_match_walker
     end
 
     assign bank_has[bank] = request != '0;
-    assign bank_req_slot[bank] = pick;
-    assign bank_req_valid[bank] = bank_has[bank] && group_grant[GroupW'(pick)][bank];
+    assign bank_pick[bank] = pick;
+    assign offer_valid[bank] = bank_has[bank] && group_grant[GroupW'(pick)][bank];
 
     // A slot continues from the newest pointer the bank has given it
     always_comb begin
-      if (slot_sent[pick]) begin
+      if (slot_sent[bank_req_slot[bank]]) begin
         bank_req_cell[bank] = rsp_link[bank];
-      end else if (slot_arrive[pick]) begin
+      end else if (slot_arrive[bank_req_slot[bank]]) begin
         bank_req_cell[bank] = rsp_next[bank];
       end else begin
-        bank_req_cell[bank] = slot_cell[pick];
+        bank_req_cell[bank] = slot_cell[bank_req_slot[bank]];
       end
     end
   end
 
   for (genvar slot = 0; slot < LIST_SLOTS; slot++) begin : g_offered
-    assign offered[slot] = want[slot] && bank_req_slot[slot_bank[slot]] == SlotW'(slot);
+    assign offered[slot] = want_next[slot] && bank_pick[slot_bank[slot]] == SlotW'(slot);
   end
 
   // One read a slot group, to the oldest slot of the group that its bank
@@ -246,7 +252,17 @@ module akt_match_walker
     end
   end
 
-  assign has_work = want != '0;
+  // Registered offers keep the bank's port decision short
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      bank_req_valid <= '0;
+    end else begin
+      bank_req_valid <= offer_valid;
+    end
+    bank_req_slot <= bank_pick;
+  end
+
+  assign has_work = bank_req_valid != '0;
 
   // Hit RAMs, one a slot group. Row {slot / 4, hit index / 2}, lane hit index
   // bit 0, written one hit at a time through the bit mask.

@@ -150,9 +150,9 @@ module tb_matcher
   };
 
   for (genvar index = 0; index < NumClasses; index++) begin : g_walk_state
-    assign walk_want[index] = u_matcher.g_context[index].u_walker.want;
+    assign walk_want[index] = u_matcher.g_context[index].u_walker.want_next;
     assign walk_slot_bank[index] = u_matcher.g_context[index].u_walker.slot_bank;
-    assign walk_pick[index] = u_matcher.bank_req_slot[index];
+    assign walk_pick[index] = u_matcher.g_context[index].u_walker.bank_pick;
     // Slots retiring, then the slot allocated
     assign walk_events[index] = {
       u_matcher.g_context[index].u_walker.retire,
