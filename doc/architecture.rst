@@ -118,6 +118,9 @@ free cells), and otherwise go before pops. A read of the cell being written
 is bypassed. A read of another cell of that row never happens, because the
 pop waits for the write and the splice for the walk. The last free cell is
 popped without a read unless a splice writes its link in that cycle.
+A walk read answers the hit and the next cell two cycles after it is
+accepted, and the link RAM's read data goes to the matcher one cycle after as
+well, so the matcher can chase a list at one read a cycle.
 
 Collection and triggers
 -----------------------
@@ -136,19 +139,20 @@ Matcher
 -------
 
 The matcher has a physics and a spy context, each with a front end that reads
-a trigger's window from the directory and a walker that reads the lists and
-sends the fragment words. Both contexts keep their tables and hits in
-register-file RAMs behind ``akt_ram_1r1w``, so the flops left are control
-state, counters and short queues.
+a trigger's window from the directory, a walker that reads the lists from the
+banks, and an output stage that sends the fragment words. Both contexts keep
+their tables and hits in register-file RAMs behind ``akt_ram_1r1w``, so the
+flops left are control state, counters and short queues.
 
 The front end reads the window one crossing a cycle and applies the
-truncation rule per link as the answers come in. Each answer is written
-whole into the context's entry table, one row a crossing, and after the last
-answer the 16 link words go into one more row. Two buffers let the
-directory pass of one trigger overlap the sequencing of the one before. The
-sequencer reads the link-word row once a fragment and then one entry a list,
-and it gives every list to walk a slot in fragment order, with its bank,
-head and the count it may take.
+truncation rule per link as the answers come in. The directory's answer is
+registered, so the front ends take it without a register of their own. Each
+answer is written whole into the context's entry table, one row a crossing,
+and after the last answer the 16 link words go into one more row. Two
+buffers let the directory pass of one trigger overlap the sequencing of the
+one before. The sequencer reads the link-word row once a fragment into a
+register and then one entry a list, and it gives every list to walk a slot in
+fragment order, with its bank, head and the count it may take.
 
 .. list-table::
    :header-rows: 1
@@ -158,50 +162,53 @@ head and the count it may take.
      - Row
      - Contents
    * - Entry table
-     - six 128 x 64 side by side (384-bit rows, 34 rows used)
+     - seven 128 x 64 side by side (448-bit rows, 34 rows used)
      - buffer and crossing index, or buffer and the link-word row
      - 16 entries of head (11 bits) and count taken (12 bits), or 16 link
-       words of flags, dropped and count (24 bits; the link number is added
+       words of flags, dropped and count (28 bits, the link number is added
        on output)
    * - Hit RAM
      - four 128 x 64, one per slot group (slot mod 4)
      - the slot's upper two bits and hit index bits 5 to 1
      - two hits, written one at a time through the bit mask
 
-The table has only 34 rows in use, but a macro of 128 rows is still far
-smaller than 11,776 bits of flops, and it lets the whole crossing be
-written in one cycle. The list masks (one bit per link and crossing with hits
-to take) stay in flops, because the sequencer scans them to find the next list.
+Only 34 rows of the table are in use, but the crossing must be written in one
+cycle, and 16 entries a row need the full width. The list masks (one bit per
+link and crossing with hits to take) stay in flops, because the sequencer
+scans them to find the next list.
 
-A slot holds up to 64 hits. A slot reads one cell at a time, and the bank
-answers exactly two cycles after it accepts a read. The walker knows from its
-own issue record which slot an answer belongs to, so a slot whose answer
-arrives in a cycle can issue its next read in that same cycle with the
-answer's next pointer. A list is therefore read at one hit every two cycles,
-and a bank alternates between two lists to stay busy every cycle. A slot asks
-for a read only while its buffered hits plus the read in flight stay under
-64, which is the read-ahead credit. For every bank the oldest slot that wants
-that bank is offered, as before. At most one read per slot group is offered
-in a cycle, so each answer finds its hit RAM's write port free two cycles
-later. Across the 16 slots a context can take up to four hits a cycle.
+A slot holds up to 64 hits and reads one cell a cycle. The bank answers the
+hit and the next cell two cycles after it accepts a read, and it also gives
+the next cell one cycle after on ``rsp_link``, straight from its link RAM. A
+slot whose read was accepted in the last cycle reads the next cell from
+``rsp_link``, so one list alone in a bank is read at one hit a cycle. If that
+read is not accepted, the slot takes the pointer from the registered answer a
+cycle later, or from its own copy after that. A slot asks for a read only
+while its buffered hits plus the reads in flight stay under 64, which is the
+read-ahead credit. For every bank the oldest slot that wants that bank is
+offered, as before. At most one read per slot group is offered in a cycle, to
+the group's oldest slot whose bank offers it, so each answer finds its hit
+RAM's write port free two cycles later. A context can take up to four hits a
+cycle.
 
-We did not move the pointer chase into the bank. A bank that chases on its
-own decides when each read issues, so its answers would no longer arrive at
-a fixed time. The matcher could not then reserve a hit RAM write port when it
-issues, and the walk answers would need backpressure and a buffer in each of
-the 16 banks. With the fixed latency, one hit every two cycles per list and
-many lists in flight give more than the output can take.
+The offers are chosen a cycle ahead, from each slot's state after the
+acceptances of the current cycle, and held in registers. The bank then sees a
+registered request, and only the cell passes through a multiplexer from
+``rsp_link``. This keeps the slot arbitration out of the bank's port and
+allocator logic. A new slot makes its first offer in the cycle after its
+allocation, and the credit leaves out the hits fetched in the same cycle.
 
-The output side walks the items in order. An item is a header word or a link
+The output stage walks the items in order. An item is a header word or a link
 word, with the number of lists that follow it. A fetch stage reads from the
 item queue and the hit RAMs and places up to four words a cycle into an
 eight-word queue. In one cycle it can take two segments, each an item word or
 one RAM row of a list (one or two hits), for example the last row of a list
 and the first row of the next, which sits in another slot group. The fetch
-issues only when the queue has room for everything in flight. The packer
-takes two words a cycle, or one word when it ends the fragment, and it holds
-a fragment's last word until the trigger's read_done has gone. A slot is
-freed when its last row has been fetched.
+issues only when the queue has room for four more words after those in
+flight and those the packer takes in that cycle. The packer takes two words a
+cycle, or one word when it ends the fragment, and it holds a fragment's last
+word until the trigger's read_done has gone. A slot is freed when its last
+row has been fetched.
 
 The spy scheduler is unchanged. In a cycle where both contexts have reads
 ready, spy gets the banks only while it had fewer than SPY_WEIGHT of the last

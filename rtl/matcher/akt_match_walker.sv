@@ -91,6 +91,7 @@ module akt_match_walker
   logic [LIST_SLOTS-1:0] slot_arrive;
 
   logic [LIST_SLOTS-1:0] want_next;
+  logic [LIST_SLOTS-1:0] slot_offered;
   logic [LIST_SLOTS-1:0] accept;
   logic [LIST_SLOTS-1:0] retire;
   logic [SeqW-1:0] alloc_seq;
@@ -101,15 +102,23 @@ module akt_match_walker
 
     assign bank = slot_bank[slot];
     assign allocate = alloc_valid && alloc_slot == SlotW'(slot);
-    assign accept[slot] = bank_accept[bank] && bank_req_slot[bank] == SlotW'(slot);
+    assign accept[slot] = slot_offered[slot] && bank_accept[bank];
 
     // Offers are registered, so a slot's want is for the next cycle. Its
     // reads in flight then are the one accepted now and the one sent before,
     // and those and the one asked for all need room. A new slot waits a cycle.
-    assign want_next[slot] = slot_active[slot] && !allocate &&
-        slot_issue_left[slot] != ListCountW'(accept[slot]) &&
-        slot_fill[slot] + (HitPtrW + 1)'(slot_arrive[slot]) + (HitPtrW + 1)'(slot_sent[slot]) +
-        (HitPtrW + 1)'(accept[slot]) <= (HitPtrW + 1)'(HIT_DEPTH - 1);
+    logic [HitPtrW+1:0] held;
+    logic room_one;
+    logic room_two;
+    logic left_more;
+
+    assign held = (HitPtrW + 2)'(slot_fill[slot]) + (HitPtrW + 2)'(slot_arrive[slot]) +
+        (HitPtrW + 2)'(slot_sent[slot]);
+    assign room_one = held <= (HitPtrW + 2)'(HIT_DEPTH - 1);
+    assign room_two = held <= (HitPtrW + 2)'(HIT_DEPTH - 2);
+    assign left_more = slot_issue_left[slot] > ListCountW'(1);
+    assign want_next[slot] = slot_active[slot] && !allocate && (accept[slot] ?
+        left_more && room_two : slot_issue_left[slot] != '0 && room_one);
     assign retire[slot] = slot_fetch[slot] != '0 &&
         slot_remaining[slot] == ListCountW'(slot_fetch[slot]);
 
@@ -159,47 +168,57 @@ module akt_match_walker
     end
   end
 
-  // One offer a bank for the next cycle, oldest list first
-  logic [NUM_LINKS-1:0] bank_has;
-  logic [NUM_LINKS-1:0][SlotW-1:0] bank_pick;
+  // One offer a bank for the next cycle, oldest list first, then one a slot
+  // group, to the group's oldest offered slot. Everything is kept one-hot over
+  // the slots, and each slot's bank match comes straight from its registers.
+  logic [NUM_LINKS-1:0][LIST_SLOTS-1:0] bank_match;
+  logic [NUM_LINKS-1:0][LIST_SLOTS-1:0] bank_choice;
   logic [LIST_SLOTS-1:0] offered;
-  logic [SlotGroups-1:0][NUM_LINKS-1:0] group_grant;
+  logic [LIST_SLOTS-1:0] granted;
+  logic [NUM_LINKS-1:0][SlotW-1:0] bank_pick;
   logic [NUM_LINKS-1:0] offer_valid;
+  logic [NUM_LINKS-1:0] offer_link;
+  logic [NUM_LINKS-1:0] offer_next;
+  logic [LIST_SLOTS-1:0] oldest_upper;
+  logic [NUM_LINKS-1:0] bank_from_link;
+  logic [NUM_LINKS-1:0] bank_from_next;
+
+  assign oldest_upper = {LIST_SLOTS{1'b1}} << oldest_slot;
 
   for (genvar bank = 0; bank < NUM_LINKS; bank++) begin : g_bank
     logic [LIST_SLOTS-1:0] request;
     logic [LIST_SLOTS-1:0] request_upper;
-    logic [SlotW-1:0] pick;
+    logic [LIST_SLOTS-1:0] chosen_from;
 
     for (genvar slot = 0; slot < LIST_SLOTS; slot++) begin : g_request
-      assign request[slot] = want_next[slot] && slot_bank[slot] == LinkW'(bank);
+      assign bank_match[bank][slot] = slot_bank[slot] == LinkW'(bank);
     end
 
-    assign request_upper = request & ({LIST_SLOTS{1'b1}} << oldest_slot);
+    assign request = want_next & bank_match[bank];
+    assign request_upper = request & oldest_upper;
+    assign chosen_from = request_upper != '0 ? request_upper : request;
+    assign bank_choice[bank] = chosen_from & (~chosen_from + 1'b1);
 
     always_comb begin
-      pick = '0;
-      for (int slot = LIST_SLOTS - 1; slot >= 0; slot--) begin
-        if (request[slot]) begin
-          pick = SlotW'(slot);
-        end
-      end
-      for (int slot = LIST_SLOTS - 1; slot >= 0; slot--) begin
-        if (request_upper[slot]) begin
-          pick = SlotW'(slot);
+      bank_pick[bank] = '0;
+      for (int slot = 0; slot < LIST_SLOTS; slot++) begin
+        if (bank_choice[bank][slot]) begin
+          bank_pick[bank] = SlotW'(slot);
         end
       end
     end
 
-    assign bank_has[bank] = request != '0;
-    assign bank_pick[bank] = pick;
-    assign offer_valid[bank] = bank_has[bank] && group_grant[GroupW'(pick)][bank];
+    assign offer_valid[bank] = (granted & bank_match[bank]) != '0;
+
+    // Where the chosen slot's next cell will come from in the next cycle
+    assign offer_link[bank] = (bank_choice[bank] & accept) != '0;
+    assign offer_next[bank] = (bank_choice[bank] & slot_sent) != '0;
 
     // A slot continues from the newest pointer the bank has given it
     always_comb begin
-      if (slot_sent[bank_req_slot[bank]]) begin
+      if (bank_from_link[bank]) begin
         bank_req_cell[bank] = rsp_link[bank];
-      end else if (slot_arrive[bank_req_slot[bank]]) begin
+      end else if (bank_from_next[bank]) begin
         bank_req_cell[bank] = rsp_next[bank];
       end else begin
         bank_req_cell[bank] = slot_cell[bank_req_slot[bank]];
@@ -207,59 +226,48 @@ module akt_match_walker
     end
   end
 
-  for (genvar slot = 0; slot < LIST_SLOTS; slot++) begin : g_offered
-    assign offered[slot] = want_next[slot] && bank_pick[slot_bank[slot]] == SlotW'(slot);
+  always_comb begin
+    offered = '0;
+    for (int bank = 0; bank < NUM_LINKS; bank++) begin
+      offered = offered | bank_choice[bank];
+    end
   end
 
-  // One read a slot group, to the oldest slot of the group that its bank
-  // offers
   for (genvar group = 0; group < SlotGroups; group++) begin : g_group
     localparam int MemberW = SlotW - GroupW;
 
     logic [SlotsPerGroup-1:0] member_offered;
     logic [SlotsPerGroup-1:0] member_upper;
+    logic [SlotsPerGroup-1:0] member_from;
+    logic [SlotsPerGroup-1:0] member_granted;
     logic [MemberW-1:0] first_member;
-    logic [MemberW-1:0] chosen;
 
     for (genvar member = 0; member < SlotsPerGroup; member++) begin : g_member
       assign member_offered[member] = offered[member*SlotGroups+group];
+      assign granted[member*SlotGroups+group] = member_granted[member];
     end
 
     // The group's oldest member is the first at or after the oldest slot
     assign first_member = MemberW'(((SlotW + 1)'(oldest_slot) +
         (SlotW + 1)'(SlotGroups - 1 - group)) >> GroupW);
     assign member_upper = member_offered & ({SlotsPerGroup{1'b1}} << first_member);
-
-    always_comb begin
-      chosen = '0;
-      for (int member = SlotsPerGroup - 1; member >= 0; member--) begin
-        if (member_offered[member]) begin
-          chosen = MemberW'(member);
-        end
-      end
-      for (int member = SlotsPerGroup - 1; member >= 0; member--) begin
-        if (member_upper[member]) begin
-          chosen = MemberW'(member);
-        end
-      end
-    end
-
-    always_comb begin
-      group_grant[group] = '0;
-      if (member_offered != '0) begin
-        group_grant[group][slot_bank[{chosen, GroupW'(group)}]] = 1'b1;
-      end
-    end
+    assign member_from = member_upper != '0 ? member_upper : member_offered;
+    assign member_granted = member_from & (~member_from + 1'b1);
   end
 
   // Registered offers keep the bank's port decision short
+
   always_ff @(posedge clk) begin
     if (rst) begin
       bank_req_valid <= '0;
+      slot_offered <= '0;
     end else begin
       bank_req_valid <= offer_valid;
+      slot_offered <= granted;
     end
-    bank_req_slot <= bank_pick;
+    bank_req_slot  <= bank_pick;
+    bank_from_link <= offer_link;
+    bank_from_next <= offer_next;
   end
 
   assign has_work = bank_req_valid != '0;
