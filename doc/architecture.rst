@@ -165,21 +165,25 @@ fragment order, with its bank, head and the count it may take.
      - seven 128 x 64 side by side (448-bit rows, 34 rows used)
      - buffer and crossing index, or buffer and the link-word row
      - 16 entries of head (11 bits) and count taken (12 bits), or 16 link
-       words of flags, dropped and count (28 bits, the link number is added
-       on output)
+       words of four flags, dropped count and stored count (28 bits, the link
+       number is added on output)
    * - Hit RAM
      - four 128 x 64, one per slot group (slot mod 4)
      - the slot's upper two bits and hit index bits 5 to 1
      - two hits, written one at a time through the bit mask
 
-Only 34 rows of the table are in use, but the crossing must be written in one
-cycle, and 16 entries a row need the full width. The list masks (one bit per
-link and crossing with hits to take) stay in flops, because the sequencer
-scans them to find the next list.
+Only 34 rows of the table are in use (12,672 bits), but the crossing must be
+written in one cycle, and 16 entries a row need the full width. The link
+word's fields have the widths of the fragment format: the stored count ends at
+4095 hits and the dropped count saturates at 4095, both 12 bits, so 28 bits
+hold everything but the link number. The list masks (one bit per link and
+crossing with hits to take) stay in flops, because the sequencer scans them
+to find the next list.
 
-A slot holds up to 64 hits and reads one cell a cycle. The bank answers the
-hit and the next cell two cycles after it accepts a read, and it also gives
-the next cell one cycle after on ``rsp_link``, straight from its link RAM. A
+A slot holds up to 64 hits and reads one cell a cycle. The bank reads the hit
+from its data RAM and the next cell from its link RAM in the same cycle, and
+it answers both, registered, two cycles after it accepts the read. It also
+gives the link RAM's read data one cycle after on ``rsp_link``. A
 slot whose read was accepted in the last cycle reads the next cell from
 ``rsp_link``, so one list alone in a bank is read at one hit a cycle. If that
 read is not accepted, the slot takes the pointer from the registered answer a
@@ -209,6 +213,15 @@ flight and those the packer takes in that cycle. The packer takes two words a
 cycle, or one word when it ends the fragment, and it holds a fragment's last
 word until the trigger's read_done has gone. A slot is freed when its last
 row has been fetched.
+
+A list lives in one bank, so one hit a cycle is also the most it can get. A
+list longer than the 64-hit credit therefore leaves at one word a cycle once
+its buffered hits have gone, while the later slots are full and wait. Lists
+of up to about 64 hits are read ahead in full and leave at two words a cycle.
+
+A trigger's read_done is raised once no slot of the trigger has a read left
+or in flight, which includes a fragment with no lists at all, so the packer
+never waits for it on an empty or expired fragment.
 
 The spy scheduler is unchanged. In a cycle where both contexts have reads
 ready, spy gets the banks only while it had fewer than SPY_WEIGHT of the last

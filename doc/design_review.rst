@@ -5,7 +5,8 @@ The plan was reviewed before design by working concrete cases through it:
 operations that meet on the same state, full queues, errors and resets in
 mid-operation, and its budgets. A second review of the plan added cases 14 to
 19, and the crossing lifecycle model found cases 20 to 22 in the rules as
-first written. Each row gives the failing case, its severity, what was changed, and the
+first written. The review of the matcher's RAM storage and walk plan added
+cases 23 to 26. Each row gives the failing case, its severity, what was changed, and the
 test or run that covers it. "No test yet" means the case is not yet covered
 and is listed among the known issues in the README.
 
@@ -178,3 +179,46 @@ and is listed among the known issues in the README.
        the crossing's directory entries, so a new marker can take the slot
        while the old lists are spliced from the values already read.
      - Crossing lifecycle model; no directed simulation test yet
+   * - 23
+     - A slot that issues its next read only when the registered answer
+       brings the pointer reads its list at one hit every two cycles. A
+       fragment whose only list holds 100 hits leaves at about 0.56 words a
+       cycle, and lists longer than the 64-hit read-ahead pull a fragment
+       down to the same rate.
+     - high
+     - The bank passes its link RAM's read data to the matcher one cycle
+       after a walk read (``rsp_link``), and a slot whose read was just
+       accepted reads the next cell from it. A list is read at one hit a
+       cycle, and the answers keep their fixed latency, so the hit RAM ports
+       are still reserved at issue. A list longer than 64 hits still leaves
+       at one word a cycle once its buffered hits are gone, because one bank
+       gives one read a cycle. That is stated as a limit.
+     - ``test_single_list_rate``, ``test_lists_past_credit`` (matcher unit);
+       ``rsp_link`` assertions of the bank front end checker (bank unit, top)
+   * - 24
+     - The plan stored link words of 24 bits, but the fragment's link word
+       carries four flags, a dropped count saturating at 4095 and a stored
+       count up to 4095. A babbling link's counts would wrap.
+     - medium
+     - Link words are stored as 28 bits (flags, dropped, stored). The entry
+       table is seven macros wide (448-bit rows) and keeps one row of 16
+       link words a buffer.
+     - ``test_hit_cap``, ``test_truncation_cases`` (matcher unit)
+   * - 25
+     - The flop figure quoted for the entry table left out the link-word
+       rows.
+     - low
+     - The table holds 12,672 bits in use (32 entry rows of 368 bits and two
+       link-word rows of 448).
+     - A figure only, no test
+   * - 26
+     - The plan did not say that read_done rises for a fragment with no
+       reads, which the packer waits for, nor which RAM gives the next
+       pointer and when.
+     - low
+     - No change to the design. The plan now states both: read_done rises
+       once no slot of the trigger has a read left or in flight, and the
+       pointer comes from the bank's link RAM, read with the data RAM and
+       answered at the same fixed latency.
+     - ``test_empty_fragment``, ``test_random_traffic`` (matcher unit);
+       walk latency assertions of the bank front end checker

@@ -125,10 +125,12 @@ module akt_bank_frontend_checker
 
   // The next cell given a cycle after the read is the read cell's pointer,
   // and the registered answer repeats it
-  assert property (@(posedge clk) disable iff (rst)
-      walk_accept |=> rsp_link == link_shadow_q[$past(walk_cell)]);
-  assert property (@(posedge clk) disable iff (rst)
-      walk_accept |-> ##2 rsp_next == $past(rsp_link));
+  assert property (@(posedge clk) disable iff (rst) walk_accept |=> rsp_link == link_shadow_q[$past(
+      walk_cell
+  )]);
+  assert property (@(posedge clk) disable iff (rst) walk_accept |-> ##2 rsp_next == $past(
+      rsp_link
+  ));
 
   // RAM ports
   assert property (@(posedge clk) disable iff (rst) !(walk_accept && data_we));

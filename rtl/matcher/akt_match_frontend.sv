@@ -137,7 +137,7 @@ module akt_match_frontend
     logic [ListCountW-1:0] room;
     logic [ListCountW-1:0] count;
     logic [ListCountW-1:0] excess;
-    logic [DropSumW-1:0] dropped_sum;
+    logic [  DropSumW-1:0] dropped_sum;
 
     assign count = list_entry[link].count;
     assign room = ~acc_count[link];
@@ -179,8 +179,9 @@ module akt_match_frontend
   end
 
   assign table_we = list_write || fe_state == FE_TOTAL;
-  assign table_waddr = table_row(write_buffer, fe_state == FE_TOTAL,
-                                 fe_state == FE_TOTAL ? '0 : response_index);
+  assign table_waddr = table_row(
+      write_buffer, fe_state == FE_TOTAL, fe_state == FE_TOTAL ? '0 : response_index
+  );
   assign table_wdata = fe_state == FE_TOTAL ? link_row : entry_row;
 
   for (genvar tile = 0; tile < TableTiles; tile++) begin : g_table
@@ -402,8 +403,9 @@ module akt_match_frontend
   end
 
   assign table_re = pick || (step && seq_phase == SEQ_HEAD0);
-  assign table_raddr = table_row(read_buffer, seq_phase == SEQ_HEAD0,
-                                 seq_phase == SEQ_HEAD0 ? '0 : pick_index);
+  assign table_raddr = table_row(
+      read_buffer, seq_phase == SEQ_HEAD0, seq_phase == SEQ_HEAD0 ? '0 : pick_index
+  );
 
   always_ff @(posedge clk) begin
     if (rst) begin

@@ -26,9 +26,9 @@ module akt_match_output
     input logic [1:0]              item_end,
 
     // Slots of the walker
-    output logic [     SlotW-1:0]                  oldest_slot,
-    input  logic [LIST_SLOTS-1:0]                  slot_active,
-    input  logic [LIST_SLOTS-1:0][      HitPtrW:0] slot_fill,
+    output logic [     SlotW-1:0]                 oldest_slot,
+    input  logic [LIST_SLOTS-1:0]                 slot_active,
+    input  logic [LIST_SLOTS-1:0][     HitPtrW:0] slot_fill,
     input  logic [LIST_SLOTS-1:0][ListCountW-1:0] slot_remaining,
     input  logic [LIST_SLOTS-1:0][   RowPtrW-1:0] slot_row,
     output logic [LIST_SLOTS-1:0][           1:0] slot_fetch,
@@ -280,8 +280,8 @@ module akt_match_output
     end
   end
 
-  assign retire_count = 2'(a_valid && a_row && a_ends_list) + 2'(b_valid && b_row && b_ends_list);
-  assign items_popped = pop_items;
+  assign retire_count  = 2'(a_valid && a_row && a_ends_list) + 2'(b_valid && b_row && b_ends_list);
+  assign items_popped  = pop_items;
   assign slots_retired = retire_count;
 
   always_comb begin
@@ -316,16 +316,16 @@ module akt_match_output
       p_a_valid <= a_valid;
       p_b_valid <= b_valid;
     end
-    p_a_row <= a_row;
+    p_a_row   <= a_row;
     p_a_count <= a_count;
-    p_a_last <= a_last;
+    p_a_last  <= a_last;
     p_a_group <= GroupW'(a_slot);
-    p_a_word <= a_word;
-    p_b_row <= b_row;
+    p_a_word  <= a_word;
+    p_b_row   <= b_row;
     p_b_count <= b_count;
-    p_b_last <= b_last;
+    p_b_last  <= b_last;
     p_b_group <= GroupW'(b_slot);
-    p_b_word <= b_word;
+    p_b_word  <= b_word;
   end
 
   // Words of the fetch, in order, with the hit RAM data
@@ -408,7 +408,9 @@ module akt_match_output
       end
     end
     if (load && send) begin
-      out_data <= {send_pair ? queue_word[queue_next_ptr] : {HitW{1'b0}}, queue_word[queue_read_ptr]};
+      out_data <= {
+        send_pair ? queue_word[queue_next_ptr] : {HitW{1'b0}}, queue_word[queue_read_ptr]
+      };
       out_pair <= send_pair;
       out_last <= send_last;
     end
@@ -437,9 +439,9 @@ module akt_match_output
   always_ff @(posedge clk) begin
     for (int index = 0; index < 2; index++) begin
       if (item_valid[index]) begin
-        queue_item_word[ItemPtrW'(item_write_ptr+index)] <= item_data[index];
+        queue_item_word[ItemPtrW'(item_write_ptr+index)]  <= item_data[index];
         queue_item_lists[ItemPtrW'(item_write_ptr+index)] <= item_lists[index];
-        queue_item_end[ItemPtrW'(item_write_ptr+index)] <= item_end[index];
+        queue_item_end[ItemPtrW'(item_write_ptr+index)]   <= item_end[index];
       end
     end
     for (int index = 0; index < FetchMax; index++) begin

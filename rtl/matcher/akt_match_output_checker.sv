@@ -38,7 +38,11 @@ module akt_match_output_checker #(
   // The transfer holds while the builder is not ready
   a_out_stable :
   assert property (@(posedge clk) disable iff (rst)
-      out_valid && !out_ready |=> out_valid && $stable(out_last) && $stable(out_pair));
+      out_valid && !out_ready |=> out_valid && $stable(
+      out_last
+  ) && $stable(
+      out_pair
+  ));
 
 endmodule
 

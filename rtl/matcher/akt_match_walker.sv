@@ -38,33 +38,33 @@ module akt_match_walker
 
     // Walk reads, one candidate a bank
     output logic                                 has_work,
-    output logic  [NUM_LINKS-1:0]                bank_req_valid,
-    output logic  [NUM_LINKS-1:0][    SlotW-1:0] bank_req_slot,
-    output cell_t [NUM_LINKS-1:0]                bank_req_cell,
-    input  logic  [NUM_LINKS-1:0]                bank_accept,
+    output logic      [NUM_LINKS-1:0]            bank_req_valid,
+    output logic      [NUM_LINKS-1:0][SlotW-1:0] bank_req_slot,
+    output cell_t     [NUM_LINKS-1:0]            bank_req_cell,
+    input  logic      [NUM_LINKS-1:0]            bank_accept,
     input  hit_word_t [NUM_LINKS-1:0]            rsp_hit,
-    input  cell_t [NUM_LINKS-1:0]                rsp_next,
-    input  cell_t [NUM_LINKS-1:0]                rsp_link,
+    input  cell_t     [NUM_LINKS-1:0]            rsp_next,
+    input  cell_t     [NUM_LINKS-1:0]            rsp_link,
 
     // Slot state for the output, and the hits it fetched
-    input  logic      [   SlotW-1:0]                 oldest_slot,
-    output logic      [LIST_SLOTS-1:0]               slot_active,
-    output logic      [LIST_SLOTS-1:0][   HitPtrW:0] slot_fill,
-    output logic      [LIST_SLOTS-1:0][ListCountW-1:0] slot_remaining,
-    output logic      [LIST_SLOTS-1:0][ RowPtrW-1:0] slot_row,
-    input  logic      [LIST_SLOTS-1:0][        1:0] slot_fetch,
+    input  logic [     SlotW-1:0]                 oldest_slot,
+    output logic [LIST_SLOTS-1:0]                 slot_active,
+    output logic [LIST_SLOTS-1:0][     HitPtrW:0] slot_fill,
+    output logic [LIST_SLOTS-1:0][ListCountW-1:0] slot_remaining,
+    output logic [LIST_SLOTS-1:0][   RowPtrW-1:0] slot_row,
+    input  logic [LIST_SLOTS-1:0][           1:0] slot_fetch,
 
     // Hit RAM reads of the output, data one cycle later
-    input  logic [SlotGroups-1:0]                  hit_re,
-    input  logic [SlotGroups-1:0][   HitAddrW-1:0] hit_raddr,
-    output logic [SlotGroups-1:0][     2*HitW-1:0] hit_rdata,
+    input  logic [SlotGroups-1:0]               hit_re,
+    input  logic [SlotGroups-1:0][HitAddrW-1:0] hit_raddr,
+    output logic [SlotGroups-1:0][  2*HitW-1:0] hit_rdata,
 
     // Trigger whose lists have all been read
-    output logic      done_req,
-    output trig_idx_t done_slot,
-    input  logic      done_ack,
-    output logic      done_room,
-    output logic [SlotW+1:0] done_seq,
+    output logic                  done_req,
+    output trig_idx_t             done_slot,
+    input  logic                  done_ack,
+    output logic                  done_room,
+    output logic      [SlotW+1:0] done_seq,
 
     output logic busy
 );
@@ -125,11 +125,11 @@ module akt_match_walker
     always_ff @(posedge clk) begin
       if (rst) begin
         slot_active[slot] <= 1'b0;
-        slot_sent[slot] <= 1'b0;
+        slot_sent[slot]   <= 1'b0;
         slot_arrive[slot] <= 1'b0;
       end else if (allocate) begin
         slot_active[slot] <= 1'b1;
-        slot_sent[slot] <= 1'b0;
+        slot_sent[slot]   <= 1'b0;
         slot_arrive[slot] <= 1'b0;
       end else begin
         if (retire[slot]) begin
@@ -211,8 +211,8 @@ module akt_match_walker
     assign offer_valid[bank] = (granted & bank_match[bank]) != '0;
 
     // Where the chosen slot's next cell will come from in the next cycle
-    assign offer_link[bank] = (bank_choice[bank] & accept) != '0;
-    assign offer_next[bank] = (bank_choice[bank] & slot_sent) != '0;
+    assign offer_link[bank]  = (bank_choice[bank] & accept) != '0;
+    assign offer_next[bank]  = (bank_choice[bank] & slot_sent) != '0;
 
     // A slot continues from the newest pointer the bank has given it
     always_comb begin
@@ -260,10 +260,10 @@ module akt_match_walker
   always_ff @(posedge clk) begin
     if (rst) begin
       bank_req_valid <= '0;
-      slot_offered <= '0;
+      slot_offered   <= '0;
     end else begin
       bank_req_valid <= offer_valid;
-      slot_offered <= granted;
+      slot_offered   <= granted;
     end
     bank_req_slot  <= bank_pick;
     bank_from_link <= offer_link;
@@ -289,8 +289,7 @@ module akt_match_walker
         if (slot_arrive[member*SlotGroups+group]) begin
           hit_we[group] = 1'b1;
           hit_waddr[group] = HitAddrW'({
-            (SlotW - GroupW)'(member),
-            slot_write_ptr[member*SlotGroups+group][HitPtrW-1:1]
+            (SlotW - GroupW)'(member), slot_write_ptr[member*SlotGroups+group][HitPtrW-1:1]
           });
           hit_wdata[group] = {2{rsp_hit[slot_bank[member*SlotGroups+group]]}};
           hit_wmask[group] = slot_write_ptr[member*SlotGroups+group][0] ?

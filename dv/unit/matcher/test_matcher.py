@@ -316,6 +316,51 @@ async def test_long_lists(dut):
 
 
 @cocotb.test()
+async def test_empty_fragment(dut):
+    """Triggers whose windows hold no hits still get read_done and a fragment."""
+    num_links, ring_depth = geometry(dut)
+    rng = make_rng(11)
+    image = model.BufferImage(num_links, ring_depth)
+    env = MatcherEnv(dut, image, rng, dir_latency=3, dir_ready=1.0, bank_ready=1.0,
+                     port_ready=(1.0, 1.0))
+    await env.start()
+    for trig_id, (trig_class, window) in enumerate(((0, 1), (1, 3), (0, 3), (1, 1))):
+        env.add_trigger(model.Trigger(trig_id, trig_class, 5000 + 7 * trig_id, window, offset=0))
+    await env.run(5000)
+    check_clean(env)
+    assert len(env.done) == 4, f"{len(env.done)} of 4 fragments"
+
+
+@cocotb.test()
+async def test_lists_past_credit(dut):
+    """Lists of 200 hits, more than a slot's 64-hit read-ahead, one per bank."""
+    num_links, ring_depth = geometry(dut)
+    rng = make_rng(10)
+    image = model.BufferImage(num_links, ring_depth)
+    builder = ImageBuilder(image, rng)
+    base = 2500
+    span = 4
+    for index in range(span):
+        for link in range(num_links):
+            builder.put_list(base + index, link, 200)
+    env = MatcherEnv(dut, image, rng, dir_latency=3, dir_ready=1.0, bank_ready=1.0,
+                     port_ready=(1.0, 1.0))
+    await env.start()
+    for trig_id in range(3):
+        env.add_trigger(model.Trigger(trig_id, 0, base + trig_id, 1, offset=0))
+    await env.run(60000)
+    check_clean(env)
+    last = max(end for _, _, end, _ in env.done)
+    first_end = min(end for _, _, end, _ in env.done)
+    words = sum(2 * count for _, _, end, count in env.done if end > first_end)
+    rate = words / (last - first_end)
+    dut._log.info(f"lists of 200 hits, window 1: {rate:.2f} words a cycle after the first "
+                  f"fragment")
+    # Once a list's buffered hits are gone it arrives at one hit a cycle
+    assert rate >= 1.0, f"rate {rate:.2f} words a cycle with lists of 200 hits"
+
+
+@cocotb.test()
 async def test_single_list_rate(dut):
     """One list alone in its bank, the bank taking a read every cycle."""
     num_links, ring_depth = geometry(dut)
