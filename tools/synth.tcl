@@ -165,20 +165,9 @@ foreach register [all_registers -cells] {
   }
 }
 
-# Cells by unit, and the worst endpoints inside each unit
-array set unit_cells {}
+# Worst endpoints inside each unit: its registers and macros. Logic cells
+# lose their unit in the flat netlist, so cells are not counted by unit.
 array set unit_ends {}
-foreach cell [get_cells *] {
-  set unit [lindex [split [get_full_name $cell] .] 0]
-  if {![string match u_* $unit]} {
-    set unit top
-  }
-  if {[info exists unit_cells($unit)]} {
-    incr unit_cells($unit)
-  } else {
-    set unit_cells($unit) 1
-  }
-}
 foreach register [all_registers -cells] {
   set unit [lindex [split [get_full_name $register] .] 0]
   if {[string match u_* $unit]} {
@@ -208,9 +197,6 @@ foreach kind [lsort [array names macro_count]] {
 puts $channel "cells [expr {$standard_cells + $macro_cells}]"
 puts $channel [format "area_um2 %.1f" $area]
 puts $channel [format "worst_setup_slack_ps %.1f" $slack]
-foreach unit [lsort [array names unit_cells]] {
-  puts $channel "unit_cells $unit $unit_cells($unit)"
-}
 foreach unit [lsort [array names unit_registers]] {
   puts $channel "registers $unit $unit_registers($unit)"
 }
