@@ -273,16 +273,27 @@ module akt_matcher
   logic [HistoryLen-1:0] spy_history;
   logic [RecentW-1:0] spy_recent;
 
+  logic spy_under;
+  logic [RecentW-1:0] spy_recent_next;
+
+  // The compare with SPY_WEIGHT is made a cycle ahead, on the count the
+  // history will hold, to keep the register's path out of the walk offers
   assign contention = has_work[0] && has_work[1];
-  assign grant_spy  = has_work[1] && (!has_work[0] || WeightW'(spy_recent) < cfg.spy_weight);
+  assign grant_spy = has_work[1] && (!has_work[0] || spy_under);
+  assign spy_recent_next = contention ?
+      spy_recent + RecentW'(grant_spy) - RecentW'(spy_history[HistoryLen-1]) : spy_recent;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       spy_history <= '0;
       spy_recent  <= '0;
-    end else if (contention) begin
-      spy_history <= {spy_history[HistoryLen-2:0], grant_spy};
-      spy_recent  <= spy_recent + RecentW'(grant_spy) - RecentW'(spy_history[HistoryLen-1]);
+      spy_under   <= cfg.spy_weight != '0;
+    end else begin
+      spy_under <= WeightW'(spy_recent_next) < cfg.spy_weight;
+      if (contention) begin
+        spy_history <= {spy_history[HistoryLen-2:0], grant_spy};
+        spy_recent  <= spy_recent_next;
+      end
     end
   end
 
