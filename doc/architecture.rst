@@ -183,9 +183,9 @@ to find the next list.
 A slot holds up to 64 hits and reads one cell a cycle. The bank reads the hit
 from its data RAM and the next cell from its link RAM in the same cycle, and
 it answers both, registered, two cycles after it accepts the read. It also
-gives the link RAM's read data one cycle after on ``rsp_link``. A
-slot whose read was accepted in the last cycle reads the next cell from
-``rsp_link``, so one list alone in a bank is read at one hit a cycle. If that
+gives the link RAM's read data one cycle after on ``rsp_link``. A slot whose
+read was accepted in the last cycle reads the next cell from ``rsp_link``, so
+one list alone in a bank is read at one hit a cycle. If that
 read is not accepted, the slot takes the pointer from the registered answer a
 cycle later, or from its own copy after that. A slot asks for a read only
 while its buffered hits plus the reads in flight stay under 64, which is the
@@ -223,9 +223,11 @@ A trigger's read_done is raised once no slot of the trigger has a read left
 or in flight, which includes a fragment with no lists at all, so the packer
 never waits for it on an empty or expired fragment.
 
-The spy scheduler is unchanged. In a cycle where both contexts have reads
+The spy scheduler keeps its rule. In a cycle where both contexts have reads
 ready, spy gets the banks only while it had fewer than SPY_WEIGHT of the last
-15 such cycles. A link's part still ends at its first truncated list, and the
+15 such cycles. The compare with SPY_WEIGHT is made a cycle ahead on the
+count the history will hold, so a write of SPY_WEIGHT takes effect a cycle
+later. A link's part still ends at its first truncated list, and the
 stored counts of later lists are added to its dropped count.
 
 Protocol models
