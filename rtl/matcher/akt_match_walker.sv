@@ -104,9 +104,11 @@ module akt_match_walker
     assign allocate = alloc_valid && alloc_slot == SlotW'(slot);
     assign accept[slot] = slot_offered[slot] && bank_accept[bank];
 
-    // Offers are registered, so a slot's want is for the next cycle. Its
-    // reads in flight then are the one accepted now and the one sent before,
-    // and those and the one asked for all need room. A new slot waits a cycle.
+    // Offers are registered, so a slot's want is for the next cycle. A slot
+    // offered now is taken as accepted, so that the bank's answer stays out of
+    // the next offers: it needs a second read left and room for one more hit
+    // than the reads already in flight. If the bank refuses, the slot only
+    // loses a cycle where it was down to its last read or credit.
     logic [HitPtrW+1:0] held;
     logic room_one;
     logic room_two;
@@ -117,7 +119,7 @@ module akt_match_walker
     assign room_one = held <= (HitPtrW + 2)'(HIT_DEPTH - 1);
     assign room_two = held <= (HitPtrW + 2)'(HIT_DEPTH - 2);
     assign left_more = slot_issue_left[slot] > ListCountW'(1);
-    assign want_next[slot] = slot_active[slot] && !allocate && (accept[slot] ?
+    assign want_next[slot] = slot_active[slot] && !allocate && (slot_offered[slot] ?
         left_more && room_two : slot_issue_left[slot] != '0 && room_one);
     assign retire[slot] = slot_fetch[slot] != '0 &&
         slot_remaining[slot] == ListCountW'(slot_fetch[slot]);
