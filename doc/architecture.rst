@@ -195,11 +195,13 @@ the group's oldest slot whose bank offers it, so each answer finds its hit
 RAM's write port free two cycles later. A context can take up to four hits a
 cycle.
 
-The offers are chosen a cycle ahead, from each slot's state after the
-acceptances of the current cycle, and held in registers. The bank then sees a
-registered request, and only the cell passes through a multiplexer from
+The offers are chosen a cycle ahead and held in registers. The bank then sees
+a registered request, and only the cell passes through a multiplexer from
 ``rsp_link``. This keeps the slot arbitration out of the bank's port and
-allocator logic. A new slot makes its first offer in the cycle after its
+allocator logic. To keep the banks' answers out of the arbitration as well, a
+slot that is offered now is taken as accepted: it is offered again only with
+a second read left and room for a second hit. If the bank refuses, such a
+slot loses a cycle. A new slot makes its first offer in the cycle after its
 allocation, and the credit leaves out the hits fetched in the same cycle.
 
 The output stage walks the items in order. An item is a header word or a link
