@@ -92,6 +92,10 @@ module akt_match_walker
 
   logic [LIST_SLOTS-1:0] want_next;
   logic [LIST_SLOTS-1:0] slot_offered;
+  logic [LIST_SLOTS-1:0] slot_left_some;
+  logic [LIST_SLOTS-1:0] slot_left_more;
+  logic [LIST_SLOTS-1:0] slot_room_one;
+  logic [LIST_SLOTS-1:0] slot_room_two;
   logic [LIST_SLOTS-1:0] accept;
   logic [LIST_SLOTS-1:0] retire;
   logic [SeqW-1:0] alloc_seq;
@@ -109,18 +113,24 @@ module akt_match_walker
     // the next offers: it needs a second read left and room for one more hit
     // than the reads already in flight. If the bank refuses, the slot only
     // loses a cycle where it was down to its last read or credit.
-    logic [HitPtrW+1:0] held;
-    logic room_one;
-    logic room_two;
-    logic left_more;
-
-    assign held = (HitPtrW + 2)'(slot_fill[slot]) + (HitPtrW + 2)'(slot_arrive[slot]) +
-        (HitPtrW + 2)'(slot_sent[slot]);
-    assign room_one = held <= (HitPtrW + 2)'(HIT_DEPTH - 1);
-    assign room_two = held <= (HitPtrW + 2)'(HIT_DEPTH - 2);
-    assign left_more = slot_issue_left[slot] > ListCountW'(1);
     assign want_next[slot] = slot_active[slot] && !allocate && (slot_offered[slot] ?
-        left_more && room_two : slot_issue_left[slot] != '0 && room_one);
+        slot_left_more[slot] && slot_room_two[slot] : slot_left_some[slot] && slot_room_one[slot]);
+
+    // Reads left and credit, kept as flags for the next cycle. The credit
+    // leaves out the hits fetched in this cycle, which only frees room.
+    logic [HitPtrW+1:0] held_next;
+    logic [ListCountW-1:0] left_next;
+
+    assign held_next = (HitPtrW + 2)'(slot_fill[slot]) + (HitPtrW + 2)'(slot_arrive[slot]) +
+        (HitPtrW + 2)'(slot_sent[slot]) + (HitPtrW + 2)'(accept[slot]);
+    assign left_next = allocate ? alloc_count : slot_issue_left[slot] - ListCountW'(accept[slot]);
+
+    always_ff @(posedge clk) begin
+      slot_left_some[slot] <= left_next != '0;
+      slot_left_more[slot] <= left_next > ListCountW'(1);
+      slot_room_one[slot]  <= allocate || held_next <= (HitPtrW + 2)'(HIT_DEPTH - 1);
+      slot_room_two[slot]  <= allocate || held_next <= (HitPtrW + 2)'(HIT_DEPTH - 2);
+    end
     assign retire[slot] = slot_fetch[slot] != '0 &&
         slot_remaining[slot] == ListCountW'(slot_fetch[slot]);
 
