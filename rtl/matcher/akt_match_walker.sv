@@ -197,7 +197,15 @@ module akt_match_walker
   logic [NUM_LINKS-1:0] bank_from_link;
   logic [NUM_LINKS-1:0] bank_from_next;
 
-  assign oldest_upper = {LIST_SLOTS{1'b1}} << oldest_slot;
+  // Slots at or after the oldest, a cycle late. Only a retired slot can be
+  // passed over in that cycle, and it has no reads to offer.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      oldest_upper <= '1;
+    end else begin
+      oldest_upper <= {LIST_SLOTS{1'b1}} << oldest_slot;
+    end
+  end
 
   for (genvar bank = 0; bank < NUM_LINKS; bank++) begin : g_bank
     logic [LIST_SLOTS-1:0] request;
@@ -248,23 +256,20 @@ module akt_match_walker
   end
 
   for (genvar group = 0; group < SlotGroups; group++) begin : g_group
-    localparam int MemberW = SlotW - GroupW;
-
     logic [SlotsPerGroup-1:0] member_offered;
+    logic [SlotsPerGroup-1:0] member_older;
     logic [SlotsPerGroup-1:0] member_upper;
     logic [SlotsPerGroup-1:0] member_from;
     logic [SlotsPerGroup-1:0] member_granted;
-    logic [MemberW-1:0] first_member;
 
     for (genvar member = 0; member < SlotsPerGroup; member++) begin : g_member
       assign member_offered[member] = offered[member*SlotGroups+group];
+      assign member_older[member] = oldest_upper[member*SlotGroups+group];
       assign granted[member*SlotGroups+group] = member_granted[member];
     end
 
     // The group's oldest member is the first at or after the oldest slot
-    assign first_member = MemberW'(((SlotW + 1)'(oldest_slot) +
-        (SlotW + 1)'(SlotGroups - 1 - group)) >> GroupW);
-    assign member_upper = member_offered & ({SlotsPerGroup{1'b1}} << first_member);
+    assign member_upper = member_offered & member_older;
     assign member_from = member_upper != '0 ? member_upper : member_offered;
     assign member_granted = member_from & (~member_from + 1'b1);
   end
