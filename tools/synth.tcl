@@ -184,6 +184,7 @@ foreach cell [get_cells *] {
 }
 foreach unit [lsort [array names unit_ends]] {
   report_checks -path_count 5 -format end -to $unit_ends($unit) > $out/endpoints_$unit.txt
+  report_checks -path_count 1 -to $unit_ends($unit) > $out/path_$unit.txt
 }
 
 set channel [open $out/summary.txt w]
