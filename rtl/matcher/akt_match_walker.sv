@@ -112,9 +112,7 @@ module akt_match_walker
     // offered now is taken as accepted, so that the bank's answer stays out of
     // the next offers: it needs a second read left and room for one more hit
     // than the reads already in flight. If the bank refuses, the slot only
-    // loses a cycle where it was down to its last read or credit. A slot
-    // being allocated is never active, so it makes its first offer a cycle
-    // after.
+    // loses a cycle where it was down to its last read or credit.
     assign want_next[slot] = slot_active[slot] && (slot_offered[slot] ?
         slot_left_more[slot] && slot_room_two[slot] : slot_left_some[slot] && slot_room_one[slot]);
 
@@ -133,6 +131,7 @@ module akt_match_walker
       slot_room_one[slot]  <= allocate || held_next <= (HitPtrW + 2)'(HIT_DEPTH - 1);
       slot_room_two[slot]  <= allocate || held_next <= (HitPtrW + 2)'(HIT_DEPTH - 2);
     end
+
     assign retire[slot] = slot_fetch[slot] != '0 &&
         slot_remaining[slot] == ListCountW'(slot_fetch[slot]);
 
