@@ -118,6 +118,9 @@ free cells), and otherwise go before pops. A read of the cell being written
 is bypassed. A read of another cell of that row never happens, because the
 pop waits for the write and the splice for the walk. The last free cell is
 popped without a read unless a splice writes its link in that cycle.
+A walk read answers the hit and the next cell two cycles after it is
+accepted, and the link RAM's read data goes to the matcher one cycle after as
+well, so the matcher can chase a list at one read a cycle.
 
 The buffer manager counts the cells of each link in each bank in flops, one
 12-bit count per bank and link (256 in the 16-link build). A bank reads one
@@ -145,6 +148,103 @@ window it holds the collector off its first crossing. So a trigger never pins
 a crossing that is being freed. The matcher reads the window's directory
 entries, then walks the lists in fragment order, and the builder packs the
 words into beats for each port.
+
+Matcher
+-------
+
+The matcher has a physics and a spy context, each with a front end that reads
+a trigger's window from the directory, a walker that reads the lists from the
+banks, and an output stage that sends the fragment words. Both contexts keep
+their tables and hits in register-file RAMs behind ``akt_ram_1r1w``, so the
+flops left are control state, counters and short queues.
+
+The front end reads the window one crossing a cycle and applies the
+truncation rule per link as the answers come in. The directory's answer is
+registered, so the front ends take it without a register of their own. Each
+answer is written whole into the context's entry table, one row a crossing,
+and after the last answer the 16 link words go into one more row. Two
+buffers let the directory pass of one trigger overlap the sequencing of the
+one before. The sequencer reads the link-word row once a fragment into a
+register and then one entry a list, and it gives every list to walk a slot in
+fragment order, with its bank, head and the count it may take.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM (per context)
+     - Shape
+     - Row
+     - Contents
+   * - Entry table
+     - seven 128 x 64 side by side (448-bit rows, 34 rows used)
+     - buffer and crossing index, or buffer and the link-word row
+     - 16 entries of head (11 bits) and count taken (12 bits), or 16 link
+       words of four flags, dropped count and stored count (28 bits, the link
+       number is added on output)
+   * - Hit RAM
+     - four 128 x 64, one per slot group (slot mod 4)
+     - the slot's upper two bits and hit index bits 5 to 1
+     - two hits, written one at a time through the bit mask
+
+Only 34 rows of the table are in use (12,672 bits), but the crossing must be
+written in one cycle, and 16 entries a row need the full width. The link
+word's fields have the widths of the fragment format: the stored count ends at
+4095 hits and the dropped count saturates at 4095, both 12 bits, so 28 bits
+hold everything but the link number. The list masks (one bit per link and
+crossing with hits to take) stay in flops, because the sequencer scans them
+to find the next list.
+
+A slot holds up to 64 hits and reads one cell a cycle. The bank reads the hit
+from its data RAM and the next cell from its link RAM in the same cycle, and
+it answers both, registered, two cycles after it accepts the read. It also
+gives the link RAM's read data one cycle after on ``rsp_link``. A slot whose
+read was accepted in the last cycle reads the next cell from ``rsp_link``, so
+one list alone in a bank is read at one hit a cycle. If that
+read is not accepted, the slot takes the pointer from the registered answer a
+cycle later, or from its own copy after that. A slot asks for a read only
+while its buffered hits plus the reads in flight stay under 64, which is the
+read-ahead credit. For every bank the oldest slot that wants that bank is
+offered, as before. At most one read per slot group is offered in a cycle, to
+the group's oldest slot whose bank offers it, so each answer finds its hit
+RAM's write port free two cycles later. A context can take up to four hits a
+cycle.
+
+The offers are chosen a cycle ahead and held in registers. The bank then sees
+a registered request, and only the cell passes through a multiplexer from
+``rsp_link``. This keeps the slot arbitration out of the bank's port and
+allocator logic. To keep the banks' answers out of the arbitration as well, a
+slot that is offered now is taken as accepted: it is offered again only with
+a second read left and room for a second hit. If the bank refuses, such a
+slot loses a cycle. A new slot makes its first offer in the cycle after its
+allocation, and the credit leaves out the hits fetched in the same cycle.
+
+The output stage walks the items in order. An item is a header word or a link
+word, with the number of lists that follow it. A fetch stage reads from the
+item queue and the hit RAMs and places up to four words a cycle into an
+eight-word queue. In one cycle it can take two segments, each an item word or
+one RAM row of a list (one or two hits), for example the last row of a list
+and the first row of the next, which sits in another slot group. The fetch
+issues only when the queue has room for four more words after those in
+flight and those the packer takes in that cycle. The packer takes two words a
+cycle, or one word when it ends the fragment, and it holds a fragment's last
+word until the trigger's read_done has gone. A slot is freed when its last
+row has been fetched.
+
+A list lives in one bank, so one hit a cycle is also the most it can get. A
+list longer than the 64-hit credit therefore leaves at one word a cycle once
+its buffered hits have gone, while the later slots are full and wait. Lists
+of up to about 64 hits are read ahead in full and leave at two words a cycle.
+
+A trigger's read_done is raised once no slot of the trigger has a read left
+or in flight, which includes a fragment with no lists at all, so the packer
+never waits for it on an empty or expired fragment.
+
+The spy scheduler keeps its rule. In a cycle where both contexts have reads
+ready, spy gets the banks only while it had fewer than SPY_WEIGHT of the last
+15 such cycles. The compare with SPY_WEIGHT is made a cycle ahead on the
+count the history will hold, so a write of SPY_WEIGHT takes effect a cycle
+later. A link's part still ends at its first truncated list, and the
+stored counts of later lists are added to its dropped count.
 
 Protocol models
 ---------------

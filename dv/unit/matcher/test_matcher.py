@@ -312,10 +312,84 @@ async def test_long_lists(dut):
         dut._log.info(f"lists of {list_hits} hits: {rates[list_hits]:.2f} words a cycle "
                       f"after the first fragment")
     assert rates[8] > 1.9, f"rate {rates[8]:.2f} words a cycle with lists of 8 hits"
+    assert rates[20] >= 1.8, f"rate {rates[20]:.2f} words a cycle with lists of 20 hits"
 
-    # Past its buffer a list gets one read every three cycles, so a 20-hit list
-    # takes 4 + 12 * 3 cycles: the rate can fall to half a word a cycle, not below
-    assert rates[20] >= 0.5, f"rate {rates[20]:.2f} words a cycle with lists of 20 hits"
+
+@cocotb.test()
+async def test_empty_fragment(dut):
+    """Triggers whose windows hold no hits still get read_done and a fragment."""
+    num_links, ring_depth = geometry(dut)
+    rng = make_rng(11)
+    image = model.BufferImage(num_links, ring_depth)
+    env = MatcherEnv(dut, image, rng, dir_latency=3, dir_ready=1.0, bank_ready=1.0,
+                     port_ready=(1.0, 1.0))
+    await env.start()
+    for trig_id, (trig_class, window) in enumerate(((0, 1), (1, 3), (0, 3), (1, 1))):
+        env.add_trigger(model.Trigger(trig_id, trig_class, 5000 + 7 * trig_id, window, offset=0))
+    await env.run(5000)
+    check_clean(env)
+    assert len(env.done) == 4, f"{len(env.done)} of 4 fragments"
+
+
+@cocotb.test()
+async def test_lists_past_credit(dut):
+    """Lists of 200 hits, more than a slot's 64-hit read-ahead, one per bank."""
+    num_links, ring_depth = geometry(dut)
+    rng = make_rng(10)
+    image = model.BufferImage(num_links, ring_depth)
+    builder = ImageBuilder(image, rng)
+    base = 2500
+    span = 4
+    for index in range(span):
+        for link in range(num_links):
+            builder.put_list(base + index, link, 200)
+    env = MatcherEnv(dut, image, rng, dir_latency=3, dir_ready=1.0, bank_ready=1.0,
+                     port_ready=(1.0, 1.0))
+    await env.start()
+    for trig_id in range(3):
+        env.add_trigger(model.Trigger(trig_id, 0, base + trig_id, 1, offset=0))
+    await env.run(60000)
+    check_clean(env)
+    last = max(end for _, _, end, _ in env.done)
+    first_end = min(end for _, _, end, _ in env.done)
+    words = sum(2 * count for _, _, end, count in env.done if end > first_end)
+    rate = words / (last - first_end)
+    dut._log.info(f"lists of 200 hits, window 1: {rate:.2f} words a cycle after the first "
+                  f"fragment")
+    # Once a list's buffered hits are gone it arrives at one hit a cycle
+    assert rate >= 1.0, f"rate {rate:.2f} words a cycle with lists of 200 hits"
+
+
+@cocotb.test()
+async def test_single_list_rate(dut):
+    """One list alone in its bank, the bank taking a read every cycle."""
+    num_links, ring_depth = geometry(dut)
+    rng = make_rng(9)
+    image = model.BufferImage(num_links, ring_depth)
+    builder = ImageBuilder(image, rng)
+    xing = 3000
+    list_hits = 300
+    builder.put_list(xing, 0, list_hits)
+    bank = xing % num_links
+    env = MatcherEnv(dut, image, rng, dir_latency=3, dir_ready=1.0, bank_ready=1.0,
+                     port_ready=(1.0, 1.0))
+    await env.start()
+    env.add_trigger(model.Trigger(0, 0, xing, 1, offset=0))
+    accepts = []
+    for _ in range(5000):
+        await FallingEdge(dut.clk)
+        valid = read(dut.walk_req_valid)
+        env.step()
+        if (valid >> bank) & 1:
+            accepts.append(env.cycle)
+        if env.outstanding() == 0 and not env.read_done_needed:
+            break
+    await env.run(10)
+    check_clean(env)
+    assert len(accepts) == list_hits, f"{len(accepts)} reads for {list_hits} hits"
+    rate = (len(accepts) - 1) / (accepts[-1] - accepts[0])
+    dut._log.info(f"one list of {list_hits} hits: {rate:.2f} hits a cycle")
+    assert rate > 0.99, f"single list read at {rate:.2f} hits a cycle"
 
 
 @cocotb.test()
