@@ -255,4 +255,11 @@ package akt_pkg;
   localparam logic [1:0] AxiRespOkay = 2'b00;
   localparam logic [1:0] AxiRespSlvErr = 2'b10;
 
+  // Directory tag. It is taken from the crossing bits that a network word
+  // carries, because the bank writes it from the marker's 16-bit crossing and
+  // a full crossing count would differ above bit 15.
+  function automatic logic [DirTagW-1:0] dir_tag(input xing_low_t xing, input int slot_bits);
+    return DirTagW'(xing >> slot_bits);
+  endfunction
+
 endpackage

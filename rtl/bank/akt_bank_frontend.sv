@@ -160,7 +160,7 @@ module akt_bank_frontend
     closed = alloc.entry;
     closed.dropped = dropped_sum[DropW] ? '1 : dropped_sum[DropW-1:0];
     closed.flags = alloc.entry.flags | marker.flags;
-    closed.tag = DirTagW'(word.xing >> SlotW);
+    closed.tag = dir_tag(word.xing, SlotW);
   end
 
   // Write stage. A marker of a non-empty list points its tail at itself, so

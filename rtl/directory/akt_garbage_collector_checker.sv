@@ -57,7 +57,7 @@ module akt_garbage_collector_checker
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     a_rsp_tag :
     assert property (@(posedge clk) disable iff (rst)
-        rsp_valid |-> rsp_entry[bank].tag == DirTagW'(rsp_xing >> SlotW));
+        rsp_valid |-> rsp_entry[bank].tag == dir_tag(xing_low_t'(rsp_xing), SlotW));
 
     a_splice_stable :
     assert property (@(posedge clk) disable iff (rst)

@@ -258,7 +258,7 @@ module akt_matcher
     for (int link = 0; link < NUM_LINKS; link++) begin
       dir_entry_t entry;
       entry = dir_rd.rsp_entry[LinkW'(dir_rd.rsp_xing[LinkW-1:0]+LinkW'(link))];
-      if (entry.tag == DirTagW'(dir_rd.rsp_xing >> RingW)) begin
+      if (entry.tag == dir_tag(xing_low_t'(dir_rd.rsp_xing), RingW)) begin
         list_entry[link] = entry;
       end else begin
         list_entry[link] = '{flags: '{error: 1'b1, default: 1'b0}, default: '0};
