@@ -231,19 +231,27 @@ murphi-%: model/%.m
 	if [ $$status = 124 ]; then echo "model $*: cut off after $(MODEL_TIMEOUT) s"; fi; \
 	exit $$status
 
-# Formal proofs of the 4-port network, each step assuming the ones before it
-FORMAL_TASKS := lemmas waits bound intact
+# Formal proofs, each a task of a SymbiYosys file in formal/NAME. The
+# network proof runs in steps, each assuming the ones before it. The bank
+# proof runs on a package cut down to 8 cells and 2 links, by k-induction.
+FORMAL_NETWORK_TASKS := lemmas waits bound intact
+FORMAL_BANK_TASKS := cells reach
+FORMAL_TASKS := $(addprefix network-,$(FORMAL_NETWORK_TASKS)) $(addprefix bank-,$(FORMAL_BANK_TASKS))
 
 .PHONY: formal
-formal: $(addprefix formal-network-,$(FORMAL_TASKS))
+formal: $(addprefix formal-,$(FORMAL_TASKS))
 
-formal-network-%:
+formal_name = $(word 1,$(subst -, ,$(1)))
+formal_task = $(word 2,$(subst -, ,$(1)))
+
+formal-%:
 	@mkdir -p $(BUILD)/formal
-	@rm -rf $(BUILD)/formal/network_$*
-	@cd formal/network && TMPDIR=/tmp sby -f network.sby -d $(abspath $(BUILD))/formal/network_$* $* \
-	  > $(abspath $(BUILD))/formal/network_$*.log 2>&1; \
-	status=$$(cat $(abspath $(BUILD))/formal/network_$*/status 2>/dev/null); \
-	echo "formal network $*: $${status:-no status}"; \
+	@rm -rf $(BUILD)/formal/$(subst -,_,$*)
+	@cd formal/$(call formal_name,$*) && \
+	  TMPDIR=/tmp sby -f $(call formal_name,$*).sby -d $(abspath $(BUILD))/formal/$(subst -,_,$*) \
+	  $(call formal_task,$*) > $(abspath $(BUILD))/formal/$(subst -,_,$*).log 2>&1; \
+	status=$$(cat $(abspath $(BUILD))/formal/$(subst -,_,$*)/status 2>/dev/null); \
+	echo "formal $(call formal_name,$*) $(call formal_task,$*): $${status:-no status}"; \
 	case "$$status" in PASS*) ;; *) exit 1 ;; esac
 
 # Mutants: each row of the table applied to a copy of the project and run

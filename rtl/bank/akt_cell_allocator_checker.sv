@@ -20,7 +20,18 @@ module akt_cell_allocator_checker
     input logic front_read,
     input logic front_write,
     input logic link_re,
-    input logic link_we
+    input logic link_we,
+    input link_idx_t link,
+    input cell_t entry_head,
+    input cell_t entry_tail,
+    input logic [ListCountW-1:0] entry_count,
+    input logic close,
+    input cell_t free_cell,
+    input cell_t splice_head,
+    input cell_t splice_tail,
+    input logic splice_done,
+    input logic pop_fresh,
+    input logic pop_list
 );
 
   localparam int PrefetchDepth = 4;
@@ -53,6 +64,141 @@ module akt_cell_allocator_checker
   assert property (@(posedge clk) disable iff (rst) link_re |-> !front_read);
   assert property (@(posedge clk) disable iff (rst) link_we |-> !front_write);
 
+  // Cell ownership. Every cell has one place in the shadow below, moved only
+  // by the allocator's own events, and each RTL structure must hold exactly
+  // as many cells as the shadow puts there. A list is named by its head cell.
+  typedef enum logic [2:0] {
+    CELL_UNUSED,
+    CELL_FREE,
+    CELL_PREFETCH,
+    CELL_HELD,
+    CELL_SPLICE
+  } place_e;
+
+  place_e place_q[BankCells];
+  cell_t list_q[BankCells];
+  logic [ListCountW-1:0] list_count_q[BankCells];
+  cell_t list_tail_q[BankCells];
+  logic list_closed_q[BankCells];
+  cell_t open_head_q[MaxLinks];
+  logic [ListCountW-1:0] open_count_q[MaxLinks];
+  logic [SumW-1:0] unused_cells_q;
+  logic [SumW-1:0] free_cells_q;
+  logic [SumW-1:0] prefetch_cells_q;
+  logic [SumW-1:0] held_cells_q;
+  logic [SumW-1:0] splice_cells_q;
+  logic [SumW-1:0] splice_members;
+  cell_t pop_cell;
+  logic [ListCountW-1:0] open_count;
+  cell_t open_head;
+  cell_t open_tail;
+
+  assign pop_cell   = pop_fresh ? never_used[CellW-1:0] : head;
+  assign open_count = open_count_q[link];
+  assign open_head  = open_head_q[link];
+  assign open_tail  = list_tail_q[open_head];
+
+  always_comb begin
+    splice_members = '0;
+    if (splice_accept) begin
+      for (int c = 0; c < BankCells; c++) begin
+        if (place_q[c] == CELL_HELD && list_q[c] == splice_head) begin
+          splice_members += 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int c = 0; c < BankCells; c++) begin
+        place_q[c] <= CELL_UNUSED;
+        list_closed_q[c] <= 1'b0;
+      end
+      for (int l = 0; l < MaxLinks; l++) begin
+        open_count_q[l] <= '0;
+      end
+      unused_cells_q <= SumW'(BankCells);
+      free_cells_q <= '0;
+      prefetch_cells_q <= '0;
+      held_cells_q <= '0;
+      splice_cells_q <= '0;
+    end else begin
+      if (pop_fresh || pop_list) begin
+        place_q[pop_cell] <= CELL_PREFETCH;
+      end
+
+      if (append) begin
+        place_q[free_cell] <= CELL_HELD;
+        if (open_count == '0) begin
+          list_q[free_cell] <= free_cell;
+          list_count_q[free_cell] <= ListCountW'(1);
+          list_closed_q[free_cell] <= 1'b0;
+          open_head_q[link] <= free_cell;
+        end else begin
+          list_q[free_cell] <= open_head;
+          list_count_q[open_head] <= open_count + 1'b1;
+        end
+        list_tail_q[open_count=='0?free_cell : open_head] <= free_cell;
+        open_count_q[link] <= open_count + 1'b1;
+      end
+
+      if (close) begin
+        open_count_q[link] <= '0;
+        if (open_count != '0) begin
+          list_closed_q[open_head] <= 1'b1;
+        end
+      end
+
+      if (splice_accept) begin
+        for (int c = 0; c < BankCells; c++) begin
+          if (place_q[c] == CELL_HELD && list_q[c] == splice_head) begin
+            place_q[c] <= CELL_SPLICE;
+          end
+        end
+      end
+
+      if (splice_done) begin
+        for (int c = 0; c < BankCells; c++) begin
+          if (place_q[c] == CELL_SPLICE) begin
+            place_q[c] <= CELL_FREE;
+          end
+        end
+      end
+
+      unused_cells_q <= unused_cells_q - SumW'(pop_fresh);
+      free_cells_q <= free_cells_q - SumW'(pop_list) + (splice_done ? splice_cells_q : '0);
+      prefetch_cells_q <= prefetch_cells_q + SumW'(pop_fresh || pop_list) - SumW'(append);
+      held_cells_q <= held_cells_q + SumW'(append) - splice_members;
+      splice_cells_q <= (splice_done ? '0 : splice_cells_q) + splice_members;
+    end
+  end
+
+  // A cell leaves only the place the shadow has it in
+  assert property (@(posedge clk) disable iff (rst) pop_fresh |-> place_q[pop_cell] == CELL_UNUSED);
+  assert property (@(posedge clk) disable iff (rst) pop_list |-> place_q[pop_cell] == CELL_FREE);
+  assert property (@(posedge clk) disable iff (rst) append |-> place_q[free_cell] == CELL_PREFETCH);
+
+  // A close hands the open list over whole
+  assert property (@(posedge clk) disable iff (rst)
+      close |-> entry_count == open_count &&
+      (open_count == '0 || (entry_head == open_head && entry_tail == open_tail)));
+
+  // A splice brings back exactly one closed list, whole
+  assert property (@(posedge clk) disable iff (rst)
+      splice_accept |-> place_q[splice_head] == CELL_HELD && list_q[splice_head] == splice_head &&
+      list_closed_q[splice_head] && list_count_q[splice_head] == splice_count &&
+      list_tail_q[splice_head] == splice_tail && splice_members == SumW'(splice_count));
+
+  // Each structure holds as many cells as the shadow puts there
+  assert property (@(posedge clk) disable iff (rst)
+      unused_cells_q == SumW'(BankCells) - SumW'(never_used));
+  assert property (@(posedge clk) disable iff (rst) free_cells_q == SumW'(free_count));
+  assert property (@(posedge clk) disable iff (rst) prefetch_cells_q == SumW'(prefetch_count));
+  assert property (@(posedge clk) disable iff (rst) held_cells_q == held_q);
+  assert property (@(posedge clk) disable iff (rst)
+      splice_cells_q == (splice_valid ? SumW'(splice_pending_count) : '0));
+
 endmodule
 
 bind akt_cell_allocator akt_cell_allocator_checker u_allocator_checker (
@@ -74,5 +220,16 @@ bind akt_cell_allocator akt_cell_allocator_checker u_allocator_checker (
     .front_read(alloc.front_read),
     .front_write(alloc.front_write),
     .link_re(alloc.link_re),
-    .link_we(alloc.link_we)
+    .link_we(alloc.link_we),
+    .link(alloc.link),
+    .entry_head(alloc.entry.head),
+    .entry_tail(alloc.entry.tail),
+    .entry_count(alloc.entry.count),
+    .close(alloc.close),
+    .free_cell(alloc.free_cell),
+    .splice_head(alloc.splice_head),
+    .splice_tail(alloc.splice_tail),
+    .splice_done(splice_done),
+    .pop_fresh(pop_fresh),
+    .pop_list(pop_list)
 );
