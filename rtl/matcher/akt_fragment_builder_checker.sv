@@ -11,7 +11,13 @@ module akt_fragment_builder_checker
     input logic [NumClasses-1:0][ 7:0] tkeep,
     input logic [NumClasses-1:0]       tlast,
     input logic [NumClasses-1:0]       frag_done,
-    input logic [NumClasses-1:0]       fragment
+    input logic [NumClasses-1:0]       fragment,
+
+    input logic [NumClasses-1:0]             in_valid,
+    input logic [NumClasses-1:0]             in_ready,
+    input logic [NumClasses-1:0][2*HitW-1:0] in_data,
+    input logic [NumClasses-1:0]             in_pair,
+    input logic [NumClasses-1:0]             in_last
 );
 
   for (genvar port = 0; port < NumClasses; port++) begin : g_port
@@ -86,6 +92,71 @@ module akt_fragment_builder_checker
         (!tlast[port] || (tkeep[port] == 8'h0F) == (2 * beat + 1 == expected_words)));
   end
 
+  // Beats from the matcher leave their port once, in order and unchanged,
+  // and within two cycles of their transfer while the port stays ready
+  localparam int SeqW = 2;
+  localparam int Entries = 2 ** SeqW;
+
+  for (genvar port = 0; port < NumClasses; port++) begin : g_order
+    logic in_fire;
+    logic out_fire;
+    logic [SeqW-1:0] in_seq_q;
+    logic [SeqW-1:0] out_seq_q;
+    logic [SeqW:0] in_flight_q;
+    logic [63:0] beat_data_q[Entries];
+    logic beat_last_q[Entries];
+    logic beat_pair_q[Entries];
+    logic [1:0] beat_age_q[Entries];
+    logic beat_ready_q[Entries];
+    logic [63:0] expected_data;
+
+    assign in_fire = in_valid[port] && in_ready[port];
+    assign out_fire = tvalid[port] && tready[port];
+    assign expected_data = beat_data_q[out_seq_q];
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        in_seq_q <= '0;
+        out_seq_q <= '0;
+        in_flight_q <= '0;
+      end else begin
+        in_seq_q <= in_seq_q + SeqW'(in_fire);
+        out_seq_q <= out_seq_q + SeqW'(out_fire);
+        in_flight_q <= in_flight_q + (SeqW + 1)'(in_fire) - (SeqW + 1)'(out_fire);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int entry = 0; entry < Entries; entry++) begin
+        if (beat_age_q[entry] != '1) begin
+          beat_age_q[entry] <= beat_age_q[entry] + 1'b1;
+        end
+        beat_ready_q[entry] <= beat_ready_q[entry] && tready[port];
+      end
+      if (in_fire) begin
+        beat_data_q[in_seq_q] <= in_pair[port] ? in_data[port] :
+            {{HitW{1'b0}}, in_data[port][HitW-1:0]};
+        beat_last_q[in_seq_q] <= in_last[port];
+        beat_pair_q[in_seq_q] <= in_pair[port];
+        beat_age_q[in_seq_q] <= '0;
+        beat_ready_q[in_seq_q] <= 1'b1;
+      end
+    end
+
+    a_beat_in_flight :
+    assert property (@(posedge clk) disable iff (rst)
+        in_flight_q <= (SeqW + 1)'(2) && (tvalid[port] == (in_flight_q != '0)));
+
+    a_beat_in_order :
+    assert property (@(posedge clk) disable iff (rst)
+        out_fire |-> tdata[port] == expected_data && tlast[port] == beat_last_q[out_seq_q] &&
+        tkeep[port] == (beat_pair_q[out_seq_q] ? 8'hFF : 8'h0F));
+
+    a_beat_on_time :
+    assert property (@(posedge clk) disable iff (rst)
+        tvalid[port] && beat_ready_q[out_seq_q] |-> beat_age_q[out_seq_q] <= 2'd1);
+  end
+
 endmodule
 
 bind akt_fragment_builder akt_fragment_builder_checker u_akt_fragment_builder_checker (
@@ -97,5 +168,10 @@ bind akt_fragment_builder akt_fragment_builder_checker u_akt_fragment_builder_ch
     .tkeep({spy_tkeep, phys_tkeep}),
     .tlast({spy_tlast, phys_tlast}),
     .frag_done(trig.frag_done),
-    .fragment(stat.fragment)
+    .fragment(stat.fragment),
+    .in_valid(frag.valid),
+    .in_ready(frag.ready),
+    .in_data(frag.data),
+    .in_pair(frag.pair),
+    .in_last(frag.last)
 );
