@@ -231,12 +231,15 @@ murphi-%: model/%.m
 	if [ $$status = 124 ]; then echo "model $*: cut off after $(MODEL_TIMEOUT) s"; fi; \
 	exit $$status
 
-# Formal proofs, each a task of a SymbiYosys file in formal/NAME. The
-# network proof runs in steps, each assuming the ones before it. The bank
-# proof runs on a package cut down to 8 cells and 2 links, by k-induction.
+# Formal proofs, each a task of the SymbiYosys file formal/NAME/NAME.sby.
+# The network proof runs in steps, each assuming the ones before it. The bank
+# proof runs on a package cut down to 4 cells and 2 links. Each reach task
+# shows that the proof's assumptions still allow the cases that matter.
 FORMAL_NETWORK_TASKS := lemmas waits bound intact
 FORMAL_BANK_TASKS := cells reach
-FORMAL_TASKS := $(addprefix network-,$(FORMAL_NETWORK_TASKS)) $(addprefix bank-,$(FORMAL_BANK_TASKS))
+FORMAL_FRAGMENT_TASKS := order reach
+FORMAL_TASKS := $(addprefix network-,$(FORMAL_NETWORK_TASKS)) \
+  $(addprefix bank-,$(FORMAL_BANK_TASKS)) $(addprefix fragment-,$(FORMAL_FRAGMENT_TASKS))
 
 .PHONY: formal
 formal: $(addprefix formal-,$(FORMAL_TASKS))

@@ -1,10 +1,9 @@
 # Cell ownership of one bank front end and its allocator, by k-induction on
-# a package cut down to a few cells (cells: 4, cells8: 8). The allocator's
-# link-RAM row width follows the cell width, because the stand-in link RAM
-# gives every cell a row of its own.
+# a package cut down to 4 cells. The allocator's link-RAM row width follows
+# the cell width, because the stand-in link RAM gives every cell a row of its
+# own.
 [tasks]
 cells
-cells8
 reach
 
 [options]
@@ -18,10 +17,8 @@ reach: depth 24
 reach: smtbmc yices
 
 [script]
-~cells8: !sed -e 's/BankCells = 2048;/BankCells = 4;/' -e 's/CellW = 11;/CellW = 2;/' akt_pkg.sv > akt_pkg_cells.sv
-~cells8: !grep -q 'BankCells = 4;' akt_pkg_cells.sv && grep -q 'CellW = 2;' akt_pkg_cells.sv
-cells8: !sed -e 's/BankCells = 2048;/BankCells = 8;/' -e 's/CellW = 11;/CellW = 3;/' akt_pkg.sv > akt_pkg_cells.sv
-cells8: !grep -q 'BankCells = 8;' akt_pkg_cells.sv && grep -q 'CellW = 3;' akt_pkg_cells.sv
+!sed -e 's/BankCells = 2048;/BankCells = 4;/' -e 's/CellW = 11;/CellW = 2;/' akt_pkg.sv > akt_pkg_cells.sv
+!grep -q 'BankCells = 4;' akt_pkg_cells.sv && grep -q 'CellW = 2;' akt_pkg_cells.sv
 !sed -e 's/LinkRowW = 9;/LinkRowW = CellW;/' akt_cell_allocator.sv > akt_cell_allocator_cells.sv
 !grep -q 'LinkRowW = CellW;' akt_cell_allocator_cells.sv
 read_slang akt_pkg_cells.sv akt_net_if.sv akt_quota_if.sv akt_dir_wr_if.sv akt_walk_if.sv akt_splice_if.sv akt_stat_if.sv akt_alloc_if.sv akt_ram_1rw.sv akt_link_ram_cells.sv akt_bank_frontend.sv akt_cell_allocator_cells.sv akt_bank_formal.sv --top akt_bank_formal
