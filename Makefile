@@ -233,12 +233,17 @@ murphi-%: model/%.m
 
 # Formal proofs, each a task of the SymbiYosys file formal/NAME/NAME.sby.
 # The network proof runs in steps, each assuming the ones before it. The bank
-# proof runs on a package cut down to 4 cells and 2 links. Each reach task
-# shows that the proof's assumptions still allow the cases that matter.
+# and queue proofs run on a package cut down to 4 cells and a 4-word queue.
+# Each queue task proves one group of properties from all of them holding a
+# cycle before. Each reach task shows that the proof's assumptions still
+# allow the cases that matter. The long queue tasks come first, so that two
+# jobs share the work evenly.
 FORMAL_NETWORK_TASKS := lemmas waits bound intact
 FORMAL_BANK_TASKS := cells reach
 FORMAL_FRAGMENT_TASKS := order reach
-FORMAL_TASKS := $(addprefix network-,$(FORMAL_NETWORK_TASKS)) \
+FORMAL_QUEUE_TASKS := window banks behind sent reach
+FORMAL_TASKS := $(addprefix queue-,$(FORMAL_QUEUE_TASKS)) \
+  $(addprefix network-,$(FORMAL_NETWORK_TASKS)) \
   $(addprefix bank-,$(FORMAL_BANK_TASKS)) $(addprefix fragment-,$(FORMAL_FRAGMENT_TASKS))
 
 .PHONY: formal

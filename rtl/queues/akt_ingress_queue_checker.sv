@@ -39,7 +39,12 @@ module akt_ingress_queue_checker
 
     input logic [WINDOW_DEPTH-1:0][EntryW-1:0] window,
     input logic                                send,
-    input logic [       SlotW-1:0]             choice
+    input logic [       SlotW-1:0]             choice,
+
+    input xing_t     enable_xing,
+    input link_idx_t word_bank,
+    input net_kind_e word_kind,
+    input xing_low_t word_xing
 );
 
   // Same layout as the window entry of the lane queue
@@ -157,6 +162,35 @@ module akt_ingress_queue_checker
   cover property (@(posedge clk) disable iff (rst)
       send && choice != '0 && entry[choice].kind == LANE_HIT && entry[0].kind == LANE_CLOSE);
 
+  // Each bank sees every crossing of the lane closed once and in order, with
+  // the crossing's hits ahead of its marker: a sent word is always of the
+  // crossing its bank has open, and only a marker moves that crossing on.
+  xing_t expected_q[NUM_LINKS];
+  lane_kind_e chosen_kind;
+  xing_t chosen_first;
+  logic [BankW-1:0] chosen_bank;
+
+  assign chosen_kind  = entry[choice].kind;
+  assign chosen_first = entry[choice].first;
+  assign chosen_bank  = entry[choice].bank;
+
+  always_ff @(posedge clk) begin
+    for (int bank = 0; bank < NUM_LINKS; bank++) begin
+      automatic logic [BankW-1:0] ahead = BankW'(bank) - enable_xing[BankW-1:0] - BankW'(LANE);
+      if (rst) begin
+        expected_q[bank] <= enable_xing + xing_t'(ahead);
+      end else if (send && chosen_kind == LANE_CLOSE && chosen_bank == BankW'(bank)) begin
+        expected_q[bank] <= expected_q[bank] + xing_t'(NUM_LINKS);
+      end
+    end
+  end
+
+  a_bank_crossing_order :
+  assert property (@(posedge clk) disable iff (rst)
+      send |-> chosen_first == expected_q[chosen_bank] && word_bank == link_idx_t'(chosen_bank) &&
+      word_xing == chosen_first[XingLowW-1:0] &&
+      (word_kind == NET_MARKER) == (chosen_kind == LANE_CLOSE));
+
 endmodule
 
 bind akt_ingress_queue akt_ingress_queue_checker #(
@@ -187,5 +221,9 @@ bind akt_ingress_queue akt_ingress_queue_checker #(
     .tail_xing(tail_xing),
     .window(window),
     .send(send),
-    .choice(choice)
+    .choice(choice),
+    .enable_xing(enable_xing),
+    .word_bank(word.bank),
+    .word_kind(word.kind),
+    .word_xing(word.xing)
 );

@@ -1,0 +1,310 @@
+// Proof harness of one ingress lane queue
+module akt_queue_formal
+  import akt_pkg::*;
+#(
+    parameter int NUM_LINKS = 4,
+    parameter int LANE = 1,
+    parameter int WINDOW_DEPTH = 4,
+    // Group of properties to prove, each assuming that all of them held in
+    // the cycle before: 0 sent words, 1 window, 2 bank crossings, 3 entries
+    // behind the window
+    parameter int GROUP = 0,
+    localparam int SlotW = $clog2(WINDOW_DEPTH)
+) (
+    input logic                    clk,
+    input logic                    rst,
+    input xing_t                   enable_xing,
+    input xing_t                   horizon,
+    input xing_t                   collect,
+    input xing_t                   sealed,
+    input logic                    lane_valid,
+    input lane_entry_t             lane_entry,
+    input logic        [SlotW-1:0] choice,
+    input logic                    send
+);
+
+  localparam int BankW = $clog2(NUM_LINKS);
+  localparam int AddrW = $clog2(QueueDepth);
+  localparam int InfoW = $bits(close_info_t);
+  // Longest run of one close, and the furthest the lane runs ahead of the
+  // window's tail. They keep every distance far from wrapping.
+  localparam xing_t RunMax = xing_t'(1 << 16);
+  localparam xing_t AheadMax = xing_t'(1 << 23);
+  localparam xing_t SpanMax = xing_t'(1 << 24);
+
+  logic [WINDOW_DEPTH-1:0] candidate;
+  logic [WINDOW_DEPTH-1:0] bank_msb;
+  net_word_t word;
+  logic overflow_drop;
+
+  akt_ingress_queue #(
+      .NUM_LINKS(NUM_LINKS),
+      .RING_DEPTH(8),
+      .LANE(LANE),
+      .WINDOW_DEPTH(WINDOW_DEPTH)
+  ) u_queue (
+      .clk(clk),
+      .rst(rst),
+      .enable_xing(enable_xing),
+      .horizon(horizon),
+      .collect(collect),
+      .sealed(sealed),
+      .lane_valid(lane_valid),
+      .lane_entry(lane_entry),
+      .candidate(candidate),
+      .bank_msb(bank_msb),
+      .choice(choice),
+      .word(word),
+      .send(send),
+      .overflow_drop(overflow_drop)
+  );
+
+  // Start in reset
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  // Lane stream: hits in the open crossing, each close ending a run that
+  // starts there
+  xing_t open_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      open_q <= enable_xing;
+    end else if (lane_valid && lane_entry.kind == LANE_CLOSE) begin
+      open_q <= lane_entry.xing + 1'b1;
+    end
+  end
+
+  always_comb begin
+    assume (rst == !started);
+    if (lane_valid && lane_entry.kind == LANE_HIT) begin
+      assume (lane_entry.xing == open_q);
+    end
+    if (lane_valid && lane_entry.kind == LANE_CLOSE) begin
+      assume (lane_entry.xing - open_q < RunMax);
+    end
+    assume (open_q - u_queue.tail_xing < AheadMax);
+    if (send) begin
+      assume (candidate[choice]);
+    end
+  end
+
+  // Window and stream state of the queue
+  typedef struct packed {
+    lane_kind_e kind;
+    xing_t first;
+    xing_t span;
+    logic [BankW-1:0] bank;
+    logic [BankW-1:0] reach;
+    logic cleared;
+    hit_word_t data;
+  } head_entry_t;
+
+  head_entry_t [WINDOW_DEPTH-1:0] window;
+  logic [SlotW:0] window_count;
+  xing_t tail_xing;
+  logic [BankW-1:0] tail_bank;
+
+  assign window = u_queue.window;
+  assign window_count = u_queue.window_count;
+  assign tail_xing = u_queue.tail_xing;
+  assign tail_bank = u_queue.tail_bank;
+
+  function automatic logic [BankW-1:0] bank_of(xing_t crossing);
+    return crossing[BankW-1:0] + BankW'(LANE);
+  endfunction
+
+  // First crossing from a given one on whose words go to a bank
+  function automatic xing_t first_for(xing_t from, logic [BankW-1:0] from_bank,
+                                      logic [BankW-1:0] bank);
+    logic [BankW-1:0] ahead;
+    ahead = bank - from_bank;
+    return from + xing_t'(ahead);
+  endfunction
+
+  // Next crossing each bank must see a word of, advanced by its markers
+  xing_t [NUM_LINKS-1:0] expected_q;
+  head_entry_t chosen;
+
+  assign chosen = window[choice];
+
+  always_ff @(posedge clk) begin
+    for (int bank = 0; bank < NUM_LINKS; bank++) begin
+      if (rst) begin
+        expected_q[bank] <= first_for(enable_xing, bank_of(enable_xing), BankW'(bank));
+      end else if (send && chosen.kind == LANE_CLOSE && chosen.bank == BankW'(bank)) begin
+        expected_q[bank] <= expected_q[bank] + xing_t'(NUM_LINKS);
+      end
+    end
+  end
+
+  // A sent word is the next one its bank expects: a hit of the crossing the
+  // bank has open, or the marker that closes it. So each bank sees every
+  // crossing of the lane closed once, in order, with its hits ahead of it.
+  logic sent_right;
+
+  assign sent_right = !send || (chosen.first == expected_q[chosen.bank] &&
+      word.bank == link_idx_t'(chosen.bank) && word.xing == chosen.first[XingLowW-1:0] &&
+      (word.kind == NET_MARKER) == (chosen.kind == LANE_CLOSE));
+
+  // Window in stream order, each entry's bank and reach from its crossings.
+  // The crossings between one entry's run and the next entry's first one
+  // have been sent, which only a younger entry may do for a bank the older
+  // ones leave free, so fewer than NUM_LINKS of them lie in between and none
+  // is of a bank an older entry still holds. The same goes for the crossings
+  // between the newest entry and the tail.
+  logic window_holds;
+  xing_t [WINDOW_DEPTH-1:0] run_end;
+
+  for (genvar slot = 0; slot < WINDOW_DEPTH; slot++) begin : g_run_end
+    assign run_end[slot] = window[slot].first + window[slot].span +
+        xing_t'(window[slot].kind == LANE_CLOSE);
+  end
+
+  function automatic logic gap_free(head_entry_t [WINDOW_DEPTH-1:0] entries, int younger,
+                                    logic [BankW-1:0] bank, xing_t gap);
+    logic free;
+    free = gap < xing_t'(NUM_LINKS);
+    for (int back = 1; back < NUM_LINKS; back++) begin
+      if (xing_t'(back) <= gap) begin
+        for (int older = 0; older < younger; older++) begin
+          free &= BankW'(bank - BankW'(back) - entries[older].bank) > entries[older].reach;
+        end
+      end
+    end
+    return free;
+  endfunction
+
+  always_comb begin
+    window_holds = window_count + (SlotW + 1)'(u_queue.read_pending) <= (SlotW + 1)'(WINDOW_DEPTH);
+    window_holds &= tail_bank == bank_of(tail_xing);
+    for (int slot = 0; slot < WINDOW_DEPTH; slot++) begin
+      if ((SlotW + 1)'(slot) < window_count) begin
+        window_holds &= window[slot].bank == bank_of(window[slot].first);
+        window_holds &= window[slot].span < SpanMax;
+        window_holds &= window[slot].reach == ((window[slot].span >= xing_t'(NUM_LINKS - 1)) ?
+            BankW'(NUM_LINKS - 1) : window[slot].span[BankW-1:0]);
+        window_holds &= window[slot].kind == LANE_CLOSE || window[slot].span == '0;
+        if ((SlotW + 1)'(slot + 1) < window_count) begin
+          window_holds &=
+              gap_free(window, slot + 1, window[slot+1].bank, window[slot+1].first - run_end[slot]);
+        end else begin
+          window_holds &= gap_free(window, slot + 1, tail_bank, tail_xing - run_end[slot]);
+        end
+      end
+    end
+  end
+
+  // Each bank expects the crossing of its oldest word in the window, or,
+  // with none there, its first crossing from the window's tail on
+  logic expected_holds;
+
+  always_comb begin
+    expected_holds = 1'b1;
+    for (int bank = 0; bank < NUM_LINKS; bank++) begin
+      automatic xing_t oldest = first_for(tail_xing, tail_bank, BankW'(bank));
+      for (int slot = WINDOW_DEPTH - 1; slot >= 0; slot--) begin
+        automatic logic [BankW-1:0] ahead = BankW'(bank) - window[slot].bank;
+        if ((SlotW + 1)'(slot) < window_count && ahead <= window[slot].reach) begin
+          oldest = window[slot].first + xing_t'(ahead);
+        end
+      end
+      expected_holds &= expected_q[bank] == oldest;
+    end
+  end
+
+  // Entries behind the window, oldest first: the RAM read in flight, the
+  // RAM, the pending close and the input register. Each close ends a run
+  // that starts where the one before it ended, and the last one leaves the
+  // lane's open crossing.
+  typedef struct packed {
+    lane_kind_e kind;
+    logic [XingW+InfoW-1:0] body;
+  } queued_entry_t;
+
+  localparam int Behind = QueueDepth + 3;
+
+  logic [Behind-1:0] behind_valid;
+  logic [Behind-1:0] behind_close;
+  xing_t [Behind-1:0] behind_xing;
+  logic behind_holds;
+  queued_entry_t ram_entry[QueueDepth];
+
+  for (genvar position = 0; position < QueueDepth; position++) begin : g_ram
+    assign ram_entry[position] =
+        u_queue.u_ram.g_flops.mem[AddrW'(u_queue.read_addr + AddrW'(position))];
+  end
+
+  always_comb begin
+    queued_entry_t read_entry;
+    read_entry = u_queue.ram_rdata;
+    behind_valid[0] = u_queue.read_pending;
+    behind_close[0] = read_entry.kind == LANE_CLOSE;
+    behind_xing[0] = read_entry.body[XingW+InfoW-1:InfoW];
+    for (int position = 0; position < QueueDepth; position++) begin
+      behind_valid[position+1] = position < int'(u_queue.ram_count);
+      behind_close[position+1] = ram_entry[position].kind == LANE_CLOSE;
+      behind_xing[position+1]  = ram_entry[position].body[XingW+InfoW-1:InfoW];
+    end
+    behind_valid[QueueDepth+1] = u_queue.pending_valid;
+    behind_close[QueueDepth+1] = 1'b1;
+    behind_xing[QueueDepth+1]  = u_queue.pending_close.xing;
+    behind_valid[QueueDepth+2] = u_queue.in_valid;
+    behind_close[QueueDepth+2] = u_queue.in_entry.kind == LANE_CLOSE;
+    behind_xing[QueueDepth+2]  = u_queue.in_entry.xing;
+  end
+
+  always_comb begin
+    xing_t start;
+    start = tail_xing;
+    behind_holds = u_queue.occupancy == u_queue.ram_count + 8'(u_queue.read_pending) +
+        8'(window_count);
+    behind_holds &= u_queue.occupancy <= 8'(QueueDepth);
+    behind_holds &= u_queue.ram_count == 8'(AddrW'(u_queue.write_addr - u_queue.read_addr)) ||
+        u_queue.ram_count == 8'(QueueDepth) && u_queue.write_addr == u_queue.read_addr;
+    for (int position = 0; position < Behind; position++) begin
+      if (behind_valid[position] && behind_close[position]) begin
+        behind_holds &= behind_xing[position] - start < SpanMax;
+        start = behind_xing[position] + 1'b1;
+      end
+    end
+    behind_holds &= open_q == start;
+  end
+
+  // The groups together hold from reset on, by induction over cycles
+  localparam int Groups = 4;
+
+  logic [Groups-1:0] group_holds;
+  logic [Groups-1:0] held_q;
+  logic checked_q;
+
+  assign group_holds = {behind_holds, expected_holds, window_holds, sent_right};
+
+  always_ff @(posedge clk) begin
+    held_q <= group_holds;
+    checked_q <= started && !rst;
+  end
+
+  always_comb begin
+    if (checked_q) begin
+      assume (&held_q);
+    end
+    if (started && !rst) begin
+      a_group : assert (group_holds[GROUP]);
+    end
+  end
+
+  // Reached: a younger close sending ahead of an older entry, a run longer
+  // than the banks, and a close merged behind a full queue
+  always_comb begin
+    if (started && !rst) begin
+      c_look_ahead : cover (send && choice != '0 && chosen.kind == LANE_CLOSE);
+      c_long_run : cover (send && chosen.span >= xing_t'(NUM_LINKS));
+      c_merge : cover (u_queue.in_close && u_queue.pending_valid && u_queue.full);
+    end
+  end
+
+endmodule
