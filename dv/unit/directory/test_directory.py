@@ -348,7 +348,7 @@ class Bench:
                 entry = Entry(rng.getrandbits(CELL_W), rng.getrandbits(CELL_W), count,
                               rng.choice([0, 0, 0, rng.getrandbits(12)]),
                               rng.choice([0, 0, 0, rng.getrandbits(4)]),
-                              (crossing >> cfg.ring_bits) & 0xFF)
+                              ((crossing & 0xFFFF) >> cfg.ring_bits) & 0xFF)
                 self.entries[(bank, crossing)] = entry
                 self.driven_closes.append((bank, crossing))
                 valid |= 1 << bank

@@ -119,7 +119,7 @@ async def catch_up(bench, until, rng):
                     or sdiff(crossing, sealed) >= SEAL_SPAN):
                 continue
             entry = Entry(rng.getrandbits(CELL_W), rng.getrandbits(CELL_W), 0, rng.getrandbits(12),
-                          rng.getrandbits(4), (crossing >> cfg.ring_bits) & 0xFF)
+                          rng.getrandbits(4), ((crossing & 0xFFFF) >> cfg.ring_bits) & 0xFF)
             bench.entries[(bank, crossing)] = entry
             closes.append((bank, crossing, entry))
             bench.next_open[bank] = wrap(crossing + 1)

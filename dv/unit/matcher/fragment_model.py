@@ -37,7 +37,8 @@ DIR_ENTRY_BITS = 58
 
 
 def ring_tag(xing, ring_depth):
-    return (xing >> (ring_depth.bit_length() - 1)) & 0xFF
+    # The bank writes the tag from the marker's 16-bit crossing
+    return ((xing & 0xFFFF) >> (ring_depth.bit_length() - 1)) & 0xFF
 
 
 class Trigger:
