@@ -1,9 +1,11 @@
 // Queue of one ingress lane, a RAM FIFO whose first four entries sit in a
 // head window of flops. The pair steering may take the next word of any
 // window entry that has no older entry with a word for the same bank, so
-// every bank still sees the lane's words in stream order. A close leaves as
-// one marker per crossing of its run, and a full queue drops hits and parks
-// closes in a pending register.
+// every bank still sees the lane's words in stream order. The steering
+// decides a cycle ahead, so we hand it the candidates of next cycle's window
+// both for the case that the offered word leaves and for the case that it
+// stays. A close leaves as one marker per crossing of its run, and a full
+// queue drops hits and parks closes in a pending register.
 module akt_ingress_queue
   import akt_pkg::*;
 #(
@@ -24,11 +26,11 @@ module akt_ingress_queue
     input logic        lane_valid,
     input lane_entry_t lane_entry,
 
-    output logic      [WINDOW_DEPTH-1:0] candidate,
-    output logic      [WINDOW_DEPTH-1:0] bank_msb,
-    input  logic      [       SlotW-1:0] choice,
-    output net_word_t                    word,
-    input  logic                         send,
+    output logic      [      1:0][WINDOW_DEPTH-1:0] next_candidate,
+    output logic      [      1:0][WINDOW_DEPTH-1:0] next_msb,
+    input  logic      [SlotW-1:0]                   choice,
+    output net_word_t                               word,
+    input  logic                                    send,
 
     output logic overflow_drop
 );
@@ -64,17 +66,44 @@ module akt_ingress_queue
     return sum[DropW] ? '1 : sum[DropW-1:0];
   endfunction
 
-  // Deskew, ring guard and seal span of one crossing
-  function automatic logic may_send(input xing_t crossing, input xing_t h, input xing_t g,
-                                    input xing_t s);
+  // Send tests of the crossings c, c + 1 and c + 2 against the frontiers.
+  // A crossing before the collector or the sealed frontier never waits in a
+  // queue, so the later crossings pass with the distances one and two short.
+  function automatic logic [2:0] send_tests(input xing_t crossing, input xing_t h, input xing_t g,
+                                            input xing_t s);
     xing_t ahead;
     xing_t held;
     xing_t unsealed;
     ahead = crossing - h;
     held = crossing - g;
     unsealed = crossing - s;
-    return ($signed(ahead) <= 0) && (held < xing_t'(RING_DEPTH)) && (unsealed < xing_t'(SealSpan));
+    send_tests[0] = (ahead[XingW-1] || ahead == '0) && held < xing_t'(RING_DEPTH) &&
+        unsealed < xing_t'(SealSpan);
+    send_tests[1] = ahead[XingW-1] && held < xing_t'(RING_DEPTH - 1) &&
+        unsealed < xing_t'(SealSpan - 1);
+    send_tests[2] = ahead[XingW-1] && !(&ahead) && held < xing_t'(RING_DEPTH - 2) &&
+        unsealed < xing_t'(SealSpan - 2);
   endfunction
+
+  // Frontiers, registered in every lane beside its compares. Synthesis must
+  // keep the sixteen equal copies apart, or it joins them into one register
+  // whose fan-out spans every lane. The copies are a cycle old, which only
+  // holds a word back, because the frontiers only move forward.
+  (* keep *)xing_t horizon_q;
+  (* keep *)xing_t collect_q;
+  (* keep *)xing_t sealed_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      horizon_q <= enable_xing;
+      collect_q <= enable_xing;
+      sealed_q  <= enable_xing;
+    end else begin
+      horizon_q <= horizon;
+      collect_q <= collect;
+      sealed_q  <= sealed;
+    end
+  end
 
   // Input register
   logic in_valid;
@@ -241,7 +270,9 @@ module akt_ingress_queue
 
   // Head window. An entry carries the crossing and bank of its next word, the
   // crossings its run still spans past that one, and whether that crossing
-  // passed the send tests. A hit has a span of zero.
+  // passed the send tests. A hit has a span of zero. Beside the window we
+  // keep whether the crossing after the next one passed too, so a run can
+  // step one marker a cycle.
   typedef struct packed {
     lane_kind_e kind;
     xing_t first;
@@ -257,9 +288,17 @@ module akt_ingress_queue
     return (span >= xing_t'(NUM_LINKS - 1)) ? BankW'(NUM_LINKS - 1) : span[BankW-1:0];
   endfunction
 
+  // Reach after one step, the reach of span - 1 for a span of one or more
+  function automatic logic [BankW-1:0] step_reach_of(input xing_t span);
+    return (|span[XingW-1:BankW]) ? BankW'(NUM_LINKS - 1) : span[BankW-1:0] - 1'b1;
+  endfunction
+
   head_entry_t [WINDOW_DEPTH-1:0] window;
   head_entry_t [WINDOW_DEPTH-1:0] window_next;
   head_entry_t [WINDOW_DEPTH-1:0] staying;
+  logic [WINDOW_DEPTH-1:0] step_cleared;
+  logic [WINDOW_DEPTH-1:0] step_cleared_next;
+  logic [WINDOW_DEPTH-1:0] step_staying;
   logic [WINDOW_DEPTH-1:0] slot_valid;
   logic [WindowCountW-1:0] kept;
   logic load;
@@ -274,33 +313,66 @@ module akt_ingress_queue
 
   // Entry entering the window. The queue keeps only the low bits of a hit's
   // crossing, so the window counts crossings itself: every entry starts at
-  // the crossing after the last close loaded before it.
+  // the crossing after the last close loaded before it. The span and reach
+  // of each source are formed before the choice between the sources, which
+  // keeps the wide read and write selects out of the subtraction.
   xing_t tail_xing;
   logic [BankW-1:0] tail_bank;
-  logic tail_cleared;
+  // The tail needs no test two crossings on
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [2:0] tail_tests;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic tail_ready;
   queued_entry_t load_entry;
   // The spare and crossing bits of a queued hit are read by the checker only
   /* verilator lint_off UNUSEDSIGNAL */
   queued_hit_t load_hit;
   /* verilator lint_on UNUSEDSIGNAL */
   queued_close_t load_close;
+  xing_t read_end;
+  xing_t [2:0] source_span;
+  logic [2:0][BankW-1:0] source_reach;
   xing_t load_span;
+  logic [BankW-1:0] load_reach;
   head_entry_t loaded;
+  logic tail_moves;
 
   assign load_entry = read_pending ? ram_rdata : write_entry;
   assign load_hit = load_entry.body;
   assign load_close = load_entry.body;
-  assign load_span = load_close.xing - tail_xing;
-  assign tail_cleared = may_send(tail_xing, horizon, collect, sealed);
+  assign read_end = ram_rdata.body[BodyW-1-:XingW];
+  assign source_span[0] = read_end - tail_xing;
+  assign source_span[1] = pending_close.xing - tail_xing;
+  assign source_span[2] = in_entry.xing - tail_xing;
+
+  for (genvar source = 0; source < 3; source++) begin : g_source
+    assign source_reach[source] = reach_of(source_span[source]);
+  end
+
+  always_comb begin
+    if (read_pending) begin
+      load_span  = source_span[0];
+      load_reach = source_reach[0];
+    end else if (pending_write) begin
+      load_span  = source_span[1];
+      load_reach = source_reach[1];
+    end else begin
+      load_span  = source_span[2];
+      load_reach = source_reach[2];
+    end
+  end
+
+  assign tail_tests = send_tests(tail_xing, horizon_q, collect_q, sealed_q);
+  assign tail_moves = load && load_entry.kind == LANE_CLOSE;
 
   always_comb begin
     loaded.kind = load_entry.kind;
     loaded.first = tail_xing;
     loaded.bank = tail_bank;
-    loaded.cleared = tail_cleared;
+    loaded.cleared = tail_tests[0];
     if (load_entry.kind == LANE_CLOSE) begin
       loaded.span  = load_span;
-      loaded.reach = reach_of(load_span);
+      loaded.reach = load_reach;
       loaded.data  = HitW'(load_close.info);
     end else begin
       loaded.span  = '0;
@@ -313,39 +385,35 @@ module akt_ingress_queue
     if (rst) begin
       tail_xing <= enable_xing;
       tail_bank <= enable_xing[BankW-1:0] + BankW'(LANE);
-    end else if (load && load_entry.kind == LANE_CLOSE) begin
+    end else if (tail_moves) begin
       tail_xing <= load_close.xing + 1'b1;
       tail_bank <= load_close.xing[BankW-1:0] + BankW'(LANE + 1);
     end
   end
 
+  // Send test of the tail crossing as of the last cycle, for the steering's
+  // view of an entry that loads now. It is void for a cycle after the tail
+  // moves.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      tail_ready <= 1'b0;
+    end else begin
+      tail_ready <= tail_tests[0] && !tail_moves;
+    end
+  end
+
   // Entries staying in the window. A run that sent a marker steps to its next
   // crossing, and only its first marker carries the dropped count. The send
-  // tests are registered for the crossing each entry shows in the next cycle,
-  // so no compare sits in the send path. The frontiers only move forward, so
-  // testing against last cycle's values can only hold a word back.
+  // tests are registered for the crossing each entry shows in the next cycle
+  // and the one after it, so no compare sits in the send path. A test once
+  // passed stays passed, because the frontiers only move forward.
   for (genvar slot = 0; slot < WINDOW_DEPTH; slot++) begin : g_slot
-    xing_t ahead;
-    xing_t held;
-    xing_t unsealed;
-    xing_t rest;
-    logic stay_cleared;
-    logic step_cleared;
+    logic [2:0] tests;
     close_info_t step_info;
     head_entry_t stepped;
-    logic blocked;
 
     assign slot_valid[slot] = WindowCountW'(slot) < window_count;
-
-    assign ahead = window[slot].first - horizon;
-    assign held = window[slot].first - collect;
-    assign unsealed = window[slot].first - sealed;
-    assign stay_cleared = (ahead[XingW-1] || ahead == '0) && held < xing_t'(RING_DEPTH) &&
-        unsealed < xing_t'(SealSpan);
-    assign step_cleared = ahead[XingW-1] && held < xing_t'(RING_DEPTH - 1) &&
-        unsealed < xing_t'(SealSpan - 1);
-
-    assign rest = window[slot].span - 1'b1;
+    assign tests = send_tests(window[slot].first, horizon_q, collect_q, sealed_q);
 
     always_comb begin
       step_info = window[slot].data[InfoW-1:0];
@@ -355,53 +423,46 @@ module akt_ingress_queue
       end
       stepped = window[slot];
       stepped.first = window[slot].first + 1'b1;
-      stepped.span = rest;
+      stepped.span = window[slot].span - 1'b1;
       stepped.bank = window[slot].bank + 1'b1;
-      stepped.reach = reach_of(rest);
-      stepped.cleared = step_cleared;
+      stepped.reach = step_reach_of(window[slot].span);
+      stepped.cleared = step_cleared[slot] || tests[1];
       stepped.data = HitW'(step_info);
     end
 
     always_comb begin
       staying[slot] = window[slot];
-      staying[slot].cleared = stay_cleared;
+      staying[slot].cleared = window[slot].cleared || tests[0];
+      step_staying[slot] = step_cleared[slot] || tests[1];
       if (advance && choice == SlotW'(slot)) begin
         staying[slot] = stepped;
+        step_staying[slot] = tests[2];
       end
     end
-
-    // Held back by an older entry with a word for the same bank
-    always_comb begin
-      blocked = 1'b0;
-      for (int older = 0; older < slot; older++) begin
-        if (BankW'(window[slot].bank - window[older].bank) <= window[older].reach) begin
-          blocked = 1'b1;
-        end
-      end
-    end
-
-    assign candidate[slot] = slot_valid[slot] && window[slot].cleared && !blocked;
-    assign bank_msb[slot]  = window[slot].bank[BankW-1];
   end
 
   // The sent entry leaves once its last word is out, and the younger ones
   // close the gap
   always_comb begin
     window_next = staying;
+    step_cleared_next = step_staying;
     if (pop) begin
       for (int slot = 0; slot < WINDOW_DEPTH - 1; slot++) begin
         if (SlotW'(slot) >= choice) begin
           window_next[slot] = staying[slot+1];
+          step_cleared_next[slot] = step_staying[slot+1];
         end
       end
     end
     if (load) begin
       window_next[kept[SlotW-1:0]] = loaded;
+      step_cleared_next[kept[SlotW-1:0]] = tail_tests[1];
     end
   end
 
   always_ff @(posedge clk) begin
     window <= window_next;
+    step_cleared <= step_cleared_next;
   end
 
   always_ff @(posedge clk) begin
@@ -409,6 +470,79 @@ module akt_ingress_queue
       window_count <= '0;
     end else begin
       window_count <= kept + WindowCountW'(load);
+    end
+  end
+
+  // Steering view of next cycle's window, from registered state only. View 0
+  // holds if the offered word stays and view 1 if it leaves. The send tests
+  // are taken as registered in this cycle, a cycle older than those the
+  // window will hold, which can only hold a word back.
+  typedef struct packed {
+    logic valid;
+    logic cleared;
+    logic [BankW-1:0] bank;
+    logic [BankW-1:0] reach;
+  } view_entry_t;
+
+  view_entry_t [1:0][WINDOW_DEPTH-1:0] view;
+  view_entry_t [WINDOW_DEPTH-1:0] present;
+  view_entry_t arriving;
+  logic [SlotW-1:0] sent_count;
+
+  assign arriving   = '{valid: load, cleared: tail_ready, bank: tail_bank, reach: '0};
+  assign sent_count = SlotW'(window_count - WindowCountW'(finish));
+
+  always_comb begin
+    for (int slot = 0; slot < WINDOW_DEPTH; slot++) begin
+      present[slot] = '{
+          valid: slot_valid[slot],
+          cleared: window[slot].cleared,
+          bank: window[slot].bank,
+          reach: window[slot].reach
+      };
+    end
+
+    view[0] = present;
+    if (load) begin
+      view[0][window_count[SlotW-1:0]] = arriving;
+    end
+
+    view[1] = present;
+    if (finish) begin
+      for (int slot = 0; slot < WINDOW_DEPTH - 1; slot++) begin
+        if (SlotW'(slot) >= choice) begin
+          view[1][slot] = present[slot+1];
+        end
+      end
+      view[1][WINDOW_DEPTH-1].valid = 1'b0;
+    end else begin
+      view[1][choice].cleared = step_cleared[choice];
+      view[1][choice].bank = window[choice].bank + 1'b1;
+      view[1][choice].reach = step_reach_of(window[choice].span);
+    end
+    if (load) begin
+      view[1][sent_count] = arriving;
+    end
+  end
+
+  // Held back by an older entry with a word for the same bank
+  for (genvar outcome = 0; outcome < 2; outcome++) begin : g_view
+    for (genvar slot = 0; slot < WINDOW_DEPTH; slot++) begin : g_entry
+      logic blocked;
+
+      always_comb begin
+        blocked = 1'b0;
+        for (int older = 0; older < slot; older++) begin
+          if (BankW'(view[outcome][slot].bank - view[outcome][older].bank) <=
+              view[outcome][older].reach) begin
+            blocked = 1'b1;
+          end
+        end
+      end
+
+      assign next_candidate[outcome][slot] = view[outcome][slot].valid &&
+          view[outcome][slot].cleared && !blocked;
+      assign next_msb[outcome][slot] = view[outcome][slot].bank[BankW-1];
     end
   end
 

@@ -1,6 +1,6 @@
 // Ingress queues of every lane and the first-stage steering of each pair.
 // Lane l feeds network port l, and lanes l and l + N/2 share first-stage
-// element l. The frontiers are registered here once for all lanes.
+// element l. Each lane registers the frontiers beside its own compares.
 module akt_ingress_queues
   import akt_pkg::*;
 #(
@@ -21,26 +21,9 @@ module akt_ingress_queues
   localparam int WindowDepth = 4;
   localparam int SlotW = $clog2(WindowDepth);
 
-  // Frontiers, reset to where the data path starts
-  xing_t horizon;
-  xing_t collect;
-  xing_t sealed;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      horizon <= cfg.enable_xing;
-      collect <= cfg.enable_xing;
-      sealed  <= cfg.enable_xing;
-    end else begin
-      horizon <= xing.horizon;
-      collect <= xing.collect;
-      sealed  <= xing.sealed;
-    end
-  end
-
   // Lanes
-  logic [NUM_LINKS-1:0][WindowDepth-1:0] candidate;
-  logic [NUM_LINKS-1:0][WindowDepth-1:0] bank_msb;
+  logic [NUM_LINKS-1:0][1:0][WindowDepth-1:0] next_candidate;
+  logic [NUM_LINKS-1:0][1:0][WindowDepth-1:0] next_msb;
   logic [NUM_LINKS-1:0][SlotW-1:0] choice;
   logic [NUM_LINKS-1:0] offer;
   logic [NUM_LINKS-1:0] send;
@@ -57,13 +40,13 @@ module akt_ingress_queues
         .clk(clk),
         .rst(rst),
         .enable_xing(cfg.enable_xing),
-        .horizon(horizon),
-        .collect(collect),
-        .sealed(sealed),
+        .horizon(xing.horizon),
+        .collect(xing.collect),
+        .sealed(xing.sealed),
         .lane_valid(lanes.valid[lane]),
         .lane_entry(lanes.entry[lane]),
-        .candidate(candidate[lane]),
-        .bank_msb(bank_msb[lane]),
+        .next_candidate(next_candidate[lane]),
+        .next_msb(next_msb[lane]),
         .choice(choice[lane]),
         .word(word[lane]),
         .send(send[lane]),
@@ -78,8 +61,8 @@ module akt_ingress_queues
     ) u_steer (
         .clk(clk),
         .rst(rst),
-        .candidate({candidate[pair+NumPairs], candidate[pair]}),
-        .bank_msb({bank_msb[pair+NumPairs], bank_msb[pair]}),
+        .next_candidate({next_candidate[pair+NumPairs], next_candidate[pair]}),
+        .next_msb({next_msb[pair+NumPairs], next_msb[pair]}),
         .ready({net.ready[pair+NumPairs], net.ready[pair]}),
         .offer({offer[pair+NumPairs], offer[pair]}),
         .choice({choice[pair+NumPairs], choice[pair]})

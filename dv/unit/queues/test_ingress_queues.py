@@ -644,7 +644,9 @@ async def skew_without_loss(dut):
 @cocotb.test()
 async def latency(dut):
     """An entry into an empty lane is offered two cycles after it is presented,
-    and a word held by the horizon two cycles after the horizon passes it."""
+    and a word held by the horizon three cycles after the horizon passes it:
+    the lane registers the horizon, then its send test, and the steering
+    decides a cycle ahead."""
     bench = await setup(dut)
     first = bench.enable_xing
     bench.ready = (1 << bench.num_links) - 1
@@ -673,8 +675,10 @@ async def latency(dut):
     await bench.step()
     assert int(dut.net_valid.value) == 0, "word offered one cycle after the horizon moved"
     await bench.step()
+    assert int(dut.net_valid.value) == 0, "word offered two cycles after the horizon moved"
+    await bench.step()
     assert int(dut.net_valid.value) == (1 << bench.num_links) - 1, (
-        "word not offered two cycles after the horizon moved")
+        "word not offered three cycles after the horizon moved")
     bench.now = wrap(first + 2)
     await bench.drain()
 
@@ -836,3 +840,105 @@ async def ring_guard_hold_accounting(dut):
     assert ledger.lost_runs > 0, "no close merged into a pending close"
     assert ledger.exact_truncated > 0, "no unmerged list lost hits to a full queue"
     assert sum(m.pending_count for m in bench.models) > 0
+
+
+def follow_markers(bench, first):
+    """Sealed and collect at the oldest crossing still without all its markers."""
+    frontier = min((model.marker_xing for model in bench.models),
+                   key=lambda xing: distance(xing, first))
+    bench.sealed = frontier
+    bench.collect = frontier
+
+
+@cocotb.test()
+async def held_offers_keep_rate(dut):
+    """The steering decides a cycle ahead, so an offer that its port refuses
+    must stand again in the next cycle. On a deskewed backlog with runs of
+    closes, every port sends a word in every cycle its network port is ready,
+    while the ready pattern flickers. Both ports of a pair flicker alike, so
+    the pair's lanes stay at one crossing and never meet in a bank MSB."""
+    bench = await setup(dut)
+    first = bench.enable_xing
+    crossings = 12
+    bench.ready = 0
+    # The same stream on every lane: hits of each crossing, then its close,
+    # with a run of three crossings in the middle
+    xing = first
+    while distance(xing, wrap(first + crossings)) < 0:
+        for _ in range(bench.rng.randint(3, 7)):
+            for lane, source in enumerate(bench.sources):
+                bench.lane_entries[lane] = LaneEntry(KIND_HIT, source.open,
+                                                     bench.rng.getrandbits(32))
+            await bench.step()
+        end = wrap(xing + 2) if distance(xing, wrap(first + 5)) == 0 else xing
+        for lane, source in enumerate(bench.sources):
+            bench.lane_entries[lane] = source.close(end, 0.3)
+        await bench.step()
+        xing = wrap(end + 1)
+    bench.lane_entries = [None] * bench.num_links
+    bench.horizon = wrap(xing - 1)
+    for _ in range(6):
+        await bench.step()
+
+    patterns = [lambda cycle: bench.rng.random() < 0.5,
+                lambda cycle: cycle % 2 == 0,
+                lambda cycle: cycle % 3 != 1,
+                lambda cycle: bench.rng.random() < 0.2]
+    half = bench.num_links // 2
+    pair_pattern = [bench.rng.randrange(len(patterns)) for _ in range(half)]
+    lane_pattern = pair_pattern + pair_pattern
+    ready_cycles = [0] * bench.num_links
+    sends = [0] * bench.num_links
+    measured = 0
+    while all(len(model.entries) > WINDOW_DEPTH + 2 for model in bench.models):
+        ready = 0
+        for pair in range(half):
+            if patterns[pair_pattern[pair]](bench.cycle):
+                ready |= 1 << pair | 1 << (pair + half)
+        bench.ready = ready
+        follow_markers(bench, first)
+        before = list(bench.sent)
+        await bench.step()
+        measured += 1
+        for lane in range(bench.num_links):
+            if ready >> lane & 1:
+                ready_cycles[lane] += 1
+            sends[lane] += bench.sent[lane] - before[lane]
+    dut._log.info(f"{measured} cycles measured, ready cycles {ready_cycles}, sends {sends}")
+    assert measured > 40, f"backlog lasted only {measured} cycles"
+    for lane in range(bench.num_links):
+        assert sends[lane] == ready_cycles[lane], (
+            f"lane {lane}: {sends[lane]} words in {ready_cycles[lane]} ready cycles "
+            f"(pattern {lane_pattern[lane]})")
+    bench.now = wrap(xing)
+    await bench.drain()
+
+
+@cocotb.test()
+async def close_then_hit_rate(dut):
+    """A hit that loads in the cycle after a close moved the lane's crossing
+    waits for its send test a cycle longer. A deskewed stream of one hit and
+    one close a cycle, with the horizon at the open crossing, must still
+    leave at the rate it arrives, so the queues stay short."""
+    bench = await setup(dut)
+    first = bench.enable_xing
+    bench.ready = (1 << bench.num_links) - 1
+    longest = 0
+    for cycle in range(800):
+        for lane, source in enumerate(bench.sources):
+            if cycle % 2 == 0:
+                bench.lane_entries[lane] = LaneEntry(KIND_HIT, source.open,
+                                                     bench.rng.getrandbits(32))
+            else:
+                bench.lane_entries[lane] = source.close(source.open, 0.2)
+        bench.horizon = bench.sources[0].open if cycle % 2 == 0 else wrap(
+            bench.sources[0].open - 1)
+        follow_markers(bench, first)
+        await bench.step()
+        if cycle > 100:
+            longest = max(longest, max(model.held for model in bench.models))
+    dut._log.info(f"longest queue after the start: {longest} entries")
+    assert longest <= 16, f"queues grew to {longest} entries at one entry a cycle"
+    bench.lane_entries = [None] * bench.num_links
+    bench.now = bench.sources[0].open
+    await bench.drain()
