@@ -87,6 +87,46 @@ crossing together and each bank sees exactly one link's list per crossing.
 Deskewed traffic is a cyclic shift, which an omega network passes without
 internal conflict.
 
+Ingress queues
+--------------
+
+Each link has a 128-word queue, a RAM FIFO whose four oldest entries sit in
+a head window of flops. A hit entry is one word, and a close entry is a run
+that leaves as one marker per crossing. The window entry carries the crossing
+and bank of its next word, and a word is eligible when no older entry of the
+window has a word for the same bank and its crossing passes three send
+tests: deskew (not after the horizon h), ring guard (less than RING_DEPTH
+past the collector g) and seal span (less than 32 past the sealed frontier
+S).
+
+Lanes l and l + N/2 feed the same first-stage element, and a steering block
+per pair picks the two words so that their bank MSBs differ. The oldest
+eligible word of each lane goes when the MSBs already differ. Otherwise the
+lane whose turn it is keeps its oldest word and the other offers its oldest
+word of the other MSB, and the turn passes once the kept word has been sent.
+
+The steering decides a cycle ahead and registers the offer and the slot it
+takes from each window. A lane cannot know in time whether its current
+offer will be taken, so it shows the steering the candidates of next cycle's
+window twice, once with the offered word gone (or its run stepped one
+crossing) and once with it still there. The steering makes the decision for
+all four outcomes of the pair, and the two sends of the cycle pick one. So
+no path runs from one lane's window through the pair decision into the
+other lane's window, and the word on the network comes straight from the
+window by a registered slot. A lane still sends a word in every cycle its
+port is ready on deskewed traffic, because a refused offer stands again.
+
+Every lane registers its own copy of h, g and S next to its compares, and
+the window registers the send tests for the crossing each entry shows in the
+next cycle and for the one after it, so a run steps one marker a cycle. The
+steering's view uses the tests registered in the current cycle. Each copy is
+one or two cycles older than the frontier, which is safe because the
+frontiers only move forward: an older h, g or S can only fail a test that the
+current value would pass, so a word waits longer and never leaves early. A
+word held by the horizon is offered three cycles after h passes it, and an
+entry into an empty lane two cycles after it is presented (queue unit test
+``latency``, ``make test TEST_DIRS=dv/unit/queues/``).
+
 Network
 -------
 

@@ -330,7 +330,9 @@ module akt_ingress_queue
   /* verilator lint_on UNUSEDSIGNAL */
   queued_close_t load_close;
   xing_t read_end;
-  xing_t [2:0] source_span;
+  // Kept, so that synthesis does not share one subtractor among the sources
+  // and put the wide source select back in front of its carry chain
+  (* keep *) xing_t [2:0] source_span;
   logic [2:0][BankW-1:0] source_reach;
   xing_t load_span;
   logic [BankW-1:0] load_reach;
@@ -474,9 +476,14 @@ module akt_ingress_queue
   end
 
   // Steering view of next cycle's window, from registered state only. View 0
-  // holds if the offered word stays and view 1 if it leaves. The send tests
-  // are taken as registered in this cycle, a cycle older than those the
-  // window will hold, which can only hold a word back.
+  // holds if the offered word stays, and view 1 + s if the word of slot s
+  // leaves. The registered choice only picks among the finished views, which
+  // keeps its fan-out out of the view logic. The send tests are taken as
+  // registered in this cycle, a cycle older than those the window will hold,
+  // which can only hold a word back.
+  localparam int Views = WINDOW_DEPTH + 1;
+  localparam int ViewW = $clog2(Views);
+
   typedef struct packed {
     logic valid;
     logic cleared;
@@ -484,13 +491,41 @@ module akt_ingress_queue
     logic [BankW-1:0] reach;
   } view_entry_t;
 
-  view_entry_t [1:0][WINDOW_DEPTH-1:0] view;
+  view_entry_t [Views-1:0][WINDOW_DEPTH-1:0] view;
   view_entry_t [WINDOW_DEPTH-1:0] present;
   view_entry_t arriving;
-  logic [SlotW-1:0] sent_count;
+  logic [Views-1:0][WINDOW_DEPTH-1:0] view_candidate;
+  logic [Views-1:0][WINDOW_DEPTH-1:0] view_msb;
+  logic [ViewW-1:0] sent_view;
 
-  assign arriving   = '{valid: load, cleared: tail_ready, bank: tail_bank, reach: '0};
-  assign sent_count = SlotW'(window_count - WindowCountW'(finish));
+  // Load controls of the view, from copies of the read and input flags that
+  // serve the view alone. The originals steer the wide load and write
+  // selects, and their fan-out would otherwise delay the whole view.
+  (* keep *) logic view_read_pending;
+  (* keep *) logic view_in_valid;
+  (* keep *) lane_kind_e view_in_kind;
+  logic view_write_valid;
+  logic view_load;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      view_read_pending <= 1'b0;
+      view_in_valid <= 1'b0;
+    end else begin
+      view_read_pending <= ram_re;
+      view_in_valid <= lane_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    view_in_kind <= lane_entry.kind;
+  end
+
+  assign view_write_valid = !full && (pending_valid ||
+      (view_in_valid && (view_in_kind == LANE_CLOSE || !open_truncated)));
+  assign view_load = view_read_pending || (view_write_valid && ram_count == '0 &&
+      window_count < WindowCountW'(WINDOW_DEPTH));
+  assign arriving = '{valid: view_load, cleared: tail_ready, bank: tail_bank, reach: '0};
 
   always_comb begin
     for (int slot = 0; slot < WINDOW_DEPTH; slot++) begin
@@ -503,30 +538,33 @@ module akt_ingress_queue
     end
 
     view[0] = present;
-    if (load) begin
+    if (view_load) begin
       view[0][window_count[SlotW-1:0]] = arriving;
     end
 
-    view[1] = present;
-    if (finish) begin
-      for (int slot = 0; slot < WINDOW_DEPTH - 1; slot++) begin
-        if (SlotW'(slot) >= choice) begin
-          view[1][slot] = present[slot+1];
+    for (int sent = 0; sent < WINDOW_DEPTH; sent++) begin
+      view[sent+1] = present;
+      if (window[sent].reach == '0) begin
+        for (int slot = sent; slot < WINDOW_DEPTH - 1; slot++) begin
+          view[sent+1][slot] = present[slot+1];
+        end
+        view[sent+1][WINDOW_DEPTH-1].valid = 1'b0;
+        if (view_load) begin
+          view[sent+1][SlotW'(window_count-1'b1)] = arriving;
+        end
+      end else begin
+        view[sent+1][sent].cleared = step_cleared[sent];
+        view[sent+1][sent].bank = window[sent].bank + 1'b1;
+        view[sent+1][sent].reach = step_reach_of(window[sent].span);
+        if (view_load) begin
+          view[sent+1][window_count[SlotW-1:0]] = arriving;
         end
       end
-      view[1][WINDOW_DEPTH-1].valid = 1'b0;
-    end else begin
-      view[1][choice].cleared = step_cleared[choice];
-      view[1][choice].bank = window[choice].bank + 1'b1;
-      view[1][choice].reach = step_reach_of(window[choice].span);
-    end
-    if (load) begin
-      view[1][sent_count] = arriving;
     end
   end
 
   // Held back by an older entry with a word for the same bank
-  for (genvar outcome = 0; outcome < 2; outcome++) begin : g_view
+  for (genvar outcome = 0; outcome < Views; outcome++) begin : g_view
     for (genvar slot = 0; slot < WINDOW_DEPTH; slot++) begin : g_entry
       logic blocked;
 
@@ -540,11 +578,17 @@ module akt_ingress_queue
         end
       end
 
-      assign next_candidate[outcome][slot] = view[outcome][slot].valid &&
+      assign view_candidate[outcome][slot] = view[outcome][slot].valid &&
           view[outcome][slot].cleared && !blocked;
-      assign next_msb[outcome][slot] = view[outcome][slot].bank[BankW-1];
+      assign view_msb[outcome][slot] = view[outcome][slot].bank[BankW-1];
     end
   end
+
+  assign next_candidate[0] = view_candidate[0];
+  assign next_msb[0] = view_msb[0];
+  assign sent_view = ViewW'(choice) + 1'b1;
+  assign next_candidate[1] = view_candidate[sent_view];
+  assign next_msb[1] = view_msb[sent_view];
 
   // Network word
   logic chosen_close;
