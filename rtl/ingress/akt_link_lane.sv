@@ -220,37 +220,63 @@ module akt_link_lane
   assign word_hit    = check_valid && !check_error && !check_header;
 
   // Successor rule: the first crossing after the open one with the header's
-  // low bcid bits, stepping into the next orbit at the orbit length
-  step_t next_raw;
-  logic  next_found;
+  // low bcid bits, stepping into the next orbit at the orbit length. The
+  // three cases (later in the open page, in the next page, in the next
+  // orbit) are summed and tested side by side and chosen at the end, which
+  // keeps the page and orbit compares out of the 32-bit sums. The sums are
+  // kept, or synthesis shares one adder among them behind the choice.
+  localparam int Cases = 3;
+
+  page_t open_page;
+  logic later_in_page;
+  step_t [1:0] near_raw;
+  logic [1:0] near_fits;
+  step_t [Cases-1:0] case_step;
+  (* keep *) xing_t [Cases-1:0] case_xing;
+  (* keep *) xing_t [Cases-1:0] case_last;
+  logic [Cases-1:0] case_in_lag;
+  logic [1:0] pick;
+  logic next_found;
   bcid_t next_bcid;
   step_t next_step;
-  step_t next_span;
   xing_t next_xing;
   xing_t next_last;
-  logic  in_order;
+  logic in_order;
 
-  always_comb begin
-    if (check_low > open_bcid[HeaderBcidW-1:0]) begin
-      next_raw = {1'b0, open_bcid[BcidW-1:HeaderBcidW], check_low};
-    end else begin
-      next_raw = {{1'b0, open_bcid[BcidW-1:HeaderBcidW]} + 1'b1, check_low};
-    end
-    next_found = 1'b1;
-    if (next_raw < step_t'(orbit_len)) begin
-      next_bcid = next_raw[BcidW-1:0];
-      next_step = next_raw - step_t'(open_bcid);
-    end else begin
-      next_bcid  = bcid_t'(check_low);
-      next_step  = step_t'(orbit_len) - step_t'(open_bcid) + step_t'(check_low);
-      next_found = bcid_t'(check_low) < orbit_len;
-    end
+  assign open_page = open_bcid[BcidW-1:HeaderBcidW];
+  assign later_in_page = check_low > open_bcid[HeaderBcidW-1:0];
+  assign near_raw[0] = {1'b0, open_page, check_low};
+  assign near_raw[1] = {{1'b0, open_page} + 1'b1, check_low};
+
+  for (genvar near = 0; near < 2; near++) begin : g_near
+    assign near_fits[near] = near_raw[near] < step_t'(orbit_len);
+    assign case_step[near] = near_raw[near] - step_t'(open_bcid);
   end
 
-  assign next_xing = open_xing + xing_t'(next_step);
-  assign next_span = next_step - 1'b1;
-  assign next_last = open_xing + xing_t'(next_span);
-  assign in_order  = next_found && LagW'(next_step) <= lag;
+  assign case_step[2] = step_t'(orbit_len) - step_t'(open_bcid) + step_t'(check_low);
+
+  for (genvar index = 0; index < Cases; index++) begin : g_case
+    step_t span;
+
+    assign span = case_step[index] - 1'b1;
+    assign case_xing[index] = open_xing + xing_t'(case_step[index]);
+    assign case_last[index] = open_xing + xing_t'(span);
+    assign case_in_lag[index] = LagW'(case_step[index]) <= lag;
+  end
+
+  always_comb begin
+    if (later_in_page) begin
+      pick = near_fits[0] ? 2'd0 : 2'd2;
+    end else begin
+      pick = near_fits[1] ? 2'd1 : 2'd2;
+    end
+    next_found = pick != 2'd2 || bcid_t'(check_low) < orbit_len;
+    next_bcid  = pick == 2'd2 ? bcid_t'(check_low) : near_raw[pick[0]][BcidW-1:0];
+    next_step  = case_step[pick];
+    next_xing  = case_xing[pick];
+    next_last  = case_last[pick];
+    in_order   = next_found && case_in_lag[pick];
+  end
 
   // Horizon tests
   logic behind;
