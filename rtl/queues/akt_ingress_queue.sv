@@ -482,7 +482,6 @@ module akt_ingress_queue
   // registered in this cycle, a cycle older than those the window will hold,
   // which can only hold a word back.
   localparam int Views = WINDOW_DEPTH + 1;
-  localparam int ViewW = $clog2(Views);
 
   typedef struct packed {
     logic valid;
@@ -496,7 +495,8 @@ module akt_ingress_queue
   view_entry_t arriving;
   logic [Views-1:0][WINDOW_DEPTH-1:0] view_candidate;
   logic [Views-1:0][WINDOW_DEPTH-1:0] view_msb;
-  logic [ViewW-1:0] sent_view;
+  logic [WINDOW_DEPTH-1:0][WINDOW_DEPTH-1:0] sent_candidate;
+  logic [WINDOW_DEPTH-1:0][WINDOW_DEPTH-1:0] sent_msb;
 
   // Load controls of the view, from copies of the read and input flags that
   // serve the view alone. The originals steer the wide load and write
@@ -586,9 +586,10 @@ module akt_ingress_queue
 
   assign next_candidate[0] = view_candidate[0];
   assign next_msb[0] = view_msb[0];
-  assign sent_view = ViewW'(choice) + 1'b1;
-  assign next_candidate[1] = view_candidate[sent_view];
-  assign next_msb[1] = view_msb[sent_view];
+  assign sent_candidate = view_candidate[Views-1:1];
+  assign sent_msb = view_msb[Views-1:1];
+  assign next_candidate[1] = sent_candidate[choice];
+  assign next_msb[1] = sent_msb[choice];
 
   // Network word
   logic chosen_close;
