@@ -110,11 +110,11 @@ async def test_stall_past_16_bit_crossing_counts(dut):
 
 @cocotb.test()
 async def test_crossings_past_two_to_the_16(dut):
-    """No stall: NOW simply runs past crossing 65,536, with a strobe every three cycles and the links sending headers
+    """No stall: NOW simply runs past crossing 65,536, with a strobe every five cycles and the links sending headers
     alone until a little before it. Accepts on both sides of 65,536 must get every hit of their windows with no
     flag."""
     links = len(dut.link_valid)
-    period = 3
+    period = 5
     cycles = period * (ALIAS + 1400) + 4000
     scenario = Scenario(links, cycles, seed_of(19), orbit_len=4000, latency=40, period=period, mean_hits=0.0,
                         gap_probability=0.0)
