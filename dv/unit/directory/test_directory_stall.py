@@ -1,7 +1,7 @@
 """A stall of the collector past 2^16 crossings, and the recovery from it."""
 
 import cocotb
-from cocotb.triggers import FallingEdge, ReadOnly
+from cocotb.triggers import FallingEdge
 
 from test_directory import (CELL_W, ENTRY_W, SEAL_SPAN, Config, Entry, drain, random_traffic, sdiff, start,
                             wrap)
