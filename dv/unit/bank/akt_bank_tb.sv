@@ -158,7 +158,7 @@ module akt_bank_tb
         !u_banks.g_bank[b].u_frontend.data_we_q && !u_banks.g_bank[b].u_frontend.link_we_q;
     assign event_splice_held[b] = u_banks.g_bank[b].u_allocator.splice_valid_q &&
         u_banks.g_bank[b].u_allocator.free_count_q != '0 &&
-        !u_banks.g_bank[b].u_allocator.alloc.front_write &&
+        !u_banks.g_bank[b].u_frontend.link_we_q &&
         u_banks.g_bank[b].u_allocator.write_blocked;
   end
 
