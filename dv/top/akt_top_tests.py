@@ -171,7 +171,7 @@ async def test_hit_after_its_crossing_was_read_is_late(dut):
 async def test_link_relock_while_others_run(dut):
     """A link error on the slowest link, a resync of a fast link and an order error on a third; each relocks on its next header."""
     links = len(dut.link_valid)
-    scenario = Scenario(links, 5200, seed_of(6), orbit_len=300, latency=40)
+    scenario = Scenario(links, 5200, seed_of(6), orbit_len=300, latency=latency_for(knob("AKT_RING_DEPTH", 512)))
     enable_cycle = scenario.bc0_cycle + 20
     delays = [plan.delay for plan in scenario.plans]
     slow = delays.index(max(delays))
