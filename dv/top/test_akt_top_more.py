@@ -1,5 +1,9 @@
 """Top-level tests on the default build: enable timing, locking, closes, drops and busy."""
 
+from akt_top_corner_tests import (  # noqa: F401
+    test_accept_in_the_last_cycle_before_a_disable,
+    test_header_bits_past_a_short_orbit_are_order_errors,
+)
 from akt_top_drop_tests import (  # noqa: F401
     test_busy_from_buffer_level,
     test_policer_drops_counted_and_flagged,
