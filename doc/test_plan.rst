@@ -53,11 +53,11 @@ Verilator records their bins but its ``get_coverage()`` returns 0.
 
 ``make coverage`` runs the list in ``dv/coverage/runs.txt``. It takes the
 top-level runs with the most directed tests, and the unit testbenches that
-reach what the top level does not (command errors, register-port timing and
-network backpressure). The bank unit testbench does not build on Verilator,
-which cannot resolve its hierarchical references into an interface inside a
-generate loop. Bank backpressure is therefore tested on the simulator only,
-and its cover point is missed (see the README's known issues).
+reach what the top level does not (command errors, register-port timing,
+network backpressure and a bank holding off the network). The bank unit
+testbench reads the frontend's link write enable rather than the same signal
+on the allocator's interface port, because Verilator cannot resolve a
+reference into an interface inside a generate loop.
 
 It fails when any cover point of ``rtl/`` is never hit, when
 this plan names a point that the model does not have, and when a point of a
@@ -111,10 +111,10 @@ Features
    * - F5
      - Link words and commands taken from B + 1 after an enable and up to
        B - 1 before a disable
-     - ``test_enable_and_disable_take_effect_at_bvalid`` (top, hits only);
-       ``test_ctrl_takes_effect_at_bvalid``,
-       ``test_command_in_cycle_b_is_an_error`` (model). No RTL test sends a
-       command in cycle B - 1
+     - ``test_enable_and_disable_take_effect_at_bvalid`` (top, hits);
+       ``test_accept_in_the_last_cycle_before_a_disable`` (top, accepts
+       offered in every cycle across B); ``test_ctrl_takes_effect_at_bvalid``,
+       ``test_command_in_cycle_b_is_an_error`` (model)
      - ``akt_trigger_unit_cover.c_accept_in_last_enabled_cycle``
    * - F6
      - Locking extension: an unlocked link locks on the latest crossing with
@@ -246,7 +246,8 @@ Features
      - Storage in linked lists per link and crossing, list closes to the
        directory
      - Every top-level test; ``test_random_traffic``,
-       ``test_free_list_corners``, ``test_burst_backpressure`` (bank unit)
+       ``test_free_list_corners`` (bank unit, which reaches a bank holding
+       off the network), ``test_burst_backpressure`` (bank unit)
      - ``akt_banks_cover.c_hit_stored``,
        ``akt_banks_cover.c_close_empty_list``,
        ``akt_banks_cover.c_close_long_list``,
@@ -262,7 +263,8 @@ Features
      - Ring guard: a link's words wait until c - g < RING_DEPTH, so a long
        stall stops storage and then resumes in order
      - ``test_stalled_port_with_triggers_arriving``,
-       ``test_spy_stall_alone`` (top, ring64); ``frontiers_hold``,
+       ``test_spy_stall_alone``, ``test_stalled_trigger_keeps_its_crossings``
+       (top, ring64 and small4_ring); ``frontiers_hold``,
        ``ring_guard_hold_accounting`` (queues unit)
      - ``akt_ingress_queues_cover.c_close_past_ring``
    * - F26
@@ -390,12 +392,15 @@ Features
    * - F44
      - Hits still queued when the drain ends are discarded and counted
        nowhere
-     - No test checks the discarded words
+     - ``test_hits_queued_when_a_drain_ends_are_discarded`` (top, ring64 and
+       small4_ring: a disable while a stalled port holds the ring, counters
+       still while idle, no discarded hit in a later fragment)
      - None
    * - F45
      - Build parameters: NUM_LINKS 4, 8 and 16, RING_DEPTH 64 to 1024,
        MAX_TRIG 2 to 16, read in BUILD
-     - Top-level runs links16, links8, links4, ring64, ring1024 and trig2;
+     - Top-level runs links16, links8, links4, ring64, ring1024, trig2, and
+       small4_ring and small4_links (4 links, 64 crossings);
        ``test_register_map_rules`` (top)
      - ``akt_network_cover.c_every_output_moves``,
        ``akt_ingress_queues_cover.c_net_all_ports``
@@ -475,9 +480,9 @@ Error cases
    * - E12
      - At ORBIT_LEN below 256, header low bits at or above ORBIT_LEN are an
        order error for a locked link
-     - No test
-     - ``akt_link_ingress_cover.c_orbit_below_256`` (the short orbit runs;
-       the out-of-orbit header is not sent)
+     - ``test_header_bits_past_a_short_orbit_are_order_errors`` (top: low
+       bits 100, 200 and 255 at ORBIT_LEN 100, and 150 at the orbit wrap)
+     - ``akt_link_ingress_cover.c_orbit_below_256``
    * - E13
      - A link that falls silent is unlocked by h and relocks by the locking
        rule
