@@ -7,9 +7,9 @@ RING_DEPTH bunch crossings, and for each trigger accept on its command stream
 sends one fragment with the hits of the accept's crossing window. Physics
 accepts leave on one AXI4-Stream port and spy accepts on another.
 
-This document says what is seen at the ports and registers. It is the
-reference for the testbench and the reference model. Internal structure is in
-``doc/architecture.rst``, and it only matters here where it shows at the ports.
+The rules below are those seen at the ports and registers, and the testbench
+and the reference model follow them. Internal structure is described in
+``doc/architecture.rst`` and matters here only where it shows at the ports.
 
 Build parameters
 ----------------
@@ -113,7 +113,7 @@ initialized and are never read before they are written.
 
 In the first cycle after ``rst`` falls, the register port accepts an access
 and the block is idle (``STATUS.IDLE`` = 1). The links and the command stream
-are ignored until ``CTRL.ENABLE`` is set.
+wait for ``CTRL.ENABLE`` (see Enable and the disable drain).
 
 Crossing numbering
 ------------------
@@ -136,18 +136,16 @@ incremented otherwise. While loaded and enabled, the bcid increments at every
 strobe and wraps from ORBIT_LEN - 1 to 0 with the orbit number incremented. A
 BC0 that arrives while loaded and enabled but not at the wrap is counted in
 ``ORBIT_ERRORS`` and changes nothing. A write to ORBIT_LEN clears LOADED, so
-the counter waits for the next BC0. Reset clears LOADED.
+the counter waits for the next BC0.
 
 For example, with ORBIT_LEN 3000 the bcids run ..., 2998, 2999, 0, 1, ... and
 the orbit number increments at the step to 0.
 
 Enable crossing
-   Setting ``CTRL.ENABLE`` captures the enable crossing e = NOW + 1, where NOW
-   is its value in the cycle in which both the address and the data of the
-   write have been taken (see Enable and the disable drain). No crossing
-   before e is stored, and
-   every trigger whose window starts before e is expired. ``ENABLE_XING``
-   reads e.
+   Setting ``CTRL.ENABLE`` captures the enable crossing e, which is defined
+   in Enable and the disable drain. No crossing before e is stored, and a
+   trigger whose window starts before e is expired (see Commands).
+   ``ENABLE_XING`` reads e.
 
 Link words
 ----------
@@ -201,9 +199,9 @@ Ambiguity
    previous crossing is not before h, or lies within LATE_MARGIN crossings of
    NOW, the header is ambiguous and the link stays unlocked. The second test
    matters just after enable, when h sits at e and a late link's headers of
-   the previous orbit could otherwise lock one orbit ahead. For example, with ORBIT_LEN 2820 (r = 4) and h at bcid
-   2812, a header with low bits 1 at bcid 4 matches both bcid 1 and bcid 2817,
-   and is refused.
+   the previous orbit could otherwise lock one orbit ahead. For example, with
+   ORBIT_LEN 2820 (r = 4) and h at bcid 2812, a header with low bits 1 at
+   bcid 4 matches both bcid 1 and bcid 2817, and is refused.
 
 Successor extension
    A locked link's header is extended to the first crossing after the link's
@@ -266,7 +264,7 @@ Closes happen in these ways:
   flags.
 * h passes the crossing of a locked link. The list is closed with the late
   flag and the link unlocks. Hits that follow before the link's next header
-  are late: they are counted in ``LATE_HITS`` and stored nowhere.
+  are late. They are counted in ``LATE_HITS`` and stored nowhere.
 * h passes a crossing that an unlocked link has not closed. The list is
   closed with the error flag. It is empty, except for the crossing the link
   was in when it unlocked, which keeps the hits stored before.
@@ -350,19 +348,23 @@ Buffer quota
 Buffer retention and collection
 -------------------------------
 
-A crossing is collected, and its cells freed, once three things hold: NOW has
-reached c + R, where R = LATENCY + WINDOW + LATE_MARGIN is the retention; the
-crossing is sealed, meaning every link has closed it and its lists are in the
-buffer; and no trigger in flight has it in its window. Crossings are collected
-in order. ``COLLECT`` reads the oldest crossing not yet collected (g) and
-``SEALED`` the oldest crossing not yet sealed (S).
+A crossing c is collected, and its cells freed, once three things hold:
+
+* NOW has reached c + R, where R = LATENCY + WINDOW + LATE_MARGIN is the
+  retention
+* the crossing is sealed, meaning every link has closed it and its lists are
+  in the buffer
+* no trigger in flight has it in its window
+
+Crossings are collected in order. ``COLLECT`` reads the oldest crossing not
+yet collected (g) and ``SEALED`` the oldest crossing not yet sealed (S).
 
 The buffer holds at most RING_DEPTH crossings, so a link holds words of
 crossing c in its queue until c - g < RING_DEPTH. A port stalled for a long
 time keeps its trigger's crossings, holds g, and after about RING_DEPTH - R
-crossings stops all storage: queues fill, hits are dropped and flagged, and
-``busy`` rises first (below). When the stall ends, collection and storage
-resume in order.
+crossings stops all storage. The queues fill and hits are dropped and
+flagged, with ``busy`` rising first (see busy). When the stall ends,
+collection and storage resume in order.
 
 Commands
 --------
@@ -399,14 +401,14 @@ t - OFFSET + WINDOW - 1.
 A trigger is expired, and its fragment carries the expired flag and no data,
 when any of these holds:
 
-* the counter was not loaded when it was taken;
+* the counter was not loaded when it was taken
 * its bcid is not below ORBIT_LEN (it also carries the command-error flag and
-  counts in ``CMD_ERRORS``);
+  counts in ``CMD_ERRORS``)
 * it was taken after ``cmd_tready`` had been low for at least
   ORBIT_LEN - LATENCY strobes in a row, so its extension could pick a
   crossing of the next orbit. The count goes on while ENABLE is clear, and
   only ``rst`` and a cycle with ``cmd_tready`` high clear it, so an accept
-  held across a disable and the next enable is caught too;
+  held across a disable and the next enable is caught too
 * its window's first crossing was collected, or is before e, at its
   transfer.
 
@@ -452,10 +454,10 @@ Fragments
 
 Each trigger gives exactly one fragment, on the physics port for a physics
 trigger and on the spy port for a spy trigger. Each port carries its
-fragments in trigger order. A fragment is a sequence of 32-bit words: four
-header words, then for each link from 0 to NUM_LINKS - 1 one link word
-followed by that link's hits. An expired fragment is the four header words
-only.
+fragments in trigger order. A fragment is a sequence of 32-bit words. Four
+header words come first, and then for each link from 0 to NUM_LINKS - 1 one
+link word followed by that link's hits. An expired fragment is the four
+header words only.
 
 .. list-table:: Header word 0
    :header-rows: 1
@@ -533,24 +535,28 @@ port in the short term.
 busy
 ----
 
-``busy`` is high while any of these holds: triggers in flight reach
-TRIG_BUSY_LEVEL; used cells (``USED_CELLS``) reach BUF_BUSY_LEVEL; or a
-trigger's pin holds g while g + R is before NOW, that is, a stalled port is
-holding the buffer past its retention.
+``busy`` is high while any of these holds:
+
+* triggers in flight reach TRIG_BUSY_LEVEL
+* used cells (``USED_CELLS``) reach BUF_BUSY_LEVEL
+* a trigger's pin holds g while g + R is before NOW, which means that a
+  stalled port is holding the buffer past its retention
 
 Registers
 ---------
 
 The registers are 32 bits wide at 4-byte aligned addresses, and the low two
-address bits are ignored. A write must have all four strobes set; any other
-strobe pattern gets SLVERR and changes nothing. Reserved bits read 0. A write
-that sets a bit outside the register's fields, or an out-of-range value, gets
-SLVERR. A read or write of an unmapped address gets SLVERR, and a read
-returns 0 with it. Writes to read-only registers get SLVERR. Geometry
-registers can be written only while ``STATUS.IDLE`` is set; a write at any
-other time gets SLVERR. A write that gets SLVERR changes nothing at all, so a
-refused CTRL write with COUNTER_CLEAR set clears no counter. Responses come
-in request order, a read one cycle after its address is taken.
+address bits are ignored. A write with any of its four strobes clear gets
+SLVERR. Reserved bits read 0. A write that sets a bit outside the register's
+fields, or an out-of-range value, gets SLVERR. A read or write of an unmapped
+address gets SLVERR, and a read returns 0 with it. Writes to read-only
+registers get SLVERR. Geometry registers can be written only while
+``STATUS.IDLE`` is set, and a write at any other time gets SLVERR. A write
+that gets SLVERR changes nothing at all, so a refused CTRL write with
+COUNTER_CLEAR set clears no counter. Responses come in request order, a read
+one cycle after its address is taken. When a write and a read meet in one
+cycle, the order between them is free, and the read sees the register either
+before or after the write.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -708,10 +714,10 @@ holds h back.
 Setting ENABLE while IDLE checks the geometry as a set. When any of these
 holds, the write gets SLVERR and the block stays disabled:
 
-* OFFSET >= WINDOW;
-* LATENCY < WINDOW;
-* LATENCY + WINDOW + LATE_MARGIN > RING_DEPTH - 8;
-* ORBIT_LEN <= LATENCY + WINDOW + LATE_MARGIN;
+* OFFSET >= WINDOW
+* LATENCY < WINDOW
+* LATENCY + WINDOW + LATE_MARGIN > RING_DEPTH - 8
+* ORBIT_LEN <= LATENCY + WINDOW + LATE_MARGIN
 * the sum of LINK_RESERVE over the build's links is above 2048 x NUM_LINKS.
 
 Writing ENABLE = 1 while DRAINING gets SLVERR. Writing ENABLE = 1 while
@@ -721,8 +727,8 @@ Counters
 ~~~~~~~~
 
 Counters are 32 bits and saturate at 0xFFFFFFFF. A read shows the events up
-to two cycles before it. COUNTER_CLEAR sets every counter to 0; an event in
-the same cycle as the clear is lost, so the counter reads 0.
+to two cycles before it. COUNTER_CLEAR sets every counter to 0. An event in
+the same cycle as the clear is lost, and the counter reads 0.
 
 .. list-table:: Global counters (0x100 + 4k)
    :header-rows: 1
@@ -809,40 +815,41 @@ then the data path returns to its reset state and ``STATUS.IDLE`` is set.
 The drain does not wait for the link queues. Hits still held in a queue or
 in the network when the data path returns to reset are discarded and counted
 in no counter. After a long output stall this can be up to a full queue (128
-words) per link. A
-geometry write during the drain gets SLVERR. A stalled port keeps the block
-draining until it takes its last beat.
+words) per link. A geometry write during the drain gets SLVERR. A stalled port
+keeps the block draining until it takes its last beat.
 
 Where requests meet
 -------------------
+
+The rule for each of these cases is given in the section named.
 
 .. list-table::
    :header-rows: 1
 
    * - Case
-     - Outcome
+     - Section
    * - A hit in the cycle of the strobe or header that closes its crossing
-     - Either stored in its list or counted late, never both
+     - Closes, late hits and list flags
    * - An accept in the cycle the collector frees its first crossing
-     - The trigger is expired
+     - Commands
    * - A counter clear and an increment in one cycle
-     - The counter reads 0
+     - Counters
    * - A geometry write during the drain
-     - SLVERR, no change
+     - Enable and the disable drain
    * - Two accepts whose windows share crossings
-     - Both fragments carry every hit of the shared crossings
+     - Commands
    * - A write and a read on the register port in one cycle
-     - Order between them is free; each sees the register either before or
-       after the write
+     - Registers
    * - Fragments of the two ports
-     - Order between the ports is free
+     - Commands and Fragments
 
 Limits of the specification
 ---------------------------
 
-* ORBIT_LEN up to 4095 crossings.
+* ORBIT_LEN is limited to the range of its register (see Registers).
 * A header every crossing is expected. A link that skips crossings across the
   orbit end at an ORBIT_LEN whose low byte is under 25 can be extended to the
   wrong crossing.
-* Crossings more than 2\ :sup:`31` apart alias.
+* Crossings that are compared must lie within the span given in Crossing
+  numbering, and further apart they alias.
 * The 12-bit stored and dropped counts saturate at 4095.
