@@ -5,9 +5,9 @@ We keep the hits of every link for the last RING_DEPTH crossings in 16 banks
 and read each accepted window out as one fragment. Hits enter on the link
 ports, get their full crossing number in the link ingress, wait in a queue per
 link until every link has reached the same crossing, and cross a banyan to
-their bank. A hit of link l at crossing c goes to bank (c + l) mod N, so the N
-lists of one crossing sit in N different banks and one crossing can be read
-in a single pass.
+their bank. The bank of a link turns with the crossing (see Buffer quota in
+``doc/interface.rst``), so the N lists of one crossing sit in N different
+banks and one crossing can be read in a single pass.
 
 .. code-block:: text
 
@@ -81,9 +81,10 @@ Queue and network words carry only the low 16 bits, which name a ring slot
 and a directory tag. Each link ends every crossing from the enable crossing on
 with exactly one marker, which carries the list's dropped count and flags.
 The words for any one bank leave a link in crossing order, while words for
-different banks may pass each other in the link's four-entry head window. A link releases words of crossing
-c only when c is not after the close horizon h, so all links release the same
-crossing together and each bank sees exactly one link's list per crossing.
+different banks may pass each other in the link's four-entry head window. A
+link releases words of crossing c only when c is not after the close horizon
+h, so all links release the same crossing together and each bank sees exactly
+one link's list per crossing.
 Deskewed traffic is a cyclic shift, which an omega network passes without
 internal conflict.
 
@@ -120,8 +121,8 @@ Every lane registers its own copy of h, g and S next to its compares, and
 the window registers the send tests for the crossing each entry shows in the
 next cycle and for the one after it, so a run steps one marker a cycle. The
 steering's view uses the tests registered in the current cycle. Each copy is
-one or two cycles older than the frontier, which is safe because the
-frontiers only move forward: an older h, g or S can only fail a test that the
+one or two cycles older than the frontier. This is safe because the
+frontiers only move forward. An older h, g or S can only fail a test that the
 current value would pass, so a word waits longer and never leaves early. A
 word held by the horizon is offered three cycles after h passes it, and an
 entry into an empty lane two cycles after it is presented (queue unit test
@@ -130,14 +131,14 @@ entry into an empty lane two cycles after it is presented (queue unit test
 Network
 -------
 
-The network follows the first banyan study of the reference set (Banyan ATM
-switch simulation study, sections 5.1 and 5.2): self-routing 2x2 elements,
-a non-blocking first stage fed by two queues that offer words differing in
-the destination MSB, and the enhanced priority in which a 3-bit saturating
-blocked count decides and equal counts alternate. From the cost-performance
-study (section 4.6.1) it takes link-capacity backpressure: an element sends
-only into a buffer that showed space at the previous edge, so the network
-never drops a word.
+The network follows the Banyan ATM switch simulation study (sections 5.1 and
+5.2). It is built of self-routing 2x2 elements, with a non-blocking first
+stage fed by two queues that offer words differing in the destination MSB,
+and it uses the enhanced priority in which a 3-bit saturating blocked count
+decides and equal counts alternate. From the cost-performance study (section
+4.6.1) it takes link-capacity backpressure. An element sends only into a
+buffer that showed space at the previous edge, so the network never drops a
+word.
 
 Banks
 -----
@@ -158,9 +159,9 @@ free cells), and otherwise go before pops. A read of the cell being written
 is bypassed. A read of another cell of that row never happens, because the
 pop waits for the write and the splice for the walk. The last free cell is
 popped without a read unless a splice writes its link in that cycle.
-A walk read answers the hit and the next cell two cycles after it is
-accepted, and the link RAM's read data goes to the matcher one cycle after as
-well, so the matcher can chase a list at one read a cycle.
+A walk read answers the hit and the next cell, registered, two cycles after
+it is accepted. The link RAM's read data also goes to the matcher one cycle
+after (``rsp_link``), so the matcher can chase a list at one read a cycle.
 
 The buffer manager counts the cells of each link in each bank in flops, one
 12-bit count per bank and link (256 in the 16-link build). A bank reads one
@@ -179,13 +180,13 @@ behind a release.
 Collection and triggers
 -----------------------
 
-The collector frees the oldest crossing g once it is past the retention
-(LATENCY + WINDOW + LATE_MARGIN), sealed and unpinned. A trigger pins its
-window's slots, oldest first, once the window fits in the ring ahead of g.
-The expiry test is made at the accept's transfer, in the same place and
-cycle as the collector's decision, and from then until the trigger pins its
-window it holds the collector off its first crossing. So a trigger never pins
-a crossing that is being freed. The matcher reads the window's directory
+The collector frees the oldest crossing g once it is past the retention,
+sealed and unpinned (see Buffer retention and collection in
+``doc/interface.rst``). A trigger pins its window's slots, oldest first, once
+the window fits in the ring ahead of g. The expiry test at the accept's
+transfer and the hold on the collector until the window is pinned (see
+Commands in ``doc/interface.rst``) make sure that a trigger never pins a
+crossing that is being freed. The matcher reads the window's directory
 entries, then walks the lists in fragment order, and the builder packs the
 words into beats for each port.
 
@@ -228,32 +229,29 @@ fragment order, with its bank, head and the count it may take.
 
 Only 34 rows of the table are in use (12,672 bits), but the crossing must be
 written in one cycle, and 16 entries a row need the full width. The link
-word's fields have the widths of the fragment format: the stored count ends at
-4095 hits and the dropped count saturates at 4095, both 12 bits, so 28 bits
-hold everything but the link number. The list masks (one bit per link and
+word's fields have the widths of the fragment format (see Fragments in
+``doc/interface.rst``), with 12 bits for each count, so 28 bits hold
+everything but the link number. The list masks (one bit per link and
 crossing with hits to take) stay in flops, because the sequencer scans them
 to find the next list.
 
 A slot holds up to 64 hits and reads one cell a cycle. The bank reads the hit
-from its data RAM and the next cell from its link RAM in the same cycle, and
-it answers both, registered, two cycles after it accepts the read. It also
-gives the link RAM's read data one cycle after on ``rsp_link``. A slot whose
-read was accepted in the last cycle reads the next cell from ``rsp_link``, so
-one list alone in a bank is read at one hit a cycle. If that
+and the next cell in the same cycle and answers them as described in Banks. A
+slot whose read was accepted in the last cycle reads the next cell from
+``rsp_link``, so one list alone in a bank is read at one hit a cycle. If that
 read is not accepted, the slot takes the pointer from the registered answer a
 cycle later, or from its own copy after that. A slot asks for a read only
 while its buffered hits plus the reads in flight stay under 64, which is the
 read-ahead credit. For every bank the oldest slot that wants that bank is
-offered, as before. At most one read per slot group is offered in a cycle, to
-the group's oldest slot whose bank offers it, so each answer finds its hit
-RAM's write port free two cycles later. A context can take up to four hits a
-cycle.
+offered. At most one read per slot group is offered in a cycle, to the group's
+oldest slot whose bank offers it, so each answer finds its hit RAM's write
+port free two cycles later. A context can take up to four hits a cycle.
 
 The offers are chosen a cycle ahead and held in registers. The bank then sees
 a registered request, and only the cell passes through a multiplexer from
 ``rsp_link``. This keeps the slot arbitration out of the bank's port and
 allocator logic. To keep the banks' answers out of the arbitration as well, a
-slot that is offered now is taken as accepted: it is offered again only with
+slot that is offered now is taken as accepted. It is offered again only with
 a second read left and room for a second hit. If the bank refuses, such a
 slot loses a cycle. A new slot makes its first offer in the cycle after its
 allocation, and the credit leaves out the hits fetched in the same cycle.
@@ -279,12 +277,11 @@ A trigger's read_done is raised once no slot of the trigger has a read left
 or in flight, which includes a fragment with no lists at all, so the packer
 never waits for it on an empty or expired fragment.
 
-The spy scheduler keeps its rule. In a cycle where both contexts have reads
-ready, spy gets the banks only while it had fewer than SPY_WEIGHT of the last
-15 such cycles. The compare with SPY_WEIGHT is made a cycle ahead on the
-count the history will hold, so a write of SPY_WEIGHT takes effect a cycle
-later. A link's part still ends at its first truncated list, and the
-stored counts of later lists are added to its dropped count.
+The spy scheduler shares the banks between the two contexts. In a cycle where
+both contexts have reads ready, spy gets the banks only while it had fewer
+than SPY_WEIGHT of the last 15 such cycles. The compare with SPY_WEIGHT is
+made a cycle ahead on the count the history will hold, so a write of
+SPY_WEIGHT takes effect a cycle later.
 
 Protocol models
 ---------------
