@@ -1,14 +1,14 @@
 Design review
 =============
 
-The plan was reviewed before design by working concrete cases through it:
-operations that meet on the same state, full queues, errors and resets in
-mid-operation, and its budgets. A second review of the plan added cases 14 to
-19, and the crossing lifecycle model found cases 20 to 22 in the rules as
-first written. The review of the matcher's RAM storage and walk plan added
-cases 23 to 26. Each row gives the failing case, its severity, what was changed, and the
-test or run that covers it. "No test yet" means the case is not yet covered
-and is listed among the known issues in the README.
+Before the RTL was written, the design was checked by working concrete cases
+through it. These were operations that meet on the same state, full queues,
+errors and resets in mid-operation, and the design's budgets. Cases 1 to 13
+came from the first pass and cases 14 to 19 from a second one. The crossing
+lifecycle model found cases 20 to 22 in the rules as first written, and a pass
+over the matcher's RAM storage and list walk found cases 23 to 26. Each row
+gives the failing case, its severity, the fix, and the test or run that covers
+it.
 
 .. list-table::
    :header-rows: 1
@@ -26,7 +26,8 @@ and is listed among the known issues in the README.
      - high
      - An unlocked link counts as NOW - LATE_MARGIN in the horizon, and a
        locked link that h passes unlocks and relocks by the locking rule.
-     - ``test_link_relock_while_others_run``, ``test_hit_after_its_crossing_was_read_is_late`` (top)
+     - ``test_link_relock_while_others_run``,
+       ``test_hit_after_its_crossing_was_read_is_late`` (top)
    * - 2
      - A relock goes back to a crossing already closed, so a second marker
        leaks a list or files hits under a later crossing.
@@ -41,7 +42,8 @@ and is listed among the known issues in the README.
        g + RING_DEPTH. The trigger waits unpinned in order and is tested for
        expiry when it pins. An accept with bcid not below ORBIT_LEN is a
        command error with an expired fragment.
-     - ``test_stalled_port_with_triggers_arriving`` (top, ring64; stall650 in the long runs)
+     - ``test_stalled_port_with_triggers_arriving`` (top, ring64; stall650 in
+       the long runs)
    * - 4
      - Without an orbit reference the bcid is unrelated to the machine's, so
        after a disable and enable no link locks.
@@ -54,9 +56,9 @@ and is listed among the known issues in the README.
      - Disable in mid-traffic cuts a fragment without tlast and loses
        accepts.
      - medium
-     - Disable drains: commands stop, links close, triggers finish, ports stop
-       after tlast, then the data path resets. STATUS.IDLE gates geometry
-       writes.
+     - Disable drains the block. Commands stop, links close, triggers finish,
+       ports stop after tlast, and then the data path resets. STATUS.IDLE gates
+       geometry writes.
      - ``test_disable_drains_fragments_in_flight`` (top)
    * - 6
      - The pipelined horizon moves back when a link locks below a value it
@@ -64,7 +66,8 @@ and is listed among the known issues in the README.
      - high
      - The registered h only moves forward, and lock, late, deskew and close
        decisions use that one value.
-     - ``test_relock_of_the_slowest_link_at_every_strobe_phase`` (top); the ingress checker's assertion that h never moves back, in every test
+     - ``test_relock_of_the_slowest_link_at_every_strobe_phase`` (top); the
+       ingress checker's assertion that h never moves back, in every test
    * - 7
      - A stalled spy port stops physics once the collector is held.
      - medium
@@ -102,7 +105,9 @@ and is listed among the known issues in the README.
      - medium
      - A link's part of a fragment ends at its first flagged list, and the
        later lists' stored counts go to its dropped count.
-     - ``test_link_relock_while_others_run``, ``test_hit_after_its_crossing_was_read_is_late`` (top); ``test_truncation_cases`` (matcher unit)
+     - ``test_link_relock_while_others_run``,
+       ``test_hit_after_its_crossing_was_read_is_late`` (top);
+       ``test_truncation_cases`` (matcher unit)
    * - 13
      - A LATE_MARGIN above about 31 overflows the queues of healthy links
        while one link is silent.
@@ -124,7 +129,10 @@ and is listed among the known issues in the README.
        crossing is closed with the error and truncated flags. Each close while
        the link is unlocked, by h or by the relock, takes the hits dropped
        since the link's previous close.
-     - ``test_link_relock_while_others_run``, ``test_relock_after_link_error_carries_dropped_count``, ``test_unlocked_hits_with_crossings_closed_by_h`` (top); model tests of unlocked drops
+     - ``test_link_relock_while_others_run``,
+       ``test_relock_after_link_error_carries_dropped_count``,
+       ``test_unlocked_hits_with_crossings_closed_by_h`` (top); model tests of
+       unlocked drops
    * - 16
      - A long stall of a port needs unbounded storage for close records, or
        loses them.
@@ -132,7 +140,8 @@ and is listed among the known issues in the README.
      - A close that meets a full queue waits in one pending close per link,
        and later closes merge into it with the lost flag. Merged crossings
        still get one marker each.
-     - ``test_stalled_port_with_triggers_arriving`` (top); overflow and pending-close tests of the queue unit testbench
+     - ``test_stalled_port_with_triggers_arriving`` (top); overflow and
+       pending-close tests of the queue unit testbench
    * - 17
      - An accept held for most of an orbit by a low cmd_tready extends to
        the next orbit's crossing and returns its hits.
@@ -160,7 +169,9 @@ and is listed among the known issues in the README.
      - high
      - A link does not lock on a header whose low bits match two crossings
        between h and NOW.
-     - ``test_lock_refused_while_header_bits_are_ambiguous``, ``test_lock_refused_on_an_alias_near_now_after_enable`` (top); ``test_stale_header_short_wrap`` (ingress unit)
+     - ``test_lock_refused_while_header_bits_are_ambiguous``,
+       ``test_lock_refused_on_an_alias_near_now_after_enable`` (top);
+       ``test_stale_header_short_wrap`` (ingress unit)
    * - 20
      - The collector has committed g and is still freeing it when a trigger
        with first crossing g is admitted. The same-cycle rule does not expire
@@ -205,9 +216,10 @@ and is listed among the known issues in the README.
      - ``test_single_list_rate``, ``test_lists_past_credit`` (matcher unit);
        ``rsp_link`` assertions of the bank front end checker (bank unit, top)
    * - 24
-     - The plan stored link words of 24 bits, but the fragment's link word
-       carries four flags, a dropped count saturating at 4095 and a stored
-       count up to 4095. A babbling link's counts would wrap.
+     - The first matcher design stored link words in 24 bits, but the
+       fragment's link word carries four flags, a dropped count saturating at
+       4095 and a stored count up to 4095. A babbling link's counts would
+       wrap.
      - medium
      - Link words are stored as 28 bits (flags, dropped, stored). The entry
        table is seven macros wide (448-bit rows) and keeps one row of 16
@@ -221,13 +233,13 @@ and is listed among the known issues in the README.
        link-word rows of 448).
      - A figure only, no test
    * - 26
-     - The plan did not say that read_done rises for a fragment with no
-       reads, which the packer waits for, nor which RAM gives the next
+     - The matcher's design did not say that read_done rises for a fragment
+       with no reads, which the packer waits for, nor which RAM gives the next
        pointer and when.
      - low
-     - No change to the design. The plan now states both: read_done rises
-       once no slot of the trigger has a read left or in flight, and the
-       pointer comes from the bank's link RAM, read with the data RAM and
-       answered at the same fixed latency.
+     - No change to the design. Both are now stated in the architecture.
+       read_done rises once no slot of the trigger has a read left or in
+       flight, and the pointer comes from the bank's link RAM, read with the
+       data RAM and answered at the same fixed latency.
      - ``test_empty_fragment``, ``test_random_traffic`` (matcher unit);
        walk latency assertions of the bank front end checker
