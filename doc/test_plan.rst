@@ -59,11 +59,11 @@ testbench reads the frontend's link write enable rather than the same signal
 on the allocator's interface port, because Verilator cannot resolve a
 reference into an interface inside a generate loop.
 
-It fails when any cover point of ``rtl/`` is never hit, when
-this plan names a point that the model does not have, and when a point of a
-cover module is missing from this plan. It also fails below 90 % of the lines
-or 90 % of the branches of the shipped RTL (``rtl/akt.f``). Exclusions are
-kept in ``dv/coverage/exclusions.txt``, one place and its reason a line.
+It fails when any cover point of ``rtl/`` is never hit, when this document
+names a point that the model does not have, and when a point of a cover module
+is missing from this document. It also fails below 90 % of the lines or 90 %
+of the branches of the shipped RTL (``rtl/akt.f``). Exclusions are kept in
+``dv/coverage/exclusions.txt``, one place and its reason a line.
 
 In the tables a cover point is written as module and label. An item with no
 test says so.
@@ -80,14 +80,14 @@ Features
      - Tests
      - Cover points
    * - F1
-     - Reset: ports quiet in reset, idle after it, an access in the first
-       cycle after reset is taken
+     - Reset, with ports quiet in reset, the block idle after it and an access
+       in the first cycle after reset taken
      - ``test_reset_in_mid_traffic_and_first_cycle_access`` (top);
        ``reset_in_mid_access`` (regs unit); the reset tests of the ingress,
        queues, network, bank and matcher units
      - ``akt_regs_cover.c_address_before_data``
    * - F2
-     - Crossing counter: NOW counts strobes, BC0 loads bcid 0, the bcid wraps
+     - Crossing counter. NOW counts strobes, BC0 loads bcid 0, the bcid wraps
        at ORBIT_LEN and the orbit number steps
      - ``test_orbit_wrap_non_power_of_two``,
        ``test_bc0_and_enable_at_any_orbit_phase`` (top);
@@ -95,15 +95,15 @@ Features
      - ``akt_link_ingress_cover.c_bc0_first_load``,
        ``akt_link_ingress_cover.c_orbit_wrap``
    * - F3
-     - BC0 reloads bcid 0 while ENABLE is clear; a write to ORBIT_LEN clears
-       LOADED
+     - BC0 reloads bcid 0 while ENABLE is clear, and a write to ORBIT_LEN
+       clears LOADED
      - ``test_orbit_len_written_after_first_bc0``,
        ``test_bc0_and_enable_at_any_orbit_phase`` (top)
      - ``akt_link_ingress_cover.c_bc0_reload_while_disabled``,
        ``akt_link_ingress_cover.c_orbit_len_write_unloads``
    * - F4
      - Enable crossing e = NOW + 1 at the write's handshake, read in
-       ENABLE_XING; nothing before e is stored
+       ENABLE_XING, with nothing before e stored
      - ``test_enable_and_disable_take_effect_at_bvalid`` (top);
        ``enable_crossing_and_pulses``, ``enable_crossing_of_a_held_write``
        (regs unit); ``test_enable_crossing_and_bcid_extension`` (model)
@@ -117,7 +117,7 @@ Features
        ``test_command_in_cycle_b_is_an_error`` (model)
      - ``akt_trigger_unit_cover.c_accept_in_last_enabled_cycle``
    * - F6
-     - Locking extension: an unlocked link locks on the latest crossing with
+     - Locking extension. An unlocked link locks on the latest crossing with
        the header's low bits, not before e or h
      - ``test_main_path_skew_backpressure`` (top);
        ``test_lock_at_enable_with_skew`` (ingress unit)
@@ -130,13 +130,13 @@ Features
        (ingress unit)
      - ``akt_link_ingress_cover.c_link_locks``
    * - F8
-     - Successor extension across the orbit end; skipped crossings close as
-       empty lists
+     - Successor extension across the orbit end, with skipped crossings closed
+       as empty lists
      - ``test_orbit_wrap_non_power_of_two`` (top); ``test_orbit_wrap_3000``
        (ingress unit)
      - ``akt_link_ingress_cover.c_close_skips_crossings``
    * - F9
-     - Order error: counted in ERRORS, unlocks the link
+     - An order error is counted in ERRORS and unlocks the link
      - ``test_link_relock_while_others_run``,
        ``test_relock_refused_on_a_closed_crossing`` (top);
        ``test_order_error`` (ingress unit)
@@ -161,41 +161,42 @@ Features
        ``test_link_error_relock`` (ingress unit)
      - ``akt_link_ingress_cover.c_unlocked_drop``
    * - F13
-     - Close horizon: maximum of e, NOW - LATE_MARGIN and the slowest locked
-       link; never moves back
+     - Close horizon as the maximum of e, NOW - LATE_MARGIN and the slowest
+       locked link, never moving back
      - ``test_relock_of_the_slowest_link_at_every_strobe_phase``,
        ``test_late_margin_24_with_silent_link`` (top);
        ``test_relock_slowest_every_phase`` (ingress unit)
      - ``akt_link_ingress_cover.c_horizon_at_margin``
    * - F14
-     - Late close: h passes a locked link's crossing, the list gets the late
-       flag, later hits count in LATE_HITS
+     - Late close. When h passes a locked link's crossing, the list gets the
+       late flag, and later hits count in LATE_HITS
      - ``test_hit_after_its_crossing_was_read_is_late`` (top);
        ``test_late_close_and_silence`` (ingress unit)
      - ``akt_link_ingress_checker.c_late_close``,
        ``akt_link_ingress_cover.c_late_hit``
    * - F15
-     - Error close: h passes a crossing that an unlocked link has not closed
+     - Error close, where h passes a crossing that an unlocked link has not
+       closed
      - ``test_unlocked_hits_with_crossings_closed_by_h`` (top, a listed known
        failure); ``test_late_close_and_silence`` (ingress unit)
      - ``akt_link_ingress_checker.c_forced_run``
    * - F16
-     - Relock close: the run below the locking crossing closes with error and
-       truncated, the first list carries the dropped count
+     - Relock close. The run below the locking crossing closes with error and
+       truncated, and the first list carries the dropped count
      - ``test_relock_after_link_error_carries_dropped_count`` (top);
        ``test_link_error_relock`` (ingress unit)
      - ``akt_link_ingress_checker.c_relock_run``,
        ``akt_link_ingress_checker.c_run_dropped``
    * - F17
-     - Policer: token bucket per link, drops counted in POLICE_DROPS
+     - Policer, a token bucket per link, with drops counted in POLICE_DROPS
      - ``test_policer_drops_counted_and_flagged`` (top);
        ``test_policer_truncation`` (ingress unit)
      - ``akt_link_ingress_cover.c_police_drop``,
        ``akt_link_ingress_checker.c_police_truncated``,
        ``akt_link_ingress_cover.c_close_truncated_with_count``
    * - F18
-     - Queue overflow: hits dropped at a full queue, closes merged with the
-       lost flag and never lost
+     - Queue overflow. Hits are dropped at a full queue, and closes are merged
+       with the lost flag and never lost
      - ``test_stalled_port_with_triggers_arriving``,
        ``test_spy_stall_alone`` (top, ring64); ``overflow_and_pending_close``
        (queues unit)
@@ -205,7 +206,7 @@ Features
        ``akt_ingress_queue_checker.c_pending_merge``,
        ``akt_ingress_queue_checker.c_pending_replaced``
    * - F19
-     - Deskew and markers in crossing order; steering of a queue pair
+     - Deskew, markers in crossing order and steering of a queue pair
      - Every top-level test; ``random_traffic``, ``pair_alternates``,
        ``look_ahead``, ``latency`` (queues unit)
      - ``akt_ingress_queues_checker.c_marker_sent``,
@@ -216,8 +217,8 @@ Features
        ``akt_ingress_queues_cover.c_marker_flagged``,
        ``akt_ingress_queues_cover.c_marker_with_dropped_count``
    * - F20
-     - Network: self-routing delivery, registered backpressure, blocked
-       counts and priority
+     - Self-routing delivery through the network, registered backpressure,
+       blocked counts and priority
      - Every top-level test; all tests of the network unit; the delivery
        bound (formal, 4x4)
      - ``akt_network_cover.c_input_held``,
@@ -229,8 +230,8 @@ Features
        ``akt_switch_element_checker.c_tie``,
        ``akt_switch_element_checker.c_saturated_contest``
    * - F21
-     - Buffer quota: reserve, cap and shared pool per bank, drops counted in
-       QUOTA_DROPS
+     - Buffer quota with reserve, cap and shared pool per bank, and drops
+       counted in QUOTA_DROPS
      - ``test_quota_drops_counted_and_flagged`` (top); ``test_quota``,
        ``test_shared_pool`` (bank unit)
      - ``akt_banks_cover.c_quota_drop``,
@@ -253,14 +254,14 @@ Features
        ``akt_banks_cover.c_close_long_list``,
        ``akt_banks_cover.c_net_held``
    * - F24
-     - Collection in order once a crossing is retained, sealed and unpinned;
-       SEALED and COLLECT
+     - Collection in order once a crossing is retained, sealed and unpinned,
+       read in SEALED and COLLECT
      - Every top-level test, which ends with USED_CELLS 0; ``smoke``
        (directory unit)
      - ``akt_banks_cover.c_splice_held``,
        ``akt_banks_cover.c_store_with_splice``
    * - F25
-     - Ring guard: a link's words wait until c - g < RING_DEPTH, so a long
+     - Ring guard. A link's words wait until c - g < RING_DEPTH, so a long
        stall stops storage and then resumes in order
      - ``test_stalled_port_with_triggers_arriving``,
        ``test_spy_stall_alone``, ``test_stalled_trigger_keeps_its_crossings``
@@ -268,12 +269,12 @@ Features
        ``ring_guard_hold_accounting`` (queues unit)
      - ``akt_ingress_queues_cover.c_close_past_ring``
    * - F26
-     - Commands: cmd_tready while enabled with fewer than MAX_TRIG in flight
+     - cmd_tready high while enabled with fewer than MAX_TRIG in flight
      - ``test_back_to_back_triggers_sharing_crossings`` (top, also trig2)
      - ``akt_trigger_unit_cover.c_cmd_held_while_full``
    * - F27
-     - Accepts of both classes, counted in ACCEPTS; unknown opcodes dropped and
-       counted in CMD_UNKNOWN
+     - Accepts of both classes, counted in ACCEPTS, and unknown opcodes
+       dropped and counted in CMD_UNKNOWN
      - ``test_main_path_skew_backpressure``, ``test_register_map_rules``
        (top)
      - ``akt_trigger_unit_cover.c_accept_physics``,
@@ -308,16 +309,16 @@ Features
      - ``akt_trigger_unit_cover.c_expired_at_admission``,
        ``akt_matcher_cover.c_take_expired``
    * - F33
-     - Pinning in trigger order when the window fits below g + RING_DEPTH;
-       a younger trigger passed by g expires at admission
-     - ``smoke`` (directory unit: pin wait, ring wait past the guard);
+     - Pinning in trigger order when the window fits below g + RING_DEPTH,
+       and a younger trigger passed by g expiring at admission
+     - ``smoke`` (directory unit, pin wait and ring wait past the guard);
        ``test_stalled_port_with_triggers_arriving`` (top)
      - ``akt_trigger_unit_cover.c_admitted``,
        ``akt_trigger_unit_cover.c_guard_hold``,
        ``akt_trigger_unit_cover.c_pin_and_unpin``
    * - F34
-     - Fragment format: header words, link words in link order, hits in
-       window and arrival order, expired fragments of four words
+     - Fragment format, with header words, link words in link order, hits in
+       window and arrival order, and expired fragments of four words
      - Every top-level test; ``test_random_traffic`` (matcher unit);
        ``test_hand_case`` (model)
      - ``akt_matcher_cover.c_take_physics``,
@@ -333,8 +334,8 @@ Features
        ``test_truncated_link_example`` (model)
      - ``akt_matcher_cover.c_list_flagged``
    * - F36
-     - Packing: two words a beat, tkeep 0x0F on a last beat of one word,
-       tlast, beats held while tready is low
+     - Packing of two words a beat, tkeep 0x0F on a last beat of one word,
+       tlast, and beats held while tready is low
      - Every top-level test (the port checker); ``test_packing`` (model)
      - ``akt_fragment_builder_cover.c_physics_last_half_beat``,
        ``akt_fragment_builder_cover.c_physics_last_full_beat``,
@@ -343,7 +344,8 @@ Features
        ``akt_matcher_cover.c_single_word_end``,
        ``akt_matcher_cover.c_pair_end``
    * - F37
-     - Each port in trigger order; a stall of one port stalls only that port
+     - Each port in trigger order, and a stall of one port stalling only that
+       port
      - ``test_spy_stall_alone`` (top, ring64),
        ``test_main_path_skew_backpressure`` (top)
      - ``akt_fragment_builder_cover.c_physics_stalled``,
@@ -365,7 +367,7 @@ Features
        ``akt_trigger_unit_cover.c_busy_cells``,
        ``akt_trigger_unit_cover.c_busy_held``, ``akt_regs_cover.c_busy``
    * - F40
-     - Register map: reset values, read back, read-only and reserved bits
+     - Register map, with reset values, read back, read-only and reserved bits
      - ``test_register_map_rules`` (top); ``header_offsets_and_reset_values``,
        ``writable_fields_round_trip``, ``status_fields`` (regs unit)
      - ``akt_regs_cover.c_write_error``, ``akt_regs_cover.c_read_error``
@@ -376,14 +378,14 @@ Features
        ``akt_regs_cover.c_read_response_held``,
        ``akt_regs_cover.c_data_before_address``
    * - F42
-     - Counters: 32-bit saturating, a read shows events up to two cycles
-       before it, COUNTER_CLEAR
+     - Counters, 32-bit and saturating, a read showing events up to two cycles
+       before it, and COUNTER_CLEAR
      - ``test_register_map_rules`` (top); ``counters_follow_events``,
        ``counters_saturate``, ``counter_clear_wins`` (regs unit)
      - ``akt_regs_cover.c_counter_clear``
    * - F43
-     - Disable drain: commands stop, triggers finish, ports stop after tlast,
-       DRAINING then IDLE
+     - Disable drain. Commands stop, triggers finish, ports stop after tlast,
+       and DRAINING is followed by IDLE
      - ``test_disable_drains_fragments_in_flight``,
        ``test_bc0_and_enable_at_any_orbit_phase`` (top);
        ``test_disable_and_enable_again`` (model)
@@ -393,8 +395,8 @@ Features
      - Hits still queued when the drain ends are discarded and counted
        nowhere
      - ``test_hits_queued_when_a_drain_ends_are_discarded`` (top, ring64 and
-       small4_ring: a disable while a stalled port holds the ring, counters
-       still while idle, no discarded hit in a later fragment)
+       small4_ring), with a disable while a stalled port holds the ring,
+       counters still while idle and no discarded hit in a later fragment
      - None
    * - F45
      - Build parameters: NUM_LINKS 4, 8 and 16, RING_DEPTH 64 to 1024,
@@ -480,7 +482,7 @@ Error cases
    * - E12
      - At ORBIT_LEN below 256, header low bits at or above ORBIT_LEN are an
        order error for a locked link
-     - ``test_header_bits_past_a_short_orbit_are_order_errors`` (top: low
+     - ``test_header_bits_past_a_short_orbit_are_order_errors`` (top, with low
        bits 100, 200 and 255 at ORBIT_LEN 100, and 150 at the orbit wrap)
      - ``akt_link_ingress_cover.c_orbit_below_256``
    * - E13
@@ -494,7 +496,8 @@ Error cases
 Corner cases
 ------------
 
-The cases where requests meet, and the limits of the specification.
+These rows cover the sections Where requests meet and Limits of the
+specification of ``doc/interface.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -559,7 +562,7 @@ The cases where requests meet, and the limits of the specification.
 Design review
 -------------
 
-The rows of ``doc/design_review.rst``.
+Row R1 maps case 1 of ``doc/design_review.rst``, R2 maps case 2, and so on.
 
 .. list-table::
    :header-rows: 1
@@ -580,8 +583,8 @@ The rows of ``doc/design_review.rst``.
        ``test_no_relock_behind_close`` (ingress unit)
      - ``akt_link_ingress_cover.c_close_skips_crossings``
    * - R3
-     - Pins wait for g + RING_DEPTH; an accept with a bcid out of the orbit is
-       a command error
+     - Pins wait for g + RING_DEPTH, and an accept with a bcid out of the
+       orbit is a command error
      - ``test_stalled_port_with_triggers_arriving`` (top, ring64; stall650 in
        the long runs); ``smoke`` (directory unit)
      - ``akt_trigger_unit_cover.c_guard_hold``,
@@ -606,8 +609,8 @@ The rows of ``doc/design_review.rst``.
        ``akt_trigger_unit_cover.c_busy_held``
    * - R8
      - Link RAM of four register files with a same-row bypass
-     - ``test_lanes_and_bypass`` (bank unit, link RAM); ``test_free_list_corners``
-       (bank unit); link-RAM pipeline (Murphi)
+     - ``test_lanes_and_bypass`` (bank unit, link RAM);
+       ``test_free_list_corners`` (bank unit); link-RAM pipeline (Murphi)
      - ``akt_banks_cover.c_walk_held``
    * - R9
      - No crossing before e is stored, so no cell leaks
@@ -632,7 +635,7 @@ The rows of ``doc/design_review.rst``.
      - ``test_late_margin_24_with_silent_link`` (top)
      - ``akt_regs_cover.c_value_refused``
    * - R14
-     - BC0 reloads while disabled; ORBIT_LEN clears LOADED
+     - BC0 reloads while disabled, and ORBIT_LEN clears LOADED
      - ``test_orbit_len_written_after_first_bc0`` (top)
      - ``akt_link_ingress_cover.c_bc0_reload_while_disabled``,
        ``akt_link_ingress_cover.c_orbit_len_write_unloads``
