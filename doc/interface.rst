@@ -273,10 +273,10 @@ Closes happen in these ways:
 
 While a link is unlocked, each list it closes takes as its dropped count the
 hits dropped since its previous close (since the unlock, for the first of
-them). Closes go in crossing order, so when h passes several crossings at
-once the first of them takes the count. A hit dropped while h is moving past
-a crossing (up to 8 cycles after the strobe, as above) can go to either of
-the two closes around it. When the link locks, every hit dropped before the
+them). Closes go in crossing order, so when h passes several crossings at once
+the first of them takes the count. A hit dropped while h is moving past a
+crossing (within the lag given in The close horizon) can go to either of the
+two closes around it. When the link locks, every hit dropped before the
 locking header goes to the first crossing of the run, and after a disable the
 closes of the drain take what is left. Summed over the lists from the unlock
 to the relock, the dropped counts equal the hits dropped while unlocked,
@@ -434,8 +434,8 @@ that came at most WINDOW - OFFSET - 10 crossings after its own crossing t.
 Every expired trigger is counted in ``EXPIRED``.
 
 Two triggers may share crossings, and each gets every hit of its window. The
-order in which their fragments are built is free across the two ports, and is
-trigger order on each port.
+order in which their fragments are built is free across the two ports, and
+each port keeps its own order (see Fragments).
 
 Window-complete and readout time
 --------------------------------
@@ -708,8 +708,8 @@ before or after the write.
      - See below
 
 LATE_MARGIN is limited to 24 because a lane at full rate must hold
-LATE_MARGIN + 1 crossings of hits in its 128-word queue while a silent link
-holds h back.
+LATE_MARGIN + 1 crossings of hits in its queue (see Queue overflow) while a
+silent link holds h back.
 
 Setting ENABLE while IDLE checks the geometry as a set. When any of these
 holds, the write gets SLVERR and the block stays disabled:
@@ -812,11 +812,11 @@ with NOW and every pending window seals. Triggers in flight finish, expired
 where their window cannot complete, and each port stops after a ``tlast``.
 ``STATUS.DRAINING`` is set from cycle B until the last fragment has left, and
 then the data path returns to its reset state and ``STATUS.IDLE`` is set.
-The drain does not wait for the link queues. Hits still held in a queue or
-in the network when the data path returns to reset are discarded and counted
-in no counter. After a long output stall this can be up to a full queue (128
-words) per link. A geometry write during the drain gets SLVERR. A stalled port
-keeps the block draining until it takes its last beat.
+The drain does not wait for the link queues. Hits still held in a queue or in
+the network when the data path returns to reset are discarded and counted in
+no counter. After a long output stall this can be up to a full queue per link.
+A geometry write during the drain gets SLVERR. A stalled port keeps the block
+draining until it takes its last beat.
 
 Where requests meet
 -------------------
