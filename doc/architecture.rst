@@ -36,7 +36,7 @@ Units
        late check, closes, close horizon
    * - Ingress queues
      - akt_ingress_queues
-     - 128-word queue per link, head window, deskew, markers, ring guard,
+     - Queue per link, head window, deskew, markers, ring guard,
        first-stage steering
    * - Network
      - akt_network, akt_switch_element
@@ -91,14 +91,14 @@ internal conflict.
 Ingress queues
 --------------
 
-Each link has a 128-word queue, a RAM FIFO whose four oldest entries sit in
-a head window of flops. A hit entry is one word, and a close entry is a run
-that leaves as one marker per crossing. The window entry carries the crossing
-and bank of its next word, and a word is eligible when no older entry of the
-window has a word for the same bank and its crossing passes three send
-tests: deskew (not after the horizon h), ring guard (less than RING_DEPTH
-past the collector g) and seal span (less than 32 past the sealed frontier
-S).
+Each link's queue (see Queue overflow in ``doc/interface.rst``) is a RAM FIFO
+whose four oldest entries sit in a head window of flops. A hit entry is one
+word, and a close entry is a run that leaves as one marker per crossing. The
+window entry carries the crossing and bank of its next word, and a word is
+eligible when no older entry of the window has a word for the same bank and
+its crossing passes three send tests: deskew (not after the horizon h), ring
+guard (less than RING_DEPTH past the collector g) and seal span (less than 32
+past the sealed frontier S).
 
 Lanes l and l + N/2 feed the same first-stage element, and a steering block
 per pair picks the two words so that their bank MSBs differ. The oldest
