@@ -656,7 +656,11 @@ Row R1 maps case 1 of ``doc/design_review.rst``, R2 maps case 2, and so on.
    * - R18
      - 32-bit crossing counts
      - ``test_now_wraps`` (ingress unit) and ``full_rate`` (queues unit) run
-       the 32-bit wrap. No test runs a stall past 65,536 crossings
+       the 32-bit wrap. ``stall_past_two_to_the_16`` (directory unit, run
+       stall_16bit) holds g for 65,581 crossings. The long runs stall65k
+       (``test_stall_past_16_bit_crossing_counts``) and xing65k
+       (``test_crossings_past_two_to_the_16``) take the whole block past
+       crossing 65,536
      - None
    * - R19
      - No lock on low bits that match two crossings between h and NOW
@@ -666,7 +670,8 @@ Row R1 maps case 1 of ``doc/design_review.rst``, R2 maps case 2, and so on.
      - ``akt_link_ingress_cover.c_link_locks``
    * - R20
      - Expiry against the committed collector pointer
-     - Crossing lifecycle (Murphi); ``smoke`` (directory unit, accepts timed
+     - Crossing lifecycle (Murphi); ``smoke`` and
+       ``admission_while_the_collector_frees`` (directory unit, accepts timed
        against the commit). No top-level test
      - ``akt_trigger_unit_cover.c_expired_at_admission``
    * - R21
@@ -675,6 +680,24 @@ Row R1 maps case 1 of ``doc/design_review.rst``, R2 maps case 2, and so on.
      - ``akt_trigger_unit_cover.c_admitted``
    * - R22
      - A new marker takes slot g while g's old lists are spliced
-     - Crossing lifecycle (Murphi). No simulation test
+     - Crossing lifecycle (Murphi); ``slot_reused_while_the_collector_frees``
+       (directory unit). No top-level test
      - ``akt_ingress_queues_cover.c_close_past_ring``,
        ``akt_banks_cover.c_store_with_splice``
+   * - R23
+     - One list alone in its bank is read at one hit a cycle
+     - ``test_single_list_rate``, ``test_lists_past_credit`` (matcher unit);
+       the walk assertions of the bank front end checker
+     - None
+   * - R24
+     - Link words hold a stored and a dropped count up to 4095 each
+     - ``test_hit_cap``, ``test_truncation_cases`` (matcher unit)
+     - None
+   * - R25
+     - The entry table's size
+     - A figure only, no test
+     - None
+   * - R26
+     - read_done rises for a fragment with no reads
+     - ``test_empty_fragment``, ``test_random_traffic`` (matcher unit)
+     - None
