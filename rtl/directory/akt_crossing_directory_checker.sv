@@ -127,6 +127,14 @@ module akt_crossing_directory_checker
       advance || freed_recent |-> !(inc_valid && inc_slot[SlotW-1:0] == (advance ?
       last_collect[SlotW-1:0] : freed_slot)));
 
+  // Closes land at or after g, never on a crossing the collector has passed
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_write
+    a_write_ahead :
+    assert property (@(posedge clk) disable iff (rst) write_valid[bank] |-> $signed(
+        write_xing[bank] - collect[XingLowW-1:0]
+    ) >= 0);
+  end
+
 endmodule
 
 bind akt_crossing_directory akt_crossing_directory_checker #(
