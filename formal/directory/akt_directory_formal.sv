@@ -155,8 +155,8 @@ module akt_directory_formal
 
   // Bank closes, each inside the bank's record and once. A bank also closes
   // nothing SealSpan or more past S, as the directory takes the bank
-  // frontiers as a few low bits ahead of S, and the ingress keeps every
-  // close inside the ring, short of g + RING_DEPTH.
+  // frontiers as a few low bits ahead of S, and every close is taken to fall
+  // inside the ring, short of g + RING_DEPTH.
   assign dir_wr.valid = close_valid;
   assign dir_wr.xing = close_xing;
   assign dir_wr.entry = close_entry;
