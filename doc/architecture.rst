@@ -273,9 +273,15 @@ list longer than the 64-hit credit therefore leaves at one word a cycle once
 its buffered hits have gone, while the later slots are full and wait. Lists
 of up to about 64 hits are read ahead in full and leave at two words a cycle.
 
-A trigger's read_done is raised once no slot of the trigger has a read left
-or in flight, which includes a fragment with no lists at all, so the packer
-never waits for it on an empty or expired fragment.
+A trigger's read_done is raised once the sequencer has handed out the
+trigger's last list and no slot of the trigger has a read left or in flight.
+This includes a fragment with no lists at all, so the packer never waits for
+it on an empty or expired fragment. A stalled port therefore keeps its
+trigger's window pinned while lists of the trigger still wait for a slot.
+
+A hit counts for the fetch from the cycle after its hit RAM write, and the
+fetch never reads a row in the cycle one of its hits is written, because the
+register file returns undefined data for that row.
 
 The spy scheduler shares the banks between the two contexts. In a cycle where
 both contexts have reads ready, spy gets the banks only while it had fewer

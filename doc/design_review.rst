@@ -6,7 +6,9 @@ through it. These were operations that meet on the same state, full queues,
 errors and resets in mid-operation, and the design's budgets. Cases 1 to 13
 came from the first pass and cases 14 to 19 from a second one. The crossing
 lifecycle model found cases 20 to 22 in the rules as first written, and a pass
-over the matcher's RAM storage and list walk found cases 23 to 26. Each row
+over the matcher's RAM storage and list walk found cases 23 to 26. A second
+pass over the changed walk, which chases a list from the link RAM's read data
+and chooses its offers a cycle ahead, found cases 27 and 28. Each row
 gives the failing case, its severity, the fix, and the test or run that covers
 it.
 
@@ -243,3 +245,25 @@ it.
        data RAM and answered at the same fixed latency.
      - ``test_empty_fragment``, ``test_random_traffic`` (matcher unit);
        walk latency assertions of the bank front end checker
+   * - 27
+     - The plan raised read_done once no slot of the trigger had a read left
+       or in flight. With the port stalled during a fragment of 48 lists,
+       16 slots read their lists in full and the other 32 lists wait for a
+       slot, so read_done would unpin the window and the collector would
+       free lists not yet read.
+     - high
+     - No change to the design, which enters a trigger for read_done only
+       after the sequencer has handed out its last list. The plan now says
+       so.
+     - ``test_spy_stall_alone`` and ``test_stalled_port_with_triggers_arriving``
+       (top, ring64), which check that COLLECT stays at the stalled
+       trigger's window; stall650 and spystall512 in the long runs
+   * - 28
+     - The fetch could read a hit RAM row in the cycle its second hit is
+       written, and the register file would return the old row.
+     - medium
+     - No change to the design, where a hit counts for the fetch from the
+       cycle after its write. The plan now states the rule.
+     - ``a_fetch_arrived`` and ``a_no_read_of_written_row`` of the walker
+       checker, in every matcher unit and top-level test;
+       ``test_single_list_rate`` (matcher unit)
