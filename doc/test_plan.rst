@@ -701,3 +701,13 @@ Row R1 maps case 1 of ``doc/design_review.rst``, R2 maps case 2, and so on.
      - read_done rises for a fragment with no reads
      - ``test_empty_fragment``, ``test_random_traffic`` (matcher unit)
      - None
+   * - R27
+     - read_done waits until the trigger's last list has a slot
+     - ``test_spy_stall_alone``, ``test_stalled_port_with_triggers_arriving``
+       (top, ring64)
+     - ``akt_fragment_builder_cover.c_spy_stalled_physics_moves``
+   * - R28
+     - The fetch never reads a hit RAM row in the cycle it is written
+     - ``a_no_read_of_written_row`` and ``a_fetch_arrived`` (walker checker,
+       every matcher and top-level test)
+     - None
