@@ -27,6 +27,11 @@ export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# Where the nearest M5 track crosses a register-file macro's pin edge decides
+# whether the router can reach its M4 pins cleanly, so the macros are moved
+# onto a fixed offset from that track after placement.
+export POST_MACRO_PLACE_TCL = $(PNR_DIR)/macro_place_post.tcl
+
 # Floorplan and placement. At 45 % utilization and a density of 0.60 the
 # router left 5,156 violations, and at these values 3,854. Of those, 3,831
 # lie on M4 within 5 um of the pin edges of the 48 register-file macros, and
