@@ -519,7 +519,9 @@ class Model:
             self.periods[-1][1] = cycle
         # Hits still held in a queue when the drain ends are never stored, and the
         # specification counts them nowhere, so those near h may or may not count.
-        floor = self.h_at(cycle - H_LAG) - 1
+        # A queue offers a word up to three cycles after h has passed its crossing,
+        # so a word of the crossing two below h can still be queued.
+        floor = self.h_at(cycle - H_LAG) - 2
         for lane in self.lanes:
             lane_floor = floor
             if lane.last_block_cycle is not None and cycle - lane.last_block_cycle <= QUEUE_DRAIN_CYCLES:
