@@ -158,13 +158,15 @@ it.
      - Crossing counts that are compared are 32 bits (NOW, h, S, g, link and
        trigger crossings). Queue and network words carry 16 bits, which only
        name a ring slot. The limit moves to 2\ :sup:`31` crossings (53 s).
+       The directory tag is taken from the same 16 bits wherever it is
+       written or compared, because the bank writes it from the marker's
+       network word.
      - ``stall_past_two_to_the_16`` (directory unit, run stall_16bit), in
        which a pin holds g for 65,581 crossings across the 32-bit wrap and
        every crossing is then freed in order;
-       ``test_stall_past_16_bit_crossing_counts`` and
-       ``test_crossings_past_two_to_the_16`` (long runs stall65k and xing65k),
-       which fail once g reaches crossing 65,536 (see the README's known
-       issues)
+       ``test_crossings_past_two_to_the_16`` (long run xing65k) and
+       ``test_stall_past_16_bit_crossing_counts`` (long run stall65k), which
+       take the whole block past crossing 65,536
    * - 19
      - A link that locks near the end of an orbit whose length is close to a
        multiple of 256 stores hits under the wrong crossing.
