@@ -32,8 +32,9 @@ module akt_queue_formal
   localparam xing_t AheadMax = xing_t'(1 << 23);
   localparam xing_t SpanMax = xing_t'(1 << 24);
 
+  logic [1:0][WINDOW_DEPTH-1:0] next_candidate;
+  logic [1:0][WINDOW_DEPTH-1:0] next_msb;
   logic [WINDOW_DEPTH-1:0] candidate;
-  logic [WINDOW_DEPTH-1:0] bank_msb;
   net_word_t word;
   logic overflow_drop;
 
@@ -51,13 +52,23 @@ module akt_queue_formal
       .sealed(sealed),
       .lane_valid(lane_valid),
       .lane_entry(lane_entry),
-      .candidate(candidate),
-      .bank_msb(bank_msb),
+      .next_candidate(next_candidate),
+      .next_msb(next_msb),
       .choice(choice),
       .word(word),
       .send(send),
       .overflow_drop(overflow_drop)
   );
+
+  // The steering chooses a cycle ahead, from the candidates the queue shows
+  // for this cycle's send outcome
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      candidate <= '0;
+    end else begin
+      candidate <= next_candidate[send];
+    end
+  end
 
   // Start in reset
   logic started = 1'b0;
