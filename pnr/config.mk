@@ -32,10 +32,7 @@ export MACRO_PLACE_HALO = 2 2
 # onto a fixed offset from that track after placement.
 export POST_MACRO_PLACE_TCL = $(PNR_DIR)/macro_place_post.tcl
 
-# Floorplan and placement. At 45 % utilization and a density of 0.60 the
-# router left 5,156 violations, and at these values 3,854. Of those, 3,831
-# lie on M4 within 5 um of the pin edges of the 48 register-file macros, and
-# none at the eight RAM macros.
+# Floorplan and placement
 export CORE_UTILIZATION ?= 35
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
