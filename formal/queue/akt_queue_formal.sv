@@ -209,6 +209,26 @@ module akt_queue_formal
     end
   end
 
+  // Steering view. The copies of the load flags that feed the view equal
+  // their originals, and a slot the steering registered as a candidate is
+  // in the window with no older entry holding its bank. The send tests are
+  // left out, because the harness lets the frontiers move either way.
+  logic view_holds;
+
+  always_comb begin
+    view_holds = u_queue.view_read_pending == u_queue.read_pending;
+    view_holds &= u_queue.view_in_valid == u_queue.in_valid;
+    view_holds &= u_queue.view_in_kind == u_queue.in_entry.kind;
+    for (int slot = 0; slot < WINDOW_DEPTH; slot++) begin
+      if (candidate[slot]) begin
+        view_holds &= (SlotW + 1)'(slot) < window_count;
+        for (int older = 0; older < slot; older++) begin
+          view_holds &= BankW'(window[slot].bank - window[older].bank) > window[older].reach;
+        end
+      end
+    end
+  end
+
   // Each bank expects the crossing of its oldest word in the window, or,
   // with none there, its first crossing from the window's tail on
   logic expected_holds;
@@ -292,7 +312,7 @@ module akt_queue_formal
   logic [Groups-1:0] held_q;
   logic checked_q;
 
-  assign group_holds = {behind_holds, expected_holds, window_holds, sent_right};
+  assign group_holds = {behind_holds, expected_holds, window_holds && view_holds, sent_right};
 
   always_ff @(posedge clk) begin
     held_q <= group_holds;
