@@ -41,6 +41,13 @@ module akt_ingress_queue_checker
     input logic                                send,
     input logic [       SlotW-1:0]             choice,
 
+    input logic       [1:0][WINDOW_DEPTH-1:0] next_candidate,
+    input logic                               in_valid,
+    input lane_kind_e                         in_kind,
+    input logic                               view_read_pending,
+    input logic                               view_in_valid,
+    input lane_kind_e                         view_in_kind,
+
     input xing_t     enable_xing,
     input link_idx_t word_bank,
     input net_kind_e word_kind,
@@ -191,6 +198,26 @@ module akt_ingress_queue_checker
       word_xing == chosen_first[XingLowW-1:0] &&
       (word_kind == NET_MARKER) == (chosen_kind == LANE_CLOSE));
 
+  // Steering view. The copies that feed the view follow their originals,
+  // and a candidate the queue showed for the send outcome of one cycle is in
+  // the window in the next with no older entry holding its bank.
+  a_view_copies :
+  assert property (@(posedge clk) disable iff (rst)
+      view_read_pending == read_pending && view_in_valid == in_valid && view_in_kind == in_kind);
+
+  for (genvar slot = 0; slot < WINDOW_DEPTH; slot++) begin : g_candidate
+    a_candidate_in_window :
+    assert property (@(posedge clk) disable iff (rst)
+        !rst && next_candidate[send][slot] |=> slot_valid[slot]);
+
+    for (genvar older = 0; older < slot; older++) begin : g_older
+      a_candidate_bank_free :
+      assert property (@(posedge clk) disable iff (rst)
+          !rst && next_candidate[send][slot] |=>
+          BankW'(entry[slot].bank - entry[older].bank) > entry[older].reach);
+    end
+  end
+
 endmodule
 
 bind akt_ingress_queue akt_ingress_queue_checker #(
@@ -222,6 +249,12 @@ bind akt_ingress_queue akt_ingress_queue_checker #(
     .window(window),
     .send(send),
     .choice(choice),
+    .next_candidate(next_candidate),
+    .in_valid(in_valid),
+    .in_kind(in_entry.kind),
+    .view_read_pending(view_read_pending),
+    .view_in_valid(view_in_valid),
+    .view_in_kind(view_in_kind),
     .enable_xing(enable_xing),
     .word_bank(word.bank),
     .word_kind(word.kind),
