@@ -259,16 +259,15 @@ murphi-%: model/%.m
 # are bounded at 17 cycles.
 # Each queue task proves one group of properties from all of them holding a
 # cycle before. Each reach task shows that the proof's assumptions still
-# allow the cases that matter.
+# allow the cases that matter. The long queue tasks come first, so that two
+# jobs share the work evenly.
 FORMAL_NETWORK_TASKS := lemmas waits bound intact
 FORMAL_BANK_TASKS := cells reach
 FORMAL_FRAGMENT_TASKS := order reach
 FORMAL_QUEUE_TASKS := window banks behind sent reach
 FORMAL_DIRECTORY_TASKS := writes pins order reach
-# The queue proof was written for the queue before its steering chose a
-# cycle ahead. On the retimed queue its base cases hold but its induction
-# does not yet, so its tasks run only by name (make formal-queue-sent).
-FORMAL_TASKS := $(addprefix directory-,$(FORMAL_DIRECTORY_TASKS)) \
+FORMAL_TASKS := $(addprefix queue-,$(FORMAL_QUEUE_TASKS)) \
+  $(addprefix directory-,$(FORMAL_DIRECTORY_TASKS)) \
   $(addprefix network-,$(FORMAL_NETWORK_TASKS)) \
   $(addprefix bank-,$(FORMAL_BANK_TASKS)) $(addprefix fragment-,$(FORMAL_FRAGMENT_TASKS))
 
