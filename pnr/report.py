@@ -53,18 +53,12 @@ def read_drc(path):
     return count
 
 
-def read_metrics(path):
+def read_figures(path, names):
+    """Numbers of a metrics file, by our key, each one required."""
     try:
         metrics = json.loads(read_text(path))
     except json.JSONDecodeError as error:
         raise ReportError(f"{path}: {error}") from error
-    names = {
-        "cells": "finish__design__instance__count",
-        "standard_cells": "finish__design__instance__count__stdcell",
-        "macros": "finish__design__instance__count__macros",
-        "area": "finish__design__instance__area",
-        "utilization": "finish__design__instance__utilization",
-    }
     figures = {}
     for key, name in names.items():
         if not isinstance(metrics.get(name), (int, float)):
@@ -73,37 +67,30 @@ def read_metrics(path):
     return figures
 
 
+def read_metrics(path):
+    return read_figures(path, {
+        "cells": "finish__design__instance__count",
+        "standard_cells": "finish__design__instance__count__stdcell",
+        "macros": "finish__design__instance__count__macros",
+        "area": "finish__design__instance__area",
+        "utilization": "finish__design__instance__utilization",
+    })
+
+
 def read_router_errors(path):
-    try:
-        metrics = json.loads(read_text(path))
-    except json.JSONDecodeError as error:
-        raise ReportError(f"{path}: {error}") from error
-    name = "detailedroute__route__drc_errors"
-    if not isinstance(metrics.get(name), (int, float)):
-        raise ReportError(f"{path}: no {name}")
-    return int(metrics[name])
+    return int(read_figures(path, {"errors": "detailedroute__route__drc_errors"})["errors"])
 
 
 def read_route_estimate(path):
     """Figures of the global-route stage, timed on estimated wires over all corners."""
-    try:
-        metrics = json.loads(read_text(path))
-    except json.JSONDecodeError as error:
-        raise ReportError(f"{path}: {error}") from error
-    names = {
+    return read_figures(path, {
         "cells": "globalroute__design__instance__count",
         "macros": "globalroute__design__instance__count__macros",
         "area": "globalroute__design__instance__area",
         "utilization": "globalroute__design__instance__utilization",
         "setup": "globalroute__timing__setup__ws",
         "hold": "globalroute__timing__hold__ws",
-    }
-    figures = {}
-    for key, name in names.items():
-        if not isinstance(metrics.get(name), (int, float)):
-            raise ReportError(f"{path}: no {name}")
-        figures[key] = metrics[name]
-    return figures
+    })
 
 
 def main():
