@@ -209,16 +209,14 @@ module akt_queue_formal
     end
   end
 
-  // Steering view. The copies of the load flags that feed the view equal
-  // their originals, and a slot the steering registered as a candidate is
-  // in the window with no older entry holding its bank. The send tests are
-  // left out, because the harness lets the frontiers move either way.
+  // Steering view. The load registered for the view is the load, and a
+  // slot the steering registered as a candidate is in the window with no
+  // older entry holding its bank. The send tests are left out, because the
+  // harness lets the frontiers move either way.
   logic view_holds;
 
   always_comb begin
-    view_holds = u_queue.view_read_pending == u_queue.read_pending;
-    view_holds &= u_queue.view_in_valid == u_queue.in_valid;
-    view_holds &= u_queue.view_in_kind == u_queue.in_entry.kind;
+    view_holds = u_queue.view_load == u_queue.load;
     for (int slot = 0; slot < WINDOW_DEPTH; slot++) begin
       if (candidate[slot]) begin
         view_holds &= (SlotW + 1)'(slot) < window_count;
@@ -248,9 +246,10 @@ module akt_queue_formal
   end
 
   // Entries behind the window, oldest first: the RAM read in flight, the
-  // RAM, the pending close and the input register. Each close ends a run
-  // that starts where the one before it ended, and the last one leaves the
-  // lane's open crossing.
+  // RAM, the pending close and the input register. Each close keeps the
+  // crossing after its run, where the next run starts, and the last one
+  // leaves the lane's open crossing. The registered admission flags and
+  // the copies of the source selects follow the counts they stand for.
   typedef struct packed {
     lane_kind_e kind;
     logic [XingW+InfoW-1:0] body;
@@ -260,7 +259,7 @@ module akt_queue_formal
 
   logic [Behind-1:0] behind_valid;
   logic [Behind-1:0] behind_close;
-  xing_t [Behind-1:0] behind_xing;
+  xing_t [Behind-1:0] behind_stop;
   logic behind_holds;
   queued_entry_t ram_entry[QueueDepth];
 
@@ -274,18 +273,18 @@ module akt_queue_formal
     read_entry = u_queue.ram_rdata;
     behind_valid[0] = u_queue.read_pending;
     behind_close[0] = read_entry.kind == LANE_CLOSE;
-    behind_xing[0] = read_entry.body[XingW+InfoW-1:InfoW];
+    behind_stop[0] = read_entry.body[XingW+InfoW-1:InfoW];
     for (int position = 0; position < QueueDepth; position++) begin
       behind_valid[position+1] = position < int'(u_queue.ram_count);
       behind_close[position+1] = ram_entry[position].kind == LANE_CLOSE;
-      behind_xing[position+1]  = ram_entry[position].body[XingW+InfoW-1:InfoW];
+      behind_stop[position+1]  = ram_entry[position].body[XingW+InfoW-1:InfoW];
     end
     behind_valid[QueueDepth+1] = u_queue.pending_valid;
     behind_close[QueueDepth+1] = 1'b1;
-    behind_xing[QueueDepth+1]  = u_queue.pending_close.xing;
+    behind_stop[QueueDepth+1]  = u_queue.pending_close.stop;
     behind_valid[QueueDepth+2] = u_queue.in_valid;
     behind_close[QueueDepth+2] = u_queue.in_entry.kind == LANE_CLOSE;
-    behind_xing[QueueDepth+2]  = u_queue.in_entry.xing;
+    behind_stop[QueueDepth+2]  = u_queue.in_stop;
   end
 
   always_comb begin
@@ -294,12 +293,19 @@ module akt_queue_formal
     behind_holds = u_queue.occupancy == u_queue.ram_count + 8'(u_queue.read_pending) +
         8'(window_count);
     behind_holds &= u_queue.occupancy <= 8'(QueueDepth);
+    behind_holds &= u_queue.full == (u_queue.occupancy == 8'(QueueDepth));
+    behind_holds &= u_queue.pending_write == (u_queue.pending_valid && !u_queue.full);
+    behind_holds &= u_queue.write_pick_pending == u_queue.pending_write;
+    behind_holds &= u_queue.span_pick_pending == u_queue.pending_write;
+    behind_holds &= u_queue.load_pick_ram == u_queue.read_pending;
+    behind_holds &= u_queue.span_pick_ram == u_queue.read_pending;
+    behind_holds &= u_queue.in_stop == u_queue.in_entry.xing + 1'b1;
     behind_holds &= u_queue.ram_count == 8'(AddrW'(u_queue.write_addr - u_queue.read_addr)) ||
         u_queue.ram_count == 8'(QueueDepth) && u_queue.write_addr == u_queue.read_addr;
     for (int position = 0; position < Behind; position++) begin
       if (behind_valid[position] && behind_close[position]) begin
-        behind_holds &= behind_xing[position] - start < SpanMax;
-        start = behind_xing[position] + 1'b1;
+        behind_holds &= behind_stop[position] - start - 1'b1 < SpanMax;
+        start = behind_stop[position];
       end
     end
     behind_holds &= open_q == start;

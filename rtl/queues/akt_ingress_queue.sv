@@ -49,8 +49,10 @@ module akt_ingress_queue
     hit_word_t data;
   } queued_hit_t;
 
+  // A close keeps the crossing after its run, which becomes the window's
+  // tail when it loads, so no increment sits on the load path
   typedef struct packed {
-    xing_t xing;
+    xing_t stop;
     close_info_t info;
   } queued_close_t;
 
@@ -108,6 +110,7 @@ module akt_ingress_queue
   // Input register
   logic in_valid;
   lane_entry_t in_entry;
+  xing_t in_stop;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -119,20 +122,29 @@ module akt_ingress_queue
 
   always_ff @(posedge clk) begin
     in_entry <= lane_entry;
+    in_stop  <= lane_entry.xing + 1'b1;
   end
 
-  // Admission
+  // Admission. The full flag and the pending write are registered, because
+  // they select the wide write and load data. A compare of the occupancy
+  // would otherwise sit in front of that fan-out.
   logic [OccupancyW-1:0] occupancy;
   logic full;
+  logic almost_full;
+  logic full_kept;
+  logic full_next;
   logic in_hit;
   logic in_close;
   logic hit_accept;
   logic close_write;
   logic pending_valid;
+  logic pending_valid_next;
   queued_close_t pending_close;
   logic pending_write;
+  logic pending_write_next;
   logic [DropW-1:0] open_dropped;
   logic open_truncated;
+  logic open_truncated_next;
   close_info_t in_info;
   close_info_t closing_info;
   queued_hit_t incoming_hit;
@@ -140,11 +152,13 @@ module akt_ingress_queue
   queued_close_t merged_close;
   logic write_valid;
   queued_entry_t write_entry;
+  logic pop;
 
-  assign full = occupancy == OccupancyW'(QueueDepth);
+  // Copy of the pending write for the write data select alone
+  (* keep *) logic write_pick_pending;
+
   assign in_hit = in_valid && in_entry.kind == LANE_HIT;
   assign in_close = in_valid && in_entry.kind == LANE_CLOSE;
-  assign pending_write = pending_valid && !full;
   assign hit_accept = in_hit && !full && !pending_valid && !open_truncated;
   assign close_write = in_close && !full && !pending_valid;
   assign write_valid = pending_write || hit_accept || close_write;
@@ -158,7 +172,7 @@ module akt_ingress_queue
     closing_info = in_info;
     closing_info.dropped = add_dropped(in_info.dropped, open_dropped);
     closing_info.flags.truncated = in_info.flags.truncated || open_truncated;
-    incoming_close = '{xing: in_entry.xing, info: closing_info};
+    incoming_close = '{stop: in_stop, info: closing_info};
   end
 
   always_comb begin
@@ -170,7 +184,7 @@ module akt_ingress_queue
   end
 
   always_comb begin
-    if (pending_write) begin
+    if (write_pick_pending) begin
       write_entry = '{kind: LANE_CLOSE, body: pending_close};
     end else if (in_hit) begin
       write_entry = '{kind: LANE_HIT, body: incoming_hit};
@@ -179,14 +193,26 @@ module akt_ingress_queue
     end
   end
 
-  // Pending close and open list
+  // Full flag and pending write of the next cycle. Only a pop frees a word,
+  // so the send comes in last.
+  assign almost_full = occupancy == OccupancyW'(QueueDepth - 1);
+  assign full_kept = full || (write_valid && almost_full);
+  assign full_next = full_kept && !pop;
+  assign pending_valid_next = (in_close && (pending_valid || full)) ||
+      (pending_valid && !pending_write);
+  assign pending_write_next = pending_valid_next && !full_next;
+
   always_ff @(posedge clk) begin
     if (rst) begin
+      full <= 1'b0;
       pending_valid <= 1'b0;
-    end else if (in_close && (pending_valid || full)) begin
-      pending_valid <= 1'b1;
-    end else if (pending_write) begin
-      pending_valid <= 1'b0;
+      pending_write <= 1'b0;
+      write_pick_pending <= 1'b0;
+    end else begin
+      full <= full_next;
+      pending_valid <= pending_valid_next;
+      pending_write <= pending_write_next;
+      write_pick_pending <= pending_write_next;
     end
   end
 
@@ -201,21 +227,31 @@ module akt_ingress_queue
     end
   end
 
+  // Open list
+  always_comb begin
+    open_truncated_next = open_truncated;
+    if (in_close) begin
+      open_truncated_next = 1'b0;
+    end else if (in_hit && !hit_accept) begin
+      open_truncated_next = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst || in_close) begin
-      open_dropped   <= '0;
-      open_truncated <= 1'b0;
+      open_dropped <= '0;
     end else if (in_hit && !hit_accept) begin
-      open_dropped   <= add_dropped(open_dropped, DropW'(1));
-      open_truncated <= 1'b1;
+      open_dropped <= add_dropped(open_dropped, DropW'(1));
     end
   end
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      overflow_drop <= 1'b0;
+      open_truncated <= 1'b0;
+      overflow_drop  <= 1'b0;
     end else begin
-      overflow_drop <= in_hit && !hit_accept;
+      open_truncated <= open_truncated_next;
+      overflow_drop  <= in_hit && !hit_accept;
     end
   end
 
@@ -229,7 +265,6 @@ module akt_ingress_queue
   logic ram_we;
   logic ram_re;
   queued_entry_t ram_rdata;
-  logic pop;
 
   // Straight into the window only while nothing is queued behind it
   assign direct = write_valid && ram_count == '0 && !read_pending &&
@@ -315,7 +350,8 @@ module akt_ingress_queue
   // crossing, so the window counts crossings itself: every entry starts at
   // the crossing after the last close loaded before it. The span and reach
   // of each source are formed before the choice between the sources, which
-  // keeps the wide read and write selects out of the subtraction.
+  // keeps the wide read and write selects out of the subtraction. A close
+  // brings the crossing after its run, so its span is stop - tail - 1.
   xing_t tail_xing;
   logic [BankW-1:0] tail_bank;
   // The tail needs no test two crossings on
@@ -329,7 +365,7 @@ module akt_ingress_queue
   queued_hit_t load_hit;
   /* verilator lint_on UNUSEDSIGNAL */
   queued_close_t load_close;
-  xing_t read_end;
+  xing_t read_stop;
   // Kept, so that synthesis does not share one subtractor among the sources
   // and put the wide source select back in front of its carry chain
   (* keep *) xing_t [2:0] source_span;
@@ -339,23 +375,40 @@ module akt_ingress_queue
   head_entry_t loaded;
   logic tail_moves;
 
-  assign load_entry = read_pending ? ram_rdata : write_entry;
+  // Copies of the source selects for the load data alone
+  (* keep *) logic load_pick_ram;
+  (* keep *) logic span_pick_ram;
+  (* keep *) logic span_pick_pending;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      load_pick_ram <= 1'b0;
+      span_pick_ram <= 1'b0;
+      span_pick_pending <= 1'b0;
+    end else begin
+      load_pick_ram <= ram_re;
+      span_pick_ram <= ram_re;
+      span_pick_pending <= pending_write_next;
+    end
+  end
+
+  assign load_entry = load_pick_ram ? ram_rdata : write_entry;
   assign load_hit = load_entry.body;
   assign load_close = load_entry.body;
-  assign read_end = ram_rdata.body[BodyW-1-:XingW];
-  assign source_span[0] = read_end - tail_xing;
-  assign source_span[1] = pending_close.xing - tail_xing;
-  assign source_span[2] = in_entry.xing - tail_xing;
+  assign read_stop = ram_rdata.body[BodyW-1-:XingW];
+  assign source_span[0] = read_stop + ~tail_xing;
+  assign source_span[1] = pending_close.stop + ~tail_xing;
+  assign source_span[2] = in_stop + ~tail_xing;
 
   for (genvar source = 0; source < 3; source++) begin : g_source
     assign source_reach[source] = reach_of(source_span[source]);
   end
 
   always_comb begin
-    if (read_pending) begin
+    if (span_pick_ram) begin
       load_span  = source_span[0];
       load_reach = source_reach[0];
-    end else if (pending_write) begin
+    end else if (span_pick_pending) begin
       load_span  = source_span[1];
       load_reach = source_reach[1];
     end else begin
@@ -388,8 +441,8 @@ module akt_ingress_queue
       tail_xing <= enable_xing;
       tail_bank <= enable_xing[BankW-1:0] + BankW'(LANE);
     end else if (tail_moves) begin
-      tail_xing <= load_close.xing + 1'b1;
-      tail_bank <= load_close.xing[BankW-1:0] + BankW'(LANE + 1);
+      tail_xing <= load_close.stop;
+      tail_bank <= load_close.stop[BankW-1:0] + BankW'(LANE);
     end
   end
 
@@ -498,33 +551,32 @@ module akt_ingress_queue
   logic [WINDOW_DEPTH-1:0][WINDOW_DEPTH-1:0] sent_candidate;
   logic [WINDOW_DEPTH-1:0][WINDOW_DEPTH-1:0] sent_msb;
 
-  // Load controls of the view, from copies of the read and input flags that
-  // serve the view alone. The originals steer the wide load and write
-  // selects, and their fan-out would otherwise delay the whole view.
-  (* keep *) logic view_read_pending;
-  (* keep *) logic view_in_valid;
-  (* keep *) lane_kind_e view_in_kind;
-  logic view_write_valid;
+  // Load of the current cycle for the view, registered a cycle ahead from
+  // the terms of the load itself. The send only decides whether a pop makes
+  // room in a full queue or window, so it comes in last.
   logic view_load;
+  logic view_load_next;
+  logic ram_empty_next;
+  logic lane_write_next;
+  logic room_kept;
+  logic room_popped;
+
+  assign ram_empty_next = ram_count + OccupancyW'(ram_we) - OccupancyW'(ram_re) == '0;
+  assign lane_write_next = pending_valid_next ||
+      (lane_valid && (lane_entry.kind == LANE_CLOSE || !open_truncated_next));
+  assign room_kept = window_count + WindowCountW'(load) < WindowCountW'(WINDOW_DEPTH);
+  assign room_popped = window_count + WindowCountW'(load) <= WindowCountW'(WINDOW_DEPTH);
+  assign view_load_next = ram_re || (ram_empty_next && lane_write_next &&
+      (pop ? room_popped : !full_kept && room_kept));
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      view_read_pending <= 1'b0;
-      view_in_valid <= 1'b0;
+      view_load <= 1'b0;
     end else begin
-      view_read_pending <= ram_re;
-      view_in_valid <= lane_valid;
+      view_load <= view_load_next;
     end
   end
 
-  always_ff @(posedge clk) begin
-    view_in_kind <= lane_entry.kind;
-  end
-
-  assign view_write_valid = !full && (pending_valid ||
-      (view_in_valid && (view_in_kind == LANE_CLOSE || !open_truncated)));
-  assign view_load = view_read_pending || (view_write_valid && ram_count == '0 &&
-      window_count < WindowCountW'(WINDOW_DEPTH));
   assign arriving = '{valid: view_load, cleared: tail_ready, bank: tail_bank, reach: '0};
 
   always_comb begin

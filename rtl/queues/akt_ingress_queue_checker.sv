@@ -25,6 +25,8 @@ module akt_ingress_queue_checker
     input logic [       AddrW-1:0] read_addr,
 
     input logic full,
+    input logic pending_write,
+    input logic write_pick_pending,
     input logic in_hit,
     input logic in_close,
     input logic hit_accept,
@@ -41,12 +43,11 @@ module akt_ingress_queue_checker
     input logic                                send,
     input logic [       SlotW-1:0]             choice,
 
-    input logic       [1:0][WINDOW_DEPTH-1:0] next_candidate,
-    input logic                               in_valid,
-    input lane_kind_e                         in_kind,
-    input logic                               view_read_pending,
-    input logic                               view_in_valid,
-    input lane_kind_e                         view_in_kind,
+    input logic [1:0][WINDOW_DEPTH-1:0] next_candidate,
+    input logic                         view_load,
+    input logic                         load_pick_ram,
+    input logic                         span_pick_ram,
+    input logic                         span_pick_pending,
 
     input xing_t     enable_xing,
     input link_idx_t word_bank,
@@ -88,6 +89,19 @@ module akt_ingress_queue_checker
 
   a_window_within_depth :
   assert property (@(posedge clk) disable iff (rst) window_count <= WindowCountW'(WINDOW_DEPTH));
+
+  // Registered flags and their copies
+  a_full_flag :
+  assert property (@(posedge clk) disable iff (rst) full == (occupancy == OccupancyW'(QueueDepth)));
+
+  a_pending_write_flag :
+  assert property (@(posedge clk) disable iff (rst)
+      pending_write == (pending_valid && !full) && write_pick_pending == pending_write &&
+      span_pick_pending == pending_write);
+
+  a_load_picks :
+  assert property (@(posedge clk) disable iff (rst)
+      load_pick_ram == read_pending && span_pick_ram == read_pending);
 
   a_ram_ports_apart :
   assert property (@(posedge clk) disable iff (rst) ram_we && ram_re |-> write_addr != read_addr);
@@ -198,12 +212,11 @@ module akt_ingress_queue_checker
       word_xing == chosen_first[XingLowW-1:0] &&
       (word_kind == NET_MARKER) == (chosen_kind == LANE_CLOSE));
 
-  // Steering view. The copies that feed the view follow their originals,
-  // and a candidate the queue showed for the send outcome of one cycle is in
-  // the window in the next with no older entry holding its bank.
-  a_view_copies :
-  assert property (@(posedge clk) disable iff (rst)
-      view_read_pending == read_pending && view_in_valid == in_valid && view_in_kind == in_kind);
+  // Steering view. The load registered for the view is the load, and a
+  // candidate the queue showed for the send outcome of one cycle is in the
+  // window in the next with no older entry holding its bank.
+  a_view_load :
+  assert property (@(posedge clk) disable iff (rst) view_load == load);
 
   for (genvar slot = 0; slot < WINDOW_DEPTH; slot++) begin : g_candidate
     a_candidate_in_window :
@@ -236,6 +249,8 @@ bind akt_ingress_queue akt_ingress_queue_checker #(
     .write_addr(write_addr),
     .read_addr(read_addr),
     .full(full),
+    .pending_write(pending_write),
+    .write_pick_pending(write_pick_pending),
     .in_hit(in_hit),
     .in_close(in_close),
     .hit_accept(hit_accept),
@@ -244,17 +259,16 @@ bind akt_ingress_queue akt_ingress_queue_checker #(
     .load(load),
     .load_kind(load_entry.kind),
     .load_hit_xing(load_hit.xing),
-    .load_end(load_close.xing),
+    .load_end(load_close.stop - 1'b1),
     .tail_xing(tail_xing),
     .window(window),
     .send(send),
     .choice(choice),
     .next_candidate(next_candidate),
-    .in_valid(in_valid),
-    .in_kind(in_entry.kind),
-    .view_read_pending(view_read_pending),
-    .view_in_valid(view_in_valid),
-    .view_in_kind(view_in_kind),
+    .view_load(view_load),
+    .load_pick_ram(load_pick_ram),
+    .span_pick_ram(span_pick_ram),
+    .span_pick_pending(span_pick_pending),
     .enable_xing(enable_xing),
     .word_bank(word.bank),
     .word_kind(word.kind),
