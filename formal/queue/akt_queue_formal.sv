@@ -199,6 +199,7 @@ module akt_queue_formal
         window_holds &= window[slot].reach == ((window[slot].span >= xing_t'(NUM_LINKS - 1)) ?
             BankW'(NUM_LINKS - 1) : window[slot].span[BankW-1:0]);
         window_holds &= window[slot].kind == LANE_CLOSE || window[slot].span == '0;
+        window_holds &= u_queue.last[slot] == (window[slot].reach == '0);
         if ((SlotW + 1)'(slot + 1) < window_count) begin
           window_holds &=
               gap_free(window, slot + 1, window[slot+1].bank, window[slot+1].first - run_end[slot]);

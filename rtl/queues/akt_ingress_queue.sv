@@ -68,6 +68,22 @@ module akt_ingress_queue
     return sum[DropW] ? '1 : sum[DropW-1:0];
   endfunction
 
+  // Sum of two crossings and a carry, with the upper half formed for both
+  // carries out of the lower half. Synthesis builds each half as a ripple
+  // chain, and a chain over all 32 bits does not fit the cycle in front of
+  // the window select.
+  localparam int HalfW = XingW / 2;
+
+  function automatic xing_t xing_sum(input xing_t a, input xing_t b, input logic carry);
+    logic [HalfW:0] low;
+    logic [HalfW-1:0] high;
+    logic [HalfW-1:0] high_carried;
+    low = {1'b0, a[HalfW-1:0]} + {1'b0, b[HalfW-1:0]} + (HalfW + 1)'(carry);
+    high = a[XingW-1:HalfW] + b[XingW-1:HalfW];
+    high_carried = a[XingW-1:HalfW] - ~b[XingW-1:HalfW];
+    return {low[HalfW] ? high_carried : high, low[HalfW-1:0]};
+  endfunction
+
   // Send tests of the crossings c, c + 1 and c + 2 against the frontiers.
   // A crossing before the collector or the sealed frontier never waits in a
   // queue, so the later crossings pass with the distances one and two short.
@@ -76,9 +92,9 @@ module akt_ingress_queue
     xing_t ahead;
     xing_t held;
     xing_t unsealed;
-    ahead = crossing - h;
-    held = crossing - g;
-    unsealed = crossing - s;
+    ahead = xing_sum(crossing, ~h, 1'b1);
+    held = xing_sum(crossing, ~g, 1'b1);
+    unsealed = xing_sum(crossing, ~s, 1'b1);
     send_tests[0] = (ahead[XingW-1] || ahead == '0) && held < xing_t'(RING_DEPTH) &&
         unsealed < xing_t'(SealSpan);
     send_tests[1] = ahead[XingW-1] && held < xing_t'(RING_DEPTH - 1) &&
@@ -318,9 +334,30 @@ module akt_ingress_queue
     hit_word_t data;
   } head_entry_t;
 
-  // Banks a span covers past the first one, all of them from NUM_LINKS - 1 on
-  function automatic logic [BankW-1:0] reach_of(input xing_t span);
-    return (span >= xing_t'(NUM_LINKS - 1)) ? BankW'(NUM_LINKS - 1) : span[BankW-1:0];
+  // Banks a span covers past the first one, all of them from NUM_LINKS - 1
+  // on. This one takes the span as a + b and sums only its low BankW bits.
+  // Whether the upper bits of the sum are zero is read from a and b without
+  // a carry chain: a + b + 1 is zero there exactly when a ^ b is all ones,
+  // and a + b is zero exactly when every bit of a ^ b equals the carry that
+  // a | b brings from the bit below.
+  localparam int UpperW = XingW - BankW;
+
+  function automatic logic [BankW-1:0] reach_of_sum(input xing_t a, input xing_t b);
+    logic [BankW:0] low;
+    logic [UpperW-1:0] a_upper;
+    logic [UpperW-1:0] b_upper;
+    logic [UpperW-2:0] carries;
+    logic upper_zero;
+    low = {1'b0, a[BankW-1:0]} + {1'b0, b[BankW-1:0]};
+    a_upper = a[XingW-1:BankW];
+    b_upper = b[XingW-1:BankW];
+    carries = a_upper[UpperW-2:0] | b_upper[UpperW-2:0];
+    if (low[BankW]) begin
+      upper_zero = &(a_upper ^ b_upper);
+    end else begin
+      upper_zero = (a_upper ^ b_upper) == {carries, 1'b0};
+    end
+    return upper_zero ? low[BankW-1:0] : BankW'(NUM_LINKS - 1);
   endfunction
 
   // Reach after one step, the reach of span - 1 for a span of one or more
@@ -334,13 +371,19 @@ module akt_ingress_queue
   logic [WINDOW_DEPTH-1:0] step_cleared;
   logic [WINDOW_DEPTH-1:0] step_cleared_next;
   logic [WINDOW_DEPTH-1:0] step_staying;
+  logic [WINDOW_DEPTH-1:0] last;
+  logic [WINDOW_DEPTH-1:0] last_next;
+  logic [WINDOW_DEPTH-1:0] last_staying;
   logic [WINDOW_DEPTH-1:0] slot_valid;
   logic [WindowCountW-1:0] kept;
   logic load;
   logic finish;
   logic advance;
 
-  assign finish = window[choice].reach == '0;
+  // Each entry also keeps whether its next word is its last (reach zero) in
+  // a flag of its own, so the send decodes no reach before its fan-out into
+  // the window select
+  assign finish = last[choice];
   assign pop = send && finish;
   assign advance = send && !finish;
   assign kept = window_count - WindowCountW'(pop);
@@ -396,13 +439,13 @@ module akt_ingress_queue
   assign load_hit = load_entry.body;
   assign load_close = load_entry.body;
   assign read_stop = ram_rdata.body[BodyW-1-:XingW];
-  assign source_span[0] = read_stop + ~tail_xing;
-  assign source_span[1] = pending_close.stop + ~tail_xing;
-  assign source_span[2] = in_stop + ~tail_xing;
+  assign source_span[0] = xing_sum(read_stop, ~tail_xing, 1'b0);
+  assign source_span[1] = xing_sum(pending_close.stop, ~tail_xing, 1'b0);
+  assign source_span[2] = xing_sum(in_stop, ~tail_xing, 1'b0);
 
-  for (genvar source = 0; source < 3; source++) begin : g_source
-    assign source_reach[source] = reach_of(source_span[source]);
-  end
+  assign source_reach[0] = reach_of_sum(read_stop, ~tail_xing);
+  assign source_reach[1] = reach_of_sum(pending_close.stop, ~tail_xing);
+  assign source_reach[2] = reach_of_sum(in_stop, ~tail_xing);
 
   always_comb begin
     if (span_pick_ram) begin
@@ -489,9 +532,11 @@ module akt_ingress_queue
       staying[slot] = window[slot];
       staying[slot].cleared = window[slot].cleared || tests[0];
       step_staying[slot] = step_cleared[slot] || tests[1];
+      last_staying[slot] = last[slot];
       if (advance && choice == SlotW'(slot)) begin
         staying[slot] = stepped;
         step_staying[slot] = tests[2];
+        last_staying[slot] = stepped.reach == '0;
       end
     end
   end
@@ -501,23 +546,27 @@ module akt_ingress_queue
   always_comb begin
     window_next = staying;
     step_cleared_next = step_staying;
+    last_next = last_staying;
     if (pop) begin
       for (int slot = 0; slot < WINDOW_DEPTH - 1; slot++) begin
         if (SlotW'(slot) >= choice) begin
           window_next[slot] = staying[slot+1];
           step_cleared_next[slot] = step_staying[slot+1];
+          last_next[slot] = last_staying[slot+1];
         end
       end
     end
     if (load) begin
       window_next[kept[SlotW-1:0]] = loaded;
       step_cleared_next[kept[SlotW-1:0]] = tail_tests[1];
+      last_next[kept[SlotW-1:0]] = loaded.reach == '0;
     end
   end
 
   always_ff @(posedge clk) begin
     window <= window_next;
     step_cleared <= step_cleared_next;
+    last <= last_next;
   end
 
   always_ff @(posedge clk) begin
@@ -596,7 +645,7 @@ module akt_ingress_queue
 
     for (int sent = 0; sent < WINDOW_DEPTH; sent++) begin
       view[sent+1] = present;
-      if (window[sent].reach == '0) begin
+      if (last[sent]) begin
         for (int slot = sent; slot < WINDOW_DEPTH - 1; slot++) begin
           view[sent+1][slot] = present[slot+1];
         end

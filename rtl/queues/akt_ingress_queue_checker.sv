@@ -40,6 +40,7 @@ module akt_ingress_queue_checker
     input xing_t      tail_xing,
 
     input logic [WINDOW_DEPTH-1:0][EntryW-1:0] window,
+    input logic [WINDOW_DEPTH-1:0]             last,
     input logic                                send,
     input logic [       SlotW-1:0]             choice,
 
@@ -134,6 +135,10 @@ module akt_ingress_queue_checker
         slot_valid[slot] |-> entry[slot].reach ==
         ((entry[slot].span >= xing_t'(NUM_LINKS - 1)) ?
         BankW'(NUM_LINKS - 1) : entry[slot].span[BankW-1:0]));
+
+    a_slot_last :
+    assert property (@(posedge clk) disable iff (rst)
+        slot_valid[slot] |-> last[slot] == (entry[slot].reach == '0));
 
     a_hit_single :
     assert property (@(posedge clk) disable iff (rst)
@@ -262,6 +267,7 @@ bind akt_ingress_queue akt_ingress_queue_checker #(
     .load_end(load_close.stop - 1'b1),
     .tail_xing(tail_xing),
     .window(window),
+    .last(last),
     .send(send),
     .choice(choice),
     .next_candidate(next_candidate),
