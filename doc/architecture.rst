@@ -117,6 +117,26 @@ other lane's window, and the word on the network comes straight from the
 window by a registered slot. A lane still sends a word in every cycle its
 port is ready on deskewed traffic, because a refused offer stands again.
 
+A lane builds its view from registers alone. Whether an entry joins the
+window in the next cycle is itself registered a cycle ahead (the view load),
+from the same terms as the load. The send of the cycle comes in last there,
+because a pop only makes room in a full queue or a full window. For the same
+reason the queue keeps its full flag and its pending close write in
+registers instead of comparing the occupancy, and each window entry keeps a
+flag that its next word is its last, so the send reaches the window select
+without decoding a reach. The wide write and load data selects take
+registered copies of their select signals, which keeps their fan-out off the
+decision.
+
+A queued close holds the crossing after its run (its stop) instead of the
+run's last crossing. The stop becomes the window's tail when the close
+loads, so the tail moves without an increment, and the run's span is
+stop - tail - 1. The 32-bit differences of the send tests and of the span
+are summed in two 16-bit halves, with the upper half formed for both carries
+of the lower one. The reach of a loading run needs no sum of the upper bits
+at all. It sums the low log2(N) bits of the span, and a test of the
+operands tells whether the upper bits of their sum are zero.
+
 Every lane registers its own copy of h, g and S next to its compares, and
 the window registers the send tests for the crossing each entry shows in the
 next cycle and for the one after it, so a run steps one marker a cycle. The

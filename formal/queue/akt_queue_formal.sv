@@ -210,14 +210,15 @@ module akt_queue_formal
     end
   end
 
-  // Steering view. The load registered for the view is the load, and a
-  // slot the steering registered as a candidate is in the window with no
-  // older entry holding its bank. The send tests are left out, because the
+  // Steering view. The view's own load and last-word flags equal those of
+  // the window, and a slot the steering registered as a candidate is in the
+  // window with no older entry holding its bank. The send tests are left out, because the
   // harness lets the frontiers move either way.
   logic view_holds;
 
   always_comb begin
     view_holds = u_queue.view_load == u_queue.load;
+    view_holds &= u_queue.view_last == u_queue.last;
     for (int slot = 0; slot < WINDOW_DEPTH; slot++) begin
       if (candidate[slot]) begin
         view_holds &= (SlotW + 1)'(slot) < window_count;

@@ -68,39 +68,65 @@ module akt_ingress_queue
     return sum[DropW] ? '1 : sum[DropW-1:0];
   endfunction
 
-  // Sum of two crossings and a carry, with the upper half formed for both
-  // carries out of the lower half. Synthesis builds each half as a ripple
-  // chain, and a chain over all 32 bits does not fit the cycle in front of
-  // the window select.
-  localparam int HalfW = XingW / 2;
-
-  function automatic xing_t xing_sum(input xing_t a, input xing_t b, input logic carry);
-    logic [HalfW:0] low;
-    logic [HalfW-1:0] high;
-    logic [HalfW-1:0] high_carried;
-    low = {1'b0, a[HalfW-1:0]} + {1'b0, b[HalfW-1:0]} + (HalfW + 1)'(carry);
-    high = a[XingW-1:HalfW] + b[XingW-1:HalfW];
-    high_carried = a[XingW-1:HalfW] - ~b[XingW-1:HalfW];
-    return {low[HalfW] ? high_carried : high, low[HalfW-1:0]};
+  // Whether a + b is zero, read without a carry chain: every bit of a ^ b
+  // must equal the carry that a | b brings from the bit below
+  function automatic logic sum_zero(input xing_t a, input xing_t b);
+    xing_t carries;
+    carries = {a[XingW-2:0] | b[XingW-2:0], 1'b0};
+    return (a ^ b) == carries;
   endfunction
 
   // Send tests of the crossings c, c + 1 and c + 2 against the frontiers.
   // A crossing before the collector or the sealed frontier never waits in a
   // queue, so the later crossings pass with the distances one and two short.
+  // No test forms a full 32-bit difference. A test of c - g < RING_DEPTH
+  // subtracts only the low RingW bits, and the upper bits of c - g are zero
+  // when those of c equal those of g, or after a borrow when those of c + ~g
+  // sum to zero. The sign of c - h comes from a compare of the 31 bits below
+  // the sign bits, done in two halves.
+  localparam int HalfW = XingW / 2;
+  localparam int RingW = $clog2(RING_DEPTH);
+  localparam int SealW = $clog2(SealSpan);
+  localparam xing_t RingUpper = ~xing_t'(0) << RingW;
+  localparam xing_t SealUpper = ~xing_t'(0) << SealW;
+
   function automatic logic [2:0] send_tests(input xing_t crossing, input xing_t h, input xing_t g,
                                             input xing_t s);
-    xing_t ahead;
-    xing_t held;
-    xing_t unsealed;
-    ahead = xing_sum(crossing, ~h, 1'b1);
-    held = xing_sum(crossing, ~g, 1'b1);
-    unsealed = xing_sum(crossing, ~s, 1'b1);
-    send_tests[0] = (ahead[XingW-1] || ahead == '0) && held < xing_t'(RING_DEPTH) &&
-        unsealed < xing_t'(SealSpan);
-    send_tests[1] = ahead[XingW-1] && held < xing_t'(RING_DEPTH - 1) &&
-        unsealed < xing_t'(SealSpan - 1);
-    send_tests[2] = ahead[XingW-1] && !(&ahead) && held < xing_t'(RING_DEPTH - 2) &&
-        unsealed < xing_t'(SealSpan - 2);
+    logic [RingW:0] held;
+    logic [SealW:0] unsealed;
+    logic held_near;
+    logic unsealed_near;
+    logic lower;
+    logic under;
+    logic at;
+    logic under_by_one;
+
+    held = {1'b0, crossing[RingW-1:0]} - {1'b0, g[RingW-1:0]};
+    if (held[RingW]) begin
+      held_near = sum_zero(crossing & RingUpper, ~g & RingUpper);
+    end else begin
+      held_near = crossing[XingW-1:RingW] == g[XingW-1:RingW];
+    end
+    unsealed = {1'b0, crossing[SealW-1:0]} - {1'b0, s[SealW-1:0]};
+    if (unsealed[SealW]) begin
+      unsealed_near = sum_zero(crossing & SealUpper, ~s & SealUpper);
+    end else begin
+      unsealed_near = crossing[XingW-1:SealW] == s[XingW-1:SealW];
+    end
+
+    lower = crossing[XingW-2:HalfW] < h[XingW-2:HalfW] ||
+        (crossing[XingW-2:HalfW] == h[XingW-2:HalfW] && crossing[HalfW-1:0] < h[HalfW-1:0]);
+    under = (crossing[XingW-1] != h[XingW-1]) ^ lower;
+    at = crossing == h;
+    under_by_one = sum_zero(h, ~crossing);
+
+    send_tests[0] = (under || at) && held_near && int'(held[RingW-1:0]) < RING_DEPTH &&
+        unsealed_near && int'(unsealed[SealW-1:0]) < SealSpan;
+    send_tests[1] = under && held_near && int'(held[RingW-1:0]) < RING_DEPTH - 1 &&
+        unsealed_near && int'(unsealed[SealW-1:0]) < SealSpan - 1;
+    send_tests[2] = under && !under_by_one && held_near &&
+        int'(held[RingW-1:0]) < RING_DEPTH - 2 && unsealed_near &&
+        int'(unsealed[SealW-1:0]) < SealSpan - 2;
   endfunction
 
   // Frontiers, registered in every lane beside its compares. Synthesis must
@@ -336,26 +362,18 @@ module akt_ingress_queue
 
   // Banks a span covers past the first one, all of them from NUM_LINKS - 1
   // on. This one takes the span as a + b and sums only its low BankW bits.
-  // Whether the upper bits of the sum are zero is read from a and b without
-  // a carry chain: a + b + 1 is zero there exactly when a ^ b is all ones,
-  // and a + b is zero exactly when every bit of a ^ b equals the carry that
-  // a | b brings from the bit below.
-  localparam int UpperW = XingW - BankW;
+  // The upper bits of the sum are zero when those of a ^ b are all ones
+  // after a carry, and when those of a + b sum to zero otherwise.
+  localparam xing_t BankUpper = ~xing_t'(0) << BankW;
 
   function automatic logic [BankW-1:0] reach_of_sum(input xing_t a, input xing_t b);
     logic [BankW:0] low;
-    logic [UpperW-1:0] a_upper;
-    logic [UpperW-1:0] b_upper;
-    logic [UpperW-2:0] carries;
     logic upper_zero;
     low = {1'b0, a[BankW-1:0]} + {1'b0, b[BankW-1:0]};
-    a_upper = a[XingW-1:BankW];
-    b_upper = b[XingW-1:BankW];
-    carries = a_upper[UpperW-2:0] | b_upper[UpperW-2:0];
     if (low[BankW]) begin
-      upper_zero = &(a_upper ^ b_upper);
+      upper_zero = &((a ^ b) | ~BankUpper);
     end else begin
-      upper_zero = (a_upper ^ b_upper) == {carries, 1'b0};
+      upper_zero = sum_zero(a & BankUpper, b & BankUpper);
     end
     return upper_zero ? low[BankW-1:0] : BankW'(NUM_LINKS - 1);
   endfunction
@@ -374,6 +392,8 @@ module akt_ingress_queue
   logic [WINDOW_DEPTH-1:0] last;
   logic [WINDOW_DEPTH-1:0] last_next;
   logic [WINDOW_DEPTH-1:0] last_staying;
+  // Copy of the last-word flags for the steering view alone
+  (* keep *) logic [WINDOW_DEPTH-1:0] view_last;
   logic [WINDOW_DEPTH-1:0] slot_valid;
   logic [WindowCountW-1:0] kept;
   logic load;
@@ -412,6 +432,10 @@ module akt_ingress_queue
   // Kept, so that synthesis does not share one subtractor among the sources
   // and put the wide source select back in front of its carry chain
   (* keep *) xing_t [2:0] source_span;
+  xing_t [2:0] source_stop;
+  logic [2:0][HalfW:0] span_lower;
+  (* keep *) logic [2:0][HalfW-1:0] span_upper;
+  (* keep *) logic [2:0][HalfW-1:0] span_upper_carried;
   logic [2:0][BankW-1:0] source_reach;
   xing_t load_span;
   logic [BankW-1:0] load_reach;
@@ -439,13 +463,25 @@ module akt_ingress_queue
   assign load_hit = load_entry.body;
   assign load_close = load_entry.body;
   assign read_stop = ram_rdata.body[BodyW-1-:XingW];
-  assign source_span[0] = xing_sum(read_stop, ~tail_xing, 1'b0);
-  assign source_span[1] = xing_sum(pending_close.stop, ~tail_xing, 1'b0);
-  assign source_span[2] = xing_sum(in_stop, ~tail_xing, 1'b0);
+  assign source_stop[0] = read_stop;
+  assign source_stop[1] = pending_close.stop;
+  assign source_stop[2] = in_stop;
 
-  assign source_reach[0] = reach_of_sum(read_stop, ~tail_xing);
-  assign source_reach[1] = reach_of_sum(pending_close.stop, ~tail_xing);
-  assign source_reach[2] = reach_of_sum(in_stop, ~tail_xing);
+  // The span stop + ~tail is summed in two halves, with the upper half kept
+  // for both carries of the lower one, so that synthesis cannot chain the
+  // halves into one ripple over 32 bits
+  for (genvar source = 0; source < 3; source++) begin : g_source
+    assign span_lower[source] = {1'b0, source_stop[source][HalfW-1:0]} +
+        {1'b0, ~tail_xing[HalfW-1:0]};
+    assign span_upper[source] = source_stop[source][XingW-1:HalfW] + ~tail_xing[XingW-1:HalfW];
+    assign span_upper_carried[source] = source_stop[source][XingW-1:HalfW] -
+        tail_xing[XingW-1:HalfW];
+    assign source_span[source] = {
+      span_lower[source][HalfW] ? span_upper_carried[source] : span_upper[source],
+      span_lower[source][HalfW-1:0]
+    };
+    assign source_reach[source] = reach_of_sum(source_stop[source], ~tail_xing);
+  end
 
   always_comb begin
     if (span_pick_ram) begin
@@ -509,6 +545,13 @@ module akt_ingress_queue
     logic [2:0] tests;
     close_info_t step_info;
     head_entry_t stepped;
+    // Kept, so that synthesis does not fold the step select into the carry
+    // input of the increment and decrement
+    (* keep *) xing_t step_first;
+    (* keep *) xing_t step_span;
+
+    assign step_first = window[slot].first + 1'b1;
+    assign step_span = window[slot].span - 1'b1;
 
     assign slot_valid[slot] = WindowCountW'(slot) < window_count;
     assign tests = send_tests(window[slot].first, horizon_q, collect_q, sealed_q);
@@ -520,8 +563,8 @@ module akt_ingress_queue
         step_info.flags = '0;
       end
       stepped = window[slot];
-      stepped.first = window[slot].first + 1'b1;
-      stepped.span = window[slot].span - 1'b1;
+      stepped.first = step_first;
+      stepped.span = step_span;
       stepped.bank = window[slot].bank + 1'b1;
       stepped.reach = step_reach_of(window[slot].span);
       stepped.cleared = step_cleared[slot] || tests[1];
@@ -567,6 +610,7 @@ module akt_ingress_queue
     window <= window_next;
     step_cleared <= step_cleared_next;
     last <= last_next;
+    view_last <= last_next;
   end
 
   always_ff @(posedge clk) begin
@@ -645,7 +689,7 @@ module akt_ingress_queue
 
     for (int sent = 0; sent < WINDOW_DEPTH; sent++) begin
       view[sent+1] = present;
-      if (last[sent]) begin
+      if (view_last[sent]) begin
         for (int slot = sent; slot < WINDOW_DEPTH - 1; slot++) begin
           view[sent+1][slot] = present[slot+1];
         end

@@ -41,6 +41,7 @@ module akt_ingress_queue_checker
 
     input logic [WINDOW_DEPTH-1:0][EntryW-1:0] window,
     input logic [WINDOW_DEPTH-1:0]             last,
+    input logic [WINDOW_DEPTH-1:0]             view_last,
     input logic                                send,
     input logic [       SlotW-1:0]             choice,
 
@@ -217,11 +218,12 @@ module akt_ingress_queue_checker
       word_xing == chosen_first[XingLowW-1:0] &&
       (word_kind == NET_MARKER) == (chosen_kind == LANE_CLOSE));
 
-  // Steering view. The load registered for the view is the load, and a
-  // candidate the queue showed for the send outcome of one cycle is in the
-  // window in the next with no older entry holding its bank.
-  a_view_load :
-  assert property (@(posedge clk) disable iff (rst) view_load == load);
+  // Steering view. The view's own load and last-word flags equal those of
+  // the window, and a candidate the queue showed for the send outcome of one
+  // cycle is in the window in the next with no older entry holding its bank.
+  a_view_flags :
+  assert property (@(posedge clk) disable iff (rst)
+      view_load == load && ((view_last ^ last) & slot_valid) == '0);
 
   for (genvar slot = 0; slot < WINDOW_DEPTH; slot++) begin : g_candidate
     a_candidate_in_window :
@@ -268,6 +270,7 @@ bind akt_ingress_queue akt_ingress_queue_checker #(
     .tail_xing(tail_xing),
     .window(window),
     .last(last),
+    .view_last(view_last),
     .send(send),
     .choice(choice),
     .next_candidate(next_candidate),
