@@ -123,19 +123,24 @@ from the same terms as the load. The send of the cycle comes in last there,
 because a pop only makes room in a full queue or a full window. For the same
 reason the queue keeps its full flag and its pending close write in
 registers instead of comparing the occupancy, and each window entry keeps a
-flag that its next word is its last, so the send reaches the window select
-without decoding a reach. The wide write and load data selects take
+flag that its next word is its last (with a copy for the view), so the send
+reaches the window select without decoding a reach. The wide write and load data selects take
 registered copies of their select signals, which keeps their fan-out off the
 decision.
 
 A queued close holds the crossing after its run (its stop) instead of the
 run's last crossing. The stop becomes the window's tail when the close
 loads, so the tail moves without an increment, and the run's span is
-stop - tail - 1. The 32-bit differences of the send tests and of the span
-are summed in two 16-bit halves, with the upper half formed for both carries
-of the lower one. The reach of a loading run needs no sum of the upper bits
-at all. It sums the low log2(N) bits of the span, and a test of the
-operands tells whether the upper bits of their sum are zero.
+stop - tail - 1. Neither the load nor the send tests form a carry chain over
+all 32 bits. The span is summed in two 16-bit halves, with the upper half
+formed for both carries of the lower one. The reach of a loading run sums
+only the low log2(N) bits of the span and tells from the operands whether
+the upper bits of the sum are zero. The ring guard and seal span tests
+subtract only the low bits that RING_DEPTH and 32 span and compare the upper
+bits of c and the frontier for equality, and the deskew test compares c with
+h in two halves. For example, c - g < 512 holds when c and g agree above bit
+8 and c[8:0] is at least g[8:0], or when c is one above g there and
+c[8:0] is below g[8:0].
 
 Every lane registers its own copy of h, g and S next to its compares, and
 the window registers the send tests for the crossing each entry shows in the
