@@ -392,8 +392,9 @@ module akt_ingress_queue
   logic [WINDOW_DEPTH-1:0] last;
   logic [WINDOW_DEPTH-1:0] last_next;
   logic [WINDOW_DEPTH-1:0] last_staying;
-  // Copy of the last-word flags for the steering view alone
-  (* keep *) logic [WINDOW_DEPTH-1:0] view_last;
+  // Copies of the last-word flags for the steering view alone, one for
+  // each slot of the view, as each flag selects a whole view
+  (* keep *) logic [WINDOW_DEPTH-1:0][WINDOW_DEPTH-1:0] view_last;
   logic [WINDOW_DEPTH-1:0] slot_valid;
   logic [WindowCountW-1:0] kept;
   logic load;
@@ -610,7 +611,7 @@ module akt_ingress_queue
     window <= window_next;
     step_cleared <= step_cleared_next;
     last <= last_next;
-    view_last <= last_next;
+    view_last <= {WINDOW_DEPTH{last_next}};
   end
 
   always_ff @(posedge clk) begin
@@ -688,21 +689,26 @@ module akt_ingress_queue
     end
 
     for (int sent = 0; sent < WINDOW_DEPTH; sent++) begin
-      view[sent+1] = present;
-      if (view_last[sent]) begin
-        for (int slot = sent; slot < WINDOW_DEPTH - 1; slot++) begin
-          view[sent+1][slot] = present[slot+1];
-        end
-        view[sent+1][WINDOW_DEPTH-1].valid = 1'b0;
-        if (view_load) begin
-          view[sent+1][SlotW'(window_count-1'b1)] = arriving;
-        end
-      end else begin
-        view[sent+1][sent].cleared = step_cleared[sent];
-        view[sent+1][sent].bank = window[sent].bank + 1'b1;
-        view[sent+1][sent].reach = step_reach_of(window[sent].span);
-        if (view_load) begin
-          view[sent+1][window_count[SlotW-1:0]] = arriving;
+      for (int slot = 0; slot < WINDOW_DEPTH; slot++) begin
+        view[sent+1][slot] = present[slot];
+        if (view_last[slot][sent]) begin
+          if (slot == WINDOW_DEPTH - 1) begin
+            view[sent+1][slot].valid = 1'b0;
+          end else if (slot >= sent) begin
+            view[sent+1][slot] = present[slot+1];
+          end
+          if (view_load && SlotW'(slot) == SlotW'(window_count - 1'b1)) begin
+            view[sent+1][slot] = arriving;
+          end
+        end else begin
+          if (slot == sent) begin
+            view[sent+1][slot].cleared = step_cleared[sent];
+            view[sent+1][slot].bank = window[sent].bank + 1'b1;
+            view[sent+1][slot].reach = step_reach_of(window[sent].span);
+          end
+          if (view_load && SlotW'(slot) == window_count[SlotW-1:0]) begin
+            view[sent+1][slot] = arriving;
+          end
         end
       end
     end

@@ -39,11 +39,11 @@ module akt_ingress_queue_checker
     input xing_t      load_end,
     input xing_t      tail_xing,
 
-    input logic [WINDOW_DEPTH-1:0][EntryW-1:0] window,
-    input logic [WINDOW_DEPTH-1:0]             last,
-    input logic [WINDOW_DEPTH-1:0]             view_last,
-    input logic                                send,
-    input logic [       SlotW-1:0]             choice,
+    input logic [WINDOW_DEPTH-1:0][      EntryW-1:0] window,
+    input logic [WINDOW_DEPTH-1:0]                   last,
+    input logic [WINDOW_DEPTH-1:0][WINDOW_DEPTH-1:0] view_last,
+    input logic                                      send,
+    input logic [       SlotW-1:0]                   choice,
 
     input logic [1:0][WINDOW_DEPTH-1:0] next_candidate,
     input logic                         view_load,
@@ -221,9 +221,17 @@ module akt_ingress_queue_checker
   // Steering view. The view's own load and last-word flags equal those of
   // the window, and a candidate the queue showed for the send outcome of one
   // cycle is in the window in the next with no older entry holding its bank.
+  logic view_last_apart;
+
+  always_comb begin
+    view_last_apart = 1'b0;
+    for (int copy = 0; copy < WINDOW_DEPTH; copy++) begin
+      view_last_apart |= |((view_last[copy] ^ last) & slot_valid);
+    end
+  end
+
   a_view_flags :
-  assert property (@(posedge clk) disable iff (rst)
-      view_load == load && ((view_last ^ last) & slot_valid) == '0);
+  assert property (@(posedge clk) disable iff (rst) view_load == load && !view_last_apart);
 
   for (genvar slot = 0; slot < WINDOW_DEPTH; slot++) begin : g_candidate
     a_candidate_in_window :
