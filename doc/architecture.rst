@@ -123,10 +123,11 @@ from the same terms as the load. The send of the cycle comes in last there,
 because a pop only makes room in a full queue or a full window. For the same
 reason the queue keeps its full flag and its pending close write in
 registers instead of comparing the occupancy, and each window entry keeps a
-flag that its next word is its last (with a copy for the view), so the send
-reaches the window select without decoding a reach. The wide write and load data selects take
-registered copies of their select signals, which keeps their fan-out off the
-decision.
+flag that its next word is its last, so the send reaches the window select
+without decoding a reach. Every slot of the view has its own copy of these
+flags, because each flag selects a whole view. The wide write and load data
+selects take registered copies of their select signals, which keeps their
+fan-out off the decision.
 
 A queued close holds the crossing after its run (its stop) instead of the
 run's last crossing. The stop becomes the window's tail when the close
