@@ -264,7 +264,7 @@ murphi-%: model/%.m
 FORMAL_NETWORK_TASKS := lemmas waits bound intact
 FORMAL_BANK_TASKS := cells reach
 FORMAL_FRAGMENT_TASKS := order reach
-FORMAL_QUEUE_TASKS := window banks behind sent reach
+FORMAL_QUEUE_TASKS := window banks behind sent sums reach
 FORMAL_DIRECTORY_TASKS := writes pins order reach
 FORMAL_TASKS := $(addprefix queue-,$(FORMAL_QUEUE_TASKS)) \
   $(addprefix directory-,$(FORMAL_DIRECTORY_TASKS)) \

@@ -7,7 +7,7 @@ module akt_queue_formal
     parameter int WINDOW_DEPTH = 4,
     // Group of properties to prove, each assuming that all of them held in
     // the cycle before: 0 sent words, 1 window, 2 bank crossings, 3 entries
-    // behind the window
+    // behind the window, 4 sums
     parameter int GROUP = 0,
     localparam int SlotW = $clog2(WINDOW_DEPTH)
 ) (
@@ -24,6 +24,7 @@ module akt_queue_formal
 );
 
   localparam int BankW = $clog2(NUM_LINKS);
+  localparam int RingDepth = 8;
   localparam int AddrW = $clog2(QueueDepth);
   localparam int InfoW = $bits(close_info_t);
   // Longest run of one close, and the furthest the lane runs ahead of the
@@ -40,7 +41,7 @@ module akt_queue_formal
 
   akt_ingress_queue #(
       .NUM_LINKS(NUM_LINKS),
-      .RING_DEPTH(8),
+      .RING_DEPTH(RingDepth),
       .LANE(LANE),
       .WINDOW_DEPTH(WINDOW_DEPTH)
   ) u_queue (
@@ -313,14 +314,57 @@ module akt_queue_formal
     behind_holds &= open_q == start;
   end
 
+  // Sums. The queue's send tests, spans and reaches, which avoid carry
+  // chains over all 32 bits, equal the plain arithmetic in every state.
+  function automatic logic [2:0] plain_tests(xing_t crossing, xing_t h, xing_t g, xing_t s);
+    xing_t ahead;
+    xing_t held;
+    xing_t unsealed;
+    ahead = crossing - h;
+    held = crossing - g;
+    unsealed = crossing - s;
+    plain_tests[0] = (ahead[XingW-1] || ahead == '0) && held < xing_t'(RingDepth) &&
+        unsealed < xing_t'(SealSpan);
+    plain_tests[1] = ahead[XingW-1] && held < xing_t'(RingDepth - 1) &&
+        unsealed < xing_t'(SealSpan - 1);
+    plain_tests[2] = ahead[XingW-1] && !(&ahead) && held < xing_t'(RingDepth - 2) &&
+        unsealed < xing_t'(SealSpan - 2);
+  endfunction
+
+  function automatic logic [BankW-1:0] plain_reach(xing_t span);
+    return (span >= xing_t'(NUM_LINKS - 1)) ? BankW'(NUM_LINKS - 1) : span[BankW-1:0];
+  endfunction
+
+  logic [WINDOW_DEPTH-1:0] slot_sums;
+  logic sums_hold;
+
+  for (genvar slot = 0; slot < WINDOW_DEPTH; slot++) begin : g_sums
+    assign slot_sums[slot] = u_queue.g_slot[slot].tests == plain_tests(
+        window[slot].first, u_queue.horizon_q, u_queue.collect_q, u_queue.sealed_q
+    );
+  end
+
+  always_comb begin
+    sums_hold = &slot_sums;
+    sums_hold &= u_queue.tail_tests == plain_tests(
+        tail_xing, u_queue.horizon_q, u_queue.collect_q, u_queue.sealed_q
+    );
+    for (int source = 0; source < 3; source++) begin
+      sums_hold &= u_queue.source_span[source] == u_queue.source_stop[source] - tail_xing - 1'b1;
+      sums_hold &= u_queue.source_reach[source] == plain_reach(u_queue.source_span[source]);
+    end
+  end
+
   // The groups together hold from reset on, by induction over cycles
-  localparam int Groups = 4;
+  localparam int Groups = 5;
 
   logic [Groups-1:0] group_holds;
   logic [Groups-1:0] held_q;
   logic checked_q;
 
-  assign group_holds = {behind_holds, expected_holds, window_holds && view_holds, sent_right};
+  assign group_holds = {
+    sums_hold, behind_holds, expected_holds, window_holds && view_holds, sent_right
+  };
 
   always_ff @(posedge clk) begin
     held_q <= group_holds;

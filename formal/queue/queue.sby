@@ -1,10 +1,11 @@
 # One ingress lane queue, 4 links, a 4-entry window and the package's queue
-# cut down to 4 words, by k-induction on four groups of properties
+# cut down to 4 words, by k-induction on five groups of properties
 [tasks]
 sent
 window
 banks
 behind
+sums
 reach
 
 [options]
@@ -24,6 +25,7 @@ sent: read_slang -G GROUP=0 akt_pkg_queue.sv akt_ram_1r1w.sv akt_ingress_queue.s
 window: read_slang -G GROUP=1 akt_pkg_queue.sv akt_ram_1r1w.sv akt_ingress_queue.sv akt_queue_formal.sv --top akt_queue_formal
 banks: read_slang -G GROUP=2 akt_pkg_queue.sv akt_ram_1r1w.sv akt_ingress_queue.sv akt_queue_formal.sv --top akt_queue_formal
 behind: read_slang -G GROUP=3 akt_pkg_queue.sv akt_ram_1r1w.sv akt_ingress_queue.sv akt_queue_formal.sv --top akt_queue_formal
+sums: read_slang -G GROUP=4 akt_pkg_queue.sv akt_ram_1r1w.sv akt_ingress_queue.sv akt_queue_formal.sv --top akt_queue_formal
 reach: read_slang -G GROUP=0 akt_pkg_queue.sv akt_ram_1r1w.sv akt_ingress_queue.sv akt_queue_formal.sv --top akt_queue_formal
 prep -top akt_queue_formal
 memory_map
