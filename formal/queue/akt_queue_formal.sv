@@ -7,7 +7,7 @@ module akt_queue_formal
     parameter int WINDOW_DEPTH = 4,
     // Group of properties to prove, each assuming that all of them held in
     // the cycle before: 0 sent words, 1 window, 2 bank crossings, 3 entries
-    // behind the window
+    // behind the window, 4 sums
     parameter int GROUP = 0,
     localparam int SlotW = $clog2(WINDOW_DEPTH)
 ) (
@@ -24,6 +24,7 @@ module akt_queue_formal
 );
 
   localparam int BankW = $clog2(NUM_LINKS);
+  localparam int RingDepth = 8;
   localparam int AddrW = $clog2(QueueDepth);
   localparam int InfoW = $bits(close_info_t);
   // Longest run of one close, and the furthest the lane runs ahead of the
@@ -40,7 +41,7 @@ module akt_queue_formal
 
   akt_ingress_queue #(
       .NUM_LINKS(NUM_LINKS),
-      .RING_DEPTH(8),
+      .RING_DEPTH(RingDepth),
       .LANE(LANE),
       .WINDOW_DEPTH(WINDOW_DEPTH)
   ) u_queue (
@@ -199,6 +200,7 @@ module akt_queue_formal
         window_holds &= window[slot].reach == ((window[slot].span >= xing_t'(NUM_LINKS - 1)) ?
             BankW'(NUM_LINKS - 1) : window[slot].span[BankW-1:0]);
         window_holds &= window[slot].kind == LANE_CLOSE || window[slot].span == '0;
+        window_holds &= u_queue.last[slot] == (window[slot].reach == '0);
         if ((SlotW + 1)'(slot + 1) < window_count) begin
           window_holds &=
               gap_free(window, slot + 1, window[slot+1].bank, window[slot+1].first - run_end[slot]);
@@ -209,16 +211,15 @@ module akt_queue_formal
     end
   end
 
-  // Steering view. The copies of the load flags that feed the view equal
-  // their originals, and a slot the steering registered as a candidate is
-  // in the window with no older entry holding its bank. The send tests are
-  // left out, because the harness lets the frontiers move either way.
+  // Steering view. The view's own load and last-word flags equal those of
+  // the window, and a slot the steering registered as a candidate is in the
+  // window with no older entry holding its bank. The send tests are left out, because the
+  // harness lets the frontiers move either way.
   logic view_holds;
 
   always_comb begin
-    view_holds = u_queue.view_read_pending == u_queue.read_pending;
-    view_holds &= u_queue.view_in_valid == u_queue.in_valid;
-    view_holds &= u_queue.view_in_kind == u_queue.in_entry.kind;
+    view_holds = u_queue.view_load == u_queue.load;
+    view_holds &= u_queue.view_last == {WINDOW_DEPTH{u_queue.last}};
     for (int slot = 0; slot < WINDOW_DEPTH; slot++) begin
       if (candidate[slot]) begin
         view_holds &= (SlotW + 1)'(slot) < window_count;
@@ -248,9 +249,10 @@ module akt_queue_formal
   end
 
   // Entries behind the window, oldest first: the RAM read in flight, the
-  // RAM, the pending close and the input register. Each close ends a run
-  // that starts where the one before it ended, and the last one leaves the
-  // lane's open crossing.
+  // RAM, the pending close and the input register. Each close keeps the
+  // crossing after its run, where the next run starts, and the last one
+  // leaves the lane's open crossing. The registered admission flags and
+  // the copies of the source selects follow the counts they stand for.
   typedef struct packed {
     lane_kind_e kind;
     logic [XingW+InfoW-1:0] body;
@@ -260,7 +262,7 @@ module akt_queue_formal
 
   logic [Behind-1:0] behind_valid;
   logic [Behind-1:0] behind_close;
-  xing_t [Behind-1:0] behind_xing;
+  xing_t [Behind-1:0] behind_stop;
   logic behind_holds;
   queued_entry_t ram_entry[QueueDepth];
 
@@ -274,18 +276,18 @@ module akt_queue_formal
     read_entry = u_queue.ram_rdata;
     behind_valid[0] = u_queue.read_pending;
     behind_close[0] = read_entry.kind == LANE_CLOSE;
-    behind_xing[0] = read_entry.body[XingW+InfoW-1:InfoW];
+    behind_stop[0] = read_entry.body[XingW+InfoW-1:InfoW];
     for (int position = 0; position < QueueDepth; position++) begin
       behind_valid[position+1] = position < int'(u_queue.ram_count);
       behind_close[position+1] = ram_entry[position].kind == LANE_CLOSE;
-      behind_xing[position+1]  = ram_entry[position].body[XingW+InfoW-1:InfoW];
+      behind_stop[position+1]  = ram_entry[position].body[XingW+InfoW-1:InfoW];
     end
     behind_valid[QueueDepth+1] = u_queue.pending_valid;
     behind_close[QueueDepth+1] = 1'b1;
-    behind_xing[QueueDepth+1]  = u_queue.pending_close.xing;
+    behind_stop[QueueDepth+1]  = u_queue.pending_close.stop;
     behind_valid[QueueDepth+2] = u_queue.in_valid;
     behind_close[QueueDepth+2] = u_queue.in_entry.kind == LANE_CLOSE;
-    behind_xing[QueueDepth+2]  = u_queue.in_entry.xing;
+    behind_stop[QueueDepth+2]  = u_queue.in_stop;
   end
 
   always_comb begin
@@ -294,25 +296,75 @@ module akt_queue_formal
     behind_holds = u_queue.occupancy == u_queue.ram_count + 8'(u_queue.read_pending) +
         8'(window_count);
     behind_holds &= u_queue.occupancy <= 8'(QueueDepth);
+    behind_holds &= u_queue.full == (u_queue.occupancy == 8'(QueueDepth));
+    behind_holds &= u_queue.pending_write == (u_queue.pending_valid && !u_queue.full);
+    behind_holds &= u_queue.write_pick_pending == u_queue.pending_write;
+    behind_holds &= u_queue.span_pick_pending == u_queue.pending_write;
+    behind_holds &= u_queue.load_pick_ram == u_queue.read_pending;
+    behind_holds &= u_queue.span_pick_ram == u_queue.read_pending;
+    behind_holds &= u_queue.in_stop == u_queue.in_entry.xing + 1'b1;
     behind_holds &= u_queue.ram_count == 8'(AddrW'(u_queue.write_addr - u_queue.read_addr)) ||
         u_queue.ram_count == 8'(QueueDepth) && u_queue.write_addr == u_queue.read_addr;
     for (int position = 0; position < Behind; position++) begin
       if (behind_valid[position] && behind_close[position]) begin
-        behind_holds &= behind_xing[position] - start < SpanMax;
-        start = behind_xing[position] + 1'b1;
+        behind_holds &= behind_stop[position] - start - 1'b1 < SpanMax;
+        start = behind_stop[position];
       end
     end
     behind_holds &= open_q == start;
   end
 
+  // Sums. The queue's send tests, spans and reaches, which avoid carry
+  // chains over all 32 bits, equal the plain arithmetic in every state.
+  function automatic logic [2:0] plain_tests(xing_t crossing, xing_t h, xing_t g, xing_t s);
+    xing_t ahead;
+    xing_t held;
+    xing_t unsealed;
+    ahead = crossing - h;
+    held = crossing - g;
+    unsealed = crossing - s;
+    plain_tests[0] = (ahead[XingW-1] || ahead == '0) && held < xing_t'(RingDepth) &&
+        unsealed < xing_t'(SealSpan);
+    plain_tests[1] = ahead[XingW-1] && held < xing_t'(RingDepth - 1) &&
+        unsealed < xing_t'(SealSpan - 1);
+    plain_tests[2] = ahead[XingW-1] && !(&ahead) && held < xing_t'(RingDepth - 2) &&
+        unsealed < xing_t'(SealSpan - 2);
+  endfunction
+
+  function automatic logic [BankW-1:0] plain_reach(xing_t span);
+    return (span >= xing_t'(NUM_LINKS - 1)) ? BankW'(NUM_LINKS - 1) : span[BankW-1:0];
+  endfunction
+
+  logic [WINDOW_DEPTH-1:0] slot_sums;
+  logic sums_hold;
+
+  for (genvar slot = 0; slot < WINDOW_DEPTH; slot++) begin : g_sums
+    assign slot_sums[slot] = u_queue.g_slot[slot].tests == plain_tests(
+        window[slot].first, u_queue.horizon_q, u_queue.collect_q, u_queue.sealed_q
+    );
+  end
+
+  always_comb begin
+    sums_hold = &slot_sums;
+    sums_hold &= u_queue.tail_tests == plain_tests(
+        tail_xing, u_queue.horizon_q, u_queue.collect_q, u_queue.sealed_q
+    );
+    for (int source = 0; source < 3; source++) begin
+      sums_hold &= u_queue.source_span[source] == u_queue.source_stop[source] - tail_xing - 1'b1;
+      sums_hold &= u_queue.source_reach[source] == plain_reach(u_queue.source_span[source]);
+    end
+  end
+
   // The groups together hold from reset on, by induction over cycles
-  localparam int Groups = 4;
+  localparam int Groups = 5;
 
   logic [Groups-1:0] group_holds;
   logic [Groups-1:0] held_q;
   logic checked_q;
 
-  assign group_holds = {behind_holds, expected_holds, window_holds && view_holds, sent_right};
+  assign group_holds = {
+    sums_hold, behind_holds, expected_holds, window_holds && view_holds, sent_right
+  };
 
   always_ff @(posedge clk) begin
     held_q <= group_holds;

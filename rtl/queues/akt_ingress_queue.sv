@@ -49,8 +49,10 @@ module akt_ingress_queue
     hit_word_t data;
   } queued_hit_t;
 
+  // A close keeps the crossing after its run, which becomes the window's
+  // tail when it loads, so no increment sits on the load path
   typedef struct packed {
-    xing_t xing;
+    xing_t stop;
     close_info_t info;
   } queued_close_t;
 
@@ -66,23 +68,65 @@ module akt_ingress_queue
     return sum[DropW] ? '1 : sum[DropW-1:0];
   endfunction
 
+  // Whether a + b is zero, read without a carry chain: every bit of a ^ b
+  // must equal the carry that a | b brings from the bit below
+  function automatic logic sum_zero(input xing_t a, input xing_t b);
+    xing_t carries;
+    carries = {a[XingW-2:0] | b[XingW-2:0], 1'b0};
+    return (a ^ b) == carries;
+  endfunction
+
   // Send tests of the crossings c, c + 1 and c + 2 against the frontiers.
   // A crossing before the collector or the sealed frontier never waits in a
   // queue, so the later crossings pass with the distances one and two short.
+  // No test forms a full 32-bit difference. A test of c - g < RING_DEPTH
+  // subtracts only the low RingW bits, and the upper bits of c - g are zero
+  // when those of c equal those of g, or after a borrow when those of c + ~g
+  // sum to zero. The sign of c - h comes from a compare of the 31 bits below
+  // the sign bits, done in two halves.
+  localparam int HalfW = XingW / 2;
+  localparam int RingW = $clog2(RING_DEPTH);
+  localparam int SealW = $clog2(SealSpan);
+  localparam xing_t RingUpper = ~xing_t'(0) << RingW;
+  localparam xing_t SealUpper = ~xing_t'(0) << SealW;
+
   function automatic logic [2:0] send_tests(input xing_t crossing, input xing_t h, input xing_t g,
                                             input xing_t s);
-    xing_t ahead;
-    xing_t held;
-    xing_t unsealed;
-    ahead = crossing - h;
-    held = crossing - g;
-    unsealed = crossing - s;
-    send_tests[0] = (ahead[XingW-1] || ahead == '0) && held < xing_t'(RING_DEPTH) &&
-        unsealed < xing_t'(SealSpan);
-    send_tests[1] = ahead[XingW-1] && held < xing_t'(RING_DEPTH - 1) &&
-        unsealed < xing_t'(SealSpan - 1);
-    send_tests[2] = ahead[XingW-1] && !(&ahead) && held < xing_t'(RING_DEPTH - 2) &&
-        unsealed < xing_t'(SealSpan - 2);
+    logic [RingW:0] held;
+    logic [SealW:0] unsealed;
+    logic held_near;
+    logic unsealed_near;
+    logic lower;
+    logic under;
+    logic at;
+    logic under_by_one;
+
+    held = {1'b0, crossing[RingW-1:0]} - {1'b0, g[RingW-1:0]};
+    if (held[RingW]) begin
+      held_near = sum_zero(crossing & RingUpper, ~g & RingUpper);
+    end else begin
+      held_near = crossing[XingW-1:RingW] == g[XingW-1:RingW];
+    end
+    unsealed = {1'b0, crossing[SealW-1:0]} - {1'b0, s[SealW-1:0]};
+    if (unsealed[SealW]) begin
+      unsealed_near = sum_zero(crossing & SealUpper, ~s & SealUpper);
+    end else begin
+      unsealed_near = crossing[XingW-1:SealW] == s[XingW-1:SealW];
+    end
+
+    lower = crossing[XingW-2:HalfW] < h[XingW-2:HalfW] ||
+        (crossing[XingW-2:HalfW] == h[XingW-2:HalfW] && crossing[HalfW-1:0] < h[HalfW-1:0]);
+    under = (crossing[XingW-1] != h[XingW-1]) ^ lower;
+    at = crossing == h;
+    under_by_one = sum_zero(h, ~crossing);
+
+    send_tests[0] = (under || at) && held_near && int'(held[RingW-1:0]) < RING_DEPTH &&
+        unsealed_near && int'(unsealed[SealW-1:0]) < SealSpan;
+    send_tests[1] = under && held_near && int'(held[RingW-1:0]) < RING_DEPTH - 1 &&
+        unsealed_near && int'(unsealed[SealW-1:0]) < SealSpan - 1;
+    send_tests[2] = under && !under_by_one && held_near &&
+        int'(held[RingW-1:0]) < RING_DEPTH - 2 && unsealed_near &&
+        int'(unsealed[SealW-1:0]) < SealSpan - 2;
   endfunction
 
   // Frontiers, registered in every lane beside its compares. Synthesis must
@@ -108,6 +152,7 @@ module akt_ingress_queue
   // Input register
   logic in_valid;
   lane_entry_t in_entry;
+  xing_t in_stop;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -119,20 +164,29 @@ module akt_ingress_queue
 
   always_ff @(posedge clk) begin
     in_entry <= lane_entry;
+    in_stop  <= lane_entry.xing + 1'b1;
   end
 
-  // Admission
+  // Admission. The full flag and the pending write are registered, because
+  // they select the wide write and load data. A compare of the occupancy
+  // would otherwise sit in front of that fan-out.
   logic [OccupancyW-1:0] occupancy;
   logic full;
+  logic almost_full;
+  logic full_kept;
+  logic full_next;
   logic in_hit;
   logic in_close;
   logic hit_accept;
   logic close_write;
   logic pending_valid;
+  logic pending_valid_next;
   queued_close_t pending_close;
   logic pending_write;
+  logic pending_write_next;
   logic [DropW-1:0] open_dropped;
   logic open_truncated;
+  logic open_truncated_next;
   close_info_t in_info;
   close_info_t closing_info;
   queued_hit_t incoming_hit;
@@ -140,11 +194,13 @@ module akt_ingress_queue
   queued_close_t merged_close;
   logic write_valid;
   queued_entry_t write_entry;
+  logic pop;
 
-  assign full = occupancy == OccupancyW'(QueueDepth);
+  // Copy of the pending write for the write data select alone
+  (* keep *) logic write_pick_pending;
+
   assign in_hit = in_valid && in_entry.kind == LANE_HIT;
   assign in_close = in_valid && in_entry.kind == LANE_CLOSE;
-  assign pending_write = pending_valid && !full;
   assign hit_accept = in_hit && !full && !pending_valid && !open_truncated;
   assign close_write = in_close && !full && !pending_valid;
   assign write_valid = pending_write || hit_accept || close_write;
@@ -158,7 +214,7 @@ module akt_ingress_queue
     closing_info = in_info;
     closing_info.dropped = add_dropped(in_info.dropped, open_dropped);
     closing_info.flags.truncated = in_info.flags.truncated || open_truncated;
-    incoming_close = '{xing: in_entry.xing, info: closing_info};
+    incoming_close = '{stop: in_stop, info: closing_info};
   end
 
   always_comb begin
@@ -170,7 +226,7 @@ module akt_ingress_queue
   end
 
   always_comb begin
-    if (pending_write) begin
+    if (write_pick_pending) begin
       write_entry = '{kind: LANE_CLOSE, body: pending_close};
     end else if (in_hit) begin
       write_entry = '{kind: LANE_HIT, body: incoming_hit};
@@ -179,14 +235,26 @@ module akt_ingress_queue
     end
   end
 
-  // Pending close and open list
+  // Full flag and pending write of the next cycle. Only a pop frees a word,
+  // so the send comes in last.
+  assign almost_full = occupancy == OccupancyW'(QueueDepth - 1);
+  assign full_kept = full || (write_valid && almost_full);
+  assign full_next = full_kept && !pop;
+  assign pending_valid_next = (in_close && (pending_valid || full)) ||
+      (pending_valid && !pending_write);
+  assign pending_write_next = pending_valid_next && !full_next;
+
   always_ff @(posedge clk) begin
     if (rst) begin
+      full <= 1'b0;
       pending_valid <= 1'b0;
-    end else if (in_close && (pending_valid || full)) begin
-      pending_valid <= 1'b1;
-    end else if (pending_write) begin
-      pending_valid <= 1'b0;
+      pending_write <= 1'b0;
+      write_pick_pending <= 1'b0;
+    end else begin
+      full <= full_next;
+      pending_valid <= pending_valid_next;
+      pending_write <= pending_write_next;
+      write_pick_pending <= pending_write_next;
     end
   end
 
@@ -201,21 +269,31 @@ module akt_ingress_queue
     end
   end
 
+  // Open list
+  always_comb begin
+    open_truncated_next = open_truncated;
+    if (in_close) begin
+      open_truncated_next = 1'b0;
+    end else if (in_hit && !hit_accept) begin
+      open_truncated_next = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst || in_close) begin
-      open_dropped   <= '0;
-      open_truncated <= 1'b0;
+      open_dropped <= '0;
     end else if (in_hit && !hit_accept) begin
-      open_dropped   <= add_dropped(open_dropped, DropW'(1));
-      open_truncated <= 1'b1;
+      open_dropped <= add_dropped(open_dropped, DropW'(1));
     end
   end
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      overflow_drop <= 1'b0;
+      open_truncated <= 1'b0;
+      overflow_drop  <= 1'b0;
     end else begin
-      overflow_drop <= in_hit && !hit_accept;
+      open_truncated <= open_truncated_next;
+      overflow_drop  <= in_hit && !hit_accept;
     end
   end
 
@@ -229,7 +307,6 @@ module akt_ingress_queue
   logic ram_we;
   logic ram_re;
   queued_entry_t ram_rdata;
-  logic pop;
 
   // Straight into the window only while nothing is queued behind it
   assign direct = write_valid && ram_count == '0 && !read_pending &&
@@ -283,9 +360,22 @@ module akt_ingress_queue
     hit_word_t data;
   } head_entry_t;
 
-  // Banks a span covers past the first one, all of them from NUM_LINKS - 1 on
-  function automatic logic [BankW-1:0] reach_of(input xing_t span);
-    return (span >= xing_t'(NUM_LINKS - 1)) ? BankW'(NUM_LINKS - 1) : span[BankW-1:0];
+  // Banks a span covers past the first one, all of them from NUM_LINKS - 1
+  // on. This one takes the span as a + b and sums only its low BankW bits.
+  // The upper bits of the sum are zero when those of a ^ b are all ones
+  // after a carry, and when those of a + b sum to zero otherwise.
+  localparam xing_t BankUpper = ~xing_t'(0) << BankW;
+
+  function automatic logic [BankW-1:0] reach_of_sum(input xing_t a, input xing_t b);
+    logic [BankW:0] low;
+    logic upper_zero;
+    low = {1'b0, a[BankW-1:0]} + {1'b0, b[BankW-1:0]};
+    if (low[BankW]) begin
+      upper_zero = &((a ^ b) | ~BankUpper);
+    end else begin
+      upper_zero = sum_zero(a & BankUpper, b & BankUpper);
+    end
+    return upper_zero ? low[BankW-1:0] : BankW'(NUM_LINKS - 1);
   endfunction
 
   // Reach after one step, the reach of span - 1 for a span of one or more
@@ -299,13 +389,22 @@ module akt_ingress_queue
   logic [WINDOW_DEPTH-1:0] step_cleared;
   logic [WINDOW_DEPTH-1:0] step_cleared_next;
   logic [WINDOW_DEPTH-1:0] step_staying;
+  logic [WINDOW_DEPTH-1:0] last;
+  logic [WINDOW_DEPTH-1:0] last_next;
+  logic [WINDOW_DEPTH-1:0] last_staying;
+  // Copies of the last-word flags for the steering view alone, one for
+  // each slot of the view, as each flag selects a whole view
+  (* keep *) logic [WINDOW_DEPTH-1:0][WINDOW_DEPTH-1:0] view_last;
   logic [WINDOW_DEPTH-1:0] slot_valid;
   logic [WindowCountW-1:0] kept;
   logic load;
   logic finish;
   logic advance;
 
-  assign finish = window[choice].reach == '0;
+  // Each entry also keeps whether its next word is its last (reach zero) in
+  // a flag of its own, so the send decodes no reach before its fan-out into
+  // the window select
+  assign finish = last[choice];
   assign pop = send && finish;
   assign advance = send && !finish;
   assign kept = window_count - WindowCountW'(pop);
@@ -315,7 +414,8 @@ module akt_ingress_queue
   // crossing, so the window counts crossings itself: every entry starts at
   // the crossing after the last close loaded before it. The span and reach
   // of each source are formed before the choice between the sources, which
-  // keeps the wide read and write selects out of the subtraction.
+  // keeps the wide read and write selects out of the subtraction. A close
+  // brings the crossing after its run, so its span is stop - tail - 1.
   xing_t tail_xing;
   logic [BankW-1:0] tail_bank;
   // The tail needs no test two crossings on
@@ -329,33 +429,66 @@ module akt_ingress_queue
   queued_hit_t load_hit;
   /* verilator lint_on UNUSEDSIGNAL */
   queued_close_t load_close;
-  xing_t read_end;
+  xing_t read_stop;
   // Kept, so that synthesis does not share one subtractor among the sources
   // and put the wide source select back in front of its carry chain
   (* keep *) xing_t [2:0] source_span;
+  xing_t [2:0] source_stop;
+  logic [2:0][HalfW:0] span_lower;
+  (* keep *) logic [2:0][HalfW-1:0] span_upper;
+  (* keep *) logic [2:0][HalfW-1:0] span_upper_carried;
   logic [2:0][BankW-1:0] source_reach;
   xing_t load_span;
   logic [BankW-1:0] load_reach;
   head_entry_t loaded;
   logic tail_moves;
 
-  assign load_entry = read_pending ? ram_rdata : write_entry;
+  // Copies of the source selects for the load data alone
+  (* keep *) logic load_pick_ram;
+  (* keep *) logic span_pick_ram;
+  (* keep *) logic span_pick_pending;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      load_pick_ram <= 1'b0;
+      span_pick_ram <= 1'b0;
+      span_pick_pending <= 1'b0;
+    end else begin
+      load_pick_ram <= ram_re;
+      span_pick_ram <= ram_re;
+      span_pick_pending <= pending_write_next;
+    end
+  end
+
+  assign load_entry = load_pick_ram ? ram_rdata : write_entry;
   assign load_hit = load_entry.body;
   assign load_close = load_entry.body;
-  assign read_end = ram_rdata.body[BodyW-1-:XingW];
-  assign source_span[0] = read_end - tail_xing;
-  assign source_span[1] = pending_close.xing - tail_xing;
-  assign source_span[2] = in_entry.xing - tail_xing;
+  assign read_stop = ram_rdata.body[BodyW-1-:XingW];
+  assign source_stop[0] = read_stop;
+  assign source_stop[1] = pending_close.stop;
+  assign source_stop[2] = in_stop;
 
+  // The span stop + ~tail is summed in two halves, with the upper half kept
+  // for both carries of the lower one, so that synthesis cannot chain the
+  // halves into one ripple over 32 bits
   for (genvar source = 0; source < 3; source++) begin : g_source
-    assign source_reach[source] = reach_of(source_span[source]);
+    assign span_lower[source] = {1'b0, source_stop[source][HalfW-1:0]} +
+        {1'b0, ~tail_xing[HalfW-1:0]};
+    assign span_upper[source] = source_stop[source][XingW-1:HalfW] + ~tail_xing[XingW-1:HalfW];
+    assign span_upper_carried[source] = source_stop[source][XingW-1:HalfW] -
+        tail_xing[XingW-1:HalfW];
+    assign source_span[source] = {
+      span_lower[source][HalfW] ? span_upper_carried[source] : span_upper[source],
+      span_lower[source][HalfW-1:0]
+    };
+    assign source_reach[source] = reach_of_sum(source_stop[source], ~tail_xing);
   end
 
   always_comb begin
-    if (read_pending) begin
+    if (span_pick_ram) begin
       load_span  = source_span[0];
       load_reach = source_reach[0];
-    end else if (pending_write) begin
+    end else if (span_pick_pending) begin
       load_span  = source_span[1];
       load_reach = source_reach[1];
     end else begin
@@ -388,8 +521,8 @@ module akt_ingress_queue
       tail_xing <= enable_xing;
       tail_bank <= enable_xing[BankW-1:0] + BankW'(LANE);
     end else if (tail_moves) begin
-      tail_xing <= load_close.xing + 1'b1;
-      tail_bank <= load_close.xing[BankW-1:0] + BankW'(LANE + 1);
+      tail_xing <= load_close.stop;
+      tail_bank <= load_close.stop[BankW-1:0] + BankW'(LANE);
     end
   end
 
@@ -413,6 +546,13 @@ module akt_ingress_queue
     logic [2:0] tests;
     close_info_t step_info;
     head_entry_t stepped;
+    // Kept, so that synthesis does not fold the step select into the carry
+    // input of the increment and decrement
+    (* keep *) xing_t step_first;
+    (* keep *) xing_t step_span;
+
+    assign step_first = window[slot].first + 1'b1;
+    assign step_span = window[slot].span - 1'b1;
 
     assign slot_valid[slot] = WindowCountW'(slot) < window_count;
     assign tests = send_tests(window[slot].first, horizon_q, collect_q, sealed_q);
@@ -424,8 +564,8 @@ module akt_ingress_queue
         step_info.flags = '0;
       end
       stepped = window[slot];
-      stepped.first = window[slot].first + 1'b1;
-      stepped.span = window[slot].span - 1'b1;
+      stepped.first = step_first;
+      stepped.span = step_span;
       stepped.bank = window[slot].bank + 1'b1;
       stepped.reach = step_reach_of(window[slot].span);
       stepped.cleared = step_cleared[slot] || tests[1];
@@ -436,9 +576,11 @@ module akt_ingress_queue
       staying[slot] = window[slot];
       staying[slot].cleared = window[slot].cleared || tests[0];
       step_staying[slot] = step_cleared[slot] || tests[1];
+      last_staying[slot] = last[slot];
       if (advance && choice == SlotW'(slot)) begin
         staying[slot] = stepped;
         step_staying[slot] = tests[2];
+        last_staying[slot] = stepped.reach == '0;
       end
     end
   end
@@ -448,23 +590,28 @@ module akt_ingress_queue
   always_comb begin
     window_next = staying;
     step_cleared_next = step_staying;
+    last_next = last_staying;
     if (pop) begin
       for (int slot = 0; slot < WINDOW_DEPTH - 1; slot++) begin
         if (SlotW'(slot) >= choice) begin
           window_next[slot] = staying[slot+1];
           step_cleared_next[slot] = step_staying[slot+1];
+          last_next[slot] = last_staying[slot+1];
         end
       end
     end
     if (load) begin
       window_next[kept[SlotW-1:0]] = loaded;
       step_cleared_next[kept[SlotW-1:0]] = tail_tests[1];
+      last_next[kept[SlotW-1:0]] = loaded.reach == '0;
     end
   end
 
   always_ff @(posedge clk) begin
     window <= window_next;
     step_cleared <= step_cleared_next;
+    last <= last_next;
+    view_last <= {WINDOW_DEPTH{last_next}};
   end
 
   always_ff @(posedge clk) begin
@@ -498,33 +645,32 @@ module akt_ingress_queue
   logic [WINDOW_DEPTH-1:0][WINDOW_DEPTH-1:0] sent_candidate;
   logic [WINDOW_DEPTH-1:0][WINDOW_DEPTH-1:0] sent_msb;
 
-  // Load controls of the view, from copies of the read and input flags that
-  // serve the view alone. The originals steer the wide load and write
-  // selects, and their fan-out would otherwise delay the whole view.
-  (* keep *) logic view_read_pending;
-  (* keep *) logic view_in_valid;
-  (* keep *) lane_kind_e view_in_kind;
-  logic view_write_valid;
+  // Load of the current cycle for the view, registered a cycle ahead from
+  // the terms of the load itself. The send only decides whether a pop makes
+  // room in a full queue or window, so it comes in last.
   logic view_load;
+  logic view_load_next;
+  logic ram_empty_next;
+  logic lane_write_next;
+  logic room_kept;
+  logic room_popped;
+
+  assign ram_empty_next = ram_count + OccupancyW'(ram_we) - OccupancyW'(ram_re) == '0;
+  assign lane_write_next = pending_valid_next ||
+      (lane_valid && (lane_entry.kind == LANE_CLOSE || !open_truncated_next));
+  assign room_kept = window_count + WindowCountW'(load) < WindowCountW'(WINDOW_DEPTH);
+  assign room_popped = window_count + WindowCountW'(load) <= WindowCountW'(WINDOW_DEPTH);
+  assign view_load_next = ram_re || (ram_empty_next && lane_write_next &&
+      (pop ? room_popped : !full_kept && room_kept));
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      view_read_pending <= 1'b0;
-      view_in_valid <= 1'b0;
+      view_load <= 1'b0;
     end else begin
-      view_read_pending <= ram_re;
-      view_in_valid <= lane_valid;
+      view_load <= view_load_next;
     end
   end
 
-  always_ff @(posedge clk) begin
-    view_in_kind <= lane_entry.kind;
-  end
-
-  assign view_write_valid = !full && (pending_valid ||
-      (view_in_valid && (view_in_kind == LANE_CLOSE || !open_truncated)));
-  assign view_load = view_read_pending || (view_write_valid && ram_count == '0 &&
-      window_count < WindowCountW'(WINDOW_DEPTH));
   assign arriving = '{valid: view_load, cleared: tail_ready, bank: tail_bank, reach: '0};
 
   always_comb begin
@@ -543,21 +689,26 @@ module akt_ingress_queue
     end
 
     for (int sent = 0; sent < WINDOW_DEPTH; sent++) begin
-      view[sent+1] = present;
-      if (window[sent].reach == '0) begin
-        for (int slot = sent; slot < WINDOW_DEPTH - 1; slot++) begin
-          view[sent+1][slot] = present[slot+1];
-        end
-        view[sent+1][WINDOW_DEPTH-1].valid = 1'b0;
-        if (view_load) begin
-          view[sent+1][SlotW'(window_count-1'b1)] = arriving;
-        end
-      end else begin
-        view[sent+1][sent].cleared = step_cleared[sent];
-        view[sent+1][sent].bank = window[sent].bank + 1'b1;
-        view[sent+1][sent].reach = step_reach_of(window[sent].span);
-        if (view_load) begin
-          view[sent+1][window_count[SlotW-1:0]] = arriving;
+      for (int slot = 0; slot < WINDOW_DEPTH; slot++) begin
+        view[sent+1][slot] = present[slot];
+        if (view_last[slot][sent]) begin
+          if (slot == WINDOW_DEPTH - 1) begin
+            view[sent+1][slot].valid = 1'b0;
+          end else if (slot >= sent) begin
+            view[sent+1][slot] = present[slot+1];
+          end
+          if (view_load && SlotW'(slot) == SlotW'(window_count - 1'b1)) begin
+            view[sent+1][slot] = arriving;
+          end
+        end else begin
+          if (slot == sent) begin
+            view[sent+1][slot].cleared = step_cleared[sent];
+            view[sent+1][slot].bank = window[sent].bank + 1'b1;
+            view[sent+1][slot].reach = step_reach_of(window[sent].span);
+          end
+          if (view_load && SlotW'(slot) == window_count[SlotW-1:0]) begin
+            view[sent+1][slot] = arriving;
+          end
         end
       end
     end
