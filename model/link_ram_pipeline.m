@@ -5,6 +5,7 @@ const
   ROWS: 2;               -- cell c sits in row c mod ROWS
   LINKS: 2;
   LISTS: 2;              -- closed lists held by the directory
+  SLOTS: 2;              -- matcher walk slots on this bank
   PREFETCH: 2;
   URGENT_LEVEL: 2;       -- walks wait while fewer cells are prefetched
   WAIT_LIMIT: 3;         -- most cycles a hit waits for a cell
@@ -15,6 +16,7 @@ type
   pos_t: 0..CELLS-1;
   link_t: scalarset(LINKS);
   list_idx_t: scalarset(LISTS);
+  slot_idx_t: scalarset(SLOTS);
   prefetch_idx_t: 0..PREFETCH-1;
   prefetch_count_t: 0..PREFETCH;
   kind_t: enum { HIT, MARKER };
@@ -28,11 +30,25 @@ type
     cells: array [pos_t] of cell_t;
   end;
 
+  -- A walk read carries the cell that the slot chose and, for the checks,
+  -- the list position it should be
   walk_t: record
     valid: boolean;
+    slot: slot_idx_t;
     list: list_idx_t;
     pos: pos_t;
+    cell: cell_t;
     next: cell_t;
+  end;
+
+  -- Matcher slot walking one closed list from its head. pos is the next
+  -- read to issue and cell the slot's own copy of the pointer, taken from
+  -- the registered answer.
+  slot_t: record
+    active: boolean;
+    list: list_idx_t;
+    pos: count_t;
+    cell: cell_t;
   end;
 
 var
@@ -51,6 +67,7 @@ var
   closed_lists: array [list_idx_t] of list_t;
 
   -- Walk reads
+  slots: array [slot_idx_t] of slot_t;
   walk_request: walk_t;
   walk_issued: walk_t;
   walk_answer: walk_t;
@@ -104,17 +121,43 @@ begin
   return false;
 end;
 
+procedure ClearSlot(var slot: slot_t);
+begin
+  undefine slot;
+  slot.active := false;
+end;
+
+-- A slot holds its list from allocation until its last answer is in
 function WalkOn(list: list_idx_t): boolean;
 begin
-  return (walk_request.valid & walk_request.list = list) |
-         (walk_issued.valid & walk_issued.list = list) |
-         (walk_answer.valid & walk_answer.list = list);
+  for s: slot_idx_t do
+    if slots[s].active & slots[s].list = list then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
+function SlotInFlight(s: slot_idx_t): boolean;
+begin
+  return (walk_issued.valid & walk_issued.slot = s) |
+         (walk_answer.valid & walk_answer.slot = s);
+end;
+
+function SlotsIdle(): boolean;
+begin
+  for s: slot_idx_t do
+    if slots[s].active then
+      return false;
+    end;
+  end;
+  return true;
 end;
 
 function Idle(): boolean;
 begin
   return !word_valid & !write_link & !write_data & !walk_request.valid &
-         !walk_issued.valid & !walk_answer.valid & !splice_valid &
+         !walk_issued.valid & !walk_answer.valid & !splice_valid & SlotsIdle() &
          !head_pending &
          (prefetch_count = PREFETCH | (never_used = CELLS & free_count = 0));
 end;
@@ -208,6 +251,7 @@ var
   read_value: cell_t;
   target: list_idx_t;
   found: boolean;
+  answer_newer: boolean;
 begin
   -- Walk answer
   if walk_answer.valid then
@@ -236,8 +280,12 @@ begin
   walk_ready := !write_data & !write_link & !pop_urgent;
   walk_accept := walk_request.valid & walk_ready;
   if walk_accept then
-    walk_cell := closed_lists[walk_request.list].cells[walk_request.pos];
+    walk_cell := walk_request.cell;
+    slots[walk_request.slot].pos := walk_request.pos + 1;
   end;
+  answer_newer := walk_answer.valid &
+      ((walk_issued.valid & walk_issued.slot = walk_answer.slot) |
+       (walk_accept & walk_request.slot = walk_answer.slot));
 
   -- Free-list head and splice
   front_write := write_link;
@@ -332,7 +380,20 @@ begin
     cover "walk waits for an urgent pop" true;
   end;
 
-  -- Walk pipeline
+  -- Walk pipeline. A refused offer is dropped, and the slot offers again
+  -- in a later cycle. The answer's next cell is the slot's own copy from
+  -- the next cycle on. The copy is used only once the slot's newest read
+  -- has been answered, so we leave it undefined until then.
+  if walk_accept then
+    undefine slots[walk_request.slot].cell;
+  end;
+  if walk_answer.valid & !answer_newer then
+    alias slot: slots[walk_answer.slot] do
+      if slot.pos < closed_lists[slot.list].count then
+        slot.cell := walk_answer.next;
+      end;
+    end;
+  end;
   if walk_issued.valid then
     walk_answer := walk_issued;
     walk_answer.next := read_data;
@@ -341,9 +402,16 @@ begin
   end;
   if walk_accept then
     walk_issued := walk_request;
-    ClearWalk(walk_request);
   else
     ClearWalk(walk_issued);
+  end;
+  ClearWalk(walk_request);
+  for s: slot_idx_t do
+    if slots[s].active then
+      if slots[s].pos = closed_lists[slots[s].list].count & !SlotInFlight(s) then
+        ClearSlot(slots[s]);
+      end;
+    end;
   end;
 
   -- Write stage and open-list table
@@ -489,6 +557,9 @@ begin
   for list: list_idx_t do
     ClearList(closed_lists[list]);
   end;
+  for s: slot_idx_t do
+    ClearSlot(slots[s]);
+  end;
   ClearWalk(walk_request);
   ClearWalk(walk_issued);
   ClearWalk(walk_answer);
@@ -518,11 +589,34 @@ begin
   word_link := link;
 end;
 
-procedure OfferWalk(list: list_idx_t; pos: pos_t);
+-- The slot reads the newest pointer the bank has given it: the link RAM's
+-- read data (rsp_link) in the cycle after an accepted read, the registered
+-- answer (rsp_next) a cycle later, and its own copy after that.
+procedure OfferWalk(s: slot_idx_t);
+var
+  cell: cell_t;
 begin
-  walk_request.valid := true;
-  walk_request.list := list;
-  walk_request.pos := pos;
+  alias slot: slots[s] do
+    if walk_issued.valid & walk_issued.slot = s then
+      assert !isundefined(read_data) "chase from undefined link RAM read data";
+      cell := read_data;
+      cover "chase from the link RAM read data" true;
+    elsif walk_answer.valid & walk_answer.slot = s then
+      cell := walk_answer.next;
+      cover "chase from the registered answer" true;
+    else
+      cell := slot.cell;
+      if slot.pos > 0 then
+        cover "chase from the slot's own copy" true;
+      end;
+    end;
+    assert cell = closed_lists[slot.list].cells[slot.pos] "chased pointer is stale";
+    walk_request.valid := true;
+    walk_request.slot := s;
+    walk_request.list := slot.list;
+    walk_request.pos := slot.pos;
+    walk_request.cell := cell;
+  end;
 end;
 
 procedure OfferSplice(list: list_idx_t);
@@ -537,9 +631,9 @@ begin
          (kind = HIT | (open_lists[link].count > 0 & DirectoryRoom()));
 end;
 
-function WalkAllowed(list: list_idx_t; pos: pos_t): boolean;
+function WalkAllowed(s: slot_idx_t): boolean;
 begin
-  return !draining & !walk_request.valid & pos < closed_lists[list].count;
+  return !draining & slots[s].active & slots[s].pos < closed_lists[slots[s].list].count;
 end;
 
 -- Pins keep the collector off a list until its walk reads are answered
@@ -557,14 +651,45 @@ end;
 
 -- Once requests stop, every pending one must finish and the prefetch must
 -- refill. A drain that never ends is a deadlock or a livelock.
-rule "drain"
-  true
-==>
+procedure Drain();
 begin
   draining := true;
   Cycle();
   if Idle() then
     draining := false;
+  end;
+end;
+
+rule "drain"
+  true
+==>
+begin
+  Drain();
+end;
+
+-- Slots with reads left keep offering while the bank drains
+ruleset s: slot_idx_t do
+  rule "drain with a walk read"
+    slots[s].active & slots[s].pos < closed_lists[slots[s].list].count
+  ==>
+  begin
+    OfferWalk(s);
+    Drain();
+  end;
+end;
+
+-- A slot takes a list between two cycles and offers its first read in the
+-- next one. Two slots never walk one list here: reads change nothing, so
+-- this only saves states.
+ruleset s: slot_idx_t; list: list_idx_t do
+  rule "allocate slot"
+    !draining & !slots[s].active & closed_lists[list].count > 0 & !WalkOn(list)
+  ==>
+  begin
+    slots[s].active := true;
+    slots[s].list := list;
+    slots[s].pos := 0;
+    slots[s].cell := closed_lists[list].head;
   end;
 end;
 
@@ -578,12 +703,12 @@ ruleset kind: kind_t; link: link_t do
   end;
 end;
 
-ruleset list: list_idx_t; pos: pos_t do
+ruleset s: slot_idx_t do
   rule "walk"
-    WalkAllowed(list, pos)
+    WalkAllowed(s)
   ==>
   begin
-    OfferWalk(list, pos);
+    OfferWalk(s);
     Cycle();
   end;
 end;
@@ -598,13 +723,13 @@ ruleset list: list_idx_t do
   end;
 end;
 
-ruleset kind: kind_t; link: link_t; list: list_idx_t; pos: pos_t do
+ruleset kind: kind_t; link: link_t; s: slot_idx_t do
   rule "word and walk"
-    WordAllowed(kind, link) & WalkAllowed(list, pos)
+    WordAllowed(kind, link) & WalkAllowed(s)
   ==>
   begin
     OfferWord(kind, link);
-    OfferWalk(list, pos);
+    OfferWalk(s);
     Cycle();
   end;
 end;
@@ -620,27 +745,25 @@ ruleset kind: kind_t; link: link_t; list: list_idx_t do
   end;
 end;
 
-ruleset walk_list: list_idx_t; pos: pos_t; splice_list: list_idx_t do
+ruleset s: slot_idx_t; list: list_idx_t do
   rule "walk and splice"
-    WalkAllowed(walk_list, pos) & SpliceAllowed(splice_list) & walk_list != splice_list
+    WalkAllowed(s) & SpliceAllowed(list)
   ==>
   begin
-    OfferWalk(walk_list, pos);
-    OfferSplice(splice_list);
+    OfferWalk(s);
+    OfferSplice(list);
     Cycle();
   end;
 end;
 
-ruleset kind: kind_t; link: link_t; walk_list: list_idx_t; pos: pos_t;
-        splice_list: list_idx_t do
+ruleset kind: kind_t; link: link_t; s: slot_idx_t; list: list_idx_t do
   rule "word, walk and splice"
-    WordAllowed(kind, link) & WalkAllowed(walk_list, pos) &
-    SpliceAllowed(splice_list) & walk_list != splice_list
+    WordAllowed(kind, link) & WalkAllowed(s) & SpliceAllowed(list)
   ==>
   begin
     OfferWord(kind, link);
-    OfferWalk(walk_list, pos);
-    OfferSplice(splice_list);
+    OfferWalk(s);
+    OfferSplice(list);
     Cycle();
   end;
 end;

@@ -404,7 +404,7 @@ module akt_directory_formal
 
   // Accepts in order. Each slot keeps the class, id and place in its class of
   // the accept it holds, and each class counts its accepts and hand-offs.
-`ifdef ORDER
+`ifdef ORDER_GHOST
   localparam int SeqW = 4;
 
   logic take_accept;
@@ -417,6 +417,8 @@ module akt_directory_formal
   logic slot_class[MAX_TRIG];
   logic [SeqW-1:0] slot_seq[MAX_TRIG];
   logic [TrigIdW-1:0] slot_id[MAX_TRIG];
+  logic [SeqW-1:0] accepted_all;
+  logic [SeqW-1:0] slot_order[MAX_TRIG];
   logic [NumClasses-1:0] hand_right;
 
   assign take_accept = u_trigger.take_accept;
@@ -426,6 +428,7 @@ module akt_directory_formal
   always_ff @(posedge clk) begin
     if (rst) begin
       accepted <= '0;
+      accepted_all <= '0;
       passed <= '0;
       live <= '0;
       given <= '0;
@@ -446,6 +449,8 @@ module akt_directory_formal
         slot_class[free_slot] <= accept_class;
         slot_seq[free_slot] <= accepted[accept_class];
         slot_id[free_slot] <= cmd_tdata[TrigIdW-1:0];
+        slot_order[free_slot] <= accepted_all;
+        accepted_all <= accepted_all + 1'b1;
       end
     end
   end
@@ -457,6 +462,563 @@ module akt_directory_formal
     assign hand_right[class_index] = !hand_fire[class_index] ||
         (live[rec_slot] && !given[rec_slot] && slot_class[rec_slot] == 1'(class_index) &&
         slot_seq[rec_slot] == passed[class_index] && slot_id[rec_slot] == trig.rec[class_index].id);
+  end
+`endif
+
+  // Largest lag of g behind NOW in the pins task
+  localparam int LagLimit = (1 << (XingW - 1)) - 64;
+
+`ifdef PINS
+  // Stall limit. Crossings are compared as signed distances, so the proof
+  // holds while g trails NOW by less than half the crossing range, less a
+  // margin for a window's span. The environment stops the strobe there.
+
+  always_comb begin
+    if (strobe) begin
+      assume ($signed(now - collect) < LagLimit - 1);
+    end
+  end
+
+  // The narrow package keeps LATE_MARGIN at full width, so the retention sum
+  // must be kept from wrapping
+  always_comb begin
+    assume (int'(latency) + int'(window) + int'(late_margin) < (1 << (LatencyW + 1)));
+  end
+
+`endif
+
+`ifdef LEMMAS
+  // Lemmas of the trigger unit: slots, queues, pin counts and windows
+  localparam int RingW = SlotW;
+
+  typedef logic [IndexW-1:0] index_t;
+
+  function automatic logic [2:0] covers(logic [RingW-1:0] slot, logic [RingW-1:0] base,
+                                        logic [WindowW:0] length);
+    logic [RingW:0] offset;
+    offset = (RingW + 1)'(RingW'(slot - base));
+    return 3'(length > (WindowW + 1)'(offset)) +
+        3'(length > (WindowW + 1)'(offset) + (WindowW + 1)'(RING_DEPTH));
+  endfunction
+
+  function automatic logic [2:0] ones(logic [MAX_TRIG-1:0] bits);
+    logic [2:0] total;
+    total = '0;
+    for (int index = 0; index < MAX_TRIG; index++) begin
+      total = total + 3'(bits[index]);
+    end
+    return total;
+  endfunction
+
+  logic [WindowW-1:0] width;
+  logic [MAX_TRIG-1:0] busy;
+  logic [MAX_TRIG-1:0] decided;
+  logic [MAX_TRIG-1:0] pinned;
+  logic [MAX_TRIG-1:0] unpin_pending;
+  logic [MAX_TRIG-1:0] pipe_mask;
+  logic [MAX_TRIG-1:0] pinning;
+  logic [MAX_TRIG-1:0] unpinning;
+  logic [MAX_TRIG-1:0] order_mask;
+  logic [MAX_TRIG-1:0] class_mask;
+  logic [2:0] pipe_count;
+  logic [NumClasses-1:0][TrigCountW:0] occupied;
+  logic [NumClasses-1:0][1:0] hand_state;
+  logic [NumClasses-1:0][IndexW-1:0] hand_slot;
+  logic [NumClasses-1:0] hand_expired;
+  xing_t hand_last[NumClasses];
+  logic run;
+  logic reach;
+  logic [WindowW-1:0] pin_done;
+  xing_t lag;
+
+  assign width = window;
+  assign busy = u_trigger.slot_busy;
+  assign decided = u_trigger.slot_decided;
+  assign pinned = u_trigger.slot_pinned;
+  assign unpin_pending = u_trigger.unpin_pending;
+  assign run = u_trigger.pin_state == 2'd2;
+  assign reach = u_trigger.pin_state == 2'd1;
+  assign pin_done = width - 1'b1 - u_trigger.pin_left;
+  assign lag = now - collect;
+  assign hand_state[0] = u_trigger.g_class[0].hand_state;
+  assign hand_state[1] = u_trigger.g_class[1].hand_state;
+  assign hand_slot[0] = u_trigger.g_class[0].hand_slot;
+  assign hand_slot[1] = u_trigger.g_class[1].hand_slot;
+  assign hand_expired[0] = u_trigger.g_class[0].hand_expired;
+  assign hand_expired[1] = u_trigger.g_class[1].hand_expired;
+  assign hand_last[0] = u_trigger.g_class[0].hand_last;
+  assign hand_last[1] = u_trigger.g_class[1].hand_last;
+  assign pipe_count = 3'(u_trigger.s1_valid) + 3'(u_trigger.s2_valid) + 3'(u_trigger.s3_valid);
+
+  always_comb begin
+    pipe_mask = '0;
+    if (u_trigger.s1_valid) pipe_mask[u_trigger.s1_slot] = 1'b1;
+    if (u_trigger.s2_valid) pipe_mask[u_trigger.s2_slot] = 1'b1;
+    if (u_trigger.s3_valid) pipe_mask[u_trigger.s3_slot] = 1'b1;
+    pinning = '0;
+    if (run) pinning[u_trigger.pin_slot] = 1'b1;
+    unpinning = '0;
+    if (u_trigger.unpin_active) unpinning[u_trigger.unpin_slot] = 1'b1;
+    order_mask = '0;
+    for (int k = 0; k < MAX_TRIG; k++) begin
+      if (k < int'(u_trigger.order_count)) begin
+        order_mask[u_trigger.order_fifo[index_t'(u_trigger.order_head + k)]] = 1'b1;
+      end
+    end
+    class_mask = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      for (int k = 0; k < MAX_TRIG; k++) begin
+        if (k < int'(occupied[c])) begin
+          class_mask[u_trigger.class_fifo[c][index_t'(u_trigger.class_done[c] + k)]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NumClasses; c++) begin : g_occupied
+    assign occupied[c] = (TrigCountW + 1)'(u_trigger.class_waiting[c]) +
+        (TrigCountW + 1)'(outstanding[c]);
+  end
+
+  // Slots: each busy slot is in the extension pipeline or in its class queue,
+  // and each undecided one past the pipeline is in the order queue
+  logic [5:0] lemma_slot;
+  logic [1:0] lemma_lag;
+  logic [NumClasses-1:0][7:0] lemma_class;
+  logic [MAX_TRIG-1:0][4:0] lemma_trigger;
+  logic [MAX_TRIG-1:0][3:2] lemma_window;
+
+  assign lemma_slot[0] = u_trigger.in_flight == TrigCountW'(ones(busy));
+  assign lemma_slot[1] = (TrigCountW + 1)'(ones(busy)) ==
+      (TrigCountW + 1)'(pipe_count) + occupied[0] + occupied[1] &&
+      ones(pipe_mask) == pipe_count &&
+      (TrigCountW + 1)'(ones(class_mask)) == occupied[0] + occupied[1] &&
+      (pipe_mask & class_mask) == '0;
+  assign lemma_slot[2] = u_trigger.order_count <= TrigCountW'(MAX_TRIG) &&
+      u_trigger.order_tail == index_t'(u_trigger.order_head + u_trigger.order_count) &&
+      ones(order_mask) == 3'(u_trigger.order_count);
+  assign lemma_slot[3] = order_mask == (busy & ~decided & ~pipe_mask) &&
+      (pipe_mask & decided) == '0 && ((pipe_mask | class_mask) & ~busy) == '0;
+  assign lemma_slot[4] = u_trigger.pin_state == 2'd0 || (u_trigger.order_count != '0 &&
+      u_trigger.pin_slot == u_trigger.order_fifo[u_trigger.order_head] &&
+      u_trigger.pin_first == u_trigger.slot_first[u_trigger.pin_slot] &&
+      u_trigger.pin_last == u_trigger.slot_last[u_trigger.pin_slot] &&
+      u_trigger.pin_expired == u_trigger.slot_expired[u_trigger.pin_slot]);
+  assign lemma_slot[5] = u_trigger.pin_state != 2'd3 && hand_state[0] != 2'd3 &&
+      hand_state[1] != 2'd3;
+  assign lemma_lag[0] = ($signed(lag) >= 0 && $signed(lag) < LagLimit) &&
+      (!u_trigger.s1_valid || now - u_trigger.s1_now <= XingW'(1)) &&
+      (!u_trigger.s2_valid || now - u_trigger.s2_now <= XingW'(2)) &&
+      (!u_trigger.s3_valid || now - u_trigger.s3_now <= XingW'(3));
+  assign lemma_lag[1] = !u_trigger.s3_valid || $signed(u_trigger.s3_first - collect) < 0 ||
+      u_trigger.s3_first - collect <= lag;
+
+  for (genvar c = 0; c < NumClasses; c++) begin : g_lemma_class
+    index_t entry[MAX_TRIG];
+
+    for (genvar k = 0; k < MAX_TRIG; k++) begin : g_entry
+      assign entry[k] = u_trigger.class_fifo[c][index_t'(u_trigger.class_done[c] + k)];
+    end
+
+    assign lemma_class[c][0] = occupied[c] <= (TrigCountW + 1)'(MAX_TRIG) &&
+        outstanding[c] <= TrigCountW'(MAX_TRIG) &&
+        u_trigger.class_hand[c] == index_t'(u_trigger.class_done[c] + outstanding[c]) &&
+        u_trigger.class_tail[c] == index_t'(u_trigger.class_hand[c] + u_trigger.class_waiting[c]);
+    assign lemma_class[c][1] = outstanding[c] == '0 || (handed[entry[0]] && decided[entry[0]]);
+    assign lemma_class[c][2] = outstanding[c] < TrigCountW'(2) || (handed[entry[1]] && decided[entry[1]]);
+    assign lemma_class[c][3] = !(outstanding[c] == '0 && occupied[c] != '0) || !handed[entry[0]];
+    assign lemma_class[c][4] = !(outstanding[c] < TrigCountW'(2) && occupied[c] == 2) ||
+        !handed[entry[1]];
+    assign lemma_class[c][5] = hand_state[c] == 2'd0 || (u_trigger.class_waiting[c] != '0 &&
+        hand_slot[c] == u_trigger.class_fifo[c][u_trigger.class_hand[c]] &&
+        decided[hand_slot[c]] && busy[hand_slot[c]]);
+    assign lemma_class[c][6] = trig.valid[c] == (hand_state[c] == 2'd2) &&
+        (!trig.valid[c] || (IndexW'(trig.rec[c].slot) == hand_slot[c] &&
+        trig.rec[c].id == u_trigger.slot_id[hand_slot[c]]));
+    assign lemma_class[c][7] = u_trigger.class_waiting[c] <= TrigCountW'(MAX_TRIG) &&
+        (hand_state[c] == 2'd0 || (hand_expired[c] == u_trigger.slot_expired[hand_slot[c]] &&
+        hand_last[c] == u_trigger.slot_last[hand_slot[c]]));
+  end
+
+  // Trigger slots: hand-off, read and pins
+  for (genvar i = 0; i < MAX_TRIG; i++) begin : g_lemma_trigger
+    assign lemma_trigger[i][0] = (!handed[i] || (busy[i] && decided[i] && class_mask[i])) &&
+        (!read[i] || handed[i]);
+    assign lemma_trigger[i][3] = !pinned[i] || (busy[i] && decided[i] && !read[i] &&
+        !unpin_pending[i]);
+    assign lemma_trigger[i][4] = !pinning[i] || (!decided[i] && !pinned[i] && !unpin_pending[i]);
+    assign lemma_trigger[i][1] = !(busy[i] && !pipe_mask[i]) ||
+        u_trigger.slot_last[i] == u_trigger.slot_first[i] + XingW'(width) - 1'b1;
+    assign lemma_window[i][2] = !(order_mask[i] && u_trigger.slot_guard[i]) || $signed(u_trigger.slot_first[i] - collect) < 0 ||
+        u_trigger.slot_first[i] - collect <= lag;
+    assign lemma_window[i][3] = !(pinned[i] || unpin_pending[i] || pinning[i]) ||
+        width <= WindowW'(RING_DEPTH);
+    assign lemma_trigger[i][2] = !decided[i] || !order_mask[i];
+  end
+
+  // Unpin queue and the order queue's head
+  index_t unpin_entry[MAX_TRIG];
+  logic [MAX_TRIG-1:0] unpin_mask;
+
+  always_comb begin
+    unpin_mask = '0;
+    for (int k = 0; k < MAX_TRIG; k++) begin
+      unpin_entry[k] = u_trigger.unpin_fifo[index_t'(u_trigger.unpin_head + k)];
+      if (k < int'(u_trigger.unpin_count)) begin
+        unpin_mask[unpin_entry[k]] = 1'b1;
+      end
+    end
+  end
+
+  index_t head;
+  index_t second;
+  logic second_valid;
+  logic [5:0] work[MAX_TRIG];
+  logic [1:0] latency_left;
+  logic [1:0] lemma_unpin;
+
+  assign head = u_trigger.order_fifo[u_trigger.order_head];
+  assign second = u_trigger.order_fifo[index_t'(u_trigger.order_head + 1'b1)];
+  assign second_valid = u_trigger.order_count == TrigCountW'(2);
+  assign latency_left = u_trigger.pin_state == 2'd0 ? 2'd2 :
+      (reach && !u_trigger.reach_ok ? 2'd1 : 2'd0);
+
+  // Cycles until the unpin of a slot ends
+  always_comb begin
+    for (int i = 0; i < MAX_TRIG; i++) begin
+      work[i] = '0;
+      if (unpinning[i]) begin
+        work[i] = 6'(u_trigger.unpin_left) + 1'b1;
+      end else if (unpin_pending[i]) begin
+        work[i] = u_trigger.unpin_active ? 6'(u_trigger.unpin_left) + 1'b1 : '0;
+        for (int k = 0; k < MAX_TRIG; k++) begin
+          if (k < int'(u_trigger.unpin_count) && (k == 0 || unpin_entry[0] != index_t'(i))) begin
+            work[i] += 6'(width) + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign lemma_unpin[0] = u_trigger.unpin_count <= TrigCountW'(MAX_TRIG) &&
+      u_trigger.unpin_tail == index_t'(u_trigger.unpin_head + u_trigger.unpin_count) &&
+      ones(unpin_mask) == 3'(u_trigger.unpin_count) && (unpin_mask & unpinning) == '0 &&
+      unpin_pending == (unpin_mask | unpinning);
+  assign lemma_unpin[1] = (!u_trigger.unpin_active || u_trigger.unpin_left <= width - 1'b1) &&
+      (!run || u_trigger.pin_left <= width - 1'b1);
+
+`ifdef PINS
+  // The collector's age test: g stays at least R behind NOW when it commits
+  xing_t retention;
+  logic [1:0] lemma_age;
+
+  assign retention = XingW'(u_collector.retention);
+  assign lemma_age[0] = $signed(u_collector.limit - collect) < 0 ||
+      $signed(now - retention - u_collector.limit) >= 0;
+  assign lemma_age[1] = !u_collector.old_enough || !u_collector.pin_fresh ||
+      $signed(now - retention - collect) >= 0;
+
+  // Triggers that g has passed. The guard keeps g off the first crossing of
+  // every trigger waiting to be pinned, except while the oldest one waits for
+  // ring space. A trigger passed then is expired at its admission, which
+  // comes within the unpin work ahead of it. We bound how far g gets past
+  // such a trigger, counted from NOW at its accept, so that no signed
+  // distance wraps.
+  localparam int PassLimit = 48;
+
+  xing_t accept_now[MAX_TRIG];
+
+  always_ff @(posedge clk) begin
+    if (u_trigger.take_accept) begin
+      accept_now[u_trigger.free_slot] <= now;
+    end
+  end
+
+  logic [MAX_TRIG-1:0] guarded;
+  logic [MAX_TRIG-1:0] overtaken;
+  logic [MAX_TRIG-1:0] ring_far;
+  xing_t beyond[MAX_TRIG];
+  logic [5:0] head_wait;
+  logic [5:0] second_wait;
+
+  assign guarded = u_trigger.slot_guard;
+
+  assign head_wait = work[head] > 6'(latency_left) ? work[head] : 6'(latency_left);
+  assign second_wait = work[second] > head_wait + 6'd3 ? work[second] : head_wait + 6'd3;
+
+  for (genvar i = 0; i < MAX_TRIG; i++) begin : g_passed
+    assign beyond[i] = collect - accept_now[i];
+    assign overtaken[i] = $signed(u_trigger.slot_first[i] - collect) < 0;
+    assign ring_far[i] = $signed(u_trigger.slot_last[i] - collect) >= RING_DEPTH - 1;
+  end
+
+  logic [5:0] lemma_accept;
+  logic [MAX_TRIG-1:0][3:0] lemma_guard;
+
+  assign lemma_accept[0] = (!u_trigger.s1_valid || accept_now[u_trigger.s1_slot] == u_trigger.s1_now) &&
+      (!u_trigger.s2_valid || accept_now[u_trigger.s2_slot] == u_trigger.s2_now) &&
+      (!u_trigger.s3_valid || accept_now[u_trigger.s3_slot] == u_trigger.s3_now);
+  assign lemma_accept[1] = (guarded & ~order_mask) == '0 &&
+      (order_mask & (guarded ^ ~u_trigger.slot_expired)) == '0;
+  assign lemma_accept[2] = !(second_valid && guarded[second] && guarded[head]) ||
+      $signed(accept_now[second] - accept_now[head]) >= 0;
+  assign lemma_accept[3] = !(u_trigger.order_count != '0 && guarded[head]) ||
+      !overtaken[head] || ring_far[head] ||
+      $signed(beyond[head]) + $signed(XingW'(head_wait)) <= PassLimit;
+  assign lemma_accept[4] = !(second_valid && guarded[second] && overtaken[second]) ||
+      guarded[head] && ((!overtaken[head] && $signed(beyond[head]) <= 0) || ring_far[head] ||
+      $signed(beyond[second]) + $signed(XingW'(second_wait)) <= PassLimit);
+  assign lemma_accept[5] = !(u_trigger.order_count != '0 && guarded[head]) ||
+      (u_trigger.pin_state != 2'd3 && (!run || !overtaken[head]));
+
+  for (genvar i = 0; i < MAX_TRIG; i++) begin : g_lemma_guard
+    // Accept crossing, first and last crossings of a guarded trigger
+    assign lemma_guard[i][0] = !guarded[i] || (accept_now[i] - u_trigger.slot_first[i] <= XingW'(30));
+    assign lemma_guard[i][1] = !guarded[i] || ($signed(now - accept_now[i]) >= 0 &&
+        $signed(beyond[i]) <= PassLimit);
+    assign lemma_guard[i][2] = !guarded[i] || overtaken[i] || $signed(beyond[i]) <= 0;
+    assign lemma_guard[i][3] = !pipe_mask[i] || (
+        (!(u_trigger.order_count != '0 && guarded[head]) ||
+        $signed(accept_now[i] - accept_now[head]) >= 0) &&
+        (!(second_valid && guarded[second]) ||
+        $signed(accept_now[i] - accept_now[second]) >= 0));
+  end
+
+  // Pin counts: each ring slot holds one pin for every window over it that
+  // is pinned, being pinned up to the cursor, or still to be unpinned
+  logic [5:2] lemma_pin;
+  logic [RING_DEPTH-1:0] lemma_count;
+  logic [TrigCountW-1:0] expected[RING_DEPTH];
+
+  always_comb begin
+    for (int slot = 0; slot < RING_DEPTH; slot++) begin
+      expected[slot] = '0;
+      for (int i = 0; i < MAX_TRIG; i++) begin
+        if (pinned[i]) begin
+          expected[slot] += TrigCountW'(covers(RingW'(slot), u_trigger.slot_first[i][RingW-1:0],
+                                               (WindowW + 1)'(width)));
+        end
+        if (unpin_pending[i] && !unpinning[i]) begin
+          expected[slot] += TrigCountW'(covers(RingW'(slot), u_trigger.unpin_start[i],
+                                               (WindowW + 1)'(width)));
+        end
+      end
+      if (run) begin
+        expected[slot] += TrigCountW'(covers(RingW'(slot), u_trigger.pin_first[RingW-1:0],
+                                             (WindowW + 1)'(pin_done)));
+      end
+      if (u_trigger.unpin_active) begin
+        expected[slot] += TrigCountW'(covers(RingW'(slot), u_trigger.unpin_cursor,
+                                             (WindowW + 1)'(u_trigger.unpin_left) + 1'b1));
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < RING_DEPTH; slot++) begin : g_lemma_count
+    assign lemma_count[slot] = u_directory.pin_count[slot] == expected[slot];
+  end
+
+  // The window being pinned lies in the ring from g, and g waits behind its
+  // first pin until the count shows it
+  assign lemma_pin[2] = !run || (!u_trigger.pin_expired &&
+      $signed(u_trigger.pin_first - collect) >= 0 && $signed(u_trigger.pin_last - collect) < RING_DEPTH &&
+      u_trigger.pin_left <= width - 1'b1 &&
+      u_trigger.pin_cursor == u_trigger.pin_first[RingW-1:0] + RingW'(pin_done));
+  assign lemma_pin[3] = !run || (pin_done != '0 || u_collector.settle == 2'd2) &&
+      (pin_done != 4'd1 || u_collector.settle != '0);
+  assign lemma_pin[4] = !u_collector.pin_fresh || u_directory.query_pinned ||
+      collect_pins == '0 || u_collector.settle != '0;
+  assign lemma_pin[5] = !(reach && u_trigger.reach_ok && !u_trigger.pin_expired &&
+      $signed(u_trigger.pin_first - collect) >= 0) ||
+      $signed(u_trigger.pin_last - collect) < RING_DEPTH;
+
+`endif
+
+`ifdef ORDER_GHOST
+  // Order ghost: live slots are the busy ones, and each class queue holds its
+  // slots in accept order, the handed ones first
+  logic [3:0] lemma_ghost;
+  logic [NumClasses-1:0][3:0] lemma_seq;
+  logic [MAX_TRIG-1:0][1:0] lemma_id;
+
+  assign lemma_ghost[0] = live == busy && ((given ^ handed) & busy) == '0;
+  assign lemma_ghost[1] = !u_trigger.s1_valid || (slot_id[u_trigger.s1_slot] == u_trigger.s1_id &&
+      slot_class[u_trigger.s1_slot] == u_trigger.s1_class);
+  assign lemma_ghost[2] = !u_trigger.s2_valid || (slot_id[u_trigger.s2_slot] == u_trigger.s2_id &&
+      slot_class[u_trigger.s2_slot] == u_trigger.s2_class);
+  assign lemma_ghost[3] = !u_trigger.s3_valid || (slot_id[u_trigger.s3_slot] == u_trigger.s3_id &&
+      slot_class[u_trigger.s3_slot] == u_trigger.s3_class);
+
+  for (genvar i = 0; i < MAX_TRIG; i++) begin : g_lemma_id
+    assign lemma_id[i][0] = !(busy[i] && !pipe_mask[i]) || u_trigger.slot_id[i] == slot_id[i];
+    assign lemma_id[i][1] = 1'b1;
+  end
+
+  for (genvar c = 0; c < NumClasses; c++) begin : g_lemma_seq
+    logic [SeqW-1:0] base;
+    logic [SeqW-1:0] next;
+    logic in3;
+    logic in2;
+    logic in1;
+
+    assign base = passed[c] - SeqW'(outstanding[c]);
+    assign next = base + SeqW'(occupied[c]);
+    assign in3 = u_trigger.s3_valid && u_trigger.s3_class == 1'(c);
+    assign in2 = u_trigger.s2_valid && u_trigger.s2_class == 1'(c);
+    assign in1 = u_trigger.s1_valid && u_trigger.s1_class == 1'(c);
+
+    assign lemma_seq[c][0] = occupied[c] == '0 || (slot_class[g_lemma_class[c].entry[0]] == 1'(c) &&
+        slot_seq[g_lemma_class[c].entry[0]] == base);
+    assign lemma_seq[c][1] = occupied[c] < 2 || (slot_class[g_lemma_class[c].entry[1]] == 1'(c) &&
+        slot_seq[g_lemma_class[c].entry[1]] == base + 1'b1);
+    assign lemma_seq[c][2] = (!in3 || slot_seq[u_trigger.s3_slot] == next) &&
+        (!in2 || slot_seq[u_trigger.s2_slot] == next + SeqW'(in3)) &&
+        (!in1 || slot_seq[u_trigger.s1_slot] == next + SeqW'(in3) + SeqW'(in2));
+    assign lemma_seq[c][3] = accepted[c] == next + SeqW'(in3) + SeqW'(in2) + SeqW'(in1);
+  end
+
+  // Accept order over both classes: the order queue, then the pipeline
+  // from stage 3 back
+  logic [3:0] lemma_order;
+  logic [SeqW-1:0] order_next;
+
+  assign order_next = accepted_all - SeqW'(pipe_count);
+  assign lemma_order[0] = u_trigger.order_count == '0 ||
+      slot_order[head] == order_next - SeqW'(u_trigger.order_count);
+  assign lemma_order[1] = !second_valid || slot_order[second] == order_next - 1'b1;
+  assign lemma_order[2] = (!u_trigger.s3_valid || slot_order[u_trigger.s3_slot] == order_next) &&
+      (!u_trigger.s2_valid || slot_order[u_trigger.s2_slot] ==
+      order_next + SeqW'(u_trigger.s3_valid)) &&
+      (!u_trigger.s1_valid || slot_order[u_trigger.s1_slot] ==
+      order_next + SeqW'(u_trigger.s3_valid) + SeqW'(u_trigger.s2_valid));
+  assign lemma_order[3] = 1'b1;
+
+  always_comb begin
+    if (started && !rst) begin
+      a_lemma_ghost : assert (&lemma_ghost);
+      a_lemma_order : assert (&lemma_order);
+      a_lemma_seq : assert (&lemma_seq);
+      a_lemma_id : assert (&lemma_id);
+    end
+  end
+`endif
+
+  always_comb begin
+    if (started && !rst) begin
+      a_lemma_slot : assert (&lemma_slot);
+      a_lemma_class : assert (&lemma_class);
+      a_lemma_trigger : assert (&lemma_trigger);
+      a_lemma_unpin : assert (&lemma_unpin);
+`ifdef PINS
+      a_lemma_age : assert (&lemma_age);
+      a_lemma_lag : assert (&lemma_lag);
+      a_lemma_window : assert (&lemma_window);
+      a_lemma_count : assert (&lemma_count);
+      a_lemma_pin : assert (&lemma_pin);
+      a_lemma_accept : assert (&lemma_accept);
+      a_lemma_guard : assert (&lemma_guard);
+`endif
+    end
+  end
+`endif
+
+`ifdef PROGRESS
+  // Progress of hand-offs. The matcher must take a hand-off within
+  // ReadyWithin cycles of its offer. An accept is then handed off within
+  // HandWithin cycles of the first cycle in which the older accepts of its
+  // class have been handed off, every older accept has been admitted or
+  // expired, and it is expired or its window is complete and inside the
+  // ring. HandWithin counts the unpin of up to two windows ahead of its
+  // admission, its own pins and the hand-off steps.
+  localparam int ReadyWithin = 4;
+
+  logic [NumClasses-1:0][2:0] offer_wait;
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NumClasses; c++) begin
+      if (rst || !trig.valid[c] || trig_ready[c]) begin
+        offer_wait[c] <= '0;
+      end else begin
+        offer_wait[c] <= offer_wait[c] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      if (started && !rst && trig.valid[c] && offer_wait[c] >= 3'(ReadyWithin - 1)) begin
+        assume (trig_ready[c]);
+      end
+    end
+  end
+
+  logic [7:0] hand_within;
+  logic [NumClasses-1:0] due;
+  logic [NumClasses-1:0][7:0] due_wait;
+  logic [NumClasses-1:0][7:0] due_left;
+  logic [NumClasses-1:0][IndexW-1:0] due_slot;
+
+  assign hand_within = 8'd3 * 8'(width) + 8'd3 + 8'(ReadyWithin);
+
+  for (genvar c = 0; c < NumClasses; c++) begin : g_due
+    logic [MAX_TRIG-1:0] next;
+    logic [MAX_TRIG-1:0] ready_slot;
+    logic [7:0] decide_left;
+    logic [7:0] admit_left;
+    index_t slot;
+
+    for (genvar i = 0; i < MAX_TRIG; i++) begin : g_slot
+      index_t other;
+      logic older_open;
+
+      assign other = index_t'(1 - i);
+      assign older_open = busy[other] && !decided[other] &&
+          slot_order[i] - slot_order[other] < SeqW'(MAX_TRIG + 1) &&
+          slot_order[i] != slot_order[other];
+      assign next[i] = busy[i] && !given[i] && slot_class[i] == 1'(c) &&
+          slot_seq[i] == passed[c];
+      assign ready_slot[i] = next[i] && !pipe_mask[i] && !older_open &&
+          (u_trigger.slot_expired[i] || ($signed(u_trigger.slot_last[i] - xing.sealed) < 0 &&
+          $signed(u_trigger.slot_last[i] - collect) < RING_DEPTH));
+    end
+
+    assign due[c] = |ready_slot;
+    assign slot = ready_slot[1] ? index_t'(1) : index_t'(0);
+    assign due_slot[c] = slot;
+
+    // Upper bound of the cycles left until the hand-off
+    assign admit_left = work[slot] > 6'(latency_left) ? 8'(work[slot]) : 8'(latency_left);
+    assign decide_left = decided[slot] ? 8'd0 :
+        (run ? 8'(u_trigger.pin_left) + 8'd1 : admit_left + 8'd1 + 8'(width));
+    assign due_left[c] = decided[slot] ?
+        (hand_state[c] == 2'd2 ? 8'(ReadyWithin - 1) - 8'(offer_wait[c]) :
+        (hand_state[c] == 2'd1 ? 8'(ReadyWithin) : 8'(ReadyWithin) + 8'd1)) :
+        decide_left + 8'(ReadyWithin) + 8'd1;
+
+    always_ff @(posedge clk) begin
+      if (rst || !due[c] || hand_fire[c]) begin
+        due_wait[c] <= '0;
+      end else begin
+        due_wait[c] <= due_wait[c] + 1'b1;
+      end
+    end
+  end
+
+  logic [NumClasses-1:0][1:0] lemma_due;
+  logic [NumClasses-1:0] handed_in_time;
+
+  for (genvar c = 0; c < NumClasses; c++) begin : g_lemma_due
+    assign lemma_due[c][0] = !due[c] || hand_fire[c] ||
+        due_wait[c] + due_left[c] <= hand_within;
+    assign lemma_due[c][1] = offer_wait[c] < 3'(ReadyWithin);
+    assign handed_in_time[c] = due_wait[c] <= hand_within;
+  end
+
+  always_comb begin
+    if (started && !rst) begin
+      a_lemma_due : assert (&lemma_due);
+      a_hand_in_time : assert (&handed_in_time);
+    end
   end
 `endif
 
