@@ -255,19 +255,19 @@ murphi-%: model/%.m
 # Formal proofs, each a task of the SymbiYosys file formal/NAME/NAME.sby.
 # The network proof runs in steps, each assuming the ones before it. The bank
 # and queue proofs run on a package cut down to 4 cells and a 4-word queue.
-# The directory proof runs on narrow crossings, and its pins and order tasks
-# are bounded at 17 cycles.
+# The directory proof runs on narrow crossings, with g kept from lagging NOW
+# by half the crossing range in its pins task.
 # Each queue task proves one group of properties from all of them holding a
 # cycle before. Each reach task shows that the proof's assumptions still
-# allow the cases that matter. The long queue tasks come first, so that two
-# jobs share the work evenly.
+# allow the cases that matter. The long directory pins task and the long
+# queue tasks come first, so that two jobs share the work evenly.
 FORMAL_NETWORK_TASKS := lemmas waits bound intact
 FORMAL_BANK_TASKS := cells reach
 FORMAL_FRAGMENT_TASKS := order reach
 FORMAL_QUEUE_TASKS := window banks behind sent reach
-FORMAL_DIRECTORY_TASKS := writes pins order reach
-FORMAL_TASKS := $(addprefix queue-,$(FORMAL_QUEUE_TASKS)) \
-  $(addprefix directory-,$(FORMAL_DIRECTORY_TASKS)) \
+FORMAL_DIRECTORY_TASKS := writes pins order progress reach
+FORMAL_TASKS := directory-pins $(addprefix queue-,$(FORMAL_QUEUE_TASKS)) \
+  $(addprefix directory-,$(filter-out pins,$(FORMAL_DIRECTORY_TASKS))) \
   $(addprefix network-,$(FORMAL_NETWORK_TASKS)) \
   $(addprefix bank-,$(FORMAL_BANK_TASKS)) $(addprefix fragment-,$(FORMAL_FRAGMENT_TASKS))
 

@@ -40,7 +40,18 @@ module akt_trigger_unit_checker
     input logic [SlotW-1:0] inc_slot,
     input logic [MAX_TRIG-1:0] slot_guard,
     input xing_t slot_first[MAX_TRIG],
-    input logic ring_wait
+    input logic ring_wait,
+    input logic pin_run,
+    input xing_t pin_first,
+    input logic [WindowW-1:0] pin_left,
+    input logic [SlotW-1:0] pin_cursor,
+    input logic [MAX_TRIG-1:0] slot_busy,
+    input logic [MAX_TRIG-1:0] slot_decided,
+    input logic [MAX_TRIG-1:0] slot_pinned,
+    input logic [MAX_TRIG-1:0] unpin_pending,
+    input logic unpin_active,
+    input logic [IndexW-1:0] unpin_slot,
+    input logic [WindowW-1:0] unpin_left
 );
 
   localparam int SeqW = 16;
@@ -113,6 +124,34 @@ module akt_trigger_unit_checker
   a_admit_expired_after_wait :
   assert property (@(posedge clk) disable iff (rst)
       admit_valid && admit_expired |-> waited[pin_slot]);
+
+  // The window being pinned lies in the ring from g, and its cursor is the
+  // next crossing after the pins already counted
+  a_pin_window :
+  assert property (@(posedge clk) disable iff (rst)
+      pin_run |-> pin_left <= window - 1'b1 && $signed(
+      pin_first - collect
+  ) >= 0 && $signed(
+      pin_last - collect
+  ) < RING_DEPTH && pin_last == pin_first + XingW'(window) - 1'b1 &&
+      pin_cursor == pin_first[SlotW-1:0] + SlotW'(window - 1'b1 - pin_left));
+
+  // A slot is pinned, being pinned or waiting for its unpin, one at a time
+  a_pin_slot_states :
+  assert property (@(posedge clk) disable iff (rst)
+      pin_run |-> !slot_decided[pin_slot] && !slot_pinned[pin_slot] && !unpin_pending[pin_slot]);
+
+  a_pinned_busy :
+  assert property (@(posedge clk) disable iff (rst)
+      (slot_pinned & ~(slot_busy & slot_decided & ~unpin_pending)) == '0);
+
+  // Unpin queue: every slot waiting for its unpin is queued or active
+  a_unpin_queue :
+  assert property (@(posedge clk) disable iff (rst)
+      $countones(
+      unpin_pending
+  ) == int'(unpin_count) + int'(unpin_active) &&
+      (!unpin_active || (unpin_pending[unpin_slot] && unpin_left <= window - 1'b1)));
 
   // Every accepted trigger is handed off once, in order within its class,
   // and leaves only after its handoff
@@ -242,5 +281,16 @@ bind akt_trigger_unit akt_trigger_unit_checker #(
     .inc_slot(pins.inc_slot[SlotW-1:0]),
     .slot_guard(slot_guard),
     .slot_first(slot_first),
-    .ring_wait(ring_wait)
+    .ring_wait(ring_wait),
+    .pin_run(pin_state == PIN_RUN),
+    .pin_first(pin_first),
+    .pin_left(pin_left),
+    .pin_cursor(pin_cursor),
+    .slot_busy(slot_busy),
+    .slot_decided(slot_decided),
+    .slot_pinned(slot_pinned),
+    .unpin_pending(unpin_pending),
+    .unpin_active(unpin_active),
+    .unpin_slot(unpin_slot),
+    .unpin_left(unpin_left)
 );
