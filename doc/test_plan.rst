@@ -8,9 +8,10 @@ every fragment, every counter and the register reads. Each unit also has a
 testbench of its own (``dv/unit/NAME``) with a small model of that unit, which
 reaches cases the top level can only reach slowly or not at all. The
 assertions in the bound checker modules run in every test. The network's
-delivery bound is proved formally (``formal/network``), and the crossing
-lifecycle and the link-RAM pipeline are checked as Murphi models
-(``model/``).
+delivery bound is proved formally (``formal/network``), as are the pin rules,
+the hand-off order and the hand-off progress of the trigger unit
+(``formal/directory``). The crossing lifecycle and the link-RAM pipeline,
+with the matcher's pointer chase, are checked as Murphi models (``model/``).
 
 Where each set runs:
 

@@ -491,8 +491,11 @@ module akt_directory_formal
   // Lemmas of the trigger unit: slots, queues, pin counts and windows
   localparam int RingW = SlotW;
 
+  // Queue pointers of the trigger unit wrap by their width, as MAX_TRIG is 2
   typedef logic [IndexW-1:0] index_t;
 
+  // Pins that a run of length pins from base puts on a ring slot. A run
+  // longer than the ring puts two on some slots.
   function automatic logic [2:0] covers(logic [RingW-1:0] slot, logic [RingW-1:0] base,
                                         logic [WindowW:0] length);
     logic [RingW:0] offset;
@@ -562,14 +565,14 @@ module akt_directory_formal
     order_mask = '0;
     for (int k = 0; k < MAX_TRIG; k++) begin
       if (k < int'(u_trigger.order_count)) begin
-        order_mask[u_trigger.order_fifo[index_t'(u_trigger.order_head + k)]] = 1'b1;
+        order_mask[u_trigger.order_fifo[index_t'(u_trigger.order_head+k)]] = 1'b1;
       end
     end
     class_mask = '0;
     for (int c = 0; c < NumClasses; c++) begin
       for (int k = 0; k < MAX_TRIG; k++) begin
         if (k < int'(occupied[c])) begin
-          class_mask[u_trigger.class_fifo[c][index_t'(u_trigger.class_done[c] + k)]] = 1'b1;
+          class_mask[u_trigger.class_fifo[c][index_t'(u_trigger.class_done[c]+k)]] = 1'b1;
         end
       end
     end
@@ -589,14 +592,18 @@ module akt_directory_formal
   logic [MAX_TRIG-1:0][3:2] lemma_window;
 
   assign lemma_slot[0] = u_trigger.in_flight == TrigCountW'(ones(busy));
-  assign lemma_slot[1] = (TrigCountW + 1)'(ones(busy)) ==
-      (TrigCountW + 1)'(pipe_count) + occupied[0] + occupied[1] &&
-      ones(pipe_mask) == pipe_count &&
-      (TrigCountW + 1)'(ones(class_mask)) == occupied[0] + occupied[1] &&
-      (pipe_mask & class_mask) == '0;
+  assign lemma_slot[1] = (TrigCountW + 1)'(ones(
+      busy
+  )) == (TrigCountW + 1)'(pipe_count) + occupied[0] + occupied[1] && ones(
+      pipe_mask
+  ) == pipe_count && (TrigCountW + 1)'(ones(
+      class_mask
+  )) == occupied[0] + occupied[1] && (pipe_mask & class_mask) == '0;
   assign lemma_slot[2] = u_trigger.order_count <= TrigCountW'(MAX_TRIG) &&
       u_trigger.order_tail == index_t'(u_trigger.order_head + u_trigger.order_count) &&
-      ones(order_mask) == 3'(u_trigger.order_count);
+      ones(
+      order_mask
+  ) == 3'(u_trigger.order_count);
   assign lemma_slot[3] = order_mask == (busy & ~decided & ~pipe_mask) &&
       (pipe_mask & decided) == '0 && ((pipe_mask | class_mask) & ~busy) == '0;
   assign lemma_slot[4] = u_trigger.pin_state == 2'd0 || (u_trigger.order_count != '0 &&
@@ -606,18 +613,22 @@ module akt_directory_formal
       u_trigger.pin_expired == u_trigger.slot_expired[u_trigger.pin_slot]);
   assign lemma_slot[5] = u_trigger.pin_state != 2'd3 && hand_state[0] != 2'd3 &&
       hand_state[1] != 2'd3;
-  assign lemma_lag[0] = ($signed(lag) >= 0 && $signed(lag) < LagLimit) &&
-      (!u_trigger.s1_valid || now - u_trigger.s1_now <= XingW'(1)) &&
+  assign lemma_lag[0] = ($signed(
+      lag
+  ) >= 0 && $signed(
+      lag
+  ) < LagLimit) && (!u_trigger.s1_valid || now - u_trigger.s1_now <= XingW'(1)) &&
       (!u_trigger.s2_valid || now - u_trigger.s2_now <= XingW'(2)) &&
       (!u_trigger.s3_valid || now - u_trigger.s3_now <= XingW'(3));
-  assign lemma_lag[1] = !u_trigger.s3_valid || $signed(u_trigger.s3_first - collect) < 0 ||
-      u_trigger.s3_first - collect <= lag;
+  assign lemma_lag[1] = !u_trigger.s3_valid || $signed(
+      u_trigger.s3_first - collect
+  ) < 0 || u_trigger.s3_first - collect <= lag;
 
   for (genvar c = 0; c < NumClasses; c++) begin : g_lemma_class
     index_t entry[MAX_TRIG];
 
     for (genvar k = 0; k < MAX_TRIG; k++) begin : g_entry
-      assign entry[k] = u_trigger.class_fifo[c][index_t'(u_trigger.class_done[c] + k)];
+      assign entry[k] = u_trigger.class_fifo[c][index_t'(u_trigger.class_done[c]+k)];
     end
 
     assign lemma_class[c][0] = occupied[c] <= (TrigCountW + 1)'(MAX_TRIG) &&
@@ -649,8 +660,9 @@ module akt_directory_formal
     assign lemma_trigger[i][4] = !pinning[i] || (!decided[i] && !pinned[i] && !unpin_pending[i]);
     assign lemma_trigger[i][1] = !(busy[i] && !pipe_mask[i]) ||
         u_trigger.slot_last[i] == u_trigger.slot_first[i] + XingW'(width) - 1'b1;
-    assign lemma_window[i][2] = !(order_mask[i] && u_trigger.slot_guard[i]) || $signed(u_trigger.slot_first[i] - collect) < 0 ||
-        u_trigger.slot_first[i] - collect <= lag;
+    assign lemma_window[i][2] = !(order_mask[i] && u_trigger.slot_guard[i]) || $signed(
+        u_trigger.slot_first[i] - collect
+    ) < 0 || u_trigger.slot_first[i] - collect <= lag;
     assign lemma_window[i][3] = !(pinned[i] || unpin_pending[i] || pinning[i]) ||
         width <= WindowW'(RING_DEPTH);
     assign lemma_trigger[i][2] = !decided[i] || !order_mask[i];
@@ -663,7 +675,7 @@ module akt_directory_formal
   always_comb begin
     unpin_mask = '0;
     for (int k = 0; k < MAX_TRIG; k++) begin
-      unpin_entry[k] = u_trigger.unpin_fifo[index_t'(u_trigger.unpin_head + k)];
+      unpin_entry[k] = u_trigger.unpin_fifo[index_t'(u_trigger.unpin_head+k)];
       if (k < int'(u_trigger.unpin_count)) begin
         unpin_mask[unpin_entry[k]] = 1'b1;
       end
@@ -678,7 +690,7 @@ module akt_directory_formal
   logic [1:0] lemma_unpin;
 
   assign head = u_trigger.order_fifo[u_trigger.order_head];
-  assign second = u_trigger.order_fifo[index_t'(u_trigger.order_head + 1'b1)];
+  assign second = u_trigger.order_fifo[index_t'(u_trigger.order_head+1'b1)];
   assign second_valid = u_trigger.order_count == TrigCountW'(2);
   assign latency_left = u_trigger.pin_state == 2'd0 ? 2'd2 :
       (reach && !u_trigger.reach_ok ? 2'd1 : 2'd0);
@@ -702,7 +714,9 @@ module akt_directory_formal
 
   assign lemma_unpin[0] = u_trigger.unpin_count <= TrigCountW'(MAX_TRIG) &&
       u_trigger.unpin_tail == index_t'(u_trigger.unpin_head + u_trigger.unpin_count) &&
-      ones(unpin_mask) == 3'(u_trigger.unpin_count) && (unpin_mask & unpinning) == '0 &&
+      ones(
+      unpin_mask
+  ) == 3'(u_trigger.unpin_count) && (unpin_mask & unpinning) == '0 &&
       unpin_pending == (unpin_mask | unpinning);
   assign lemma_unpin[1] = (!u_trigger.unpin_active || u_trigger.unpin_left <= width - 1'b1) &&
       (!run || u_trigger.pin_left <= width - 1'b1);
@@ -713,10 +727,14 @@ module akt_directory_formal
   logic [1:0] lemma_age;
 
   assign retention = XingW'(u_collector.retention);
-  assign lemma_age[0] = $signed(u_collector.limit - collect) < 0 ||
-      $signed(now - retention - u_collector.limit) >= 0;
-  assign lemma_age[1] = !u_collector.old_enough || !u_collector.pin_fresh ||
-      $signed(now - retention - collect) >= 0;
+  assign lemma_age[0] = $signed(
+      u_collector.limit - collect
+  ) < 0 || $signed(
+      now - retention - u_collector.limit
+  ) >= 0;
+  assign lemma_age[1] = !u_collector.old_enough || !u_collector.pin_fresh || $signed(
+      now - retention - collect
+  ) >= 0;
 
   // Triggers that g has passed. The guard keeps g off the first crossing of
   // every trigger waiting to be pinned, except while the oldest one waits for
@@ -760,28 +778,43 @@ module akt_directory_formal
       (!u_trigger.s3_valid || accept_now[u_trigger.s3_slot] == u_trigger.s3_now);
   assign lemma_accept[1] = (guarded & ~order_mask) == '0 &&
       (order_mask & (guarded ^ ~u_trigger.slot_expired)) == '0;
-  assign lemma_accept[2] = !(second_valid && guarded[second] && guarded[head]) ||
-      $signed(accept_now[second] - accept_now[head]) >= 0;
+  assign lemma_accept[2] = !(second_valid && guarded[second] && guarded[head]) || $signed(
+      accept_now[second] - accept_now[head]
+  ) >= 0;
   assign lemma_accept[3] = !(u_trigger.order_count != '0 && guarded[head]) ||
       !overtaken[head] || ring_far[head] ||
-      $signed(beyond[head]) + $signed(XingW'(head_wait)) <= PassLimit;
+      $signed(
+      beyond[head]
+  ) + $signed(
+      XingW'(head_wait)
+  ) <= PassLimit;
   assign lemma_accept[4] = !(second_valid && guarded[second] && overtaken[second]) ||
-      guarded[head] && ((!overtaken[head] && $signed(beyond[head]) <= 0) || ring_far[head] ||
-      $signed(beyond[second]) + $signed(XingW'(second_wait)) <= PassLimit);
+      guarded[head] && ((!overtaken[head] && $signed(
+      beyond[head]
+  ) <= 0) || ring_far[head] || $signed(
+      beyond[second]
+  ) + $signed(
+      XingW'(second_wait)
+  ) <= PassLimit);
   assign lemma_accept[5] = !(u_trigger.order_count != '0 && guarded[head]) ||
       (u_trigger.pin_state != 2'd3 && (!run || !overtaken[head]));
 
   for (genvar i = 0; i < MAX_TRIG; i++) begin : g_lemma_guard
     // Accept crossing, first and last crossings of a guarded trigger
     assign lemma_guard[i][0] = !guarded[i] || (accept_now[i] - u_trigger.slot_first[i] <= XingW'(30));
-    assign lemma_guard[i][1] = !guarded[i] || ($signed(now - accept_now[i]) >= 0 &&
-        $signed(beyond[i]) <= PassLimit);
+    assign lemma_guard[i][1] = !guarded[i] || ($signed(
+        now - accept_now[i]
+    ) >= 0 && $signed(
+        beyond[i]
+    ) <= PassLimit);
     assign lemma_guard[i][2] = !guarded[i] || overtaken[i] || $signed(beyond[i]) <= 0;
     assign lemma_guard[i][3] = !pipe_mask[i] || (
         (!(u_trigger.order_count != '0 && guarded[head]) ||
-        $signed(accept_now[i] - accept_now[head]) >= 0) &&
-        (!(second_valid && guarded[second]) ||
-        $signed(accept_now[i] - accept_now[second]) >= 0));
+        $signed(
+        accept_now[i] - accept_now[head]
+    ) >= 0) && (!(second_valid && guarded[second]) || $signed(
+        accept_now[i] - accept_now[second]
+    ) >= 0));
   end
 
   // Pin counts: each ring slot holds one pin for every window over it that
@@ -795,17 +828,17 @@ module akt_directory_formal
       expected[slot] = '0;
       for (int i = 0; i < MAX_TRIG; i++) begin
         if (pinned[i]) begin
-          expected[slot] += TrigCountW'(covers(RingW'(slot), u_trigger.slot_first[i][RingW-1:0],
-                                               (WindowW + 1)'(width)));
+          expected[slot] += TrigCountW
+              '(covers(RingW'(slot), u_trigger.slot_first[i][RingW-1:0], (WindowW + 1)'(width)));
         end
         if (unpin_pending[i] && !unpinning[i]) begin
-          expected[slot] += TrigCountW'(covers(RingW'(slot), u_trigger.unpin_start[i],
-                                               (WindowW + 1)'(width)));
+          expected[slot] +=
+              TrigCountW'(covers(RingW'(slot), u_trigger.unpin_start[i], (WindowW + 1)'(width)));
         end
       end
       if (run) begin
-        expected[slot] += TrigCountW'(covers(RingW'(slot), u_trigger.pin_first[RingW-1:0],
-                                             (WindowW + 1)'(pin_done)));
+        expected[slot] += TrigCountW
+            '(covers(RingW'(slot), u_trigger.pin_first[RingW-1:0], (WindowW + 1)'(pin_done)));
       end
       if (u_trigger.unpin_active) begin
         expected[slot] += TrigCountW'(covers(RingW'(slot), u_trigger.unpin_cursor,
@@ -820,17 +853,21 @@ module akt_directory_formal
 
   // The window being pinned lies in the ring from g, and g waits behind its
   // first pin until the count shows it
-  assign lemma_pin[2] = !run || (!u_trigger.pin_expired &&
-      $signed(u_trigger.pin_first - collect) >= 0 && $signed(u_trigger.pin_last - collect) < RING_DEPTH &&
-      u_trigger.pin_left <= width - 1'b1 &&
+  assign lemma_pin[2] = !run || (!u_trigger.pin_expired && $signed(
+      u_trigger.pin_first - collect
+  ) >= 0 && $signed(
+      u_trigger.pin_last - collect
+  ) < RING_DEPTH && u_trigger.pin_left <= width - 1'b1 &&
       u_trigger.pin_cursor == u_trigger.pin_first[RingW-1:0] + RingW'(pin_done));
   assign lemma_pin[3] = !run || (pin_done != '0 || u_collector.settle == 2'd2) &&
       (pin_done != 4'd1 || u_collector.settle != '0);
   assign lemma_pin[4] = !u_collector.pin_fresh || u_directory.query_pinned ||
       collect_pins == '0 || u_collector.settle != '0;
-  assign lemma_pin[5] = !(reach && u_trigger.reach_ok && !u_trigger.pin_expired &&
-      $signed(u_trigger.pin_first - collect) >= 0) ||
-      $signed(u_trigger.pin_last - collect) < RING_DEPTH;
+  assign lemma_pin[5] = !(reach && u_trigger.reach_ok && !u_trigger.pin_expired && $signed(
+      u_trigger.pin_first - collect
+  ) >= 0) || $signed(
+      u_trigger.pin_last - collect
+  ) < RING_DEPTH;
 
 `endif
 
@@ -839,7 +876,7 @@ module akt_directory_formal
   // slots in accept order, the handed ones first
   logic [3:0] lemma_ghost;
   logic [NumClasses-1:0][3:0] lemma_seq;
-  logic [MAX_TRIG-1:0][1:0] lemma_id;
+  logic [MAX_TRIG-1:0] lemma_id;
 
   assign lemma_ghost[0] = live == busy && ((given ^ handed) & busy) == '0;
   assign lemma_ghost[1] = !u_trigger.s1_valid || (slot_id[u_trigger.s1_slot] == u_trigger.s1_id &&
@@ -850,8 +887,7 @@ module akt_directory_formal
       slot_class[u_trigger.s3_slot] == u_trigger.s3_class);
 
   for (genvar i = 0; i < MAX_TRIG; i++) begin : g_lemma_id
-    assign lemma_id[i][0] = !(busy[i] && !pipe_mask[i]) || u_trigger.slot_id[i] == slot_id[i];
-    assign lemma_id[i][1] = 1'b1;
+    assign lemma_id[i] = !(busy[i] && !pipe_mask[i]) || u_trigger.slot_id[i] == slot_id[i];
   end
 
   for (genvar c = 0; c < NumClasses; c++) begin : g_lemma_seq
@@ -879,7 +915,7 @@ module akt_directory_formal
 
   // Accept order over both classes: the order queue, then the pipeline
   // from stage 3 back
-  logic [3:0] lemma_order;
+  logic [2:0] lemma_order;
   logic [SeqW-1:0] order_next;
 
   assign order_next = accepted_all - SeqW'(pipe_count);
@@ -891,7 +927,6 @@ module akt_directory_formal
       order_next + SeqW'(u_trigger.s3_valid)) &&
       (!u_trigger.s1_valid || slot_order[u_trigger.s1_slot] ==
       order_next + SeqW'(u_trigger.s3_valid) + SeqW'(u_trigger.s2_valid));
-  assign lemma_order[3] = 1'b1;
 
   always_comb begin
     if (started && !rst) begin
@@ -969,17 +1004,19 @@ module akt_directory_formal
 
     for (genvar i = 0; i < MAX_TRIG; i++) begin : g_slot
       index_t other;
-      logic older_open;
+      logic   older_open;
 
       assign other = index_t'(1 - i);
       assign older_open = busy[other] && !decided[other] &&
           slot_order[i] - slot_order[other] < SeqW'(MAX_TRIG + 1) &&
           slot_order[i] != slot_order[other];
-      assign next[i] = busy[i] && !given[i] && slot_class[i] == 1'(c) &&
-          slot_seq[i] == passed[c];
+      assign next[i] = busy[i] && !given[i] && slot_class[i] == 1'(c) && slot_seq[i] == passed[c];
       assign ready_slot[i] = next[i] && !pipe_mask[i] && !older_open &&
-          (u_trigger.slot_expired[i] || ($signed(u_trigger.slot_last[i] - xing.sealed) < 0 &&
-          $signed(u_trigger.slot_last[i] - collect) < RING_DEPTH));
+          (u_trigger.slot_expired[i] || ($signed(
+          u_trigger.slot_last[i] - xing.sealed
+      ) < 0 && $signed(
+          u_trigger.slot_last[i] - collect
+      ) < RING_DEPTH));
     end
 
     assign due[c] = |ready_slot;
@@ -1008,9 +1045,8 @@ module akt_directory_formal
   logic [NumClasses-1:0] handed_in_time;
 
   for (genvar c = 0; c < NumClasses; c++) begin : g_lemma_due
-    assign lemma_due[c][0] = !due[c] || hand_fire[c] ||
-        due_wait[c] + due_left[c] <= hand_within;
-    assign lemma_due[c][1] = offer_wait[c] < 3'(ReadyWithin);
+    assign lemma_due[c][0]   = !due[c] || hand_fire[c] || due_wait[c] + due_left[c] <= hand_within;
+    assign lemma_due[c][1]   = offer_wait[c] < 3'(ReadyWithin);
     assign handed_in_time[c] = due_wait[c] <= hand_within;
   end
 

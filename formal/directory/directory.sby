@@ -2,7 +2,8 @@
 # triggers, the banks, matcher and builder left free, on a package with
 # narrow crossings, bcids, orbits, ids and list fields. The writes task leaves
 # the trigger unit out and proves the closes for any pins by k-induction. The
-# pins and order tasks are bounded at 17 cycles from reset.
+# pins, order and progress tasks prove the pin rules, the hand-off order and
+# the hand-off bound by k-induction, each with its lemmas of the trigger unit.
 [tasks]
 writes
 pins

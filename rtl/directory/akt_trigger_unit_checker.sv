@@ -147,8 +147,7 @@ module akt_trigger_unit_checker
 
   // Unpin queue: every slot waiting for its unpin is queued or active
   a_unpin_queue :
-  assert property (@(posedge clk) disable iff (rst)
-      $countones(
+  assert property (@(posedge clk) disable iff (rst) $countones(
       unpin_pending
   ) == int'(unpin_count) + int'(unpin_active) &&
       (!unpin_active || (unpin_pending[unpin_slot] && unpin_left <= window - 1'b1)));
