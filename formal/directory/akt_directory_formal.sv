@@ -1054,6 +1054,8 @@ module akt_directory_formal
     if (started && !rst) begin
       a_lemma_due : assert (&lemma_due);
       a_hand_in_time : assert (&handed_in_time);
+      c_due_waits : cover (due[0] && due_wait[0] >= 8'd6 && !decided[due_slot[0]]);
+      c_due_handed : cover (due[1] && hand_fire[1] && due_wait[1] >= 8'd4);
     end
   end
 `endif

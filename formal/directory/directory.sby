@@ -4,11 +4,14 @@
 # the trigger unit out and proves the closes for any pins by k-induction. The
 # pins, order and progress tasks prove the pin rules, the hand-off order and
 # the hand-off bound by k-induction, each with its lemmas of the trigger unit.
+# The waits task reaches the progress task's start condition, with a trigger
+# waiting in it, and is not part of make formal.
 [tasks]
 writes
 pins
 order
 progress
+waits
 reach
 
 [options]
@@ -20,6 +23,8 @@ order: mode prove
 order: depth 3
 progress: mode prove
 progress: depth 3
+waits: mode cover
+waits: depth 16
 reach: mode cover
 reach: depth 20
 
@@ -34,6 +39,7 @@ writes: read_slang -D WRITES akt_pkg_narrow.sv akt_cfg_if.sv akt_xing_if.sv akt_
 pins: read_slang -D PINS -D LEMMAS akt_pkg_narrow.sv akt_cfg_if.sv akt_xing_if.sv akt_dir_wr_if.sv akt_dir_rd_if.sv akt_pin_if.sv akt_splice_if.sv akt_quota_if.sv akt_trig_if.sv akt_stat_if.sv akt_ram_1r1w.sv akt_crossing_directory.sv akt_garbage_collector.sv akt_trigger_unit.sv akt_directory_formal.sv --top akt_directory_formal
 order: read_slang -D ORDER -D ORDER_GHOST -D LEMMAS akt_pkg_narrow.sv akt_cfg_if.sv akt_xing_if.sv akt_dir_wr_if.sv akt_dir_rd_if.sv akt_pin_if.sv akt_splice_if.sv akt_quota_if.sv akt_trig_if.sv akt_stat_if.sv akt_ram_1r1w.sv akt_crossing_directory.sv akt_garbage_collector.sv akt_trigger_unit.sv akt_directory_formal.sv --top akt_directory_formal
 progress: read_slang -D PROGRESS -D ORDER_GHOST -D LEMMAS akt_pkg_narrow.sv akt_cfg_if.sv akt_xing_if.sv akt_dir_wr_if.sv akt_dir_rd_if.sv akt_pin_if.sv akt_splice_if.sv akt_quota_if.sv akt_trig_if.sv akt_stat_if.sv akt_ram_1r1w.sv akt_crossing_directory.sv akt_garbage_collector.sv akt_trigger_unit.sv akt_directory_formal.sv --top akt_directory_formal
+waits: read_slang -D PROGRESS -D ORDER_GHOST -D LEMMAS akt_pkg_narrow.sv akt_cfg_if.sv akt_xing_if.sv akt_dir_wr_if.sv akt_dir_rd_if.sv akt_pin_if.sv akt_splice_if.sv akt_quota_if.sv akt_trig_if.sv akt_stat_if.sv akt_ram_1r1w.sv akt_crossing_directory.sv akt_garbage_collector.sv akt_trigger_unit.sv akt_directory_formal.sv --top akt_directory_formal
 reach: read_slang akt_pkg_narrow.sv akt_cfg_if.sv akt_xing_if.sv akt_dir_wr_if.sv akt_dir_rd_if.sv akt_pin_if.sv akt_splice_if.sv akt_quota_if.sv akt_trig_if.sv akt_stat_if.sv akt_ram_1r1w.sv akt_crossing_directory.sv akt_garbage_collector.sv akt_trigger_unit.sv akt_directory_formal.sv --top akt_directory_formal
 prep -top akt_directory_formal
 memory_map
