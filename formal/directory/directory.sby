@@ -24,7 +24,7 @@ order: depth 3
 progress: mode prove
 progress: depth 3
 waits: mode cover
-waits: depth 16
+waits: depth 18
 reach: mode cover
 reach: depth 20
 
