@@ -47,7 +47,10 @@ module akt_directory_formal
     input slot_t free_dec_slot,
     input logic  free_admit_valid,
     input xing_t free_admit_first,
-    input logic  free_hold
+    input logic  free_hold,
+
+    // Crossings that NOW starts ahead of e, in the wrap task only
+    input xing_t idle_lag
 );
 
   localparam int SlotW = $clog2(RING_DEPTH);
@@ -131,18 +134,27 @@ module akt_directory_formal
   end
 
   // Time base. The current crossing starts at e and steps on each strobe.
+  // The wrap task starts it later, as if that many crossings had gone by
+  // with nothing closed.
   xing_t now;
+  xing_t start_lag;
+
+`ifdef WRAP
+  assign start_lag = idle_lag;
+`else
+  assign start_lag = '0;
+`endif
 
   always_ff @(posedge clk) begin
     if (!started) begin
-      now <= enable_xing;
+      now <= enable_xing + start_lag;
     end else begin
       now <= now + XingW'(strobe);
     end
   end
 
   always_comb begin
-    assume (now == enable_xing || started);
+    assume (now == enable_xing + start_lag || started);
     assume (bcid < orbit_len);
   end
 
@@ -473,11 +485,13 @@ module akt_directory_formal
   // holds while g trails NOW by less than half the crossing range, less a
   // margin for a window's span. The environment stops the strobe there.
 
+`ifndef WRAP
   always_comb begin
     if (strobe) begin
       assume ($signed(now - collect) < LagLimit - 1);
     end
   end
+`endif
 
   // The narrow package keeps LATE_MARGIN at full width, so the retention sum
   // must be kept from wrapping
