@@ -125,13 +125,18 @@ module akt_trigger_unit_checker
   assert property (@(posedge clk) disable iff (rst)
       admit_valid && admit_expired |-> waited[pin_slot]);
 
-  // The window being pinned lies in the ring from g, and its cursor is the
-  // next crossing after the pins already counted
+  // The window being pinned lies in the ring from g, with no wrap of the
+  // signed distances, and its cursor is the next crossing after the pins
+  // already counted
   a_pin_window :
   assert property (@(posedge clk) disable iff (rst)
       pin_run |-> pin_left <= window - 1'b1 && $signed(
       pin_first - collect
   ) >= 0 && $signed(
+      pin_last - collect
+  ) >= $signed(
+      pin_first - collect
+  ) && $signed(
       pin_last - collect
   ) < RING_DEPTH && pin_last == pin_first + XingW'(window) - 1'b1 &&
       pin_cursor == pin_first[SlotW-1:0] + SlotW'(window - 1'b1 - pin_left));
