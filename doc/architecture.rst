@@ -190,6 +190,18 @@ crossing that is being freed. The matcher reads the window's directory
 entries, then walks the lists in fragment order, and the builder packs the
 words into beats for each port.
 
+A trigger is in flight until its fragment's last beat has left the port, and
+its window stays pinned until then. The builder's frag_done frees the
+trigger's slot and queues the window for unpinning. The unpins run one window
+at a time in the order the fragments ended, one slot a cycle, so a window takes
+WINDOW cycles. Both ports can end a fragment in the same cycle, so the queue
+takes two entries a cycle, physics first. It never holds more than MAX_TRIG
+windows, because a slot's next trigger is admitted only after the slot's old
+window is unpinned. Pins are made at the same rate of one window per WINDOW
+cycles, so the queue does not grow without bound. A stalled port therefore
+keeps its trigger's crossings for as long as the stall lasts, even when the
+matcher has read all of its lists, and g waits at the window's first crossing.
+
 Matcher
 -------
 
@@ -276,8 +288,10 @@ of up to about 64 hits are read ahead in full and leave at two words a cycle.
 A trigger's read_done is raised once the sequencer has handed out the
 trigger's last list and no slot of the trigger has a read left or in flight.
 This includes a fragment with no lists at all, so the packer never waits for
-it on an empty or expired fragment. A stalled port therefore keeps its
-trigger's window pinned while lists of the trigger still wait for a slot.
+it on an empty or expired fragment. The trigger unit no longer unpins on
+read_done. Its only purpose now is to let the packer send a fragment's last
+word, which ensures every read of the window has finished before frag_done
+releases the pins.
 
 A hit counts for the fetch from the cycle after its hit RAM write, and the
 fetch never reads a row in the cycle one of its hits is written, because the

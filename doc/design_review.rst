@@ -8,9 +8,9 @@ came from the first pass and cases 14 to 19 from a second one. The crossing
 lifecycle model found cases 20 to 22 in the rules as first written, and a pass
 over the matcher's RAM storage and list walk found cases 23 to 26. A second
 pass over the changed walk, which chases a list from the link RAM's read data
-and chooses its offers a cycle ahead, found cases 27 and 28. Each row
-gives the failing case, its severity, the fix, and the test or run that covers
-it.
+and chooses its offers a cycle ahead, found cases 27 and 28. The top-level
+stall tests of the 4-link build found case 29. Each row gives the failing
+case, its severity, the fix, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -269,3 +269,23 @@ it.
      - ``a_fetch_arrived`` and ``a_no_read_of_written_row`` of the walker
        checker, in every matcher unit and top-level test;
        ``test_single_list_rate`` (matcher unit)
+   * - 29
+     - The trigger unit unpinned a window on the matcher's read_done, once
+       every list of the window had been read. With the trigger's port
+       stalled, the fragment had not left, so the collector passed a crossing
+       of a trigger still in flight. At 4 links a window's lists always fit
+       in the matcher's 16 list slots, and at 16 links they do whenever the
+       window has at most 16 lists, so COLLECT ran on at NOW - R, busy never
+       rose and storage never stopped during the stall.
+     - high
+     - A window is unpinned on its fragment's last beat (frag_done), in every
+       build. Unpins are queued in the order the fragments end, two a cycle
+       with physics first, and run one window at a time in WINDOW cycles.
+       read_done now only lets the packer send a fragment's last word.
+     - ``test_stalled_trigger_keeps_its_crossings``,
+       ``test_spy_stall_alone`` and
+       ``test_stalled_port_with_triggers_arriving`` (top, small4_ring);
+       ``test_stalled_port_narrow_trigger_keeps_its_window`` (top, 16
+       links); ``a_window_held_to_last_beat`` of the trigger unit checker;
+       ``smoke`` (directory unit, pin wait, fragments ending together and
+       slot reuse)

@@ -711,3 +711,13 @@ Row R1 maps case 1 of ``doc/design_review.rst``, R2 maps case 2, and so on.
      - ``a_no_read_of_written_row`` and ``a_fetch_arrived`` (walker checker,
        every matcher and top-level test)
      - None
+   * - R29
+     - A window stays pinned until its fragment's last beat, and the unpins
+       are queued in the order the fragments end, two a cycle
+     - ``test_stalled_trigger_keeps_its_crossings``,
+       ``test_spy_stall_alone``,
+       ``test_stalled_port_with_triggers_arriving`` (top, small4_ring);
+       ``test_stalled_port_narrow_trigger_keeps_its_window`` (top);
+       ``smoke`` (directory unit)
+     - ``akt_trigger_unit_cover.c_fragments_end_together``,
+       ``akt_trigger_unit_cover.c_fragment_ends_during_unpin``

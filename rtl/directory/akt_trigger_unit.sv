@@ -4,7 +4,8 @@
 // window holds the collector off its first crossing until it is pinned. In
 // trigger order, each trigger is admitted by the collector and pins its
 // window; each class then hands its triggers to the matcher in order once
-// their windows are sealed. Pins go on read_done and slots on frag_done.
+// their windows are sealed. A window stays pinned, and its slot taken, until
+// the fragment's last beat leaves its port (frag_done).
 module akt_trigger_unit
   import akt_pkg::*;
 #(
@@ -391,65 +392,6 @@ module akt_trigger_unit
   assign pins.hold = (s1_valid && !s1_expired) || (s2_valid && !s2_expired && !s2_error) ||
       (s3_valid && !s3_expired && s3_ahead == '0) || (guard_hit && !ring_wait);
 
-  // Unpins, one window at a time in read_done order
-  index_t unpin_fifo[MAX_TRIG];
-  index_t unpin_head;
-  index_t unpin_tail;
-  logic [TrigCountW-1:0] unpin_count;
-  logic unpin_push;
-  logic unpin_active;
-  index_t unpin_slot;
-  logic [SlotW-1:0] unpin_cursor;
-  logic [WindowW-1:0] unpin_left;
-  logic unpin_load;
-  logic unpin_end;
-  index_t done_index;
-
-  assign done_index = IndexW'(trig.read_done_slot);
-  assign unpin_push = trig.read_done && slot_pinned[done_index];
-  assign unpin_load = !unpin_active && unpin_count != '0;
-  assign unpin_end = unpin_active && unpin_left == '0;
-  assign pins.dec_valid = unpin_active;
-  assign pins.dec_slot = slot_t'(unpin_cursor);
-
-  always_ff @(posedge clk) begin
-    if (unpin_push) begin
-      unpin_fifo[unpin_tail]  <= done_index;
-      unpin_start[done_index] <= slot_first[done_index][SlotW-1:0];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      unpin_head   <= '0;
-      unpin_tail   <= '0;
-      unpin_count  <= '0;
-      unpin_active <= 1'b0;
-    end else begin
-      if (unpin_push) begin
-        unpin_tail <= next_index(unpin_tail);
-      end
-      if (unpin_load) begin
-        unpin_head   <= next_index(unpin_head);
-        unpin_active <= 1'b1;
-      end else if (unpin_end) begin
-        unpin_active <= 1'b0;
-      end
-      unpin_count <= unpin_count + TrigCountW'(unpin_push) - TrigCountW'(unpin_load);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (unpin_load) begin
-      unpin_slot   <= unpin_fifo[unpin_head];
-      unpin_cursor <= unpin_start[unpin_fifo[unpin_head]];
-      unpin_left   <= cfg.window - 1'b1;
-    end else if (unpin_active) begin
-      unpin_cursor <= unpin_cursor + 1'b1;
-      unpin_left   <= unpin_left - 1'b1;
-    end
-  end
-
   // Handoff to the matcher, one stream a class
   index_t class_fifo[NumClasses][MAX_TRIG];
   index_t [NumClasses-1:0] class_tail;
@@ -555,6 +497,81 @@ module akt_trigger_unit
   assign trig.valid = trig_valid;
   assign trig.rec   = trig_rec;
 
+  // Unpins, one window at a time in the order the fragments end. Both ports
+  // can end a fragment in the same cycle, so the queue takes two a cycle,
+  // physics first. A slot has at most one window queued, because its next
+  // trigger is admitted only once that window is unpinned.
+  index_t unpin_fifo[MAX_TRIG];
+  index_t unpin_head;
+  index_t unpin_tail;
+  index_t unpin_tail_next;
+  index_t unpin_spy_at;
+  logic [TrigCountW-1:0] unpin_count;
+  logic [NumClasses-1:0] unpin_push;
+  logic unpin_active;
+  index_t unpin_slot;
+  logic [SlotW-1:0] unpin_cursor;
+  logic [WindowW-1:0] unpin_left;
+  logic unpin_load;
+  logic unpin_end;
+
+  for (genvar class_index = 0; class_index < NumClasses; class_index++) begin : g_unpin_push
+    assign unpin_push[class_index] = trig.frag_done[class_index] &&
+        slot_pinned[done_slot[class_index]];
+  end
+
+  assign unpin_tail_next = next_index(unpin_tail);
+  assign unpin_spy_at = unpin_push[CLASS_PHYS] ? unpin_tail_next : unpin_tail;
+  assign unpin_load = !unpin_active && unpin_count != '0;
+  assign unpin_end = unpin_active && unpin_left == '0;
+  assign pins.dec_valid = unpin_active;
+  assign pins.dec_slot = slot_t'(unpin_cursor);
+
+  always_ff @(posedge clk) begin
+    if (unpin_push[CLASS_PHYS]) begin
+      unpin_fifo[unpin_tail] <= done_slot[CLASS_PHYS];
+      unpin_start[done_slot[CLASS_PHYS]] <= slot_first[done_slot[CLASS_PHYS]][SlotW-1:0];
+    end
+    if (unpin_push[CLASS_SPY]) begin
+      unpin_fifo[unpin_spy_at] <= done_slot[CLASS_SPY];
+      unpin_start[done_slot[CLASS_SPY]] <= slot_first[done_slot[CLASS_SPY]][SlotW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      unpin_head   <= '0;
+      unpin_tail   <= '0;
+      unpin_count  <= '0;
+      unpin_active <= 1'b0;
+    end else begin
+      if (&unpin_push) begin
+        unpin_tail <= next_index(unpin_tail_next);
+      end else if (|unpin_push) begin
+        unpin_tail <= unpin_tail_next;
+      end
+      if (unpin_load) begin
+        unpin_head   <= next_index(unpin_head);
+        unpin_active <= 1'b1;
+      end else if (unpin_end) begin
+        unpin_active <= 1'b0;
+      end
+      unpin_count <= unpin_count + TrigCountW'(unpin_push[CLASS_PHYS]) +
+          TrigCountW'(unpin_push[CLASS_SPY]) - TrigCountW'(unpin_load);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (unpin_load) begin
+      unpin_slot   <= unpin_fifo[unpin_head];
+      unpin_cursor <= unpin_start[unpin_fifo[unpin_head]];
+      unpin_left   <= cfg.window - 1'b1;
+    end else if (unpin_active) begin
+      unpin_cursor <= unpin_cursor + 1'b1;
+      unpin_left   <= unpin_left - 1'b1;
+    end
+  end
+
   // Per-slot state
   logic [MAX_TRIG-1:0] alloc_mask;
   logic [MAX_TRIG-1:0] unpin_end_mask;
@@ -590,9 +607,11 @@ module akt_trigger_unit
         slot_pinned[pin_slot]  <= 1'b1;
         slot_guard[pin_slot]   <= 1'b0;
       end
-      if (unpin_push) begin
-        slot_pinned[done_index]   <= 1'b0;
-        unpin_pending[done_index] <= 1'b1;
+      for (int class_index = 0; class_index < NumClasses; class_index++) begin
+        if (unpin_push[class_index]) begin
+          slot_pinned[done_slot[class_index]]   <= 1'b0;
+          unpin_pending[done_slot[class_index]] <= 1'b1;
+        end
       end
     end
   end
@@ -643,6 +662,7 @@ module akt_trigger_unit
       cfg.link_cap,
       cfg.resync,
       xing.horizon,
+      trig.read_done,
       trig.read_done_slot
   };
 

@@ -118,6 +118,7 @@ module akt_trigger_unit_checker
   // and leaves only after its handoff
   logic [MAX_TRIG-1:0] live;
   logic [MAX_TRIG-1:0] handed;
+  logic [MAX_TRIG-1:0] window_held;
   logic [SeqW-1:0] seq[MAX_TRIG];
   logic [SeqW-1:0] seq_next;
   logic [NumClasses-1:0][SeqW-1:0] seq_last;
@@ -131,6 +132,7 @@ module akt_trigger_unit_checker
     if (rst) begin
       live <= '0;
       handed <= '0;
+      window_held <= '0;
       seq_next <= '0;
       seq_seen <= '0;
       outstanding <= '0;
@@ -138,12 +140,14 @@ module akt_trigger_unit_checker
       for (int class_index = 0; class_index < NumClasses; class_index++) begin
         if (hand_fire[class_index]) begin
           handed[IndexW'(trig_rec[class_index].slot)] <= 1'b1;
+          window_held[IndexW'(trig_rec[class_index].slot)] <= !trig_rec[class_index].expired;
           seq_last[class_index] <= seq[IndexW'(trig_rec[class_index].slot)];
           seq_seen[class_index] <= 1'b1;
         end
         if (frag_done[class_index]) begin
-          live[done_slot[class_index]]   <= 1'b0;
+          live[done_slot[class_index]] <= 1'b0;
           handed[done_slot[class_index]] <= 1'b0;
+          window_held[done_slot[class_index]] <= 1'b0;
         end
         outstanding[class_index] <= outstanding[class_index] +
             TrigCountW'(hand_fire[class_index]) - TrigCountW'(frag_done[class_index]);
@@ -162,6 +166,15 @@ module akt_trigger_unit_checker
 
   a_read_done_handed :
   assert property (@(posedge clk) disable iff (rst) read_done |-> handed[read_done_slot]);
+
+  // A handed window keeps its first crossing from the collector until the
+  // fragment's last beat, whatever read_done says
+  for (genvar index = 0; index < MAX_TRIG; index++) begin : g_held
+    a_window_held_to_last_beat :
+    assert property (@(posedge clk) disable iff (rst) window_held[index] |-> $signed(
+        slot_first[index] - collect
+    ) >= 0);
+  end
 
   for (genvar class_index = 0; class_index < NumClasses; class_index++) begin : g_class
     logic [IndexW-1:0] rec_slot;
@@ -230,7 +243,7 @@ bind akt_trigger_unit akt_trigger_unit_checker #(
     .trig_ready(trig.ready),
     .trig_rec(trig.rec),
     .read_done(trig.read_done),
-    .read_done_slot(done_index),
+    .read_done_slot(IndexW'(trig.read_done_slot)),
     .frag_done(trig.frag_done),
     .done_slot(done_slot),
     .admit_valid(pins.admit_valid),

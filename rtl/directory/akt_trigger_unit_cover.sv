@@ -28,6 +28,7 @@ module akt_trigger_unit_cover
 
     input logic [NumClasses-1:0] trig_valid,
     input logic [NumClasses-1:0] trig_ready,
+    input logic [NumClasses-1:0] frag_done,
 
     input logic                  accept,
     input logic                  expired,
@@ -85,6 +86,13 @@ module akt_trigger_unit_cover
   c_pin_and_unpin :
   cover property (@(posedge clk) disable iff (rst) pin_valid && unpin_valid);
 
+  // Unpins queued on fragment ends
+  c_fragments_end_together :
+  cover property (@(posedge clk) disable iff (rst) &frag_done);
+
+  c_fragment_ends_during_unpin :
+  cover property (@(posedge clk) disable iff (rst) frag_done != '0 && unpin_valid);
+
   // Both classes waiting for the matcher
   c_both_classes_ready :
   cover property (@(posedge clk) disable iff (rst) &trig_valid);
@@ -129,6 +137,7 @@ bind akt_trigger_unit akt_trigger_unit_cover #(
     .hold           (pins.hold),
     .trig_valid     (trig.valid),
     .trig_ready     (trig.ready),
+    .frag_done      (trig.frag_done),
     .accept         (stat.accept),
     .expired        (stat.expired),
     .cmd_error      (stat.cmd_error),

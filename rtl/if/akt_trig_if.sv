@@ -7,11 +7,12 @@ interface akt_trig_if;
   logic [NumClasses-1:0] ready;
   trig_rec_t [NumClasses-1:0] rec;
 
-  // Matcher has read every list of a trigger, so its pins can go
+  // Matcher has read every list of a trigger. The trigger unit ignores it,
+  // and the checker uses it to check the order against frag_done.
   logic read_done;
   trig_idx_t read_done_slot;
 
-  // Last beat of a fragment left its port
+  // Last beat of a fragment left its port, so its slot and pins can go
   logic [NumClasses-1:0] frag_done;
 
   modport trigger(

@@ -103,6 +103,7 @@ class Trigger:
         self.read_done_cycle = None
         self.unpin_cycle = None
         self.frag_due = None
+        self.frag_cycle = None
         self.done = False
         # Fixed matcher delays in cycles, random when None
         self.read_done_delay = None
@@ -746,18 +747,26 @@ class Bench:
             self.error("directory response missing")
             self.rsp_expect.popleft()
 
-        # Pinned windows hold the collector until their read_done
-        for trigger in self.live_slots.values():
-            if (trigger.expired is False and not trigger.read_done_sent
-                    and sdiff(trigger.first, collect) < 0):
+        # Unpins queue in the order the fragments end, physics first
+        for trigger in self.frag_pulses:
+            trigger.frag_cycle = self.cycle
+            if not trigger.expired:
+                self.unpin_expect.append(trigger)
+        if len(self.frag_pulses) == NUM_CLASSES:
+            self.counts["fragments_end_together"] += 1
+
+        # A pinned window holds the collector past its read_done, until its
+        # fragment has ended and its unpins have started. The window being
+        # unpinned lets g go as soon as its first crossing is released.
+        waiting = list(self.unpin_expect)[1:] if self.dec_run else list(self.unpin_expect)
+        for trigger in list(self.live_slots.values()) + waiting:
+            if trigger.expired is False and sdiff(trigger.first, collect) < 0:
                 self.error(f"{trigger}: collector passed a pinned window")
 
         if self.read_done_pulse is not None:
             trigger = self.read_done_pulse
             trigger.read_done_sent = True
             trigger.read_done_cycle = self.cycle
-            if not trigger.expired:
-                self.unpin_expect.append(trigger)
             delay = trigger.frag_delay
             if delay is None:
                 delay = self.rng.randint(1, 40)
@@ -786,7 +795,7 @@ class Bench:
             self.dec_run.append(slot)
             if len(self.dec_run) == cfg.window:
                 if not self.unpin_expect:
-                    self.error("unpin without a read_done")
+                    self.error("unpin without a fragment end")
                 else:
                     trigger = self.unpin_expect.popleft()
                     trigger.unpin_cycle = self.cycle
@@ -794,13 +803,15 @@ class Bench:
                         self.error(f"{trigger}: unpinned {self.dec_run}")
                 self.dec_run = []
 
-        # Windows are unpinned one at a time, so a read_done waits for at most
-        # MAX_TRIG windows of WINDOW cycles and a cycle each between them
+        # Windows are unpinned one at a time, so a fragment end waits for at
+        # most MAX_TRIG windows of WINDOW cycles and a cycle each between them
         if self.unpin_expect:
             oldest = self.unpin_expect[0]
             bound = cfg.max_trig * (cfg.window + 1) + 4
-            if self.cycle - oldest.read_done_cycle == bound + 1:
-                self.error(f"{oldest}: pins not released {bound} cycles after its read_done")
+            if self.cycle - oldest.frag_cycle == bound + 1:
+                self.error(f"{oldest}: pins not released {bound} cycles after its fragment ended")
+            if len(self.unpin_expect) > 1:
+                self.counts["unpins_queued"] += 1
         self.pins = +self.pins
         if self.pins:
             self.pins_recent = self.cycle
@@ -972,15 +983,14 @@ async def same_cycle_accept(bench, delta):
 
 
 async def pin_wait(bench):
-    """A held window stops g; a newer window waits unpinned for a lap."""
+    """A window read in full but whose fragment has not ended stops g; a newer window waits unpinned for a lap."""
     cfg = bench.cfg
     await bench.wait_until(lambda: bench.in_flight == 0, 20000, "idle unit")
     holder = bench.queue_accept(bench.bcid_of(wrap(bench.now - cfg.latency)), 1,
                                 want_expired=False)
-    holder.hold_read_done = True
+    holder.hold_frag_done = True
     await bench.wait_commands()
-    await bench.wait_until(lambda: holder.reads_left == 0 and holder.hand_cycle is not None and
-                           holder.expired is False, 20000, "holder read")
+    await bench.wait_until(lambda: holder.read_done_sent and holder.expired is False, 20000, "holder read")
     await bench.run_crossings(cfg.ring - cfg.latency + 12)
     if sdiff(bench.collect, holder.first) != 0:
         bench.error(f"collector at {bench.collect:#x}, not held at {holder.first:#x}")
@@ -998,8 +1008,7 @@ async def pin_wait(bench):
     if not int(bench.dut.stat_busy.value):
         bench.error("busy not asserted while the collector is held")
     bench.counts["pin_wait_covered"] = 1
-    holder.hold_read_done = False
-    bench.read_done_queue.append((bench.cycle, holder))
+    holder.hold_frag_done = False
     await bench.wait_until(lambda: waiter.done and holder.done, 40000, "waiter")
 
 
@@ -1097,10 +1106,9 @@ async def ring_wait_passes_guard(bench):
         return
     await bench.wait_until(lambda: bench.in_flight == 0, 20000, "idle unit")
     holder = bench.queue_accept(bench.bcid_of(wrap(bench.now - cfg.latency)), 1, want_expired=False)
-    holder.hold_read_done = True
+    holder.hold_frag_done = True
     await bench.wait_commands()
-    await bench.wait_until(lambda: holder.reads_left == 0 and holder.hand_cycle is not None and
-                           holder.expired is False, 20000, "holder read")
+    await bench.wait_until(lambda: holder.read_done_sent and holder.expired is False, 20000, "holder read")
     await bench.run_crossings(cfg.ring - cfg.latency + 12)
     if sdiff(bench.collect, holder.first) != 0:
         bench.error(f"collector at {bench.collect:#x}, not held at {holder.first:#x}")
@@ -1113,8 +1121,7 @@ async def ring_wait_passes_guard(bench):
         bench.error(f"younger trigger first {younger.first:#x}, planned {wrap(holder.first + 1):#x}")
     if sdiff(waiter.last, bench.collect) < cfg.ring:
         bench.error("waiter is within a lap of g, the case is not covered")
-    holder.hold_read_done = False
-    bench.read_done_queue.append((bench.cycle, holder))
+    holder.hold_frag_done = False
     await bench.wait_until(lambda: waiter.done and younger.done and holder.done, 40000,
                            "waiter behind a younger guard")
     bench.counts["ring_wait_passes_guard"] = 1
@@ -1123,46 +1130,75 @@ async def ring_wait_passes_guard(bench):
 async def unpin_slot_reuse(bench):
     """A trigger slot taken again while its old window waits to be unpinned.
 
-    Every trigger slot holds a read window. Their read_dones come in a burst,
-    the lowest slot's last, and that trigger ends at once, so its slot is taken
-    again while its unpin waits behind all the others. The new window is read
-    at once too, and the old window must still be the one unpinned.
+    Every trigger slot holds a read window whose fragment has not ended. The
+    fragments end in a burst, the lowest slot's last, so that slot's unpin
+    waits behind all the others while a new trigger takes the slot at once.
+    The new window is read and ended quickly too, and the old window must
+    still be the one unpinned.
     """
     cfg = bench.cfg
     await bench.wait_until(lambda: bench.in_flight == 0 and not bench.pins, 20000, "idle unit")
     # The first trigger takes the lowest slot, its window apart from the others
     first = bench.queue_accept(bench.bcid_of(wrap(bench.now - cfg.latency - cfg.window - 1)), 1,
                                want_expired=False)
-    first.hold_read_done = True
+    first.hold_frag_done = True
     first.frag_delay = 1
     others = []
     for _ in range(cfg.max_trig - 1):
         other = bench.queue_accept(bench.bcid_of(wrap(bench.now - cfg.latency)), 0,
                                    want_expired=False)
-        other.hold_read_done = True
         other.hold_frag_done = True
+        other.frag_delay = 1
         others.append(other)
     await bench.wait_commands()
-    await bench.wait_until(lambda: all(t.reads_left == 0 and t.expired is False
+    await bench.wait_until(lambda: all(t.read_done_sent and t.expired is False
                                        for t in [first] + others), 20000, "windows read")
+    await bench.run(2)
 
-    # Taken once the first trigger has ended
+    for other in others:
+        other.hold_frag_done = False
+    await bench.wait_until(lambda: all(t.done for t in others), 200, "other fragments")
+    first.hold_frag_done = False
+    await bench.wait_until(lambda: first.done, 200, "first fragment")
+
+    # Taken as soon as the first trigger's slot is free, the lowest one
     reuse = bench.queue_accept(bench.bcid_of(wrap(bench.now - cfg.latency)), 1,
                                want_expired=False)
     reuse.read_done_delay = 0
-    for trigger in others + [first]:
-        trigger.hold_read_done = False
-        bench.read_done_queue.append((bench.cycle, trigger))
-    await bench.wait_until(lambda: reuse.done, 20000, "trigger in the reused slot")
-    for other in others:
-        other.hold_frag_done = False
-    await bench.wait_until(lambda: all(t.done for t in others) and not bench.unpin_expect,
-                           20000, "held triggers")
+    reuse.frag_delay = 1
+    await bench.wait_until(lambda: reuse.done and not bench.unpin_expect, 20000,
+                           "trigger in the reused slot")
     covered = (reuse.slot == first.slot and first.unpin_cycle is not None
                and reuse.accept_cycle < first.unpin_cycle)
     if not covered:
         bench.error("no slot was taken again while its window waited to be unpinned")
     bench.counts["unpin_slot_reuse"] = int(covered)
+
+
+async def fragments_end_together(bench):
+    """Both ports end a pinned trigger's fragment in the same cycle, the spy trigger being the older.
+
+    The two windows must be queued for unpinning in the same cycle, physics
+    first, and each unpinned once.
+    """
+    cfg = bench.cfg
+    await bench.wait_until(lambda: bench.in_flight == 0 and not bench.pins, 20000, "idle unit")
+    spy = bench.queue_accept(bench.bcid_of(wrap(bench.now - cfg.latency - 1)), 1, want_expired=False)
+    physics = bench.queue_accept(bench.bcid_of(wrap(bench.now - cfg.latency)), 0, want_expired=False)
+    for trigger in (spy, physics):
+        trigger.hold_frag_done = True
+        trigger.frag_delay = 1
+    await bench.wait_commands()
+    await bench.wait_until(lambda: spy.read_done_sent and physics.read_done_sent, 20000, "both windows read")
+    await bench.run(2)
+    spy.hold_frag_done = False
+    physics.hold_frag_done = False
+    await bench.wait_until(lambda: spy.done and physics.done and not bench.unpin_expect, 2000,
+                           "both windows unpinned")
+    together = spy.frag_cycle == physics.frag_cycle and physics.unpin_cycle < spy.unpin_cycle
+    if not together:
+        bench.error("the two fragments did not end in one cycle with physics unpinned first")
+    bench.counts["fragments_end_together_pinned"] = int(together)
 
 
 def freeing(bench, crossing):
@@ -1213,9 +1249,9 @@ async def slot_written_while_freeing(bench, silent_bank):
     read of g + RING_DEPTH the new ones."""
     cfg = bench.cfg
     holder = bench.queue_accept(bench.bcid_of(wrap(bench.now - cfg.latency)), 1, want_expired=False)
-    holder.hold_read_done = True
+    holder.hold_frag_done = True
     await bench.wait_commands()
-    await bench.wait_until(lambda: holder.reads_left == 0 and holder.expired is False, 20000, "holder read")
+    await bench.wait_until(lambda: holder.read_done_sent and holder.expired is False, 20000, "holder read")
     await bench.run_crossings(cfg.ring - cfg.latency + 12)
     crossing = holder.first
     if bench.collect != crossing:
@@ -1225,8 +1261,7 @@ async def slot_written_while_freeing(bench, silent_bank):
 
     bench.splice_ready_prob = 0.0
     bench.close_prob[silent_bank] = 0.0
-    holder.hold_read_done = False
-    bench.read_done_queue.append((bench.cycle, holder))
+    holder.hold_frag_done = False
     written = set()
     for _ in range(400):
         await bench.tick()
@@ -1326,6 +1361,7 @@ async def run_smoke(dut):
     await stall_accept(bench, cfg.stall_limit - 1, 10, False)
     await stall_accept(bench, 20, 0, False)
     await unpin_slot_reuse(bench)
+    await fragments_end_together(bench)
 
     await random_traffic(bench, 3 * cfg.window + 40)
 
@@ -1356,7 +1392,7 @@ async def run_smoke(dut):
             bench.error("collector frees a backlog at less than twice the crossing rate")
     for key in sorted(bench.counts):
         if key.startswith(("same_cycle", "stall_", "pin_wait", "admi", "protected", "ring_wait", "expired_",
-                           "unpin_")):
+                           "unpin", "fragments_")):
             dut._log.info("%s: %d", key, bench.counts[key])
     assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
 

@@ -165,9 +165,9 @@ async def stall_past_two_to_the_16(dut):
 
     # the holder's window keeps g, and the banks close a lap ahead of it
     holder = bench.queue_accept(bench.bcid_of(wrap(bench.now - cfg.latency)), 1, want_expired=False)
-    holder.hold_read_done = True
+    holder.hold_frag_done = True
     await bench.wait_commands()
-    await bench.wait_until(lambda: holder.reads_left == 0 and holder.expired is False, 20000, "holder read")
+    await bench.wait_until(lambda: holder.read_done_sent and holder.expired is False, 20000, "holder read")
     await bench.run_crossings(cfg.ring - cfg.latency + 4)
     await bench.wait_until(lambda: not any(bench.splice_expect) and not any(bench.release_expect), 2000,
                            "splices before the stall")
@@ -191,8 +191,7 @@ async def stall_past_two_to_the_16(dut):
 
     # the lap closed before the stall is freed by the full bench, with its splices
     bench.closes_on = False
-    holder.hold_read_done = False
-    bench.read_done_queue.append((bench.cycle, holder))
+    holder.hold_frag_done = False
     await bench.wait_until(lambda: sdiff(bench.collect, held) > 0, 200, "the held crossing to go")
     await bench.wait_until(lambda: bench.collect == bench.model_sealed() and not any(bench.splice_expect)
                            and not any(bench.release_expect), 20 * cfg.ring, "the lap closed before the stall")
