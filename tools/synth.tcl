@@ -190,16 +190,39 @@ foreach register [all_registers -cells] {
 # that a path counts in the unit where it ends. Untimed pins read 1e30.
 array set unit_slack {}
 array set unit_pin {}
+set failing {}
 foreach pin [all_registers -data_pins] {
   set pin_slack [get_property $pin slack_max]
   if {$pin_slack >= 1e29} {
     continue
   }
   set unit [unit_of [get_full_name $pin]]
+  if {$pin_slack < 0} {
+    lappend failing [list $unit $pin_slack [get_full_name $pin] $pin]
+  }
   if {![info exists unit_slack($unit)] || $pin_slack < $unit_slack($unit)} {
     set unit_slack($unit) $pin_slack
     set unit_pin($unit) $pin
   }
+}
+
+# Every failing data pin, by slack, and the paths of the five worst in each unit
+set channel [open $out/unit_failing.txt w]
+foreach entry [lsort -index 1 -real $failing] {
+  puts $channel [format "%s %.1f %s" {*}[lrange $entry 0 2]]
+}
+close $channel
+close [open $out/unit_failing_paths.txt w]
+array set unit_reported {}
+foreach entry [lsort -index 1 -real $failing] {
+  set unit [lindex $entry 0]
+  if {![info exists unit_reported($unit)]} {
+    set unit_reported($unit) 0
+  }
+  if {[incr unit_reported($unit)] > 5} {
+    continue
+  }
+  report_checks -to [lindex $entry 3] >> $out/unit_failing_paths.txt
 }
 
 # The worst path into each unit in full
