@@ -183,7 +183,11 @@ Collection and triggers
 The collector frees the oldest crossing g once it is past the retention,
 sealed and unpinned (see Buffer retention and collection in
 ``doc/interface.rst``). A trigger pins its window's slots, oldest first, once
-the window fits in the ring ahead of g. The expiry test at the accept's
+the window fits in the ring ahead of g. The test for room registers the
+distance from g to the window's last crossing and corrects it in the next
+cycle by the step of g, which is never more than one crossing a cycle. The
+compare then sees g as of the cycle before, as a single-cycle compare would,
+without a 32-bit subtract in series with it. The expiry test at the accept's
 transfer and the hold on the collector until the window is pinned (see
 Commands in ``doc/interface.rst``) make sure that a trigger never pins a
 crossing that is being freed. The matcher reads the window's directory
@@ -212,10 +216,12 @@ their tables and hits in register-file RAMs behind ``akt_ram_1r1w``, so the
 flops left are control state, counters and short queues.
 
 The front end reads the window one crossing a cycle and applies the
-truncation rule per link as the answers come in. The directory's answer is
-registered, so the front ends take it without a register of their own. Each
-answer is written whole into the context's entry table, one row a crossing,
-and after the last answer the 16 link words go into one more row. Two
+truncation rule per link as the answers come in. The matcher turns each
+directory answer into entries by link, checks their tags and registers the
+result for both front ends, because the truncation rule and its saturating
+dropped count take most of a cycle on their own. Each answer is written
+whole into the context's entry table, one row a crossing, and after the last
+answer the 16 link words go into one more row. Two
 buffers let the directory pass of one trigger overlap the sequencing of the
 one before. The sequencer reads the link-word row once a fragment into a
 register and then one entry a list, and it gives every list to walk a slot in

@@ -145,11 +145,16 @@ module akt_trigger_unit
   logic s2_error;
   logic s2_wrapped;
   bcid_t s2_back;
-  xing_t s2_now;
+  xing_t s2_now_first;
+  xing_t s2_now_last;
   xing_t s2_span;
   orbit_t s2_orbit_now;
   logic s1_wrapped;
   bcid_t s1_diff;
+  logic [SpanW-1:0] window_span;
+
+  // Signed: the last crossing is OFFSET - (WINDOW - 1) after the trigger
+  assign window_span = SpanW'(cfg.offset) - SpanW'(cfg.window) + 1'b1;
 
   assign s1_wrapped = s1_bcid > s1_bcid_now;
   assign s1_diff = s1_bcid_now - s1_bcid;
@@ -173,7 +178,8 @@ module akt_trigger_unit
       s2_error <= s1_bcid >= cfg.orbit_len;
       s2_wrapped <= s1_wrapped;
       s2_back <= s1_wrapped ? s1_diff + cfg.orbit_len : s1_diff;
-      s2_now <= s1_now;
+      s2_now_first <= s1_now - XingW'(cfg.offset);
+      s2_now_last <= s1_now - XingW'($signed(window_span));
       s2_span <= s1_now - xing.collect - XingW'(cfg.offset);
       s2_orbit_now <= s1_orbit_now;
     end
@@ -187,15 +193,10 @@ module akt_trigger_unit
   bcid_t s3_bcid;
   logic s3_expired;
   logic s3_error;
-  logic [SpanW-1:0] s3_first_back;
-  logic [SpanW-1:0] s3_last_back;
-  xing_t s3_now;
+  xing_t s3_first;
+  xing_t s3_last;
   xing_t s3_ahead;
   orbit_t s3_orbit;
-  logic [SpanW-1:0] window_span;
-
-  // Signed: the last crossing is OFFSET - (WINDOW - 1) after the trigger
-  assign window_span = SpanW'(cfg.offset) - SpanW'(cfg.window) + 1'b1;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -213,21 +214,15 @@ module akt_trigger_unit
       s3_bcid <= s2_bcid;
       s3_expired <= s2_expired || s2_error;
       s3_error <= s2_error;
-      s3_first_back <= SpanW'(s2_back) + SpanW'(cfg.offset);
-      s3_last_back <= SpanW'(s2_back) + window_span;
-      s3_now <= s2_now;
+      s3_first <= s2_now_first - XingW'(s2_back);
+      s3_last <= s2_now_last - XingW'(s2_back);
       s3_ahead <= s2_span - XingW'(s2_back);
       s3_orbit <= s2_unloaded || s2_error ? '0 : s2_orbit_now - OrbitW'(s2_wrapped);
     end
   end
 
-  xing_t s3_first;
-  xing_t s3_last;
-  logic  s3_collected;
-  logic  s3_live;
-
-  assign s3_first = s3_now - XingW'(s3_first_back);
-  assign s3_last = s3_now - XingW'($signed(s3_last_back));
+  logic s3_collected;
+  logic s3_live;
 
   // The expiry test of the transfer. s3_ahead is the first crossing less g as
   // it stood right after the transfer; g cannot move until this stage.
@@ -295,6 +290,8 @@ module akt_trigger_unit
   xing_t pin_last;
   logic pin_expired;
   logic reach_ok;
+  logic reach_known;
+  logic reach_far;
   logic [SlotW-1:0] pin_cursor;
   logic [WindowW-1:0] pin_left;
   logic admit;
@@ -316,7 +313,7 @@ module akt_trigger_unit
       pin_state <= PIN_IDLE;
       reach_ok  <= 1'b0;
     end else begin
-      reach_ok <= pin_state == PIN_REACH && $signed(pin_last - xing.collect) < RING_DEPTH;
+      reach_ok <= pin_state == PIN_REACH && reach_known && !reach_far;
       case (pin_state)
         PIN_IDLE: begin
           if (order_count != '0) begin
@@ -337,6 +334,35 @@ module akt_trigger_unit
         end
         default: pin_state <= PIN_IDLE;
       endcase
+    end
+  end
+
+  // Room in the ring. The distance from g to the window's last crossing is
+  // registered and corrected in the next cycle by g's step, which is at most
+  // one crossing, so the 32-bit subtract is not in series with the compare.
+  // It is known from the second cycle in PIN_REACH, when pin_last has been
+  // loaded for a cycle.
+  xing_t reach_distance;
+  logic  collect_low;
+  logic  collect_step;
+  logic  far_still;
+  logic  far_after_step;
+
+  assign collect_step = xing.collect[0] != collect_low;
+  assign far_still = $signed(reach_distance) >= RING_DEPTH;
+  assign far_after_step = $signed(reach_distance) > RING_DEPTH;
+  assign reach_far = collect_step ? far_after_step : far_still;
+
+  always_ff @(posedge clk) begin
+    reach_distance <= pin_last - xing.collect;
+    collect_low <= xing.collect[0];
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      reach_known <= 1'b0;
+    end else begin
+      reach_known <= pin_state == PIN_REACH;
     end
   end
 
@@ -383,9 +409,7 @@ module akt_trigger_unit
       ring_wait <= 1'b0;
     end else begin
       guard_hit <= |guard_match || s3_near;
-      ring_wait <= pin_state == PIN_REACH && !pin_expired && $signed(
-          pin_last - xing.collect
-      ) >= RING_DEPTH;
+      ring_wait <= pin_state == PIN_REACH && reach_known && !pin_expired && reach_far;
     end
   end
 

@@ -83,6 +83,19 @@ module akt_trigger_unit_checker
       pin_last - collect
   ) < RING_DEPTH);
 
+  // The ring-space test corrects its registered distance by one step of g
+  xing_t collect_before;
+  logic  out_of_reset;
+
+  always_ff @(posedge clk) begin
+    collect_before <= collect;
+    out_of_reset   <= !rst;
+  end
+
+  a_collect_single_step :
+  assert property (@(posedge clk) disable iff (rst)
+      out_of_reset |-> collect - collect_before <= XingW'(1));
+
   a_first_pin :
   assert property (@(posedge clk) disable iff (rst)
       admit_valid && !admit_expired |=> inc_valid && inc_slot == $past(
