@@ -216,14 +216,15 @@ their tables and hits in register-file RAMs behind ``akt_ram_1r1w``, so the
 flops left are control state, counters and short queues.
 
 The front end reads the window one crossing a cycle and applies the
-truncation rule per link as the answers come in. The matcher turns each
-directory answer into entries by link, checks their tags and registers the
-result for both front ends, because the truncation rule and its saturating
-dropped count take most of a cycle on their own. Each answer is written
-whole into the context's entry table, one row a crossing, and after the last
-answer the 16 link words go into one more row. Two
-buffers let the directory pass of one trigger overlap the sequencing of the
-one before. The sequencer reads the link-word row once a fragment into a
+truncation rule per link as the answers come in. The directory's answer is
+registered, so the front ends take it without a register of their own. To
+fit the cycle, each bank's entry is checked against the crossing's tag
+before the rotation to links, and the dropped count is summed for its three
+cases (part ended, list cut, list taken whole) side by side and chosen at
+the end. Each answer is written whole into the context's entry table, one
+row a crossing, and after the last answer the 16 link words go into one more
+row. Two buffers let the directory pass of one trigger overlap the sequencing
+of the one before. The sequencer reads the link-word row once a fragment into a
 register and then one entry a list, and it gives every list to walk a slot in
 fragment order, with its bank, head and the count it may take.
 

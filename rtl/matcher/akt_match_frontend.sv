@@ -136,17 +136,27 @@ module akt_match_frontend
   for (genvar link = 0; link < NUM_LINKS; link++) begin : g_link
     logic [ListCountW-1:0] room;
     logic [ListCountW-1:0] count;
-    logic [ListCountW-1:0] excess;
+    logic [  ListCountW:0] count_sum;
+    logic                  over;
+    logic [  DropSumW-1:0] dropped_base;
+    logic [  DropSumW-1:0] dropped_ended;
+    logic [  DropSumW-1:0] dropped_over;
     logic [  DropSumW-1:0] dropped_sum;
 
+    // The list overflows the part when count + taken reaches 4096
     assign count = list_entry[link].count;
     assign room = ~acc_count[link];
-    assign list_take[link] = acc_ended[link] ? '0 : (count > room ? room : count);
-    assign excess = count - list_take[link];
+    assign count_sum = (ListCountW + 1)'(count) + (ListCountW + 1)'(acc_count[link]);
+    assign over = count_sum[ListCountW];
+    assign list_take[link] = acc_ended[link] ? '0 : (over ? room : count);
 
-    // The dropped count and the cut hits saturate together, as one sum
-    assign dropped_sum = DropSumW'(acc_dropped[link]) + DropSumW'(list_entry[link].dropped) +
-        DropSumW'(excess);
+    // The dropped count and the cut hits saturate together, as one sum. The
+    // three cases (part ended, cut, whole list taken) are summed side by side
+    // and chosen at the end, so no adder waits for the choice.
+    assign dropped_base = DropSumW'(acc_dropped[link]) + DropSumW'(list_entry[link].dropped);
+    assign dropped_ended = dropped_base + DropSumW'(count);
+    assign dropped_over = dropped_base + DropSumW'(count) - DropSumW'(room);
+    assign dropped_sum = acc_ended[link] ? dropped_ended : (over ? dropped_over : dropped_base);
 
     always_ff @(posedge clk) begin
       if (trig_fire) begin

@@ -250,34 +250,27 @@ module akt_matcher
   // Entries by link, checked against the crossing's tag. An entry whose tag
   // does not match is taken as an empty list with the error flag, so the
   // link's part ends there rather than walk a list of another lap. The
-  // rotated and checked entries are registered before the front ends,
-  // because the truncation rule there takes most of a cycle on its own.
+  // directory's answer is registered, so the front ends take it directly.
+  // Each bank's entry is checked before the rotation to links, which keeps
+  // the tag compare out of series with the rotation and the truncation rule.
   dir_entry_t [NUM_LINKS-1:0] checked_entry;
 
+  assign list_valid[0] = dir_rd.rsp_valid && !rsp_owner;
+  assign list_valid[1] = dir_rd.rsp_valid && rsp_owner;
+
   always_comb begin
-    for (int link = 0; link < NUM_LINKS; link++) begin
-      dir_entry_t entry;
-      entry = dir_rd.rsp_entry[LinkW'(dir_rd.rsp_xing[LinkW-1:0]+LinkW'(link))];
-      if (entry.tag == dir_tag(xing_low_t'(dir_rd.rsp_xing), RingW)) begin
-        checked_entry[link] = entry;
+    for (int bank = 0; bank < NUM_LINKS; bank++) begin
+      if (dir_rd.rsp_entry[bank].tag == dir_tag(xing_low_t'(dir_rd.rsp_xing), RingW)) begin
+        checked_entry[bank] = dir_rd.rsp_entry[bank];
       end else begin
-        checked_entry[link] = '{flags: '{error: 1'b1, default: 1'b0}, default: '0};
+        checked_entry[bank] = '{flags: '{error: 1'b1, default: 1'b0}, default: '0};
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      list_valid <= '0;
-    end else begin
-      list_valid[0] <= dir_rd.rsp_valid && !rsp_owner;
-      list_valid[1] <= dir_rd.rsp_valid && rsp_owner;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (dir_rd.rsp_valid) begin
-      list_entry <= checked_entry;
+  always_comb begin
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      list_entry[link] = checked_entry[LinkW'(dir_rd.rsp_xing[LinkW-1:0]+LinkW'(link))];
     end
   end
 
