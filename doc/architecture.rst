@@ -209,12 +209,28 @@ Collection and triggers
 The collector frees the oldest crossing g once it is past the retention,
 sealed and unpinned (see Buffer retention and collection in
 ``doc/interface.rst``). A trigger pins its window's slots, oldest first, once
-the window fits in the ring ahead of g. The expiry test at the accept's
+the window fits in the ring ahead of g. The test for room registers the
+distance from g to the window's last crossing and corrects it in the next
+cycle by the step of g, which is never more than one crossing a cycle. The
+compare then sees g as of the cycle before, as a single-cycle compare would,
+without a 32-bit subtract in series with it. The expiry test at the accept's
 transfer and the hold on the collector until the window is pinned (see
 Commands in ``doc/interface.rst``) make sure that a trigger never pins a
 crossing that is being freed. The matcher reads the window's directory
 entries, then walks the lists in fragment order, and the builder packs the
 words into beats for each port.
+
+A trigger is in flight until its fragment's last beat has left the port, and
+its window stays pinned until then. The builder's frag_done frees the
+trigger's slot and queues the window for unpinning. The unpins run one window
+at a time in the order the fragments ended, one slot a cycle, so a window takes
+WINDOW cycles. Both ports can end a fragment in the same cycle, so the queue
+takes two entries a cycle, physics first. It never holds more than MAX_TRIG
+windows, because a slot's next trigger is admitted only after the slot's old
+window is unpinned. Pins are made at the same rate of one window per WINDOW
+cycles, so the queue does not grow without bound. A stalled port therefore
+keeps its trigger's crossings for as long as the stall lasts, even when the
+matcher has read all of its lists, and g waits at the window's first crossing.
 
 Matcher
 -------
@@ -227,11 +243,14 @@ flops left are control state, counters and short queues.
 
 The front end reads the window one crossing a cycle and applies the
 truncation rule per link as the answers come in. The directory's answer is
-registered, so the front ends take it without a register of their own. Each
-answer is written whole into the context's entry table, one row a crossing,
-and after the last answer the 16 link words go into one more row. Two
-buffers let the directory pass of one trigger overlap the sequencing of the
-one before. The sequencer reads the link-word row once a fragment into a
+registered, so the front ends take it without a register of their own. To
+fit the cycle, each bank's entry is checked against the crossing's tag
+before the rotation to links, and the dropped count is summed for its three
+cases (part ended, list cut, list taken whole) side by side and chosen at
+the end. Each answer is written whole into the context's entry table, one
+row a crossing, and after the last answer the 16 link words go into one more
+row. Two buffers let the directory pass of one trigger overlap the sequencing
+of the one before. The sequencer reads the link-word row once a fragment into a
 register and then one entry a list, and it gives every list to walk a slot in
 fragment order, with its bank, head and the count it may take.
 
@@ -302,8 +321,10 @@ of up to about 64 hits are read ahead in full and leave at two words a cycle.
 A trigger's read_done is raised once the sequencer has handed out the
 trigger's last list and no slot of the trigger has a read left or in flight.
 This includes a fragment with no lists at all, so the packer never waits for
-it on an empty or expired fragment. A stalled port therefore keeps its
-trigger's window pinned while lists of the trigger still wait for a slot.
+it on an empty or expired fragment. The trigger unit no longer unpins on
+read_done. Its only purpose now is to let the packer send a fragment's last
+word, which ensures every read of the window has finished before frag_done
+releases the pins.
 
 A hit counts for the fetch from the cycle after its hit RAM write, and the
 fetch never reads a row in the cycle one of its hits is written, because the

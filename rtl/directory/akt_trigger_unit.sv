@@ -4,7 +4,8 @@
 // window holds the collector off its first crossing until it is pinned. In
 // trigger order, each trigger is admitted by the collector and pins its
 // window; each class then hands its triggers to the matcher in order once
-// their windows are sealed. Pins go on read_done and slots on frag_done.
+// their windows are sealed. A window stays pinned, and its slot taken, until
+// the fragment's last beat leaves its port (frag_done).
 module akt_trigger_unit
   import akt_pkg::*;
 #(
@@ -144,11 +145,16 @@ module akt_trigger_unit
   logic s2_error;
   logic s2_wrapped;
   bcid_t s2_back;
-  xing_t s2_now;
+  xing_t s2_now_first;
+  xing_t s2_now_last;
   xing_t s2_span;
   orbit_t s2_orbit_now;
   logic s1_wrapped;
   bcid_t s1_diff;
+  logic [SpanW-1:0] window_span;
+
+  // Signed: the last crossing is OFFSET - (WINDOW - 1) after the trigger
+  assign window_span = SpanW'(cfg.offset) - SpanW'(cfg.window) + 1'b1;
 
   assign s1_wrapped = s1_bcid > s1_bcid_now;
   assign s1_diff = s1_bcid_now - s1_bcid;
@@ -172,7 +178,8 @@ module akt_trigger_unit
       s2_error <= s1_bcid >= cfg.orbit_len;
       s2_wrapped <= s1_wrapped;
       s2_back <= s1_wrapped ? s1_diff + cfg.orbit_len : s1_diff;
-      s2_now <= s1_now;
+      s2_now_first <= s1_now - XingW'(cfg.offset);
+      s2_now_last <= s1_now - XingW'($signed(window_span));
       s2_span <= s1_now - xing.collect - XingW'(cfg.offset);
       s2_orbit_now <= s1_orbit_now;
     end
@@ -186,15 +193,10 @@ module akt_trigger_unit
   bcid_t s3_bcid;
   logic s3_expired;
   logic s3_error;
-  logic [SpanW-1:0] s3_first_back;
-  logic [SpanW-1:0] s3_last_back;
-  xing_t s3_now;
+  xing_t s3_first;
+  xing_t s3_last;
   xing_t s3_ahead;
   orbit_t s3_orbit;
-  logic [SpanW-1:0] window_span;
-
-  // Signed: the last crossing is OFFSET - (WINDOW - 1) after the trigger
-  assign window_span = SpanW'(cfg.offset) - SpanW'(cfg.window) + 1'b1;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -212,21 +214,15 @@ module akt_trigger_unit
       s3_bcid <= s2_bcid;
       s3_expired <= s2_expired || s2_error;
       s3_error <= s2_error;
-      s3_first_back <= SpanW'(s2_back) + SpanW'(cfg.offset);
-      s3_last_back <= SpanW'(s2_back) + window_span;
-      s3_now <= s2_now;
+      s3_first <= s2_now_first - XingW'(s2_back);
+      s3_last <= s2_now_last - XingW'(s2_back);
       s3_ahead <= s2_span - XingW'(s2_back);
       s3_orbit <= s2_unloaded || s2_error ? '0 : s2_orbit_now - OrbitW'(s2_wrapped);
     end
   end
 
-  xing_t s3_first;
-  xing_t s3_last;
-  logic  s3_collected;
-  logic  s3_live;
-
-  assign s3_first = s3_now - XingW'(s3_first_back);
-  assign s3_last = s3_now - XingW'($signed(s3_last_back));
+  logic s3_collected;
+  logic s3_live;
 
   // The expiry test of the transfer. s3_ahead is the first crossing less g as
   // it stood right after the transfer; g cannot move until this stage.
@@ -294,6 +290,8 @@ module akt_trigger_unit
   xing_t pin_last;
   logic pin_expired;
   logic reach_ok;
+  logic reach_known;
+  logic reach_far;
   logic [SlotW-1:0] pin_cursor;
   logic [WindowW-1:0] pin_left;
   logic admit;
@@ -315,7 +313,7 @@ module akt_trigger_unit
       pin_state <= PIN_IDLE;
       reach_ok  <= 1'b0;
     end else begin
-      reach_ok <= pin_state == PIN_REACH && $signed(pin_last - xing.collect) < RING_DEPTH;
+      reach_ok <= pin_state == PIN_REACH && reach_known && !reach_far;
       case (pin_state)
         PIN_IDLE: begin
           if (order_count != '0) begin
@@ -336,6 +334,35 @@ module akt_trigger_unit
         end
         default: pin_state <= PIN_IDLE;
       endcase
+    end
+  end
+
+  // Room in the ring. The distance from g to the window's last crossing is
+  // registered and corrected in the next cycle by g's step, which is at most
+  // one crossing, so the 32-bit subtract is not in series with the compare.
+  // It is known from the second cycle in PIN_REACH, when pin_last has been
+  // loaded for a cycle.
+  xing_t reach_distance;
+  logic  collect_low;
+  logic  collect_step;
+  logic  far_still;
+  logic  far_after_step;
+
+  assign collect_step = xing.collect[0] != collect_low;
+  assign far_still = $signed(reach_distance) >= RING_DEPTH;
+  assign far_after_step = $signed(reach_distance) > RING_DEPTH;
+  assign reach_far = collect_step ? far_after_step : far_still;
+
+  always_ff @(posedge clk) begin
+    reach_distance <= pin_last - xing.collect;
+    collect_low <= xing.collect[0];
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      reach_known <= 1'b0;
+    end else begin
+      reach_known <= pin_state == PIN_REACH;
     end
   end
 
@@ -382,73 +409,12 @@ module akt_trigger_unit
       ring_wait <= 1'b0;
     end else begin
       guard_hit <= |guard_match || s3_near;
-      ring_wait <= pin_state == PIN_REACH && !pin_expired && $signed(
-          pin_last - xing.collect
-      ) >= RING_DEPTH;
+      ring_wait <= pin_state == PIN_REACH && reach_known && !pin_expired && reach_far;
     end
   end
 
   assign pins.hold = (s1_valid && !s1_expired) || (s2_valid && !s2_expired && !s2_error) ||
       (s3_valid && !s3_expired && s3_ahead == '0) || (guard_hit && !ring_wait);
-
-  // Unpins, one window at a time in read_done order
-  index_t unpin_fifo[MAX_TRIG];
-  index_t unpin_head;
-  index_t unpin_tail;
-  logic [TrigCountW-1:0] unpin_count;
-  logic unpin_push;
-  logic unpin_active;
-  index_t unpin_slot;
-  logic [SlotW-1:0] unpin_cursor;
-  logic [WindowW-1:0] unpin_left;
-  logic unpin_load;
-  logic unpin_end;
-  index_t done_index;
-
-  assign done_index = IndexW'(trig.read_done_slot);
-  assign unpin_push = trig.read_done && slot_pinned[done_index];
-  assign unpin_load = !unpin_active && unpin_count != '0;
-  assign unpin_end = unpin_active && unpin_left == '0;
-  assign pins.dec_valid = unpin_active;
-  assign pins.dec_slot = slot_t'(unpin_cursor);
-
-  always_ff @(posedge clk) begin
-    if (unpin_push) begin
-      unpin_fifo[unpin_tail]  <= done_index;
-      unpin_start[done_index] <= slot_first[done_index][SlotW-1:0];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      unpin_head   <= '0;
-      unpin_tail   <= '0;
-      unpin_count  <= '0;
-      unpin_active <= 1'b0;
-    end else begin
-      if (unpin_push) begin
-        unpin_tail <= next_index(unpin_tail);
-      end
-      if (unpin_load) begin
-        unpin_head   <= next_index(unpin_head);
-        unpin_active <= 1'b1;
-      end else if (unpin_end) begin
-        unpin_active <= 1'b0;
-      end
-      unpin_count <= unpin_count + TrigCountW'(unpin_push) - TrigCountW'(unpin_load);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (unpin_load) begin
-      unpin_slot   <= unpin_fifo[unpin_head];
-      unpin_cursor <= unpin_start[unpin_fifo[unpin_head]];
-      unpin_left   <= cfg.window - 1'b1;
-    end else if (unpin_active) begin
-      unpin_cursor <= unpin_cursor + 1'b1;
-      unpin_left   <= unpin_left - 1'b1;
-    end
-  end
 
   // Handoff to the matcher, one stream a class
   index_t class_fifo[NumClasses][MAX_TRIG];
@@ -555,6 +521,81 @@ module akt_trigger_unit
   assign trig.valid = trig_valid;
   assign trig.rec   = trig_rec;
 
+  // Unpins, one window at a time in the order the fragments end. Both ports
+  // can end a fragment in the same cycle, so the queue takes two a cycle,
+  // physics first. A slot has at most one window queued, because its next
+  // trigger is admitted only once that window is unpinned.
+  index_t unpin_fifo[MAX_TRIG];
+  index_t unpin_head;
+  index_t unpin_tail;
+  index_t unpin_tail_next;
+  index_t unpin_spy_at;
+  logic [TrigCountW-1:0] unpin_count;
+  logic [NumClasses-1:0] unpin_push;
+  logic unpin_active;
+  index_t unpin_slot;
+  logic [SlotW-1:0] unpin_cursor;
+  logic [WindowW-1:0] unpin_left;
+  logic unpin_load;
+  logic unpin_end;
+
+  for (genvar class_index = 0; class_index < NumClasses; class_index++) begin : g_unpin_push
+    assign unpin_push[class_index] = trig.frag_done[class_index] &&
+        slot_pinned[done_slot[class_index]];
+  end
+
+  assign unpin_tail_next = next_index(unpin_tail);
+  assign unpin_spy_at = unpin_push[CLASS_PHYS] ? unpin_tail_next : unpin_tail;
+  assign unpin_load = !unpin_active && unpin_count != '0;
+  assign unpin_end = unpin_active && unpin_left == '0;
+  assign pins.dec_valid = unpin_active;
+  assign pins.dec_slot = slot_t'(unpin_cursor);
+
+  always_ff @(posedge clk) begin
+    if (unpin_push[CLASS_PHYS]) begin
+      unpin_fifo[unpin_tail] <= done_slot[CLASS_PHYS];
+      unpin_start[done_slot[CLASS_PHYS]] <= slot_first[done_slot[CLASS_PHYS]][SlotW-1:0];
+    end
+    if (unpin_push[CLASS_SPY]) begin
+      unpin_fifo[unpin_spy_at] <= done_slot[CLASS_SPY];
+      unpin_start[done_slot[CLASS_SPY]] <= slot_first[done_slot[CLASS_SPY]][SlotW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      unpin_head   <= '0;
+      unpin_tail   <= '0;
+      unpin_count  <= '0;
+      unpin_active <= 1'b0;
+    end else begin
+      if (&unpin_push) begin
+        unpin_tail <= next_index(unpin_tail_next);
+      end else if (|unpin_push) begin
+        unpin_tail <= unpin_tail_next;
+      end
+      if (unpin_load) begin
+        unpin_head   <= next_index(unpin_head);
+        unpin_active <= 1'b1;
+      end else if (unpin_end) begin
+        unpin_active <= 1'b0;
+      end
+      unpin_count <= unpin_count + TrigCountW'(unpin_push[CLASS_PHYS]) +
+          TrigCountW'(unpin_push[CLASS_SPY]) - TrigCountW'(unpin_load);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (unpin_load) begin
+      unpin_slot   <= unpin_fifo[unpin_head];
+      unpin_cursor <= unpin_start[unpin_fifo[unpin_head]];
+      unpin_left   <= cfg.window - 1'b1;
+    end else if (unpin_active) begin
+      unpin_cursor <= unpin_cursor + 1'b1;
+      unpin_left   <= unpin_left - 1'b1;
+    end
+  end
+
   // Per-slot state
   logic [MAX_TRIG-1:0] alloc_mask;
   logic [MAX_TRIG-1:0] unpin_end_mask;
@@ -590,9 +631,11 @@ module akt_trigger_unit
         slot_pinned[pin_slot]  <= 1'b1;
         slot_guard[pin_slot]   <= 1'b0;
       end
-      if (unpin_push) begin
-        slot_pinned[done_index]   <= 1'b0;
-        unpin_pending[done_index] <= 1'b1;
+      for (int class_index = 0; class_index < NumClasses; class_index++) begin
+        if (unpin_push[class_index]) begin
+          slot_pinned[done_slot[class_index]]   <= 1'b0;
+          unpin_pending[done_slot[class_index]] <= 1'b1;
+        end
       end
     end
   end
@@ -643,6 +686,7 @@ module akt_trigger_unit
       cfg.link_cap,
       cfg.resync,
       xing.horizon,
+      trig.read_done,
       trig.read_done_slot
   };
 
