@@ -246,13 +246,15 @@ at 4095) and four flags.
    * - Flag
      - Set when
    * - truncated
-     - A hit of the list was dropped (policer, full queue or buffer quota), or
-       the list lies in the run that a relock closes
+     - A hit of the list was dropped (policer, full queue or buffer quota),
+       the list lies in the run that a relock closes, or the list takes a
+       carried count (below)
    * - late
      - The list was closed by the horizon while the link was locked
    * - error
      - The list was closed while the link was unlocked (link error, order
-       error, resync, silence, or not yet locked)
+       error, resync, silence, or not yet locked), or the list takes a
+       carried count
    * - lost
      - The list's close was merged with others while the link's queue was
        full, so its dropped count is not exact
@@ -276,14 +278,32 @@ hits dropped since its previous close (since the unlock, for the first of
 them). Closes go in crossing order, so when h passes several crossings at once
 the first of them takes the count. A hit dropped while h is moving past a
 crossing (within the lag given in The close horizon) can go to either of the
-two closes around it. When the link locks, every hit dropped before the
-locking header goes to the first crossing of the run, and after a disable the
-closes of the drain take what is left. Summed over the lists from the unlock
-to the relock, the dropped counts equal the hits dropped while unlocked,
-unless the relock closes no crossing. That happens only when h has passed
-every crossing below L, so the hits dropped since the last close belong to
-closed crossings. Like late hits, they are counted in ``UNLOCKED_DROPS`` and
-in no list.
+two closes around it. When the link locks on crossing L, every hit dropped
+before the locking header goes to the first crossing of the run that the lock
+closes, and after a disable the closes of the drain take what is left.
+
+A lock on L closes no crossing when h has already passed every crossing below
+L that the link had not closed. The hits dropped since the link's last close
+are then carried to the link's next close. That is the close of the link's
+list of L, whether by its next header, by h, or by the closes of a disable's
+drain. If the link unlocks again before L is closed, the carried count goes
+to whichever close comes first under the rules for an unlocked link, together
+with the hits dropped after that unlock. A list that takes a carried count
+gets the truncated and error flags, and its dropped count is the carried
+count plus the list's own drops, saturating at 4095. The carried count does
+not start the sticky truncation of the list, so the list's own hits are
+stored as usual. When no hit was dropped since the last close, the count is
+zero, nothing is carried and the list of L gets no flag from the lock. A
+reset, or the end of a disable's drain, clears the carried count with the
+rest of the link's state.
+
+Every hit dropped while the link is unlocked is counted in ``UNLOCKED_DROPS``
+whether or not it is carried, and so is every refused header, which goes to
+no list. Each hit dropped while unlocked is thus in the dropped count of
+exactly one list that the link closes from the unlock on, whether or not the
+relock closes a crossing. Summed over those lists, the dropped counts equal
+the hits dropped while unlocked plus the lists' own drops, up to the
+saturation at 4095 and apart from what a reset or the end of a drain clears.
 
 For example, with LATE_MARGIN 16, a link with little skew that takes a
 link_error word in crossing 140 and then sends two hits a crossing with no
@@ -292,7 +312,10 @@ That close keeps the hits of 140 stored before the error and takes the 31 or
 so hits dropped by then. Each later close by h takes the two hits dropped
 since the close before it. When the link relocks on 160, the first crossing of
 the run takes the hits dropped after the last close by h, and the others carry
-none.
+none. If instead the link's header of 157 arrives just after h has reached
+157, the lock closes no crossing. The list of 157 then takes the hits dropped
+since the last close by h, with the truncated and error flags, and still
+stores its own hits.
 
 We give the count to the next close rather than keep it for the relock, so
 that it is never held for a relock that may not come (a disable, or a link
