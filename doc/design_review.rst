@@ -269,3 +269,18 @@ it.
      - ``a_fetch_arrived`` and ``a_no_read_of_written_row`` of the walker
        checker, in every matcher unit and top-level test;
        ``test_single_list_rate`` (matcher unit)
+   * - 30
+     - A relock that lands on h closes no crossing, because h has already
+       closed every crossing below the locking crossing. The hits the link
+       dropped since its last close are then counted in UNLOCKED_DROPS and in
+       no list, so a babbling link with random headers loses hits that no
+       fragment flags.
+     - high
+     - The lock carries those drops into the link's next close, normally
+       the list of the locking crossing, which gets the truncated and error
+       flags and stores its own hits as usual. Every dropped hit now reaches
+       exactly one close, which the checker asserts.
+     - ``test_relock_on_horizon_carries_drops``,
+       ``test_lock_at_enable_with_skew`` (ingress unit);
+       ``test_relock_on_h_carries_unlocked_drops`` (top); ``a_close_takes_drops``
+       of the link ingress checker

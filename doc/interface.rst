@@ -297,6 +297,13 @@ zero, nothing is carried and the list of L gets no flag from the lock. A
 reset, or the end of a disable's drain, clears the carried count with the
 rest of the link's state.
 
+The first lock after an enable follows the same rules, because every link is
+unlocked from the enable on. A link that is in the middle of a crossing at
+the enable drops the rest of that crossing's hits before its first header.
+When that header locks on e (or on h), which closes nothing, the list of e
+(or of h) takes those hits as a carried count with the truncated and error
+flags, although they belong to crossings before e.
+
 Every hit dropped while the link is unlocked is counted in ``UNLOCKED_DROPS``
 whether or not it is carried, and so is every refused header, which goes to
 no list. Each hit dropped while unlocked is thus in the dropped count of

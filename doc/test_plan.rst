@@ -158,7 +158,8 @@ Features
    * - F12
      - Unlocked links drop hits and count them in UNLOCKED_DROPS
      - ``test_relock_after_link_error_carries_dropped_count`` (top);
-       ``test_link_error_relock`` (ingress unit)
+       ``test_link_error_relock``, ``test_relock_on_horizon_carries_drops``
+       (ingress unit)
      - ``akt_link_ingress_cover.c_unlocked_drop``
    * - F13
      - Close horizon as the maximum of e, NOW - LATE_MARGIN and the slowest
@@ -182,11 +183,15 @@ Features
      - ``akt_link_ingress_checker.c_forced_run``
    * - F16
      - Relock close. The run below the locking crossing closes with error and
-       truncated, and the first list carries the dropped count
+       truncated, and the first list carries the dropped count. A lock that
+       closes no crossing carries the count to the list of the locking
+       crossing
      - ``test_relock_after_link_error_carries_dropped_count`` (top);
-       ``test_link_error_relock`` (ingress unit)
+       ``test_link_error_relock``, ``test_relock_on_horizon_carries_drops``
+       (ingress unit)
      - ``akt_link_ingress_checker.c_relock_run``,
-       ``akt_link_ingress_checker.c_run_dropped``
+       ``akt_link_ingress_checker.c_run_dropped``,
+       ``akt_link_ingress_checker.c_carried_drops``
    * - F17
      - Policer, a token bucket per link, with drops counted in POLICE_DROPS
      - ``test_policer_drops_counted_and_flagged`` (top);

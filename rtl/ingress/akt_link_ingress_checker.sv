@@ -11,6 +11,8 @@ module akt_link_ingress_checker
     input logic xing_strobe,
     input logic xing_bc0,
 
+    input logic [NUM_LINKS-1:0] link_header,
+
     input logic  run,
     input bcid_t orbit_len,
     input logic  orbit_len_written,
@@ -46,6 +48,12 @@ module akt_link_ingress_checker
     return difference[XingW-1];
   endfunction
 
+  function automatic logic [DropW-1:0] drop_add(logic [DropW-1:0] a, logic b);
+    logic [DropW:0] sum;
+    sum = a + b;
+    return sum[DropW] ? '1 : sum[DropW-1:0];
+  endfunction
+
   default clocking @(posedge clk);
   endclocking
 
@@ -56,8 +64,10 @@ module akt_link_ingress_checker
   logic horizon_seen;
   logic [NUM_LINKS-1:0] locked_last;
   logic [WordDelay-1:0] run_history;
+  logic [WordDelay-1:0][NUM_LINKS-1:0] header_history;
 
   always_ff @(posedge clk) begin
+    header_history <= {header_history[WordDelay-2:0], link_header};
     now_last <= now;
     horizon_last <= horizon;
     orbit_len_last <= orbit_len;
@@ -121,6 +131,8 @@ module akt_link_ingress_checker
     logic [3:0] events;
     xing_t open_xing;
     logic [BehindW-1:0] behind_cycles;
+    logic hit_dropped;
+    logic [DropW-1:0] outstanding;
 
     assign entry_close = lane_valid[lane] && lane_entry[lane].kind == LANE_CLOSE;
     assign entry_hit = lane_valid[lane] && lane_entry[lane].kind == LANE_HIT;
@@ -135,6 +147,19 @@ module akt_link_ingress_checker
         open_xing <= enable_xing;
       end else if (entry_close) begin
         open_xing <= entry_xing + 1'b1;
+      end
+    end
+
+    // Hits dropped by the policer or while unlocked and not yet counted by a
+    // close. A drop in the cycle of a close belongs to the close after it.
+    assign hit_dropped = police_drop[lane]
+        || (unlocked_drop[lane] && !header_history[WordDelay-1][lane]);
+
+    always_ff @(posedge clk) begin
+      if (datapath_rst) begin
+        outstanding <= '0;
+      end else begin
+        outstanding <= drop_add(entry_close ? '0 : outstanding, hit_dropped);
       end
     end
 
@@ -156,6 +181,10 @@ module akt_link_ingress_checker
     a_close_run_flagged :
     assert property (disable iff (datapath_rst)
         entry_close && entry_info.run_flagged |-> entry_info.flags.error);
+
+    // Every dropped hit is counted by exactly one close, the next one
+    a_close_takes_drops :
+    assert property (disable iff (datapath_rst) entry_close |-> entry_info.dropped == outstanding);
 
     // Hits belong to the open crossing and were not late when decided
     a_hit_open :
@@ -193,6 +222,10 @@ module akt_link_ingress_checker
     c_run_dropped :
     cover property (entry_close && entry_info.run_flagged && entry_info.dropped != '0);
 
+    c_carried_drops :
+    cover property (entry_close && !entry_info.run_flagged && !entry_info.flags.late
+        && entry_info.flags.error && entry_info.dropped != '0);
+
     c_police_truncated :
     cover property (entry_close && !entry_info.run_flagged && entry_info.flags.truncated);
   end
@@ -207,6 +240,7 @@ bind akt_link_ingress akt_link_ingress_checker #(
     .datapath_rst     (datapath_rst),
     .xing_strobe      (xing_strobe),
     .xing_bc0         (xing_bc0),
+    .link_header      (link_header),
     .run              (cfg.run),
     .orbit_len        (cfg.orbit_len),
     .orbit_len_written(cfg.orbit_len_written),

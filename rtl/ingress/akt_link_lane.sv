@@ -427,6 +427,12 @@ module akt_link_lane
         list_dropped_next = '0;
         list_flags_next = '0;
         truncated_next = 1'b0;
+      end else if (unlocked_dropped != '0) begin
+        // A lock on h closes nothing, so the list of L takes the drops.
+        // Its own hits are still stored, so truncated_next stays as it is.
+        list_dropped_next = run_dropped;
+        list_flags_next.error = 1'b1;
+        list_flags_next.truncated = 1'b1;
       end
     end else begin
       if (word_error) begin

@@ -221,6 +221,10 @@ class Lane:
                     entry = Entry(LANE_CLOSE, (candidate - 1) & XING_MASK,
                                   close_info(run_dropped, flags | ERROR | TRUNCATED, 1))
                     self.clear_list()
+                elif self.unlocked_dropped:
+                    # Nothing closes, so the list of the lock takes the drops
+                    self.list_dropped = run_dropped
+                    self.list_flags |= ERROR | TRUNCATED
                 self.locked = True
                 self.late_mode = False
                 self.open = candidate

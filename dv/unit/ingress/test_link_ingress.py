@@ -119,15 +119,33 @@ def words_between(bench, lane, first_cycle, kinds):
     raise AssertionError(f"lane {lane}: no header after cycle {first_cycle}")
 
 
+def hits_before_header(bench, lane, first_cycle, xing):
+    """Hits the link sent while running from first_cycle on, up to its header
+    of crossing `xing`."""
+    count = 0
+    for cycle, record, run in bench.word_log[lane]:
+        if cycle < first_cycle or record is None:
+            continue
+        if record == ("header", xing):
+            return count
+        if record[0] == "hit" and run:
+            count += 1
+    raise AssertionError(f"lane {lane}: no header of {xing} after cycle {first_cycle}")
+
+
 @cocotb.test()
 async def test_lock_at_enable_with_skew(dut):
-    """Links skewed by up to 8 crossings all lock at the enable crossing."""
+    """Links skewed by up to 8 crossings all lock at the enable crossing. The
+    lock closes nothing, so the list of e carries the hits a link sent after
+    the enable and before its header of e, and every later list is clean."""
     bench = new_bench(dut)
     await bench.start()
     bench.add_machine()
     bench.add_links(delays=[lane % 9 for lane in range(bench.num_links)])
     await load_counter(bench)
     await bench.run_crossings(bench.rng.randint(5, 40))
+    # Words of the enable cycle itself meet the reset of the lanes
+    first_cycle = bench.cycle + 1
     await bench.enable()
     enable_xing = bench.inp.enable_xing
     await bench.run_crossings(12)
@@ -136,10 +154,17 @@ async def test_lock_at_enable_with_skew(dut):
     end = bench.model.counter.now - 9
     await drain_all(bench, end)
     await bench.disable()
+    carried = 0
     for lane in range(bench.num_links):
-        assert bench.closes(lane)[0][1] == enable_xing
-        check_clean_closes(bench, lane, enable_xing, end)
+        first = bench.closes(lane)[0]
+        assert first[1] == enable_xing, first
+        sent = hits_before_header(bench, lane, first_cycle, enable_xing)
+        want = (sent, RELOCK_FLAGS, 0) if sent else (0, 0, 0)
+        assert first[3:] == want, (lane, first, sent)
+        carried += sent
+        check_clean_closes(bench, lane, enable_xing + 1, end)
         check_complete(bench, lane, range(enable_xing, end))
+    assert carried > 0
     assert sum(map(sum, bench.event_counts.values())) > 0
 
 
@@ -438,6 +463,54 @@ async def test_relock_slowest_every_phase(dut):
         close = close_at(bench, slowest, relock_xing - 1)
         assert close[4] == RELOCK_FLAGS and close[3] == dropped, (phase, close)
         check_complete(bench, slowest, range(relock_xing, relock_xing + 2))
+    await bench.disable()
+
+
+@cocotb.test()
+async def test_relock_on_horizon_carries_drops(dut):
+    """A resynced link pauses while h closes its crossings, then catches up
+    in a burst. The first header that h has not passed locks the lane on h,
+    which closes nothing, and the list of that crossing must carry every hit
+    dropped since the last close, flagged, with its own hits stored."""
+    bench = new_bench(dut)
+    await bench.start(late_margin=8)
+    bench.add_machine()
+    bench.add_links(delays=[1] * bench.num_links, hits=3.0)
+    await load_counter(bench)
+    await bench.enable()
+    await bench.run_crossings(20)
+    lane = 1
+    link = bench.links[lane]
+    carried = 0
+    for attempt in range(4):
+        while not link.queue or link.queue[0][0] != "hit":
+            await bench.step()
+        resync_cycle = bench.cycle
+        bench.resync(lane)
+        # Long enough for h to pass the open crossing, short enough that the
+        # link's own backlog keeps every crossing
+        link.paused = 12 * 10
+        link.burst = True
+        while bench.model.lanes[lane].locked:
+            await bench.step()
+        before = len(bench.closes(lane))
+        await bench.run_crossings(40)
+        assert int(dut.stat_locked.value) >> lane & 1, attempt
+        closes = bench.closes(lane)[before:]
+        relock = next(index for index, close in enumerate(closes) if not close[5])
+        start, last, dropped, flags, run_flagged = closes[relock][1:]
+        sent = hits_before_header(bench, lane, resync_cycle, start)
+        counted = sum(close[3] for close in closes[:relock + 1])
+        assert 0 < sent < 4095 and counted == sent, (attempt, sent, closes[:relock + 1])
+        if relock > 0 and closes[relock - 1][4] == ERROR:
+            # h closed the crossings below the lock, so the lock closed none.
+            # h may also pass the lock's crossing before the link's next
+            # header, which then closes it late with the carried count.
+            assert (flags & RELOCK_FLAGS == RELOCK_FLAGS) == (dropped > 0), (attempt, closes[relock])
+            carried += dropped > 0
+        first_clean = (start + 1) if flags & LATE else start
+        check_complete(bench, lane, range(first_clean, start + 10))
+    assert carried > 0
     await bench.disable()
 
 
