@@ -11,6 +11,8 @@ package akt_pkg;
   localparam int OrbitW = 32;
   localparam int XingW = 32;
   localparam int XingLowW = 16;
+  // Every step of the header extension is below 2^XingStepW crossings
+  localparam int XingStepW = BcidW + 1;
   localparam int BankCells = 2048;
   localparam int CellW = 11;
   localparam int ListCountW = 12;

@@ -48,33 +48,70 @@ module akt_close_horizon
     margin_floor <= now - xing_t'(late_margin);
   end
 
-  // Lane standing
+  // An unlocked lane, or every lane while not counting, stands at the floor
   logic counting;
-  xing_t [NUM_LINKS-1:0] standing;
 
   assign counting = run && loaded;
 
-  always_comb begin
-    for (int lane = 0; lane < NUM_LINKS; lane++) begin
-      standing[lane] = counting && lane_locked[lane] ? lane_xing[lane] : margin_floor;
-    end
-  end
+  // First stage: the earliest of each group of four lanes. Every pair of
+  // lane crossings, and each lane with the floor, is compared straight from
+  // the registers, and the standings only pick the winner. A tree of
+  // minimums would put two 32-bit compares and the lock bits in series.
+  localparam int Candidates = GroupSize + 1;
+  localparam int Floor = GroupSize;
 
-  // First stage: pairs, then groups of four lanes
-  xing_t [NUM_LINKS/2-1:0] pair_min;
   xing_t [NumGroups-1:0] group_min;
   xing_t floor_first;
 
-  always_comb begin
-    for (int pair = 0; pair < NUM_LINKS / 2; pair++) begin
-      pair_min[pair] = earliest(standing[2*pair], standing[2*pair+1]);
+  for (genvar group = 0; group < NumGroups; group++) begin : g_group
+    xing_t [Candidates-1:0] value;
+    logic [Candidates-1:0] present;
+    logic [Candidates-1:0][Candidates-1:0] ahead;
+    logic [Candidates-1:0] wins;
+    xing_t earliest_value;
+
+    for (genvar member = 0; member < GroupSize; member++) begin : g_member
+      assign value[member]   = lane_xing[GroupSize*group+member];
+      assign present[member] = counting && lane_locked[GroupSize*group+member];
+    end
+    assign value[Floor]   = margin_floor;
+    assign present[Floor] = !(&present[GroupSize-1:0]);
+
+    // ahead[j][i]: candidate j is strictly earlier than candidate i, for
+    // j above i. Ties go to the lower index.
+    for (genvar i = 0; i < Candidates; i++) begin : g_row
+      for (genvar j = 0; j < Candidates; j++) begin : g_column
+        if (j > i) begin : g_compare
+          assign ahead[j][i] = precedes(value[j], value[i]);
+        end else begin : g_none
+          assign ahead[j][i] = 1'b0;
+        end
+      end
+    end
+
+    always_comb begin
+      for (int i = 0; i < Candidates; i++) begin
+        wins[i] = present[i];
+        for (int j = 0; j < Candidates; j++) begin
+          if (j > i) begin
+            wins[i] = wins[i] && !(present[j] && ahead[j][i]);
+          end else if (j < i) begin
+            wins[i] = wins[i] && !(present[j] && !ahead[i][j]);
+          end
+        end
+      end
+      earliest_value = '0;
+      for (int i = 0; i < Candidates; i++) begin
+        earliest_value = earliest_value | (wins[i] ? value[i] : '0);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      group_min[group] <= earliest_value;
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int group = 0; group < NumGroups; group++) begin
-      group_min[group] <= earliest(pair_min[2*group], pair_min[2*group+1]);
-    end
     floor_first <= latest(enable_xing, margin_floor);
   end
 

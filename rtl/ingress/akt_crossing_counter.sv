@@ -16,12 +16,13 @@ module akt_crossing_counter
     input bcid_t orbit_last,
     input logic  orbit_len_written,
 
-    output logic   strobe,
-    output logic   loaded,
-    output bcid_t  bcid,
+    output logic strobe,
+    output logic loaded,
+    output bcid_t bcid,
     output orbit_t orbit,
-    output xing_t  now,
-    output logic   orbit_error
+    output xing_t now,
+    output logic [XingW-XingStepW-1:0] now_high_down,
+    output logic orbit_error
 );
 
   logic orbit_end;
@@ -30,14 +31,20 @@ module akt_crossing_counter
   assign orbit_end = bcid == orbit_last;
   assign reload = xing_bc0 && (!loaded || !run);
 
+  // The high bits of now less one follow now, so that the lanes can take a
+  // short step back from the low bits alone
   always_ff @(posedge clk) begin
     if (rst) begin
       strobe <= 1'b0;
       now <= '0;
+      now_high_down <= '1;
     end else begin
       strobe <= xing_strobe;
       if (xing_strobe) begin
         now <= now + 1'b1;
+        if (&now[XingStepW-1:0]) begin
+          now_high_down <= now[XingW-1:XingStepW];
+        end
       end
     end
   end

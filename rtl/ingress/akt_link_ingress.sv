@@ -39,10 +39,11 @@ module akt_link_ingress
   end
 
   // Time base
-  logic  now_step;
-  logic  loaded;
+  logic now_step;
+  logic loaded;
   bcid_t bcid;
   xing_t now;
+  logic [XingW-XingStepW-1:0] now_high_down;
 
   akt_crossing_counter u_counter (
       .clk              (clk),
@@ -57,6 +58,7 @@ module akt_link_ingress
       .bcid             (bcid),
       .orbit            (xing.orbit),
       .now              (now),
+      .now_high_down    (now_high_down),
       .orbit_error      (stat.orbit_error)
   );
 
@@ -105,6 +107,7 @@ module akt_link_ingress
         .loaded       (loaded),
         .bcid         (bcid),
         .now          (now),
+        .now_high_down(now_high_down),
         .orbit_len    (cfg.orbit_len),
         .late_margin  (cfg.late_margin),
         .orbit_last   (orbit_last),

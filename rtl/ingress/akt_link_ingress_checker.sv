@@ -18,12 +18,13 @@ module akt_link_ingress_checker
     input logic  orbit_len_written,
     input xing_t enable_xing,
 
-    input logic  strobe,
-    input logic  loaded,
+    input logic strobe,
+    input logic loaded,
     input bcid_t bcid,
     input xing_t now,
+    input logic [XingW-XingStepW-1:0] now_high_down,
     input xing_t horizon,
-    input logic  orbit_error,
+    input logic orbit_error,
 
     input logic        [NUM_LINKS-1:0] lane_valid,
     input lane_entry_t [NUM_LINKS-1:0] lane_entry,
@@ -93,6 +94,9 @@ module akt_link_ingress_checker
 
   a_now_hold :
   assert property (disable iff (rst) !xing_strobe |=> now == now_last);
+
+  a_now_high_down :
+  assert property (disable iff (rst) now_high_down == now[XingW-1:XingStepW] - 1'b1);
 
   a_strobe_follows :
   assert property (disable iff (rst) xing_strobe |=> strobe);
@@ -249,6 +253,7 @@ bind akt_link_ingress akt_link_ingress_checker #(
     .loaded           (xing.loaded),
     .bcid             (xing.bcid),
     .now              (xing.now),
+    .now_high_down    (now_high_down),
     .horizon          (xing.horizon),
     .orbit_error      (stat.orbit_error),
     .lane_valid       (lanes.valid),

@@ -19,10 +19,11 @@ module akt_link_lane
     input logic      run,
 
     // Time base
-    input logic  now_step,
-    input logic  loaded,
+    input logic now_step,
+    input logic loaded,
     input bcid_t bcid,
     input xing_t now,
+    input logic [XingW-XingStepW-1:0] now_high_down,
     input bcid_t orbit_len,
     input bcid_t orbit_last,
     input xing_t horizon,
@@ -47,13 +48,14 @@ module akt_link_lane
 );
 
   localparam int PageW = BcidW - HeaderBcidW;
-  localparam int StepW = BcidW + 1;
+  localparam int StepW = XingStepW;
   localparam int LagW = 16;
   localparam int TokenFracW = 8;
   localparam int TokenW = PoliceBurstW + TokenFracW;
   localparam int PageSpan = 1 << HeaderBcidW;
 
   typedef logic [HeaderBcidW-1:0] low_t;
+  typedef logic [XingW-StepW-1:0] high_t;
   typedef logic [PageW-1:0] page_t;
   typedef logic [StepW-1:0] step_t;
   typedef logic [DropW-1:0] drop_t;
@@ -172,6 +174,24 @@ module akt_link_lane
     end
   end
 
+  // The steps back are below 2^13, so only the low bits of now are
+  // subtracted, and a borrow takes the high bits from now_high_down.
+  high_t now_high;
+  step_t [2:0] lock_distance;
+  xing_t [2:0] lock_target;
+
+  assign now_high = now[XingW-1:StepW];
+  assign lock_distance = {lock_reach, lock_beyond, lock_back};
+
+  for (genvar target = 0; target < 3; target++) begin : g_lock_target
+    logic [StepW:0] low_difference;
+
+    assign low_difference = {1'b0, now[StepW-1:0]} - {1'b0, lock_distance[target]};
+    assign lock_target[target] = {
+      low_difference[StepW] ? now_high_down : now_high, low_difference[StepW-1:0]
+    };
+  end
+
   always_ff @(posedge clk) begin
     check_header     <= sample_header;
     check_error      <= sample_error;
@@ -179,9 +199,9 @@ module akt_link_lane
     check_lock_found <= lock_found;
     check_lock_bcid  <= lock_bcid;
     check_lock_back  <= lock_back;
-    check_lock_xing  <= now - xing_t'(lock_back);
-    check_lock_last  <= now - xing_t'(lock_beyond);
-    check_lock_alias <= now - xing_t'(lock_reach);
+    check_lock_xing  <= lock_target[0];
+    check_lock_last  <= lock_target[1];
+    check_lock_alias <= lock_target[2];
     check_alias_far  <= lock_reach > step_t'(late_margin);
   end
 
@@ -255,12 +275,26 @@ module akt_link_lane
 
   assign case_step[2] = step_t'(orbit_len) - step_t'(open_bcid) + step_t'(check_low);
 
+  // Every step is below 2^13, so each sum adds it to the low bits of the
+  // open crossing alone and lets the carry choose between the high bits and
+  // their increment. A full 32-bit adder here would ripple behind the
+  // 13-bit step.
+  high_t open_high;
+  (* keep *) logic [XingW-StepW-1:0] open_high_up;
+
+  assign open_high = open_xing[XingW-1:StepW];
+  assign open_high_up = open_high + 1'b1;
+
   for (genvar index = 0; index < Cases; index++) begin : g_case
     step_t span;
+    logic [StepW:0] low_sum;
+    logic [StepW:0] low_last;
 
     assign span = case_step[index] - 1'b1;
-    assign case_xing[index] = open_xing + xing_t'(case_step[index]);
-    assign case_last[index] = open_xing + xing_t'(span);
+    assign low_sum = {1'b0, open_xing[StepW-1:0]} + {1'b0, case_step[index]};
+    assign low_last = {1'b0, open_xing[StepW-1:0]} + {1'b0, span};
+    assign case_xing[index] = {low_sum[StepW] ? open_high_up : open_high, low_sum[StepW-1:0]};
+    assign case_last[index] = {low_last[StepW] ? open_high_up : open_high, low_last[StepW-1:0]};
     assign case_in_lag[index] = LagW'(case_step[index]) <= lag;
   end
 
@@ -277,6 +311,13 @@ module akt_link_lane
     next_last  = case_last[pick];
     in_order   = next_found && case_in_lag[pick];
   end
+
+  // The crossing after the open one, for the late close
+  xing_t open_step;
+  logic [StepW:0] open_low_step;
+
+  assign open_low_step = {1'b0, open_xing[StepW-1:0]} + 1'b1;
+  assign open_step = {open_low_step[StepW] ? open_high_up : open_high, open_low_step[StepW-1:0]};
 
   // Horizon tests
   logic behind;
@@ -389,7 +430,7 @@ module akt_link_lane
         close_info.flags = flags_now;
         close_info.flags.late = 1'b1;
         close_info.dropped = list_dropped;
-        open_xing_next = open_xing + 1'b1;
+        open_xing_next = open_step;
         locked_next = 1'b0;
         late_mode_next = 1'b1;
         list_dropped_next = '0;

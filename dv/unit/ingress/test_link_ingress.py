@@ -657,9 +657,10 @@ async def test_now_wraps(dut):
     closing, with a stall and a resync across the wrap."""
     bench = new_bench(dut)
     await bench.start()
-    # Start the count near its end: the register and the model both take it
+    # Start the count near its end: the registers and the model all take it
     start = (1 << 32) - 300
     dut.dut.u_counter.now.value = start
+    dut.dut.u_counter.now_high_down.value = (start >> 13) - 1
     bench.model.counter.now = start
     await Timer(1, unit="ps")
     await bench.step()
