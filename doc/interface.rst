@@ -297,6 +297,11 @@ zero, nothing is carried and the list of L gets no flag from the lock. A
 reset, or the end of a disable's drain, clears the carried count with the
 rest of the link's state.
 
+A lock on the crossing that the link was in when it unlocked, before h has
+passed it, also closes no crossing. That list stays open, keeps the hits
+stored before the unlock and the error flag that the unlock set, and takes
+the carried count like any other list of L.
+
 The first lock after an enable follows the same rules, because every link is
 unlocked from the enable on. A link that is in the middle of a crossing at
 the enable drops the rest of that crossing's hits before its first header.
