@@ -302,20 +302,26 @@ passed it, also closes no crossing. That list stays open, keeps the hits
 stored before the unlock and the error flag that the unlock set, and takes
 the carried count like any other list of L.
 
-The first lock after an enable follows the same rules, because every link is
-unlocked from the enable on. A link that is in the middle of a crossing at
-the enable drops the rest of that crossing's hits before its first header.
-When that header locks on e (or on h), which closes nothing, the list of e
-(or of h) takes those hits as a carried count with the truncated and error
-flags, although they belong to crossings before e.
+A link carries the count only once it has closed a crossing since the
+enable, by a header, by h or by the run of a relock. Until then, a lock that
+closes no crossing clears the count, and those hits are counted in
+``UNLOCKED_DROPS`` alone. We clear them because the hits a link drops before
+its first lock after the enable belong to crossings before e, which are
+never stored. A link that is in the middle of a crossing at the enable thus
+drops the rest of that crossing's hits, locks on e with its first header and
+still gets a clean list of e. The rule also clears the count when a link
+that has locked on e unlocks and relocks on e before the list of e is
+closed. The list of e then keeps the error flag of the unlock, and its
+dropped count holds only its own drops.
 
 Every hit dropped while the link is unlocked is counted in ``UNLOCKED_DROPS``
 whether or not it is carried, and so is every refused header, which goes to
-no list. Each hit dropped while unlocked is thus in the dropped count of
-exactly one list that the link closes from the unlock on, whether or not the
-relock closes a crossing. Summed over those lists, the dropped counts equal
-the hits dropped while unlocked plus the lists' own drops, up to the
-saturation at 4095 and apart from what a reset or the end of a drain clears.
+no list. Once the link has closed a crossing since the enable, each hit
+dropped while unlocked is thus in the dropped count of exactly one list that
+the link closes from the unlock on, whether or not the relock closes a
+crossing. Summed over those lists, the dropped counts equal the hits dropped
+while unlocked plus the lists' own drops, up to the saturation at 4095 and
+apart from what a reset or the end of a drain clears.
 
 For example, with LATE_MARGIN 16, a link with little skew that takes a
 link_error word in crossing 140 and then sends two hits a crossing with no
