@@ -49,7 +49,7 @@ module akt_link_ingress_checker
     return difference[XingW-1];
   endfunction
 
-  function automatic logic [DropW-1:0] drop_add(logic [DropW-1:0] a, logic b);
+  function automatic logic [DropW-1:0] drop_add(logic [DropW-1:0] a, logic [DropW-1:0] b);
     logic [DropW:0] sum;
     sum = a + b;
     return sum[DropW] ? '1 : sum[DropW-1:0];
@@ -135,8 +135,12 @@ module akt_link_ingress_checker
     logic [3:0] events;
     xing_t open_xing;
     logic [BehindW-1:0] behind_cycles;
-    logic hit_dropped;
-    logic [DropW-1:0] outstanding;
+    logic hit_unlocked;
+    logic [DropW-1:0] police_outstanding;
+    logic [DropW-1:0] unlocked_outstanding;
+    logic closed_since_enable;
+    logic lock_clears;
+    logic [DropW-1:0] expected_dropped;
 
     assign entry_close = lane_valid[lane] && lane_entry[lane].kind == LANE_CLOSE;
     assign entry_hit = lane_valid[lane] && lane_entry[lane].kind == LANE_HIT;
@@ -156,14 +160,24 @@ module akt_link_ingress_checker
 
     // Hits dropped by the policer or while unlocked and not yet counted by a
     // close. A drop in the cycle of a close belongs to the close after it.
-    assign hit_dropped = police_drop[lane]
-        || (unlocked_drop[lane] && !header_history[WordDelay-1][lane]);
+    // A lock that closes nothing before the lane's first close clears the
+    // unlocked drops, which belong to crossings before e.
+    assign hit_unlocked = unlocked_drop[lane] && !header_history[WordDelay-1][lane];
+    assign lock_clears = locked[lane] && !locked_last[lane] && !entry_close && !closed_since_enable;
 
     always_ff @(posedge clk) begin
       if (datapath_rst) begin
-        outstanding <= '0;
+        police_outstanding   <= '0;
+        unlocked_outstanding <= '0;
+        closed_since_enable  <= 1'b0;
       end else begin
-        outstanding <= drop_add(entry_close ? '0 : outstanding, hit_dropped);
+        police_outstanding <= drop_add(
+            entry_close ? '0 : police_outstanding, DropW'(police_drop[lane])
+        );
+        unlocked_outstanding <= drop_add(
+            entry_close || lock_clears ? '0 : unlocked_outstanding, DropW'(hit_unlocked)
+        );
+        closed_since_enable <= closed_since_enable || entry_close;
       end
     end
 
@@ -186,9 +200,11 @@ module akt_link_ingress_checker
     assert property (disable iff (datapath_rst)
         entry_close && entry_info.run_flagged |-> entry_info.flags.error);
 
-    // Every dropped hit is counted by exactly one close, the next one
+    // Every dropped hit is counted by the next close, unless a lock cleared it
+    assign expected_dropped = drop_add(police_outstanding, unlocked_outstanding);
+
     a_close_takes_drops :
-    assert property (disable iff (datapath_rst) entry_close |-> entry_info.dropped == outstanding);
+    assert property (disable iff (datapath_rst) entry_close |-> entry_info.dropped == expected_dropped);
 
     // Hits belong to the open crossing and were not late when decided
     a_hit_open :
@@ -229,6 +245,9 @@ module akt_link_ingress_checker
     c_carried_drops :
     cover property (entry_close && !entry_info.run_flagged && !entry_info.flags.late
         && entry_info.flags.error && entry_info.dropped != '0);
+
+    c_lock_clears_drops :
+    cover property (lock_clears && unlocked_outstanding != '0);
 
     c_police_truncated :
     cover property (entry_close && !entry_info.run_flagged && entry_info.flags.truncated);

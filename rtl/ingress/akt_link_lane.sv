@@ -216,6 +216,7 @@ module akt_link_lane
   list_flags_t list_flags;
   logic truncated;
   drop_t unlocked_dropped;
+  logic closed_since_enable;
   logic [TokenW-1:0] tokens;
 
   logic locked_next;
@@ -468,9 +469,11 @@ module akt_link_lane
         list_dropped_next = '0;
         list_flags_next = '0;
         truncated_next = 1'b0;
-      end else if (unlocked_dropped != '0) begin
+      end else if (unlocked_dropped != '0 && closed_since_enable) begin
         // A lock on h closes nothing, so the list of L takes the drops.
         // Its own hits are still stored, so truncated_next stays as it is.
+        // Before the lane's first close the drops belong to crossings
+        // before e, and the lock clears them.
         list_dropped_next = run_dropped;
         list_flags_next.error = 1'b1;
         list_flags_next.truncated = 1'b1;
@@ -518,6 +521,7 @@ module akt_link_lane
       list_flags <= '0;
       truncated <= 1'b0;
       unlocked_dropped <= '0;
+      closed_since_enable <= 1'b0;
       tokens <= token_cap[TokenW-1:0];
     end else begin
       locked <= locked_next;
@@ -529,6 +533,7 @@ module akt_link_lane
       list_flags <= list_flags_next;
       truncated <= truncated_next;
       unlocked_dropped <= unlocked_dropped_next;
+      closed_since_enable <= closed_since_enable || close_valid;
       tokens <= tokens_next;
     end
   end

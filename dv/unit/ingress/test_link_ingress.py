@@ -7,7 +7,7 @@ import cocotb
 from cocotb.triggers import Timer
 
 from ingress_bench import Bench
-from ingress_model import ERROR, LATE, TRUNCATED
+from ingress_model import ERROR, LATE, TRUNCATED, precedes
 
 RELOCK_FLAGS = ERROR | TRUNCATED
 
@@ -135,9 +135,9 @@ def hits_before_header(bench, lane, first_cycle, xing):
 
 @cocotb.test()
 async def test_lock_at_enable_with_skew(dut):
-    """Links skewed by up to 8 crossings all lock at the enable crossing. The
-    lock closes nothing, so the list of e carries the hits a link sent after
-    the enable and before its header of e, and every later list is clean."""
+    """Links skewed by up to 8 crossings all lock at the enable crossing. A
+    link drops the hits it sends after the enable and before its header of
+    e, which belong to crossings before e, so its first list is still clean."""
     bench = new_bench(dut)
     await bench.start()
     bench.add_machine()
@@ -154,17 +154,15 @@ async def test_lock_at_enable_with_skew(dut):
     end = bench.model.counter.now - 9
     await drain_all(bench, end)
     await bench.disable()
-    carried = 0
+    dropped = 0
     for lane in range(bench.num_links):
-        first = bench.closes(lane)[0]
-        assert first[1] == enable_xing, first
+        assert bench.closes(lane)[0][1] == enable_xing, bench.closes(lane)[0]
         sent = hits_before_header(bench, lane, first_cycle, enable_xing)
-        want = (sent, RELOCK_FLAGS, 0) if sent else (0, 0, 0)
-        assert first[3:] == want, (lane, first, sent)
-        carried += sent
-        check_clean_closes(bench, lane, enable_xing + 1, end)
+        assert bench.event_counts["unlocked_drop"][lane] >= sent, lane
+        dropped += sent
+        check_clean_closes(bench, lane, enable_xing, end)
         check_complete(bench, lane, range(enable_xing, end))
-    assert carried > 0
+    assert dropped > 0
     assert sum(map(sum, bench.event_counts.values())) > 0
 
 
@@ -511,6 +509,73 @@ async def test_relock_on_horizon_carries_drops(dut):
         first_clean = (start + 1) if flags & LATE else start
         check_complete(bench, lane, range(first_clean, start + 10))
     assert carried > 0
+    await bench.disable()
+
+
+async def relock_in_open_crossing(bench, lane, first):
+    """Resync the lane once it has locked on the link's first header of a
+    crossing from `first` on, let the link drop some of that crossing's
+    hits, then send that crossing's header again, which relocks the lane on
+    its open crossing. Returns the crossing and the hits dropped."""
+    link = bench.links[lane]
+    state = bench.model.lanes[lane]
+    while not (link.queue and link.queue[0][0] == "header" and not precedes(link.queue[0][2], first)):
+        await bench.step()
+    xing = link.queue[0][2]
+    while link.queue and link.queue[0][0] == "header":
+        await bench.step()
+    # Hold the hits back until the lane has locked and the resync has acted
+    link.paused = 1000
+    for _ in range(20):
+        await bench.step()
+    assert state.locked and state.open == xing, (state.locked, state.open, xing)
+    resync_cycle = bench.cycle
+    bench.resync(lane)
+    while state.locked:
+        await bench.step()
+    link.paused = 0
+    dropped = 0
+    while dropped < 3 and link.queue and link.queue[0][0] == "hit":
+        await bench.step()
+        dropped = sum(1 for cycle, record, _ in bench.word_log[lane]
+                      if cycle >= resync_cycle and record and record[0] == "hit")
+    closes = len(bench.closes(lane))
+    link.inject("bad_header", bench.history[xing] & 0xFF)
+    while not state.locked:
+        await bench.step()
+    assert state.open == xing and len(bench.closes(lane)) == closes, (state.open, xing)
+    assert dropped > 0
+    return xing, dropped
+
+
+@cocotb.test()
+async def test_carry_needs_a_close_since_enable(dut):
+    """A lane locks on e, is resynced before its first close and relocks on
+    e, which h has not passed. The hits dropped in between are counted in
+    UNLOCKED_DROPS only, and the list of e closes with the error flag alone.
+    The same relock on a later crossing, once the lane has closed crossings,
+    carries the drops into that crossing's list with the truncated and error
+    flags."""
+    bench = new_bench(dut)
+    await bench.start()
+    bench.add_machine()
+    bench.add_links(delays=[1] * bench.num_links, hits=6.0)
+    await load_counter(bench)
+    await bench.enable()
+    enable_xing = bench.inp.enable_xing
+    lane = 2
+    drops_before = bench.event_counts["unlocked_drop"][lane]
+    xing, dropped = await relock_in_open_crossing(bench, lane, enable_xing)
+    assert xing == enable_xing and bench.model.horizon.horizon == enable_xing
+    await drain(bench, lane, xing + 1)
+    assert bench.closes(lane)[0][1:] == (xing, xing, 0, ERROR, 0), bench.closes(lane)[0]
+    assert bench.event_counts["unlocked_drop"][lane] - drops_before >= dropped
+
+    await bench.run_crossings(30)
+    xing, dropped = await relock_in_open_crossing(bench, lane, bench.model.counter.now)
+    await drain(bench, lane, xing + 1)
+    close = close_at(bench, lane, xing)
+    assert close[1:] == (xing, xing, dropped, RELOCK_FLAGS, 0), (close, dropped)
     await bench.disable()
 
 
