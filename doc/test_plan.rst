@@ -185,13 +185,15 @@ Features
      - Relock close. The run below the locking crossing closes with error and
        truncated, and the first list carries the dropped count. A lock that
        closes no crossing carries the count to the list of the locking
-       crossing
+       crossing, unless the link has closed nothing since the enable
      - ``test_relock_after_link_error_carries_dropped_count`` (top);
-       ``test_link_error_relock``, ``test_relock_on_horizon_carries_drops``
-       (ingress unit)
+       ``test_link_error_relock``, ``test_relock_on_horizon_carries_drops``,
+       ``test_carry_needs_a_close_since_enable``,
+       ``test_lock_at_enable_with_skew`` (ingress unit)
      - ``akt_link_ingress_checker.c_relock_run``,
        ``akt_link_ingress_checker.c_run_dropped``,
-       ``akt_link_ingress_checker.c_carried_drops``
+       ``akt_link_ingress_checker.c_carried_drops``,
+       ``akt_link_ingress_checker.c_lock_clears_drops``
    * - F17
      - Policer, a token bucket per link, with drops counted in POLICE_DROPS
      - ``test_policer_drops_counted_and_flagged`` (top);
