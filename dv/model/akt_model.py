@@ -80,7 +80,7 @@ class HitList:
 
     __slots__ = ("link", "xing", "sent", "stored", "stored_cycles", "min_stored", "max_stored", "hits_exact",
                  "dropped", "dropped_exact", "dropped_alt", "flags", "flags_opt", "closed", "maybe_truncating",
-                 "drop_reasons", "cut", "quota_drops", "share", "note")
+                 "drop_reasons", "cut", "quota_drops", "share", "carried", "note")
 
     def __init__(self, link, xing):
         self.link = link
@@ -102,6 +102,7 @@ class HitList:
         self.cut = None
         self.quota_drops = 0
         self.share = None
+        self.carried = []
         self.note = ""
 
     @property
@@ -129,9 +130,13 @@ class HitList:
 
     def dropped_options(self):
         base = sorted(self.dropped_alt) if self.dropped_alt else [self.dropped]
-        if self.share is None:
+        shares = ([self.share] if self.share is not None else []) + self.carried
+        if not shares:
             return base
-        return sorted({min(FIELD_MAX, value + more) for value in base for more in self.share.options()})
+        totals = set(base)
+        for share in shares:
+            totals = {value + more for value in totals for more in share.options()}
+        return sorted({min(FIELD_MAX, value) for value in totals})
 
 
 class DropLog:
@@ -190,6 +195,8 @@ class Lane:
         self.open_unlocked = None
         self.drop_log = DropLog()
         self.last_close = NO_CLOSE
+        self.carry = []
+        self.carry_unsure = False
         self.resync_until = -1
         self.diverged_from = None
         self.last_block_cycle = None
@@ -627,6 +634,7 @@ class Model:
             late_list = lane.lists[lane.cur]
             late_list.flags |= LATE
             late_list.closed = True
+            self.take_carry(lane, late_list)
             if lane.last_hit_cycle >= cycle - 1:
                 late_list.uncertain_hits("hit with the late strobe")
                 late_list.min_stored = max(0, len(late_list.stored) - 1)
@@ -650,9 +658,33 @@ class Model:
             hit_list.flags |= ERROR
             hit_list.closed = True
             hit_list.share = DropShare(lane.drop_log, lane.last_close, close)
+            self.take_carry(lane, hit_list)
             lane.last_close = close
             lane.h_closed[xing] = cycle
             lane.closed_upto += 1
+
+    def take_carry(self, lane, hit_list):
+        """Give the count carried from a relock that closed no crossing to the link's next close."""
+        if not lane.carry:
+            return
+        hit_list.carried += lane.carry
+        options = set([0])
+        for share in lane.carry:
+            options = {value + more for value in options for more in share.options()}
+        if lane.carry_unsure:
+            # the relock may have closed a crossing h had only just passed, and then nothing is carried
+            hit_list.flags_opt |= (ERROR | TRUNCATED) & ~hit_list.flags
+            hit_list.dropped_exact = False
+            hit_list.annotate("carried count of a relock near h")
+        elif min(options) > 0:
+            hit_list.flags |= ERROR | TRUNCATED
+            hit_list.flags_opt &= ~(ERROR | TRUNCATED)
+        elif max(options) > 0:
+            # a carried count of zero sets no flag
+            hit_list.flags_opt |= (ERROR | TRUNCATED) & ~hit_list.flags
+            hit_list.annotate("carried count may be zero")
+        lane.carry = []
+        lane.carry_unsure = False
 
     # Lanes
     def diverge(self, lane, note):
@@ -884,6 +916,7 @@ class Model:
                 return
             closing = lane.lists[lane.cur]
             closing.closed = True
+            self.take_carry(lane, closing)
             lane.prev_list = closing
             for xing in range(lane.cur + 1, target):
                 lane.get_list(xing).closed = True
@@ -966,7 +999,13 @@ class Model:
             else:
                 hit_list.dropped_exact = hit_list.hits_exact and not recent
             hit_list.closed = True
+            if first:
+                self.take_carry(lane, hit_list)
             first = False
+        if target == lane.closed_upto:
+            # a relock that closes no crossing carries the drops since the last close to the link's next close
+            lane.carry.append(DropShare(lane.drop_log, lane.last_close, (cycle, cycle)))
+            lane.carry_unsure = lane.carry_unsure or bool(recent)
         if lane.open_unlocked is not None and lane.open_unlocked.xing == target:
             # the specification gives no flags for a relock on the open crossing
             reopened = lane.open_unlocked

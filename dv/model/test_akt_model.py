@@ -308,6 +308,71 @@ def test_window_over_closes_is_exact_where_each_close_is_not():
     assert sorted({split_link_word(word)["dropped"] for word in expectation.words}) == [16]
 
 
+def relock_near_h_record(past_h, relock_xing=20, disable_cycle=None, second_error=False):
+    """The unlock of unlocked_link_record with hits up to crossing relock_xing, then in that crossing a relock header
+    past_h crossings above h (NOW - 4) at cycle s + 15, two hits of its crossing and a header at s + 18 that moves the
+    link on to relock_xing. second_error puts a link_error word between the two hits instead."""
+    record = unlocked_link_record(relock_xing, relock=False, disable_cycle=disable_cycle)
+    start = 20 * relock_xing - 15
+    target = relock_xing - 4 + past_h
+    record.words += [(start + 15, 0, 1, 0, target - 1), (start + 16, 0, 0, 0, hit_word(0, target, 0)),
+                     (start + 17, 0, 0, 1, 0) if second_error else (start + 17, 0, 0, 0, hit_word(0, target, 1))]
+    if disable_cycle is None and not second_error:
+        record.words.append((start + 18, 0, 1, 0, relock_xing - 1))
+        for xing in range(relock_xing + 1, relock_xing + 6):
+            record.words.append((20 * xing - 15 + 12, 0, 1, 0, xing - 1))
+    record.words.sort()
+    return record
+
+
+def test_relock_on_h_carries_the_drops_to_its_own_close():
+    """A relock on crossing 16, which is h, closes no crossing: the two hits dropped since the close of 15 go to the
+    close of 16 by the next header, with error and truncated, and 16 keeps its own two hits."""
+    model = Model(num_links=4)
+    expect = model.run(relock_near_h_record(0))
+    lists = model.lanes[0].lists
+    assert expect.link_counters[0]["UNLOCKED_DROPS"].lo == 20
+    assert [lists[xing].dropped_options() for xing in range(10, 20)] == [[8], [2], [2], [2], [2], [2], [2], [0],
+                                                                         [0], [0]]
+    assert [lists[xing].flags for xing in range(10, 20)] == [ERROR] * 6 + [ERROR | TRUNCATED, 0, 0, 0]
+    assert lists[16].stored == [hit_word(0, 16, 0), hit_word(0, 16, 1)]
+    assert all(lists[xing].exact and lists[xing].closed for xing in range(10, 20))
+    # the counts from the unlock on add up to the hits dropped while unlocked
+    assert sum(lists[xing].dropped_options()[0] for xing in range(10, 20)) == 20
+
+
+def test_relock_one_past_h_closes_h_with_the_drops():
+    """A relock on crossing 17, one past h, closes 16 under the rule of a relock run, and 17 carries nothing."""
+    model = Model(num_links=4)
+    model.run(relock_near_h_record(1))
+    lists = model.lanes[0].lists
+    assert [lists[xing].dropped_options() for xing in (15, 16, 17)] == [[2], [2], [0]]
+    assert [lists[xing].flags for xing in (15, 16, 17)] == [ERROR, ERROR | TRUNCATED, 0]
+    assert lists[17].stored == [hit_word(0, 17, 0), hit_word(0, 17, 1)]
+
+
+def test_carried_count_goes_to_the_first_close_after_a_new_unlock():
+    """A link_error word right after the relock on h: crossing 16 stays open and h closes it with the carried two
+    hits and nothing since, keeping its stored hit."""
+    model = Model(num_links=4)
+    model.run(relock_near_h_record(0, second_error=True))
+    lists = model.lanes[0].lists
+    assert lists[16].closed and lists[16].flags == ERROR | TRUNCATED
+    assert lists[16].dropped_options() == [2]
+    assert lists[16].stored == [hit_word(0, 16, 0)]
+    assert lists[17].dropped_options() == [0] and lists[17].flags == ERROR
+
+
+def test_carried_count_goes_to_a_close_of_the_drain():
+    """A disable that takes effect before h reaches crossing 16 again: the drain closes 16 with the carried count."""
+    model = Model(num_links=4)
+    model.run(relock_near_h_record(0, disable_cycle=401))
+    lists = model.lanes[0].lists
+    assert lists[16].closed and lists[16].flags == ERROR | TRUNCATED
+    assert lists[16].dropped_options() == [2]
+    assert lists[16].stored == [hit_word(0, 16, 0), hit_word(0, 16, 1)]
+
+
 def test_command_in_cycle_b_is_an_error():
     model = Model(num_links=4)
     record = small_record([(20, ADDR["CTRL"], 1, 0xF, 23)], [])
