@@ -4,9 +4,9 @@ import cocotb
 
 from akt_check import beats_to_words, split_fragment
 from akt_env import OKAY, PHYS, SPY, STATUS_LOADED, TopEnv
-from akt_regs import ADDR, link_counter_addr, split_link_word
+from akt_regs import ADDR, ERROR, TRUNCATED, link_counter_addr, split_link_word
 from akt_scenario import Scenario
-from akt_top_tests import configured, seed_of
+from akt_top_tests import configured, knob, latency_for, seed_of
 from akt_traffic import hit_word
 
 
@@ -358,4 +358,140 @@ async def test_unlocked_hits_with_crossings_closed_by_h(dut):
     elif sum(dropped.values()) != unlocked:
         env.problems.append(f"link {link} lists of crossings {xing} to {xing + 19} carry {sum(dropped.values())} "
                             f"dropped hits ({dropped}), UNLOCKED_DROPS rose by {unlocked}")
+    env.raise_problems()
+
+
+def unlock_and_relock(scenario, link, first_xing, kind, past_h):
+    """Link unlocks in first_xing by a link_error word or an order error, sends three hits a crossing with no header,
+    and nineteen crossings later relocks past_h crossings above h (NOW - LATE_MARGIN). The relock crossing gets two
+    hits, and a header two cycles later moves the link on to NOW. Returns the relock crossing and NOW at the relock.
+    Strobes are 20 cycles apart and every word the link drops while unlocked comes 10 or more cycles after a strobe,
+    away from the closes by h, so that the model gives each list's dropped count exactly."""
+    plan = scenario.plans[link]
+    plan.delay = 0
+    for xing in range(first_xing - 2, first_xing):
+        plan.hit_counts[xing] = 2
+    relock_now = first_xing + scenario.late_margin + 3
+    relock_xing = relock_now - scenario.late_margin + past_h
+    plan.silence(first_xing + 1, relock_now)
+    if kind == "error":
+        plan.hit_counts[first_xing] = 5
+        plan.errors[first_xing] = [3]
+    else:
+        plan.hit_counts[first_xing] = 2
+        # a header for a crossing after NOW
+        strobe = scenario.cycle_of(first_xing + 1)
+        plan.extra.append((strobe + 2, 1, 0, scenario.bcid(first_xing + 6) & 0xFF))
+    for xing in range(first_xing + 1, relock_now + 1):
+        strobe = scenario.cycle_of(xing)
+        for index, phase in enumerate((10, 12, 14) if xing < relock_now else (10, 12)):
+            plan.extra.append((strobe + phase, 0, 0, hit_word(link, xing, 20 + index)))
+    strobe = scenario.cycle_of(relock_now)
+    plan.extra.append((strobe + 14, 1, 0, scenario.bcid(relock_xing) & 0xFF))
+    plan.extra.append((strobe + 15, 0, 0, hit_word(link, relock_xing, 0)))
+    plan.extra.append((strobe + 16, 0, 0, hit_word(link, relock_xing, 1)))
+    plan.extra.append((strobe + 18, 1, 0, scenario.bcid(relock_now) & 0xFF))
+    return relock_xing, relock_now
+
+
+async def read_drop_counters(env, links):
+    names = ("UNLOCKED_DROPS", "QUOTA_DROPS", "POLICE_DROPS", "OVERFLOW_DROPS", "LATE_HITS")
+    return {link: {name: await env.read(link_counter_addr(link, name)) for name in names} for link in links}
+
+
+@cocotb.test()
+async def test_relock_on_h_carries_unlocked_drops(dut):
+    """Four links unlock, by a link_error word or an order error, and relock once h has passed every crossing below
+    their next header: two on h itself, so that the relock closes no crossing and the next close of the relock
+    crossing takes the hits dropped since the last close by h, and two on h + 1, whose relock closes crossing h.
+    Accepts whose windows tile the period read every list once, and per link the dropped counts of the fragments, less
+    the stored counts that the fragment format moves into them, add up to the rise of the drop counters."""
+    links = len(dut.link_valid)
+    ring_depth = knob("AKT_RING_DEPTH", 512)
+    window = 4
+    scenario = Scenario(links, 3800, seed_of(29), orbit_len=300, latency=latency_for(ring_depth, window=window),
+                        window=window, offset=1, period=20)
+    enable_cycle = scenario.bc0_cycle + 20
+    first = scenario.xing_at(scenario.trigger_start(enable_cycle)) + 8
+    episodes = []
+    for index, (kind, past_h) in enumerate((("error", 0), ("order", 0), ("error", 1), ("order", 1))):
+        link = (1 + index * links // 4) % links
+        relock_xing, relock_now = unlock_and_relock(scenario, link, first + index, kind, past_h)
+        episodes.append((link, first + index, kind, past_h, relock_xing, relock_now))
+    last = max(episode[5] for episode in episodes) + 4
+
+    # windows that tile the crossings from first - 4 to last, one accept each
+    tiles = {}
+    for start in range(first - 4, last + 1, window):
+        t = start + scenario.offset
+        tiles[scenario.next_id] = start
+        scenario.accept(scenario.cycle_of(t + scenario.latency) + 3, t, PHYS if len(tiles) % 2 else SPY)
+    scenario.poisson(scenario.trigger_start(enable_cycle), scenario.cycle_of(first) - 200, mean_spacing=300)
+    scenario.poisson(scenario.cycle_of(last + scenario.latency + 8), 3200, mean_spacing=300)
+    scenario.backpressure(ready_probability=0.9)
+    scenario.build(hits_until_cycle=3300)
+    env = await configured(dut, "relock_on_h_carries_unlocked_drops", scenario, enable_cycle)
+    watched = [episode[0] for episode in episodes]
+
+    await env.wait_until_cycle(scenario.cycle_of(first - 6))
+    before = await read_drop_counters(env, watched)
+    if env.cycle >= scenario.cycle_of(first):
+        env.problems.append(f"the counter reads before the unlocks ran to cycle {env.cycle}")
+    await env.wait_until_cycle(scenario.cycle_of(last + 2))
+    after = await read_drop_counters(env, watched)
+    await env.finish(expect_lossless=[other for other in range(links) if other not in watched], final=False)
+
+    # the tile fragments, by trigger id
+    expect = env.last_expect
+    parts = {}
+    for cls in (PHYS, SPY):
+        for (beats, _), fragment in zip(env.epoch.frames[cls], expect.fragments[cls]):
+            trigger = fragment.trigger
+            if trigger.trigger_id not in tiles:
+                continue
+            header, link_parts, _ = split_fragment(beats_to_words(beats)[0], links)
+            if header is None or header["expired"] or not link_parts:
+                env.problems.append(f"the tile fragment of {trigger.describe()} carries no data")
+                continue
+            parts[trigger.trigger_id] = (trigger, link_parts)
+    if len(parts) != len(tiles):
+        env.problems.append(f"{len(parts)} tile fragments with data, {len(tiles)} accepts were sent")
+
+    for link, unlock_xing, kind, past_h, relock_xing, relock_now in episodes:
+        listed = 0
+        carried = None
+        for trigger, link_parts in parts.values():
+            fields = split_link_word(link_parts[link][0])
+            lists = [trigger.lanes[link].lists.get(xing) for xing in range(trigger.first, trigger.last + 1)]
+            if any(hit_list is None or not hit_list.exact for hit_list in lists):
+                env.problems.append(f"link {link}: the model is not certain of the lists of {trigger.describe()}")
+                continue
+            # a link's part ends after its first flagged list, and the stored counts of later lists go to dropped
+            flagged = next((index for index, hit_list in enumerate(lists) if hit_list.flags), len(lists))
+            moved = sum(len(hit_list.stored) for hit_list in lists[flagged + 1:])
+            listed += fields["dropped"] - moved
+            if trigger.first <= relock_xing <= trigger.last:
+                carried = lists[relock_xing - trigger.first]
+        rise = {name: after[link][name] - before[link][name] for name in after[link]}
+        dropped = sum(value for name, value in rise.items() if name != "LATE_HITS")
+        env.log.info("link %d (%s, relock on h + %d at crossing %d): lists carry %d dropped hits, counters rose by %s",
+                     link, kind, past_h, relock_xing, listed, rise)
+        if rise["LATE_HITS"]:
+            env.problems.append(f"link {link}: {rise['LATE_HITS']} late hits, the test sends none")
+        if rise["UNLOCKED_DROPS"] < 20:
+            env.problems.append(f"link {link}: UNLOCKED_DROPS rose by only {rise['UNLOCKED_DROPS']}")
+        if listed != dropped:
+            env.problems.append(f"link {link} ({kind}, relock on h + {past_h}): the lists of crossings {first - 4} "
+                                f"to {last} carry {listed} dropped hits, the drop counters rose by {dropped} {rise}")
+        # the model must give the relock crossing on h the carried count, and nothing on h + 1
+        if carried is None:
+            env.problems.append(f"link {link}: no tile covers the relock crossing {relock_xing}")
+        elif past_h == 0 and (carried.flags != ERROR | TRUNCATED or carried.dropped_options()[0] < 2
+                              or len(carried.stored) != 2):
+            env.problems.append(f"link {link}: the model gives the relock crossing {relock_xing} flags "
+                                f"{carried.flags}, dropped {carried.dropped_options()} and "
+                                f"{len(carried.stored)} stored hits")
+        elif past_h == 1 and (carried.flags or carried.dropped_options() != [0]):
+            env.problems.append(f"link {link}: the model gives the relock crossing {relock_xing} one past h flags "
+                                f"{carried.flags} and dropped {carried.dropped_options()}")
     env.raise_problems()
