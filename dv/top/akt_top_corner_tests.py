@@ -2,6 +2,7 @@
 
 import cocotb
 
+from akt_check import beats_to_words, split_fragment
 from akt_env import OKAY, PHYS, SPY, STATUS_IDLE
 from akt_regs import ADDR, STATUS_BUSY, link_counter_addr
 from akt_scenario import Scenario
@@ -230,3 +231,137 @@ async def test_stalled_trigger_keeps_its_crossings(dut):
         env.problems.append(f"STATUS.BUSY clear in cycle {cycle} with COLLECT {collect}, NOW {now} and retention "
                             f"{retention}")
     await env.finish()
+
+
+async def overflow_total(env, links):
+    return sum([await env.read(link_counter_addr(link, "OVERFLOW_DROPS")) for link in range(links)])
+
+
+async def watch_stalled_window(env, scenario, label, first, stall_start, stall_end):
+    """Poll COLLECT, NOW and the overflow drops through one port stall, then after it; return what went wrong."""
+    links = env.num_links
+    retention = scenario.retention
+    problems = []
+    base = await overflow_total(env, links)
+    env.watch_busy = True
+    busy_from = len(env.epoch.busy_cycles)
+    await env.wait_until_cycle(stall_start + 20)
+    polls = []
+    while env.cycle < stall_end - 40:
+        start = env.cycle
+        collect = await env.read("COLLECT")
+        now = await env.read("NOW")
+        drops = await overflow_total(env, links) - base if len(polls) % 3 == 2 else None
+        polls.append((start, collect, now, drops))
+        await env.wait_cycles(30)
+    env.watch_busy = False
+    samples = env.epoch.busy_cycles[busy_from:]
+    first_busy = next((cycle for cycle, value in samples if value), None)
+    first_drop = next((start for start, _, _, drops in polls if drops), None)
+    env.log.info("%s stall: window from crossing %d, retention %d, busy from cycle %s, first poll with overflow "
+                 "drops at %s; polls (cycle, COLLECT, NOW, drops): %s ... %s", label, first, retention, first_busy,
+                 first_drop, polls[:3], polls[-3:])
+
+    # g stops at the window's first crossing and stays there while the port is stalled
+    past = [(start, collect, now) for start, collect, now, _ in polls if collect > first]
+    if past:
+        problems.append(f"{label} stall: COLLECT {past[0][1]} passed the stalled trigger's first crossing {first} in "
+                        f"cycle {past[0][0]} (NOW {past[0][2]})")
+    held_polls = [(start, collect, now) for start, collect, now, _ in polls if now > first + retention + 4]
+    short = [poll for poll in held_polls if poll[1] < first]
+    if not held_polls:
+        problems.append(f"{label} stall: NOW never passed the retention of crossing {first}")
+    elif short:
+        problems.append(f"{label} stall: COLLECT {short[0][1]} in cycle {short[0][0]}, below the stalled window's "
+                        f"first crossing {first} with NOW {short[0][2]}")
+
+    # busy first, then storage stops and the queues overflow
+    if first_busy is None:
+        problems.append(f"{label} stall: busy never rose")
+    if first_drop is None:
+        problems.append(f"{label} stall: no overflow drop, so storage never stopped")
+    elif first_busy is not None and first_busy > first_drop:
+        problems.append(f"{label} stall: busy rose in cycle {first_busy}, after the poll of cycle {first_drop} had "
+                        f"seen overflow drops")
+
+    # once the port moves, collection passes the window and storage resumes
+    await env.wait_until_cycle(stall_end + 300)
+    collect = await env.read("COLLECT")
+    if collect <= first:
+        problems.append(f"{label} stall: COLLECT {collect} still at the window 300 cycles after the port moved")
+    previous = [collect for _, collect, _, _ in polls]
+    if any(later < earlier for earlier, later in zip(previous, previous[1:] + [collect])):
+        problems.append(f"{label} stall: COLLECT moved back: {previous + [collect]}")
+    await env.wait_until_cycle(stall_end + 1000)
+    settled = await overflow_total(env, links)
+    await env.wait_cycles(300)
+    if await overflow_total(env, links) != settled:
+        problems.append(f"{label} stall: overflow drops still rising 1000 cycles after the port moved")
+    return problems
+
+
+@cocotb.test()
+async def test_stalled_port_narrow_trigger_keeps_its_window(dut):
+    """A trigger whose window has hits on links 0 and 1 only, so that its lists come first and its fragment is short,
+    is held by a stall of its port (physics, then spy) for RING_DEPTH + 60 crossings: busy rises, storage stops,
+    COLLECT stays at the window's first crossing until the last beat leaves, and then collection and storage
+    resume."""
+    links = len(dut.link_valid)
+    ring_depth = knob("AKT_RING_DEPTH", 512)
+    latency = 10
+    stall_cycles = 10 * (ring_depth + 60)
+    stalls = {PHYS: 1400}
+    stalls[SPY] = stalls[PHYS] + stall_cycles + 1700
+    cycles = stalls[SPY] + stall_cycles + 2200
+    scenario = Scenario(links, cycles, seed_of(45), orbit_len=4000, latency=latency)
+    enable_cycle = scenario.bc0_cycle + 20
+    narrow_links = [0, 1]
+    held = {}
+    for cls in (PHYS, SPY):
+        start = stalls[cls]
+        t = scenario.xing_at(start + 10) - latency
+        first = t - scenario.offset
+        for plan in scenario.plans:
+            for xing in range(first, first + scenario.window):
+                plan.hit_counts[xing] = 2 + xing % 2 if plan.link in narrow_links else 0
+        held[cls] = (first, scenario.next_id)
+        scenario.accept(start + 10, t, cls)
+        # the other port runs on, and neither has an older fragment waiting
+        other = 1.0 if cls == PHYS else 0.0
+        scenario.poisson(start + 40, start + stall_cycles + 600, mean_spacing=150, spy_fraction=other)
+    scenario.poisson(scenario.trigger_start(enable_cycle), stalls[PHYS] - 300, mean_spacing=300)
+    scenario.poisson(stalls[PHYS] + stall_cycles + 800, stalls[SPY] - 300, mean_spacing=300)
+    scenario.poisson(stalls[SPY] + stall_cycles + 800, cycles - 1000, mean_spacing=300)
+    scenario.backpressure(ready_probability=0.9,
+                          phys_stalls=[(stalls[PHYS], stalls[PHYS] + stall_cycles)],
+                          spy_stalls=[(stalls[SPY], stalls[SPY] + stall_cycles)])
+    scenario.build(hits_until_cycle=cycles - 800)
+    env = await configured(dut, "stalled_port_narrow_trigger_keeps_its_window", scenario, enable_cycle)
+
+    for cls, label in ((PHYS, "physics"), (SPY, "spy")):
+        first, _ = held[cls]
+        env.problems += await watch_stalled_window(env, scenario, label, first, stalls[cls],
+                                                   stalls[cls] + stall_cycles)
+    await env.finish(final=False)
+
+    # the held fragments carry their hits, and leave after the stall
+    for cls, label in ((PHYS, "physics"), (SPY, "spy")):
+        first, trigger_id = held[cls]
+        index, fragment = next(((index, fragment) for index, fragment in enumerate(env.last_expect.fragments[cls])
+                                if fragment.trigger.trigger_id == trigger_id), (None, None))
+        if fragment is None or index >= len(env.epoch.frames[cls]):
+            env.problems.append(f"no {label} fragment for the held trigger")
+            continue
+        trigger = fragment.trigger
+        if fragment.must_expire or fragment.may_expire:
+            env.problems.append(f"the model may expire the held {label} trigger: {trigger.notes}")
+        beats, end_cycle = env.epoch.frames[cls][index]
+        header, parts, _ = split_fragment(beats_to_words(beats)[0], links)
+        stored = [len(hits) for _, hits in parts] if parts else []
+        if not parts or not all(stored[link] for link in narrow_links) or any(
+                count for link, count in enumerate(stored) if link not in narrow_links):
+            env.problems.append(f"the held {label} fragment has hit counts {stored}, the window has hits on links "
+                                f"{narrow_links} only")
+        if end_cycle is None or end_cycle < stalls[cls] + stall_cycles:
+            env.problems.append(f"the held {label} fragment ended in cycle {end_cycle}, before the stall did")
+    env.raise_problems()

@@ -2,6 +2,7 @@
 
 from akt_top_corner_tests import (  # noqa: F401
     test_hits_queued_when_a_drain_ends_are_discarded,
+    test_stalled_port_narrow_trigger_keeps_its_window,
     test_stalled_trigger_keeps_its_crossings,
 )
 from akt_top_drop_tests import test_spy_stall_alone  # noqa: F401
