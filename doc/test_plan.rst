@@ -711,3 +711,22 @@ Row R1 maps case 1 of ``doc/design_review.rst``, R2 maps case 2, and so on.
      - ``a_no_read_of_written_row`` and ``a_fetch_arrived`` (walker checker,
        every matcher and top-level test)
      - None
+   * - R29
+     - A trigger's window is kept until its fragment's last beat, also when
+       its fragment is short enough to be read ahead in full
+     - ``test_stalled_port_narrow_trigger_keeps_its_window`` (top, ring64 and
+       small4_ring, the latter a listed known failure), with hits on links 0
+       and 1 only and each port stalled in turn for RING_DEPTH + 60
+       crossings; ``test_stalled_trigger_keeps_its_crossings`` (top)
+     - ``akt_trigger_unit_cover.c_busy_held``
+   * - R30
+     - A relock that closes no crossing carries the hits dropped since the
+       link's last close to its next close
+     - ``test_relock_on_h_carries_unlocked_drops`` (top, links16b, links8,
+       links4 and small4_links, a listed known failure), with relocks on h
+       and on h + 1 after a link_error word and after an order error;
+       ``test_relock_on_h_carries_the_drops_to_its_own_close``,
+       ``test_relock_one_past_h_closes_h_with_the_drops``,
+       ``test_carried_count_goes_to_the_first_close_after_a_new_unlock``,
+       ``test_carried_count_goes_to_a_close_of_the_drain`` (model)
+     - None
