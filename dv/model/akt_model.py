@@ -1414,7 +1414,8 @@ def joined_dropped_options(lists):
         while (first.share is not None and end < len(lists) and lists[end].share is not None
                and lists[end].share.log is first.share.log
                and lists[end].share.after == lists[end - 1].share.before
-               and not lists[end].dropped_alt and not lists[end].dropped and not lists[end - 1].dropped_alt):
+               and not lists[end].dropped_alt and not lists[end].dropped and not lists[end - 1].dropped_alt
+               and not lists[end].carried):
             end += 1
         if end - index == 1:
             result.append(first.dropped_options())
@@ -1422,6 +1423,7 @@ def joined_dropped_options(lists):
             joined = HitList(first.link, first.xing)
             joined.dropped = first.dropped
             joined.share = DropShare(first.share.log, first.share.after, lists[end - 1].share.before)
+            joined.carried = list(first.carried)
             result.append(joined.dropped_options())
             result += [[0]] * (end - index - 1)
         index = end

@@ -361,6 +361,13 @@ def test_carried_count_goes_to_the_first_close_after_a_new_unlock():
     assert lists[16].dropped_options() == [2]
     assert lists[16].stored == [hit_word(0, 16, 0)]
     assert lists[17].dropped_options() == [0] and lists[17].flags == ERROR
+    # a window over the run of closes by h keeps the carried count
+    trigger = Trigger(0, 0, command_word(1, 16, PHYS), 0)
+    trigger.first, trigger.last = 16, 18
+    trigger.lanes = model.lanes
+    expectation = model.link_expectation(0, trigger)
+    assert expectation.exact
+    assert split_link_word(expectation.word) == {"link": 0, "flags": ERROR | TRUNCATED, "dropped": 2, "count": 1}
 
 
 def test_carried_count_goes_to_a_close_of_the_drain():
