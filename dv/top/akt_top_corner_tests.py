@@ -278,6 +278,11 @@ async def watch_stalled_window(env, scenario, label, first, stall_start, stall_e
     # busy first, then storage stops and the queues overflow
     if first_busy is None:
         problems.append(f"{label} stall: busy never rose")
+    busy = dict(samples)
+    low = [start for start, collect, now, _ in polls
+           if collect <= first and now > collect + retention + 4 and not busy.get(start + 8, 1)]
+    if low:
+        problems.append(f"{label} stall: busy low in cycle {low[0] + 8} while the pin held g past its retention")
     if first_drop is None:
         problems.append(f"{label} stall: no overflow drop, so storage never stopped")
     elif first_busy is not None and first_busy > first_drop:
@@ -343,6 +348,15 @@ async def test_stalled_port_narrow_trigger_keeps_its_window(dut):
         env.problems += await watch_stalled_window(env, scenario, label, first, stalls[cls],
                                                    stalls[cls] + stall_cycles)
     await env.finish(final=False)
+
+    # hits dropped while storage was stopped are flagged in the fragments that cover them
+    truncated = 0
+    for cls in (PHYS, SPY):
+        for beats, _ in env.epoch.frames[cls]:
+            _, parts, _ = split_fragment(beats_to_words(beats)[0], links)
+            truncated += sum(1 for word, _ in parts or () if (word >> 24) & 0x9)
+    if not truncated:
+        env.problems.append("no link part of any fragment carries the truncated or lost flag")
 
     # the held fragments carry their hits, and leave after the stall
     for cls, label in ((PHYS, "physics"), (SPY, "spy")):

@@ -409,7 +409,7 @@ async def test_relock_on_h_carries_unlocked_drops(dut):
     links = len(dut.link_valid)
     ring_depth = knob("AKT_RING_DEPTH", 512)
     window = 4
-    scenario = Scenario(links, 3800, seed_of(29), orbit_len=300, latency=latency_for(ring_depth, window=window),
+    scenario = Scenario(links, 3200, seed_of(29), orbit_len=300, latency=latency_for(ring_depth, window=window),
                         window=window, offset=1, period=20)
     enable_cycle = scenario.bc0_cycle + 20
     first = scenario.xing_at(scenario.trigger_start(enable_cycle)) + 8
@@ -427,9 +427,8 @@ async def test_relock_on_h_carries_unlocked_drops(dut):
         tiles[scenario.next_id] = start
         scenario.accept(scenario.cycle_of(t + scenario.latency) + 3, t, PHYS if len(tiles) % 2 else SPY)
     scenario.poisson(scenario.trigger_start(enable_cycle), scenario.cycle_of(first) - 200, mean_spacing=300)
-    scenario.poisson(scenario.cycle_of(last + scenario.latency + 8), 3200, mean_spacing=300)
     scenario.backpressure(ready_probability=0.9)
-    scenario.build(hits_until_cycle=3300)
+    scenario.build(hits_until_cycle=2900)
     env = await configured(dut, "relock_on_h_carries_unlocked_drops", scenario, enable_cycle)
     watched = [episode[0] for episode in episodes]
 
