@@ -409,7 +409,7 @@ async def test_relock_on_h_carries_unlocked_drops(dut):
     links = len(dut.link_valid)
     ring_depth = knob("AKT_RING_DEPTH", 512)
     window = 4
-    scenario = Scenario(links, 3200, seed_of(29), orbit_len=300, latency=latency_for(ring_depth, window=window),
+    scenario = Scenario(links, 3600, seed_of(29), orbit_len=300, latency=latency_for(ring_depth, window=window),
                         window=window, offset=1, period=20)
     enable_cycle = scenario.bc0_cycle + 20
     first = scenario.xing_at(scenario.trigger_start(enable_cycle)) + 8
