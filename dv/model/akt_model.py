@@ -680,7 +680,7 @@ class Model:
             hit_list.flags |= ERROR | TRUNCATED
             hit_list.flags_opt &= ~(ERROR | TRUNCATED)
         elif max(options) > 0:
-            # a carried count of zero sets no flag
+            # a count that may be zero may set no flag, as when only refused headers were dropped
             hit_list.flags_opt |= (ERROR | TRUNCATED) & ~hit_list.flags
             hit_list.annotate("carried count may be zero")
         lane.carry = []
