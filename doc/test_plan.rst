@@ -728,5 +728,6 @@ Row R1 maps case 1 of ``doc/design_review.rst``, R2 maps case 2, and so on.
        ``test_relock_on_h_carries_the_drops_to_its_own_close``,
        ``test_relock_one_past_h_closes_h_with_the_drops``,
        ``test_carried_count_goes_to_the_first_close_after_a_new_unlock``,
-       ``test_carried_count_goes_to_a_close_of_the_drain`` (model)
+       ``test_carried_count_goes_to_a_close_of_the_drain``,
+       ``test_first_lock_after_enable_carries_the_drops_before_it`` (model)
      - None

@@ -380,6 +380,23 @@ def test_carried_count_goes_to_a_close_of_the_drain():
     assert lists[16].stored == [hit_word(0, 16, 0), hit_word(0, 16, 1)]
 
 
+def test_first_lock_after_enable_carries_the_drops_before_it():
+    """Every link is unlocked after an enable, and its first lock on e closes no crossing, so the two hits it sent
+    before that lock go to the close of e."""
+    model = Model(num_links=4)
+    writes = [(1, ADDR["ORBIT_LEN"], 100, 0xF, 3), (2, ADDR["LATENCY"], 20, 0xF, 4),
+              (3, ADDR["LATE_MARGIN"], 4, 0xF, 5), (20, ADDR["CTRL"], 1, 0xF, 23)]
+    # e is 3, whose bcid is 2
+    words = [(24, 1, 0, 0, hit_word(1, 2, 0)), (25, 1, 0, 0, hit_word(1, 2, 1)), (28, 1, 1, 0, 2),
+             (30, 1, 0, 0, hit_word(1, 3, 0)), (36, 1, 1, 0, 3)]
+    expect = model.run(small_record(writes, words))
+    first = model.lanes[1].lists[3]
+    assert expect.link_counters[1]["UNLOCKED_DROPS"].lo == 2
+    assert first.closed and first.flags == ERROR | TRUNCATED
+    assert first.dropped_options() == [2]
+    assert first.stored == [hit_word(1, 3, 0)]
+
+
 def test_command_in_cycle_b_is_an_error():
     model = Model(num_links=4)
     record = small_record([(20, ADDR["CTRL"], 1, 0xF, 23)], [])
