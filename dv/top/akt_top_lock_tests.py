@@ -361,37 +361,64 @@ async def test_unlocked_hits_with_crossings_closed_by_h(dut):
     env.raise_problems()
 
 
-def unlock_and_relock(scenario, link, first_xing, kind, past_h):
+def unlock_and_relock(scenario, link, first_xing, kind, past_h, after=None):
     """Link unlocks in first_xing by a link_error word or an order error, sends three hits a crossing with no header,
     and nineteen crossings later relocks past_h crossings above h (NOW - LATE_MARGIN). The relock crossing gets two
-    hits, and a header two cycles later moves the link on to NOW. Returns the relock crossing and NOW at the relock.
-    Strobes are 20 cycles apart and every word the link drops while unlocked comes 10 or more cycles after a strobe,
-    away from the closes by h, so that the model gives each list's dropped count exactly."""
+    hits, and a header two cycles later moves the link on to NOW. Strobes are 20 cycles apart and every word the link
+    drops while unlocked comes 10 or more cycles after a strobe, away from the closes by h, so that the model gives
+    each list's dropped count exactly.
+
+    after = "error" puts a link_error word after the first hit of the relock crossing instead, so that h closes it,
+    and the link relocks on h + 1 four crossings later. after = "silent" sends no header after the relock, so that h
+    closes the relock crossing late, and the link relocks on h + 1 in the next crossing. Returns the relock crossing,
+    the number of its hits that are stored, and NOW at the last relock."""
     plan = scenario.plans[link]
     plan.delay = 0
+    margin = scenario.late_margin
     for xing in range(first_xing - 2, first_xing):
         plan.hit_counts[xing] = 2
-    relock_now = first_xing + scenario.late_margin + 3
-    relock_xing = relock_now - scenario.late_margin + past_h
-    plan.silence(first_xing + 1, relock_now)
+    relock_now = first_xing + margin + 3
+    relock_xing = relock_now - margin + past_h
+    last_now = relock_now + {None: 0, "error": 4, "silent": 1}[after]
+    plan.silence(first_xing + 1, last_now)
     if kind == "error":
         plan.hit_counts[first_xing] = 5
         plan.errors[first_xing] = [3]
     else:
         plan.hit_counts[first_xing] = 2
         # a header for a crossing after NOW
-        strobe = scenario.cycle_of(first_xing + 1)
-        plan.extra.append((strobe + 2, 1, 0, scenario.bcid(first_xing + 6) & 0xFF))
-    for xing in range(first_xing + 1, relock_now + 1):
+        plan.extra.append((scenario.cycle_of(first_xing + 1) + 2, 1, 0, scenario.bcid(first_xing + 6) & 0xFF))
+
+    def dropped(xing, phases):
         strobe = scenario.cycle_of(xing)
-        for index, phase in enumerate((10, 12, 14) if xing < relock_now else (10, 12)):
+        for index, phase in enumerate(phases):
             plan.extra.append((strobe + phase, 0, 0, hit_word(link, xing, 20 + index)))
-    strobe = scenario.cycle_of(relock_now)
-    plan.extra.append((strobe + 14, 1, 0, scenario.bcid(relock_xing) & 0xFF))
-    plan.extra.append((strobe + 15, 0, 0, hit_word(link, relock_xing, 0)))
-    plan.extra.append((strobe + 16, 0, 0, hit_word(link, relock_xing, 1)))
-    plan.extra.append((strobe + 18, 1, 0, scenario.bcid(relock_now) & 0xFF))
-    return relock_xing, relock_now
+
+    def relock(now, target, hits=2, move_on=True):
+        strobe = scenario.cycle_of(now)
+        plan.extra.append((strobe + 14, 1, 0, scenario.bcid(target) & 0xFF))
+        for index in range(hits):
+            plan.extra.append((strobe + 15 + index, 0, 0, hit_word(link, target, index)))
+        if move_on:
+            plan.extra.append((strobe + 18, 1, 0, scenario.bcid(now) & 0xFF))
+
+    for xing in range(first_xing + 1, relock_now):
+        dropped(xing, (10, 12, 14))
+    dropped(relock_now, (10, 12))
+    if after is None:
+        relock(relock_now, relock_xing)
+        return relock_xing, 2, last_now
+    if after == "error":
+        relock(relock_now, relock_xing, hits=1, move_on=False)
+        plan.extra.append((scenario.cycle_of(relock_now) + 16, 0, 1, 0))
+        for xing in range(relock_now + 1, last_now):
+            dropped(xing, (10, 12, 14))
+        dropped(last_now, (10, 12))
+        relock(last_now, last_now - margin + 1)
+        return relock_xing, 1, last_now
+    relock(relock_now, relock_xing, move_on=False)
+    relock(last_now, last_now - margin + 1)
+    return relock_xing, 2, last_now
 
 
 async def read_drop_counters(env, links):
@@ -401,9 +428,10 @@ async def read_drop_counters(env, links):
 
 @cocotb.test()
 async def test_relock_on_h_carries_unlocked_drops(dut):
-    """Four links unlock, by a link_error word or an order error, and relock once h has passed every crossing below
-    their next header: two on h itself, so that the relock closes no crossing and the next close of the relock
-    crossing takes the hits dropped since the last close by h, and two on h + 1, whose relock closes crossing h.
+    """Links unlock, by a link_error word or an order error, and relock once h has passed every crossing below their
+    next header: on h itself, so that the relock closes no crossing and the next close of the relock crossing takes
+    the hits dropped since the last close by h, and on h + 1, whose relock closes crossing h. At 8 and 16 links two
+    more links relock on h and leave the relock crossing to h, after a new link_error word and as a late close.
     Accepts whose windows tile the period read every list once, and per link the dropped counts of the fragments, less
     the stored counts that the fragment format moves into them, add up to the rise of the drop counters."""
     links = len(dut.link_valid)
@@ -414,11 +442,15 @@ async def test_relock_on_h_carries_unlocked_drops(dut):
     enable_cycle = scenario.bc0_cycle + 20
     first = scenario.xing_at(scenario.trigger_start(enable_cycle)) + 8
     episodes = []
-    for index, (kind, past_h) in enumerate((("error", 0), ("order", 0), ("error", 1), ("order", 1))):
-        link = (1 + index * links // 4) % links
-        relock_xing, relock_now = unlock_and_relock(scenario, link, first + index, kind, past_h)
-        episodes.append((link, first + index, kind, past_h, relock_xing, relock_now))
-    last = max(episode[5] for episode in episodes) + 4
+    cases = [("error", 0, None), ("order", 0, None), ("error", 1, None), ("order", 1, None)]
+    if links >= 8:
+        # the carried count taken by a close by h, after a new unlock and as a late close
+        cases += [("error", 0, "error"), ("order", 0, "silent")]
+    for index, (kind, past_h, after) in enumerate(cases):
+        link = (1 + index * links // len(cases)) % links
+        relock_xing, stored, last_now = unlock_and_relock(scenario, link, first + index, kind, past_h, after)
+        episodes.append((link, first + index, kind, past_h, after, relock_xing, stored, last_now))
+    last = max(episode[-1] for episode in episodes) + 4
 
     # windows that tile the crossings from first - 4 to last, one accept each
     tiles = {}
@@ -432,12 +464,12 @@ async def test_relock_on_h_carries_unlocked_drops(dut):
     env = await configured(dut, "relock_on_h_carries_unlocked_drops", scenario, enable_cycle)
     watched = [episode[0] for episode in episodes]
 
-    await env.wait_until_cycle(scenario.cycle_of(first - 6))
-    before = await read_drop_counters(env, watched)
+    await env.wait_until_cycle(scenario.cycle_of(first - 14))
+    counts_before = await read_drop_counters(env, watched)
     if env.cycle >= scenario.cycle_of(first):
         env.problems.append(f"the counter reads before the unlocks ran to cycle {env.cycle}")
     await env.wait_until_cycle(scenario.cycle_of(last + 2))
-    after = await read_drop_counters(env, watched)
+    counts_after = await read_drop_counters(env, watched)
     await env.finish(expect_lossless=[other for other in range(links) if other not in watched], final=False)
 
     # the tile fragments, by trigger id
@@ -456,7 +488,7 @@ async def test_relock_on_h_carries_unlocked_drops(dut):
     if len(parts) != len(tiles):
         env.problems.append(f"{len(parts)} tile fragments with data, {len(tiles)} accepts were sent")
 
-    for link, unlock_xing, kind, past_h, relock_xing, relock_now in episodes:
+    for link, unlock_xing, kind, past_h, after, relock_xing, stored, last_now in episodes:
         listed = 0
         carried = None
         for trigger, link_parts in parts.values():
@@ -471,10 +503,10 @@ async def test_relock_on_h_carries_unlocked_drops(dut):
             listed += fields["dropped"] - moved
             if trigger.first <= relock_xing <= trigger.last:
                 carried = lists[relock_xing - trigger.first]
-        rise = {name: after[link][name] - before[link][name] for name in after[link]}
+        rise = {name: counts_after[link][name] - counts_before[link][name] for name in counts_after[link]}
         dropped = sum(value for name, value in rise.items() if name != "LATE_HITS")
-        env.log.info("link %d (%s, relock on h + %d at crossing %d): lists carry %d dropped hits, counters rose by %s",
-                     link, kind, past_h, relock_xing, listed, rise)
+        env.log.info("link %d (%s, relock on h + %d at crossing %d, then %s): lists carry %d dropped hits, counters "
+                     "rose by %s", link, kind, past_h, relock_xing, after or "a header", listed, rise)
         if rise["LATE_HITS"]:
             env.problems.append(f"link {link}: {rise['LATE_HITS']} late hits, the test sends none")
         if rise["UNLOCKED_DROPS"] < 20:
@@ -485,8 +517,8 @@ async def test_relock_on_h_carries_unlocked_drops(dut):
         # the model must give the relock crossing on h the carried count, and nothing on h + 1
         if carried is None:
             env.problems.append(f"link {link}: no tile covers the relock crossing {relock_xing}")
-        elif past_h == 0 and (carried.flags != ERROR | TRUNCATED or carried.dropped_options()[0] < 2
-                              or len(carried.stored) != 2):
+        elif past_h == 0 and (carried.flags & (ERROR | TRUNCATED) != ERROR | TRUNCATED
+                              or carried.dropped_options()[0] < 2 or len(carried.stored) != stored):
             env.problems.append(f"link {link}: the model gives the relock crossing {relock_xing} flags "
                                 f"{carried.flags}, dropped {carried.dropped_options()} and "
                                 f"{len(carried.stored)} stored hits")
