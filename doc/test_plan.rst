@@ -724,7 +724,9 @@ Row R1 maps case 1 of ``doc/design_review.rst``, R2 maps case 2, and so on.
        link's last close to its next close
      - ``test_relock_on_h_carries_unlocked_drops`` (top, links16b, links8,
        links4 and small4_links, a listed known failure), with relocks on h
-       and on h + 1 after a link_error word and after an order error;
+       and on h + 1 after a link_error word and after an order error, and at
+       8 and 16 links a relock crossing closed by h after a new link_error
+       word and one closed late;
        ``test_relock_on_h_carries_the_drops_to_its_own_close``,
        ``test_relock_one_past_h_closes_h_with_the_drops``,
        ``test_carried_count_goes_to_the_first_close_after_a_new_unlock``,
