@@ -197,6 +197,7 @@ class Lane:
         self.last_close = NO_CLOSE
         self.carry = []
         self.carry_unsure = False
+        self.closed_any = False
         self.resync_until = -1
         self.diverged_from = None
         self.last_block_cycle = None
@@ -634,6 +635,7 @@ class Model:
             late_list = lane.lists[lane.cur]
             late_list.flags |= LATE
             late_list.closed = True
+            lane.closed_any = True
             self.take_carry(lane, late_list)
             if lane.last_hit_cycle >= cycle - 1:
                 late_list.uncertain_hits("hit with the late strobe")
@@ -657,6 +659,7 @@ class Model:
                 hit_list = lane.get_list(xing)
             hit_list.flags |= ERROR
             hit_list.closed = True
+            lane.closed_any = True
             hit_list.share = DropShare(lane.drop_log, lane.last_close, close)
             self.take_carry(lane, hit_list)
             lane.last_close = close
@@ -916,6 +919,7 @@ class Model:
                 return
             closing = lane.lists[lane.cur]
             closing.closed = True
+            lane.closed_any = True
             self.take_carry(lane, closing)
             lane.prev_list = closing
             for xing in range(lane.cur + 1, target):
@@ -999,13 +1003,16 @@ class Model:
             else:
                 hit_list.dropped_exact = hit_list.hits_exact and not recent
             hit_list.closed = True
+            lane.closed_any = True
             if first:
                 self.take_carry(lane, hit_list)
             first = False
-        if target == lane.closed_upto:
+        if target == lane.closed_upto and lane.closed_any:
             # a relock that closes no crossing carries the drops since the last close to the link's next close
             lane.carry.append(DropShare(lane.drop_log, lane.last_close, (cycle, cycle)))
             lane.carry_unsure = lane.carry_unsure or bool(recent)
+        # A lock before the link's first close since the enable clears the count instead, because those drops
+        # belong to crossings before e.
         if lane.open_unlocked is not None and lane.open_unlocked.xing == target:
             # the specification gives no flags for a relock on the open crossing
             reopened = lane.open_unlocked

@@ -380,9 +380,10 @@ def test_carried_count_goes_to_a_close_of_the_drain():
     assert lists[16].stored == [hit_word(0, 16, 0), hit_word(0, 16, 1)]
 
 
-def test_first_lock_after_enable_carries_the_drops_before_it():
-    """Every link is unlocked after an enable, and its first lock on e closes no crossing, so the two hits it sent
-    before that lock go to the close of e."""
+def test_first_lock_after_enable_clears_the_drops_before_it():
+    """Every link is unlocked after an enable, and its first lock on e closes no crossing. The link has closed
+    nothing since the enable, so the two hits it sent before that lock are counted but go to no list, and the list
+    of e closes clean."""
     model = Model(num_links=4)
     writes = [(1, ADDR["ORBIT_LEN"], 100, 0xF, 3), (2, ADDR["LATENCY"], 20, 0xF, 4),
               (3, ADDR["LATE_MARGIN"], 4, 0xF, 5), (20, ADDR["CTRL"], 1, 0xF, 23)]
@@ -392,9 +393,34 @@ def test_first_lock_after_enable_carries_the_drops_before_it():
     expect = model.run(small_record(writes, words))
     first = model.lanes[1].lists[3]
     assert expect.link_counters[1]["UNLOCKED_DROPS"].lo == 2
-    assert first.closed and first.flags == ERROR | TRUNCATED
-    assert first.dropped_options() == [2]
+    assert first.closed and first.flags == 0
+    assert first.dropped_options() == [0]
     assert first.stored == [hit_word(1, 3, 0)]
+    assert first.exact
+
+
+def test_first_lock_after_closes_by_h_carries_the_drops():
+    """Link 0 sends no header until h has closed crossings 2 to 4 with the error flag, then locks on 5, which is h.
+    The link has closed crossings since the enable, so the lock carries the two hits dropped since the close of 4
+    to the close of 5, which keeps its own two hits."""
+    model = Model(num_links=4)
+    writes = [(1, ADDR["ORBIT_LEN"], 100, 0xF, 3), (2, ADDR["LATENCY"], 20, 0xF, 4),
+              (3, ADDR["LATE_MARGIN"], 4, 0xF, 5), (20, ADDR["CTRL"], 1, 0xF, 23)]
+    # e is 2, crossing n starts with the strobe of cycle 20n - 15, and h closes 2, 3 and 4 at 125, 145 and 165,
+    # and a drop up to nine cycles after each of those strobes may go to either close around it. The header of 9
+    # must close 5 before h moves on at 185.
+    words = [(cycle, 0, 0, 0, hit_word(0, 1, index)) for index, cycle in enumerate((30, 32, 137, 139, 175, 176))]
+    words += [(177, 0, 1, 0, 4), (178, 0, 0, 0, hit_word(0, 5, 0)), (180, 0, 0, 0, hit_word(0, 5, 1)),
+              (182, 0, 1, 0, 8)]
+    words += [(20 * xing - 3, 0, 1, 0, xing - 1) for xing in range(10, 16)]
+    expect = model.run(small_record(writes, words, strobes=range(5, 400, 20)))
+    lists = model.lanes[0].lists
+    assert expect.enable_xings == [2]
+    assert expect.link_counters[0]["UNLOCKED_DROPS"].lo == 6
+    assert [lists[xing].dropped_options() for xing in range(2, 9)] == [[2], [2], [0], [2], [0], [0], [0]]
+    assert [lists[xing].flags for xing in range(2, 9)] == [ERROR] * 3 + [ERROR | TRUNCATED, 0, 0, 0]
+    assert lists[5].stored == [hit_word(0, 5, 0), hit_word(0, 5, 1)]
+    assert all(lists[xing].exact and lists[xing].closed for xing in range(2, 9))
 
 
 def test_command_in_cycle_b_is_an_error():
