@@ -526,3 +526,112 @@ async def test_relock_on_h_carries_unlocked_drops(dut):
             env.problems.append(f"link {link}: the model gives the relock crossing {relock_xing} one past h flags "
                                 f"{carried.flags} and dropped {carried.dropped_options()}")
     env.raise_problems()
+
+
+def words_before_first_lock(words, link, b_cycle, lock_bits):
+    """Words a link sends after cycle B and before its header with the low bcid bits of e, or None without one."""
+    count = 0
+    for cycle, word_link, header, _, data in words:
+        if word_link != link or cycle <= b_cycle:
+            continue
+        if header and data & 0xFF == lock_bits:
+            return count
+        count += 1
+    return None
+
+
+def links_in_mid_crossing(words, links, b_cycle):
+    """Links whose last word up to cycle B is of a crossing that still has hits to come."""
+    middle = []
+    for link in range(links):
+        own = [word for word in words if word[1] == link]
+        before = [word for word in own if word[0] <= b_cycle]
+        after = [word for word in own if word[0] > b_cycle]
+        if before and after and not after[0][2]:
+            middle.append(link)
+    return middle
+
+
+@cocotb.test()
+async def test_clean_start_with_skew_keeps_first_lists_clean(dut):
+    """Links skewed by up to 8 crossings are enabled with three hits a crossing, so that most are in the middle of a
+    crossing at cycle B. Each drops the rest of that crossing and every word of the crossings before e, then locks
+    on e before it has closed any crossing. Those drops are counted in UNLOCKED_DROPS and go to no list, so the
+    fragments of windows tiling e to e + 15 carry no flag and no dropped count."""
+    links = len(dut.link_valid)
+    ring_depth = knob("AKT_RING_DEPTH", 512)
+    window = 4
+    scenario = Scenario(links, 1800, seed_of(35), orbit_len=300, latency=latency_for(ring_depth, window=window),
+                        window=window, offset=1)
+    # the write starts a cycle after the strobe two crossings past BC0, so B lands early in the crossing
+    enable_cycle = scenario.bc0_cycle + 2 * scenario.timeline.period + 1
+    enable_xing = scenario.xing_at(enable_cycle) + 1
+    for plan in scenario.plans:
+        for xing in range(enable_xing - 12, enable_xing + 3):
+            plan.hit_counts[xing] = 3
+
+    # windows that tile e to e + 15, one accept each
+    tiles = {}
+    for start in range(enable_xing, enable_xing + 16, window):
+        t = start + scenario.offset
+        tiles[scenario.next_id] = start
+        scenario.accept(scenario.cycle_of(t + scenario.latency) + 3, t, PHYS if len(tiles) % 2 else SPY)
+    scenario.backpressure(ready_probability=0.9)
+    scenario.build(hits_until_cycle=1500)
+    env = await configured(dut, "clean_start_with_skew_keeps_first_lists_clean", scenario, enable_cycle)
+    await env.finish(expect_lossless=True, final=False)
+
+    # the enable and the state of every link at cycle B
+    e = env.epoch.enable_xings[-1] if env.epoch.enable_xings else None
+    if e != enable_xing:
+        env.problems.append(f"the enable crossing is {e}, the tiles start at {enable_xing}")
+    b_cycle = next(write[4] for write in env.epoch.record.writes if write[1] == ADDR["CTRL"] and write[2] == 1)
+    words = scenario.stimulus.records()
+    delays = [plan.delay for plan in scenario.plans]
+    middle = links_in_mid_crossing(words, links, b_cycle)
+    env.log.info("B in cycle %d, e %s, link delays %s, links in the middle of a crossing %s", b_cycle, e, delays,
+                 middle)
+    if max(delays) != 8 or not middle:
+        env.problems.append(f"the stimulus misses its aim: delays {delays}, links in mid-crossing at B {middle}")
+
+    # UNLOCKED_DROPS against the words each link sent before its lock on e
+    unlocked = [values["UNLOCKED_DROPS"] for values in env.last_counters[1]]
+    for link in range(links):
+        before = words_before_first_lock(words, link, b_cycle, scenario.bcid(enable_xing) & 0xFF)
+        if before is None:
+            env.problems.append(f"link {link} sends no header of e after cycle B")
+        elif unlocked[link] != before:
+            env.problems.append(f"link {link} (delay {delays[link]}): UNLOCKED_DROPS {unlocked[link]}, it sent "
+                                f"{before} words after B before its header of e")
+        elif link in middle and before == 0:
+            env.problems.append(f"link {link} is in mid-crossing at B and drops nothing")
+
+    # the first lists of every link are clean in the model and in the fragments
+    seen = 0
+    for cls in (PHYS, SPY):
+        for (beats, _), fragment in zip(env.epoch.frames[cls], env.last_expect.fragments[cls]):
+            trigger = fragment.trigger
+            if trigger.trigger_id not in tiles:
+                continue
+            header, link_parts, _ = split_fragment(beats_to_words(beats)[0], links)
+            if header is None or header["expired"] or not link_parts:
+                env.problems.append(f"the tile fragment of {trigger.describe()} carries no data")
+                continue
+            seen += 1
+            for link in range(links):
+                lists = [trigger.lanes[link].lists.get(xing) for xing in range(trigger.first, trigger.last + 1)]
+                if any(hit_list is None or not hit_list.exact or hit_list.flags or hit_list.dropped_options() != [0]
+                       for hit_list in lists):
+                    env.problems.append(f"link {link}: the model gives a flag, a drop or no certain list in "
+                                        f"{trigger.describe()}")
+                    continue
+                fields = split_link_word(link_parts[link][0])
+                if fields["flags"] or fields["dropped"]:
+                    env.problems.append(f"link {link} (delay {delays[link]}, "
+                                        f"{'mid-crossing' if link in middle else 'between crossings'} at B): "
+                                        f"crossings {trigger.first} to {trigger.last} carry flags "
+                                        f"{fields['flags']:#x} and dropped {fields['dropped']}, the model gives "
+                                        f"none")
+    if seen != len(tiles):
+        env.problems.append(f"{seen} tile fragments with data, {len(tiles)} accepts were sent")
+    env.raise_problems()

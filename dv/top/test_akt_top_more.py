@@ -10,6 +10,7 @@ from akt_top_drop_tests import (  # noqa: F401
     test_quota_drops_counted_and_flagged,
 )
 from akt_top_lock_tests import (  # noqa: F401
+    test_clean_start_with_skew_keeps_first_lists_clean,
     test_enable_and_disable_take_effect_at_bvalid,
     test_hits_in_the_cycle_before_a_closing_strobe,
     test_lock_refused_on_an_alias_near_now_after_enable,
