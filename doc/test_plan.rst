@@ -185,8 +185,13 @@ Features
      - Relock close. The run below the locking crossing closes with error and
        truncated, and the first list carries the dropped count. A lock that
        closes no crossing carries the count to the list of the locking
-       crossing
-     - ``test_relock_after_link_error_carries_dropped_count`` (top);
+       crossing, except a link's first lock after an enable made before it
+       has closed any crossing, which clears the count
+     - ``test_relock_after_link_error_carries_dropped_count``,
+       ``test_clean_start_with_skew_keeps_first_lists_clean`` (top, a listed
+       known failure);
+       ``test_first_lock_after_enable_clears_the_drops_before_it``,
+       ``test_first_lock_after_closes_by_h_carries_the_drops`` (model);
        ``test_link_error_relock``, ``test_relock_on_horizon_carries_drops``
        (ingress unit)
      - ``akt_link_ingress_checker.c_relock_run``,
