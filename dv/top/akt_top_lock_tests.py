@@ -627,11 +627,14 @@ async def test_clean_start_with_skew_keeps_first_lists_clean(dut):
                     continue
                 fields = split_link_word(link_parts[link][0])
                 if fields["flags"] or fields["dropped"]:
+                    # after a flagged list the format moves the stored counts of the later lists into dropped
+                    later = sum(len(hit_list.stored) for hit_list in lists[1:])
                     env.problems.append(f"link {link} (delay {delays[link]}, "
                                         f"{'mid-crossing' if link in middle else 'between crossings'} at B): "
                                         f"crossings {trigger.first} to {trigger.last} carry flags "
                                         f"{fields['flags']:#x} and dropped {fields['dropped']}, the model gives "
-                                        f"none")
+                                        f"none (UNLOCKED_DROPS {unlocked[link]}, {later} hits stored after "
+                                        f"crossing {trigger.first})")
     if seen != len(tiles):
         env.problems.append(f"{seen} tile fragments with data, {len(tiles)} accepts were sent")
     env.raise_problems()
