@@ -190,8 +190,6 @@ Features
      - ``test_relock_after_link_error_carries_dropped_count``,
        ``test_clean_start_with_skew_keeps_first_lists_clean`` (top, a listed
        known failure);
-       ``test_first_lock_after_enable_clears_the_drops_before_it``,
-       ``test_first_lock_after_closes_by_h_carries_the_drops`` (model);
        ``test_link_error_relock``, ``test_relock_on_horizon_carries_drops``
        (ingress unit)
      - ``akt_link_ingress_checker.c_relock_run``,
@@ -731,9 +729,10 @@ Row R1 maps case 1 of ``doc/design_review.rst``, R2 maps case 2, and so on.
      - ``akt_trigger_unit_cover.c_busy_held``
    * - R30
      - A relock that closes no crossing carries the hits dropped since the
-       link's last close to its next close
+       link's last close to its next close. A link's first lock after an
+       enable, made before it has closed any crossing, clears them instead
      - ``test_relock_on_h_carries_unlocked_drops`` (top, links16b, links8,
-       links4 and small4_links, a listed known failure), with relocks on h
+       links4 and small4_links), with relocks on h
        and on h + 1 after a link_error word and after an order error, and at
        8 and 16 links a relock crossing closed by h after a new link_error
        word and one closed late;
@@ -741,5 +740,9 @@ Row R1 maps case 1 of ``doc/design_review.rst``, R2 maps case 2, and so on.
        ``test_relock_one_past_h_closes_h_with_the_drops``,
        ``test_carried_count_goes_to_the_first_close_after_a_new_unlock``,
        ``test_carried_count_goes_to_a_close_of_the_drain``,
-       ``test_first_lock_after_enable_carries_the_drops_before_it`` (model)
+       ``test_first_lock_after_enable_clears_the_drops_before_it``,
+       ``test_first_lock_after_closes_by_h_carries_the_drops`` (model);
+       ``test_clean_start_with_skew_keeps_first_lists_clean`` (top, the same
+       runs, a listed known failure), with links skewed by up to 8 crossings
+       and most of them in the middle of a crossing at the enable
      - None
