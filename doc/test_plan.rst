@@ -187,7 +187,8 @@ Features
        truncated, and the first list carries the dropped count. A lock that
        closes no crossing carries the count to the list of the locking
        crossing, unless the link has closed nothing since the enable
-     - ``test_relock_after_link_error_carries_dropped_count`` (top);
+     - ``test_relock_after_link_error_carries_dropped_count``,
+       ``test_clean_start_with_skew_keeps_first_lists_clean`` (top);
        ``test_link_error_relock``, ``test_relock_on_horizon_carries_drops``,
        ``test_carry_needs_a_close_since_enable``,
        ``test_lock_at_enable_with_skew`` (ingress unit)
@@ -720,12 +721,33 @@ Row R1 maps case 1 of ``doc/design_review.rst``, R2 maps case 2, and so on.
        every matcher and top-level test)
      - None
    * - R29
-     - A window stays pinned until its fragment's last beat, and the unpins
-       are queued in the order the fragments end, two a cycle
+     - A window stays pinned until its fragment's last beat, also when its
+       fragment is short enough to be read ahead in full, and the unpins are
+       queued in the order the fragments end, two a cycle
      - ``test_stalled_trigger_keeps_its_crossings``,
        ``test_spy_stall_alone``,
        ``test_stalled_port_with_triggers_arriving`` (top, small4_ring);
-       ``test_stalled_port_narrow_trigger_keeps_its_window`` (top);
-       ``smoke`` (directory unit)
+       ``test_stalled_port_narrow_trigger_keeps_its_window`` (top, ring64 and
+       small4_ring), with hits on links 0 and 1 only and each port stalled in
+       turn for RING_DEPTH + 60 crossings; ``smoke`` (directory unit)
      - ``akt_trigger_unit_cover.c_fragments_end_together``,
        ``akt_trigger_unit_cover.c_fragment_ends_during_unpin``
+   * - R30
+     - A relock that closes no crossing carries the hits dropped since the
+       link's last close to its next close. A link's first lock after an
+       enable, made before it has closed any crossing, clears them instead
+     - ``test_relock_on_h_carries_unlocked_drops`` (top, links16b, links8,
+       links4 and small4_links), with relocks on h
+       and on h + 1 after a link_error word and after an order error, and at
+       8 and 16 links a relock crossing closed by h after a new link_error
+       word and one closed late;
+       ``test_relock_on_h_carries_the_drops_to_its_own_close``,
+       ``test_relock_one_past_h_closes_h_with_the_drops``,
+       ``test_carried_count_goes_to_the_first_close_after_a_new_unlock``,
+       ``test_carried_count_goes_to_a_close_of_the_drain``,
+       ``test_first_lock_after_enable_clears_the_drops_before_it``,
+       ``test_first_lock_after_closes_by_h_carries_the_drops`` (model);
+       ``test_clean_start_with_skew_keeps_first_lists_clean`` (top, the same
+       runs), with links skewed by up to 8 crossings
+       and most of them in the middle of a crossing at the enable
+     - None

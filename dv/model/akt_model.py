@@ -80,7 +80,7 @@ class HitList:
 
     __slots__ = ("link", "xing", "sent", "stored", "stored_cycles", "min_stored", "max_stored", "hits_exact",
                  "dropped", "dropped_exact", "dropped_alt", "flags", "flags_opt", "closed", "maybe_truncating",
-                 "drop_reasons", "cut", "quota_drops", "share", "note")
+                 "drop_reasons", "cut", "quota_drops", "share", "carried", "note")
 
     def __init__(self, link, xing):
         self.link = link
@@ -102,6 +102,7 @@ class HitList:
         self.cut = None
         self.quota_drops = 0
         self.share = None
+        self.carried = []
         self.note = ""
 
     @property
@@ -129,9 +130,13 @@ class HitList:
 
     def dropped_options(self):
         base = sorted(self.dropped_alt) if self.dropped_alt else [self.dropped]
-        if self.share is None:
+        shares = ([self.share] if self.share is not None else []) + self.carried
+        if not shares:
             return base
-        return sorted({min(FIELD_MAX, value + more) for value in base for more in self.share.options()})
+        totals = set(base)
+        for share in shares:
+            totals = {value + more for value in totals for more in share.options()}
+        return sorted({min(FIELD_MAX, value) for value in totals})
 
 
 class DropLog:
@@ -190,6 +195,9 @@ class Lane:
         self.open_unlocked = None
         self.drop_log = DropLog()
         self.last_close = NO_CLOSE
+        self.carry = []
+        self.carry_unsure = False
+        self.closed_any = False
         self.resync_until = -1
         self.diverged_from = None
         self.last_block_cycle = None
@@ -627,6 +635,8 @@ class Model:
             late_list = lane.lists[lane.cur]
             late_list.flags |= LATE
             late_list.closed = True
+            lane.closed_any = True
+            self.take_carry(lane, late_list)
             if lane.last_hit_cycle >= cycle - 1:
                 late_list.uncertain_hits("hit with the late strobe")
                 late_list.min_stored = max(0, len(late_list.stored) - 1)
@@ -649,10 +659,35 @@ class Model:
                 hit_list = lane.get_list(xing)
             hit_list.flags |= ERROR
             hit_list.closed = True
+            lane.closed_any = True
             hit_list.share = DropShare(lane.drop_log, lane.last_close, close)
+            self.take_carry(lane, hit_list)
             lane.last_close = close
             lane.h_closed[xing] = cycle
             lane.closed_upto += 1
+
+    def take_carry(self, lane, hit_list):
+        """Give the count carried from a relock that closed no crossing to the link's next close."""
+        if not lane.carry:
+            return
+        hit_list.carried += lane.carry
+        options = set([0])
+        for share in lane.carry:
+            options = {value + more for value in options for more in share.options()}
+        if lane.carry_unsure:
+            # the relock may have closed a crossing h had only just passed, and then nothing is carried
+            hit_list.flags_opt |= (ERROR | TRUNCATED) & ~hit_list.flags
+            hit_list.dropped_exact = False
+            hit_list.annotate("carried count of a relock near h")
+        elif min(options) > 0:
+            hit_list.flags |= ERROR | TRUNCATED
+            hit_list.flags_opt &= ~(ERROR | TRUNCATED)
+        elif max(options) > 0:
+            # a count that may be zero may set no flag, as when only refused headers were dropped
+            hit_list.flags_opt |= (ERROR | TRUNCATED) & ~hit_list.flags
+            hit_list.annotate("carried count may be zero")
+        lane.carry = []
+        lane.carry_unsure = False
 
     # Lanes
     def diverge(self, lane, note):
@@ -884,6 +919,8 @@ class Model:
                 return
             closing = lane.lists[lane.cur]
             closing.closed = True
+            lane.closed_any = True
+            self.take_carry(lane, closing)
             lane.prev_list = closing
             for xing in range(lane.cur + 1, target):
                 lane.get_list(xing).closed = True
@@ -966,7 +1003,16 @@ class Model:
             else:
                 hit_list.dropped_exact = hit_list.hits_exact and not recent
             hit_list.closed = True
+            lane.closed_any = True
+            if first:
+                self.take_carry(lane, hit_list)
             first = False
+        if target == lane.closed_upto and lane.closed_any:
+            # a relock that closes no crossing carries the drops since the last close to the link's next close
+            lane.carry.append(DropShare(lane.drop_log, lane.last_close, (cycle, cycle)))
+            lane.carry_unsure = lane.carry_unsure or bool(recent)
+        # A lock before the link's first close since the enable clears the count instead, because those drops
+        # belong to crossings before e.
         if lane.open_unlocked is not None and lane.open_unlocked.xing == target:
             # the specification gives no flags for a relock on the open crossing
             reopened = lane.open_unlocked
@@ -1375,7 +1421,8 @@ def joined_dropped_options(lists):
         while (first.share is not None and end < len(lists) and lists[end].share is not None
                and lists[end].share.log is first.share.log
                and lists[end].share.after == lists[end - 1].share.before
-               and not lists[end].dropped_alt and not lists[end].dropped and not lists[end - 1].dropped_alt):
+               and not lists[end].dropped_alt and not lists[end].dropped and not lists[end - 1].dropped_alt
+               and not lists[end].carried):
             end += 1
         if end - index == 1:
             result.append(first.dropped_options())
@@ -1383,6 +1430,7 @@ def joined_dropped_options(lists):
             joined = HitList(first.link, first.xing)
             joined.dropped = first.dropped
             joined.share = DropShare(first.share.log, first.share.after, lists[end - 1].share.before)
+            joined.carried = list(first.carried)
             result.append(joined.dropped_options())
             result += [[0]] * (end - index - 1)
         index = end

@@ -4,9 +4,9 @@ import cocotb
 
 from akt_check import beats_to_words, split_fragment
 from akt_env import OKAY, PHYS, SPY, STATUS_LOADED, TopEnv
-from akt_regs import ADDR, link_counter_addr, split_link_word
+from akt_regs import ADDR, ERROR, TRUNCATED, link_counter_addr, split_link_word
 from akt_scenario import Scenario
-from akt_top_tests import configured, seed_of
+from akt_top_tests import configured, knob, latency_for, seed_of
 from akt_traffic import hit_word
 
 
@@ -358,4 +358,283 @@ async def test_unlocked_hits_with_crossings_closed_by_h(dut):
     elif sum(dropped.values()) != unlocked:
         env.problems.append(f"link {link} lists of crossings {xing} to {xing + 19} carry {sum(dropped.values())} "
                             f"dropped hits ({dropped}), UNLOCKED_DROPS rose by {unlocked}")
+    env.raise_problems()
+
+
+def unlock_and_relock(scenario, link, first_xing, kind, past_h, after=None):
+    """Link unlocks in first_xing by a link_error word or an order error, sends three hits a crossing with no header,
+    and nineteen crossings later relocks past_h crossings above h (NOW - LATE_MARGIN). The relock crossing gets two
+    hits, and a header two cycles later moves the link on to NOW. Strobes are 20 cycles apart and every word the link
+    drops while unlocked comes 10 or more cycles after a strobe, away from the closes by h, so that the model gives
+    each list's dropped count exactly.
+
+    after = "error" puts a link_error word after the first hit of the relock crossing instead, so that h closes it,
+    and the link relocks on h + 1 four crossings later. after = "silent" sends no header after the relock, so that h
+    closes the relock crossing late, and the link relocks on h + 1 in the next crossing. Returns the relock crossing,
+    the number of its hits that are stored, and NOW at the last relock."""
+    plan = scenario.plans[link]
+    plan.delay = 0
+    margin = scenario.late_margin
+    for xing in range(first_xing - 2, first_xing):
+        plan.hit_counts[xing] = 2
+    relock_now = first_xing + margin + 3
+    relock_xing = relock_now - margin + past_h
+    last_now = relock_now + {None: 0, "error": 4, "silent": 1}[after]
+    plan.silence(first_xing + 1, last_now)
+    if kind == "error":
+        plan.hit_counts[first_xing] = 5
+        plan.errors[first_xing] = [3]
+    else:
+        plan.hit_counts[first_xing] = 2
+        # a header for a crossing after NOW
+        plan.extra.append((scenario.cycle_of(first_xing + 1) + 2, 1, 0, scenario.bcid(first_xing + 6) & 0xFF))
+
+    def dropped(xing, phases):
+        strobe = scenario.cycle_of(xing)
+        for index, phase in enumerate(phases):
+            plan.extra.append((strobe + phase, 0, 0, hit_word(link, xing, 20 + index)))
+
+    def relock(now, target, hits=2, move_on=True):
+        strobe = scenario.cycle_of(now)
+        plan.extra.append((strobe + 14, 1, 0, scenario.bcid(target) & 0xFF))
+        for index in range(hits):
+            plan.extra.append((strobe + 15 + index, 0, 0, hit_word(link, target, index)))
+        if move_on:
+            plan.extra.append((strobe + 18, 1, 0, scenario.bcid(now) & 0xFF))
+
+    for xing in range(first_xing + 1, relock_now):
+        dropped(xing, (10, 12, 14))
+    dropped(relock_now, (10, 12))
+    if after is None:
+        relock(relock_now, relock_xing)
+        return relock_xing, 2, last_now
+    if after == "error":
+        relock(relock_now, relock_xing, hits=1, move_on=False)
+        plan.extra.append((scenario.cycle_of(relock_now) + 16, 0, 1, 0))
+        for xing in range(relock_now + 1, last_now):
+            dropped(xing, (10, 12, 14))
+        dropped(last_now, (10, 12))
+        relock(last_now, last_now - margin + 1)
+        return relock_xing, 1, last_now
+    relock(relock_now, relock_xing, move_on=False)
+    relock(last_now, last_now - margin + 1)
+    return relock_xing, 2, last_now
+
+
+async def read_drop_counters(env, links):
+    names = ("UNLOCKED_DROPS", "QUOTA_DROPS", "POLICE_DROPS", "OVERFLOW_DROPS", "LATE_HITS")
+    return {link: {name: await env.read(link_counter_addr(link, name)) for name in names} for link in links}
+
+
+@cocotb.test()
+async def test_relock_on_h_carries_unlocked_drops(dut):
+    """Links unlock, by a link_error word or an order error, and relock once h has passed every crossing below their
+    next header: on h itself, so that the relock closes no crossing and the next close of the relock crossing takes
+    the hits dropped since the last close by h, and on h + 1, whose relock closes crossing h. At 8 and 16 links two
+    more links relock on h and leave the relock crossing to h, after a new link_error word and as a late close.
+    Accepts whose windows tile the period read every list once, and per link the dropped counts of the fragments, less
+    the stored counts that the fragment format moves into them, add up to the rise of the drop counters."""
+    links = len(dut.link_valid)
+    ring_depth = knob("AKT_RING_DEPTH", 512)
+    window = 4
+    scenario = Scenario(links, 3600, seed_of(29), orbit_len=300, latency=latency_for(ring_depth, window=window),
+                        window=window, offset=1, period=20)
+    enable_cycle = scenario.bc0_cycle + 20
+    first = scenario.xing_at(scenario.trigger_start(enable_cycle)) + 8
+    episodes = []
+    cases = [("error", 0, None), ("order", 0, None), ("error", 1, None), ("order", 1, None)]
+    if links >= 8:
+        # the carried count taken by a close by h, after a new unlock and as a late close
+        cases += [("error", 0, "error"), ("order", 0, "silent")]
+    for index, (kind, past_h, after) in enumerate(cases):
+        link = (1 + index * links // len(cases)) % links
+        relock_xing, stored, last_now = unlock_and_relock(scenario, link, first + index, kind, past_h, after)
+        episodes.append((link, first + index, kind, past_h, after, relock_xing, stored, last_now))
+    last = max(episode[-1] for episode in episodes) + 4
+
+    # windows that tile the crossings from first - 4 to last, one accept each
+    tiles = {}
+    for start in range(first - 4, last + 1, window):
+        t = start + scenario.offset
+        tiles[scenario.next_id] = start
+        scenario.accept(scenario.cycle_of(t + scenario.latency) + 3, t, PHYS if len(tiles) % 2 else SPY)
+    scenario.poisson(scenario.trigger_start(enable_cycle), scenario.cycle_of(first) - 200, mean_spacing=300)
+    scenario.backpressure(ready_probability=0.9)
+    scenario.build(hits_until_cycle=2900)
+    env = await configured(dut, "relock_on_h_carries_unlocked_drops", scenario, enable_cycle)
+    watched = [episode[0] for episode in episodes]
+
+    await env.wait_until_cycle(scenario.cycle_of(first - 14))
+    counts_before = await read_drop_counters(env, watched)
+    if env.cycle >= scenario.cycle_of(first):
+        env.problems.append(f"the counter reads before the unlocks ran to cycle {env.cycle}")
+    await env.wait_until_cycle(scenario.cycle_of(last + 2))
+    counts_after = await read_drop_counters(env, watched)
+    await env.finish(expect_lossless=[other for other in range(links) if other not in watched], final=False)
+
+    # the tile fragments, by trigger id
+    expect = env.last_expect
+    parts = {}
+    for cls in (PHYS, SPY):
+        for (beats, _), fragment in zip(env.epoch.frames[cls], expect.fragments[cls]):
+            trigger = fragment.trigger
+            if trigger.trigger_id not in tiles:
+                continue
+            header, link_parts, _ = split_fragment(beats_to_words(beats)[0], links)
+            if header is None or header["expired"] or not link_parts:
+                env.problems.append(f"the tile fragment of {trigger.describe()} carries no data")
+                continue
+            parts[trigger.trigger_id] = (trigger, link_parts)
+    if len(parts) != len(tiles):
+        env.problems.append(f"{len(parts)} tile fragments with data, {len(tiles)} accepts were sent")
+
+    for link, unlock_xing, kind, past_h, after, relock_xing, stored, last_now in episodes:
+        listed = 0
+        carried = None
+        for trigger, link_parts in parts.values():
+            fields = split_link_word(link_parts[link][0])
+            lists = [trigger.lanes[link].lists.get(xing) for xing in range(trigger.first, trigger.last + 1)]
+            if any(hit_list is None or not hit_list.exact for hit_list in lists):
+                env.problems.append(f"link {link}: the model is not certain of the lists of {trigger.describe()}")
+                continue
+            # a link's part ends after its first flagged list, and the stored counts of later lists go to dropped
+            flagged = next((index for index, hit_list in enumerate(lists) if hit_list.flags), len(lists))
+            moved = sum(len(hit_list.stored) for hit_list in lists[flagged + 1:])
+            listed += fields["dropped"] - moved
+            if trigger.first <= relock_xing <= trigger.last:
+                carried = lists[relock_xing - trigger.first]
+        rise = {name: counts_after[link][name] - counts_before[link][name] for name in counts_after[link]}
+        dropped = sum(value for name, value in rise.items() if name != "LATE_HITS")
+        env.log.info("link %d (%s, relock on h + %d at crossing %d, then %s): lists carry %d dropped hits, counters "
+                     "rose by %s", link, kind, past_h, relock_xing, after or "a header", listed, rise)
+        if rise["LATE_HITS"]:
+            env.problems.append(f"link {link}: {rise['LATE_HITS']} late hits, the test sends none")
+        if rise["UNLOCKED_DROPS"] < 20:
+            env.problems.append(f"link {link}: UNLOCKED_DROPS rose by only {rise['UNLOCKED_DROPS']}")
+        if listed != dropped:
+            env.problems.append(f"link {link} ({kind}, relock on h + {past_h}): the lists of crossings {first - 4} "
+                                f"to {last} carry {listed} dropped hits, the drop counters rose by {dropped} {rise}")
+        # the model must give the relock crossing on h the carried count, and nothing on h + 1
+        if carried is None:
+            env.problems.append(f"link {link}: no tile covers the relock crossing {relock_xing}")
+        elif past_h == 0 and (carried.flags & (ERROR | TRUNCATED) != ERROR | TRUNCATED
+                              or carried.dropped_options()[0] < 2 or len(carried.stored) != stored):
+            env.problems.append(f"link {link}: the model gives the relock crossing {relock_xing} flags "
+                                f"{carried.flags}, dropped {carried.dropped_options()} and "
+                                f"{len(carried.stored)} stored hits")
+        elif past_h == 1 and (carried.flags or carried.dropped_options() != [0]):
+            env.problems.append(f"link {link}: the model gives the relock crossing {relock_xing} one past h flags "
+                                f"{carried.flags} and dropped {carried.dropped_options()}")
+    env.raise_problems()
+
+
+def words_before_first_lock(words, link, b_cycle, lock_bits):
+    """Words a link sends after cycle B and before its header with the low bcid bits of e, or None without one."""
+    count = 0
+    for cycle, word_link, header, _, data in words:
+        if word_link != link or cycle <= b_cycle:
+            continue
+        if header and data & 0xFF == lock_bits:
+            return count
+        count += 1
+    return None
+
+
+def links_in_mid_crossing(words, links, b_cycle):
+    """Links whose last word up to cycle B is of a crossing that still has hits to come."""
+    middle = []
+    for link in range(links):
+        own = [word for word in words if word[1] == link]
+        before = [word for word in own if word[0] <= b_cycle]
+        after = [word for word in own if word[0] > b_cycle]
+        if before and after and not after[0][2]:
+            middle.append(link)
+    return middle
+
+
+@cocotb.test()
+async def test_clean_start_with_skew_keeps_first_lists_clean(dut):
+    """Links skewed by up to 8 crossings are enabled with three hits a crossing, so that most are in the middle of a
+    crossing at cycle B. Each drops the rest of that crossing and every word of the crossings before e, then locks
+    on e before it has closed any crossing. Those drops are counted in UNLOCKED_DROPS and go to no list, so the
+    fragments of windows tiling e to e + 15 carry no flag and no dropped count."""
+    links = len(dut.link_valid)
+    ring_depth = knob("AKT_RING_DEPTH", 512)
+    window = 4
+    scenario = Scenario(links, 1800, seed_of(35), orbit_len=300, latency=latency_for(ring_depth, window=window),
+                        window=window, offset=1)
+    # the write starts a cycle after the strobe two crossings past BC0, so B lands early in the crossing
+    enable_cycle = scenario.bc0_cycle + 2 * scenario.timeline.period + 1
+    enable_xing = scenario.xing_at(enable_cycle) + 1
+    for plan in scenario.plans:
+        for xing in range(enable_xing - 12, enable_xing + 3):
+            plan.hit_counts[xing] = 3
+
+    # windows that tile e to e + 15, one accept each
+    tiles = {}
+    for start in range(enable_xing, enable_xing + 16, window):
+        t = start + scenario.offset
+        tiles[scenario.next_id] = start
+        scenario.accept(scenario.cycle_of(t + scenario.latency) + 3, t, PHYS if len(tiles) % 2 else SPY)
+    scenario.backpressure(ready_probability=0.9)
+    scenario.build(hits_until_cycle=1500)
+    env = await configured(dut, "clean_start_with_skew_keeps_first_lists_clean", scenario, enable_cycle)
+    await env.finish(expect_lossless=True, final=False)
+
+    # the enable and the state of every link at cycle B
+    e = env.epoch.enable_xings[-1] if env.epoch.enable_xings else None
+    if e != enable_xing:
+        env.problems.append(f"the enable crossing is {e}, the tiles start at {enable_xing}")
+    b_cycle = next(write[4] for write in env.epoch.record.writes if write[1] == ADDR["CTRL"] and write[2] == 1)
+    words = scenario.stimulus.records()
+    delays = [plan.delay for plan in scenario.plans]
+    middle = links_in_mid_crossing(words, links, b_cycle)
+    env.log.info("B in cycle %d, e %s, link delays %s, links in the middle of a crossing %s", b_cycle, e, delays,
+                 middle)
+    if max(delays) != 8 or not middle:
+        env.problems.append(f"the stimulus misses its aim: delays {delays}, links in mid-crossing at B {middle}")
+
+    # UNLOCKED_DROPS against the words each link sent before its lock on e
+    unlocked = [values["UNLOCKED_DROPS"] for values in env.last_counters[1]]
+    for link in range(links):
+        before = words_before_first_lock(words, link, b_cycle, scenario.bcid(enable_xing) & 0xFF)
+        if before is None:
+            env.problems.append(f"link {link} sends no header of e after cycle B")
+        elif unlocked[link] != before:
+            env.problems.append(f"link {link} (delay {delays[link]}): UNLOCKED_DROPS {unlocked[link]}, it sent "
+                                f"{before} words after B before its header of e")
+        elif link in middle and before == 0:
+            env.problems.append(f"link {link} is in mid-crossing at B and drops nothing")
+
+    # the first lists of every link are clean in the model and in the fragments
+    seen = 0
+    for cls in (PHYS, SPY):
+        for (beats, _), fragment in zip(env.epoch.frames[cls], env.last_expect.fragments[cls]):
+            trigger = fragment.trigger
+            if trigger.trigger_id not in tiles:
+                continue
+            header, link_parts, _ = split_fragment(beats_to_words(beats)[0], links)
+            if header is None or header["expired"] or not link_parts:
+                env.problems.append(f"the tile fragment of {trigger.describe()} carries no data")
+                continue
+            seen += 1
+            for link in range(links):
+                lists = [trigger.lanes[link].lists.get(xing) for xing in range(trigger.first, trigger.last + 1)]
+                if any(hit_list is None or not hit_list.exact or hit_list.flags or hit_list.dropped_options() != [0]
+                       for hit_list in lists):
+                    env.problems.append(f"link {link}: the model gives a flag, a drop or no certain list in "
+                                        f"{trigger.describe()}")
+                    continue
+                fields = split_link_word(link_parts[link][0])
+                if fields["flags"] or fields["dropped"]:
+                    # after a flagged list the format moves the stored counts of the later lists into dropped
+                    later = sum(len(hit_list.stored) for hit_list in lists[1:])
+                    env.problems.append(f"link {link} (delay {delays[link]}, "
+                                        f"{'mid-crossing' if link in middle else 'between crossings'} at B): "
+                                        f"crossings {trigger.first} to {trigger.last} carry flags "
+                                        f"{fields['flags']:#x} and dropped {fields['dropped']}, the model gives "
+                                        f"none (UNLOCKED_DROPS {unlocked[link]}, {later} hits stored after "
+                                        f"crossing {trigger.first})")
+    if seen != len(tiles):
+        env.problems.append(f"{seen} tile fragments with data, {len(tiles)} accepts were sent")
     env.raise_problems()
