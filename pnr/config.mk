@@ -44,7 +44,9 @@ export PLACE_DENSITY ?= 0.40
 export PRE_FLOORPLAN_TCL = $(PNR_DIR)/floorplan_pre.tcl
 export POST_FLOORPLAN_TCL = $(PNR_DIR)/floorplan_post.tcl
 
-# Slack per corner and unrouted nets for the report
+# Slack per corner after global routing, and at the end with the unrouted
+# nets, for the report
+export POST_GLOBAL_ROUTE_TCL = $(PNR_DIR)/global_route_checks.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/final_checks.tcl
 
 export NUM_CORES ?= 4

@@ -20,8 +20,8 @@ def read_text(path):
     return path.read_text()
 
 
-def read_checks(path):
-    """Slack per corner and net counts, as written at the end of the flow."""
+def read_checks(path, counts=True):
+    """Slack per corner, and net counts where the file is the final one."""
     figures = {}
     for number, line in enumerate(read_text(path).splitlines(), 1):
         if not line.strip():
@@ -36,7 +36,9 @@ def read_checks(path):
             continue
         raise ReportError(f"{path}:{number}: cannot read '{line}'")
     wanted = [(kind, corner) for corner in CORNERS for kind in ("setup_slack", "hold_slack")]
-    for key in wanted + ["signal_nets", "unrouted_nets"]:
+    if counts:
+        wanted += ["signal_nets", "unrouted_nets"]
+    for key in wanted:
         if key not in figures:
             raise ReportError(f"{path}: no {' '.join(key) if isinstance(key, tuple) else key}")
     return figures
@@ -99,6 +101,8 @@ def main():
     parser.add_argument("--design", required=True)
     parser.add_argument("--platform", default="asap7")
     parser.add_argument("--variant", default="base")
+    parser.add_argument("--stage", choices=("final", "grt"), default="final",
+                        help="judge the finished layout, or only the global route")
     args = parser.parse_args()
 
     flow = pathlib.Path(args.flow)
@@ -108,11 +112,15 @@ def main():
     # Each source is read on its own, so that a failed run still shows what it reached
     sources = {
         "estimate": lambda: read_route_estimate(logs / "5_1_grt.json"),
-        "design": lambda: read_metrics(logs / "6_report.json"),
-        "checks": lambda: read_checks(reports / "6_checks.rpt"),
-        "drc": lambda: read_drc(reports / "5_route_drc.rpt"),
-        "router_errors": lambda: read_router_errors(logs / "5_2_route.json"),
+        "estimate_checks": lambda: read_checks(reports / "5_1_checks.rpt", counts=False),
     }
+    if args.stage == "final":
+        sources.update({
+            "design": lambda: read_metrics(logs / "6_report.json"),
+            "checks": lambda: read_checks(reports / "6_checks.rpt"),
+            "drc": lambda: read_drc(reports / "5_route_drc.rpt"),
+            "router_errors": lambda: read_router_errors(logs / "5_2_route.json"),
+        })
     found = {}
     errors = []
     for name, reader in sources.items():
@@ -127,6 +135,12 @@ def main():
               f"area {estimate['area']:.0f} um2, utilization {100 * estimate['utilization']:.1f} %, "
               f"estimated worst setup slack {estimate['setup']:.1f} ps and hold slack "
               f"{estimate['hold']:.1f} ps over both corners")
+    estimate_checks = found.get("estimate_checks")
+    if estimate_checks:
+        for corner in CORNERS:
+            print(f"after global route, corner {corner}: worst setup slack "
+                  f"{estimate_checks[('setup_slack', corner)]:.1f} ps, worst hold slack "
+                  f"{estimate_checks[('hold_slack', corner)]:.1f} ps")
     design = found.get("design")
     if design:
         print(f"instances {design['cells']} ({design['standard_cells']} standard cells, "
@@ -144,6 +158,8 @@ def main():
         print(f"router DRC report entries {found['drc']}")
 
     faults = [f"layout report: {error}" for error in errors]
+    if args.stage == "grt" and estimate_checks and estimate_checks[("setup_slack", "WC")] < 0:
+        faults.append("negative setup slack at WC after global route")
     if checks:
         for corner in CORNERS:
             for kind in ("setup", "hold"):
@@ -157,7 +173,8 @@ def main():
         faults.append("router DRC violations")
     for fault in faults:
         print(fault)
-    print("layout: " + ("fails" if faults else "passes"))
+    label = "layout" if args.stage == "final" else "global route"
+    print(f"{label}: " + ("fails" if faults else "passes"))
     return 1 if faults else 0
 
 
