@@ -56,6 +56,39 @@ pnr-layout:
 pnr-report:
 	$(PNR_REPORT)
 
+# The full-size build through global routing only, outside CI. It prints the
+# cells, the utilization and the slack per corner on global-route wires, and
+# fails on negative setup slack at WC.
+PNR_FULL_LIST := rtl/build_16.f
+PNR_FULL_PARAMS := RING_DEPTH=512 MAX_TRIG=16
+PNR_FULL_BUILD = $(BUILD)/pnr-full
+PNR_FULL_SYNTH = $(PNR_FULL_BUILD)/synth
+PNR_FULL_FLOW = $(PNR_FULL_BUILD)/flow
+PNR_FULL_NETLIST = $(PNR_FULL_SYNTH)/$(SYNTH_TOP).v
+
+.PHONY: pnr-full-grt
+pnr-full-grt:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@command -v laypnr > /dev/null || { echo "pnr: laypnr is not on PATH"; exit 1; }
+	@$(call check_lists,$(PNR_FULL_LIST))
+	@rm -rf $(PNR_FULL_BUILD)
+	@mkdir -p $(PNR_FULL_SYNTH) $(PNR_FULL_FLOW)
+	@echo "synthesis of $(SYNTH_TOP) ($(PNR_FULL_LIST) $(PNR_FULL_PARAMS)), log in $(PNR_FULL_SYNTH)/synth.log"
+	@start=$$(date +%s); \
+	$(call synth_command,$(PNR_FULL_LIST),$(PNR_FULL_PARAMS),$(PNR_FULL_SYNTH),$(PNR_THREADS)) \
+	  > $(PNR_FULL_SYNTH)/synth.log 2>&1 || \
+	  { tail -n 20 $(PNR_FULL_SYNTH)/synth.log; echo "pnr: gatesyn failed"; exit 1; }; \
+	echo "synthesis took $$(( $$(date +%s) - start )) s"
+	@echo "layout to global route, log in $(PNR_FULL_FLOW)/flow.log"
+	@start=$$(date +%s); \
+	cd $(PNR_FULL_FLOW) && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(abspath $(PNR_FULL_FLOW)) \
+	  NETLIST=$(abspath $(PNR_FULL_NETLIST)) OPENROAD_EXE=$$(command -v laypnr) \
+	  NUM_CORES=$(PNR_CORES) grt > flow.log 2>&1; \
+	status=$$?; echo "layout to global route took $$(( $$(date +%s) - start )) s, exit $$status"; \
+	if [ $$status != 0 ]; then tail -n 30 flow.log; fi
+	python3 pnr/report.py --flow $(PNR_FULL_FLOW) --design $(SYNTH_TOP) --stage grt
+
 # Equivalence of the routed netlist with the RTL (eqcheck). The checker
 # refuses inputs in its working folder and paths through links, so it runs
 # in the real folder with its inputs one folder below. The macros are read
