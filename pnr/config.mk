@@ -27,10 +27,9 @@ export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
-# Where the nearest M5 track crosses a register-file macro's pin edge decides
-# whether the router can reach its M4 pins cleanly, so the macros are moved
-# onto a fixed offset from that track after placement.
-export POST_MACRO_PLACE_TCL = $(PNR_DIR)/macro_place_post.tcl
+# M5 is blocked over the strip beside each register file's pins, which holds
+# its M4 power stripes, so the router reaches those pins along M4
+export POST_PDN_TCL = $(PNR_DIR)/macro_pin_blockage.tcl
 
 # Floorplan and placement
 export CORE_UTILIZATION ?= 35
