@@ -89,6 +89,31 @@ pnr-full-grt:
 	if [ $$status != 0 ]; then tail -n 30 flow.log; fi
 	python3 pnr/report.py --flow $(PNR_FULL_FLOW) --design $(SYNTH_TOP) --stage grt
 
+# Layout test of four register-file macros, outside CI, judged as the block
+# is. The macro test's own top and constraints replace the block's.
+MACRO_TEST_DIR := pnr/macro_test
+MACRO_TEST_TOP := akt_macro_test
+MACRO_TEST_BUILD = $(BUILD)/pnr-macro-test
+MACRO_TEST_NETLIST = $(MACRO_TEST_BUILD)/synth/$(MACRO_TEST_TOP).v
+
+.PHONY: pnr-macro-test
+pnr-macro-test: SYNTH_TOP := $(MACRO_TEST_TOP)
+pnr-macro-test: SYNTH_SDC := $(MACRO_TEST_DIR)/$(MACRO_TEST_TOP).sdc
+pnr-macro-test:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@command -v laypnr > /dev/null || { echo "pnr: laypnr is not on PATH"; exit 1; }
+	@rm -rf $(MACRO_TEST_BUILD)
+	@mkdir -p $(MACRO_TEST_BUILD)/synth $(MACRO_TEST_BUILD)/flow
+	@$(call synth_command,$(MACRO_TEST_DIR)/$(MACRO_TEST_TOP).f,,$(MACRO_TEST_BUILD)/synth,$(PNR_THREADS)) \
+	  > $(MACRO_TEST_BUILD)/synth/synth.log 2>&1 || \
+	  { tail -n 20 $(MACRO_TEST_BUILD)/synth/synth.log; echo "pnr: gatesyn failed"; exit 1; }
+	@echo "layout of $(MACRO_TEST_NETLIST), log in $(MACRO_TEST_BUILD)/flow/flow.log"
+	@cd $(MACRO_TEST_BUILD)/flow && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath $(MACRO_TEST_DIR)/config.mk) WORK_HOME=$(abspath $(MACRO_TEST_BUILD)/flow) \
+	  NETLIST=$(abspath $(MACRO_TEST_NETLIST)) OPENROAD_EXE=$$(command -v laypnr) \
+	  NUM_CORES=$(PNR_CORES) finish > flow.log 2>&1 || { tail -n 30 flow.log; echo "pnr: the flow failed"; }
+	python3 pnr/report.py --flow $(MACRO_TEST_BUILD)/flow --design $(MACRO_TEST_TOP)
+
 # Equivalence of the routed netlist with the RTL (eqcheck). The checker
 # refuses inputs in its working folder and paths through links, so it runs
 # in the real folder with its inputs one folder below. The macros are read
