@@ -65,6 +65,7 @@ help:
 	@echo "make synth   synthesis and timing of the full-size build, outside CI (output in build/synth)"
 	@echo "make pnr     synthesis and layout of the 8-link, 128-crossing build, outside CI (output in $(BUILD)/pnr)"
 	@echo "make pnr-eq  equivalence of the routed netlist with the RTL, after make pnr"
+	@echo "make pnr-macro-test  layout of four register-file macros in a test block, outside CI (output in $(BUILD)/pnr-macro-test)"
 	@echo "make pnr-full-grt  the full-size build through global routing, outside CI (output in $(BUILD)/pnr-full)"
 	@echo "make gls     gate-level tests of the synthesized netlist, after make pnr-synth"
 	@echo "make test-long  the long runs (lossless and readout measurement, stalls), outside CI"
