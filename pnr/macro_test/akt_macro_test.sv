@@ -12,8 +12,8 @@ module akt_macro_test (
   localparam int ChainW = 2 + 2 * AddrW + 2 * Width;
 
   logic [ChainW-1:0] chain;
-  logic [Width-1:0] rdata;
-  logic [Width-1:0] captured;
+  logic [ Width-1:0] rdata;
+  logic [ Width-1:0] captured;
 
   always_ff @(posedge clk) begin
     chain <= {chain[ChainW-2:0], din};
