@@ -2,7 +2,8 @@
 
 # The register file's M4 power stripes start 0.048 um inside its pin edge,
 # in the strip that its M4 obstruction leaves open. A via from M5 that lands
-# on a pin or in that strip leaves M4 within spacing of a stripe. We block M5
+# in that strip, or on a pin level with a stripe, leaves its M4 landing
+# within spacing of the stripe. We block M5
 # from 0.036 um inside the pin edge to the obstruction, so that every via
 # onto a pin lands on a track at or outside the edge and the pin is reached
 # along M4 from outside.
