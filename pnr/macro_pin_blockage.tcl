@@ -3,10 +3,9 @@
 # The register file's M4 power stripes start 0.048 um inside its pin edge,
 # in the strip that its M4 obstruction leaves open. A via from M5 that lands
 # in that strip, or on a pin level with a stripe, leaves its M4 landing
-# within spacing of the stripe. We block M5
-# from 0.036 um inside the pin edge to the obstruction, so that every via
-# onto a pin lands on a track at or outside the edge and the pin is reached
-# along M4 from outside.
+# within spacing of the stripe. We block M5 from 0.036 um inside the pin
+# edge to the obstruction, so that every via onto a pin lands on a track at
+# or outside the edge and the pin is reached along M4 from outside.
 set macro_name fakeregfile_128x64
 set blockage_start 0.036
 
