@@ -27,10 +27,9 @@ export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
-# Where the nearest M5 track crosses a register-file macro's pin edge decides
-# whether the router can reach its M4 pins cleanly, so the macros are moved
-# onto a fixed offset from that track after placement.
-export POST_MACRO_PLACE_TCL = $(PNR_DIR)/macro_place_post.tcl
+# M5 is blocked over the strip beside each register file's pins, which holds
+# its M4 power stripes, so the router reaches those pins along M4
+export POST_PDN_TCL = $(PNR_DIR)/macro_pin_blockage.tcl
 
 # Floorplan and placement
 export CORE_UTILIZATION ?= 35
@@ -44,7 +43,9 @@ export PLACE_DENSITY ?= 0.40
 export PRE_FLOORPLAN_TCL = $(PNR_DIR)/floorplan_pre.tcl
 export POST_FLOORPLAN_TCL = $(PNR_DIR)/floorplan_post.tcl
 
-# Slack per corner and unrouted nets for the report
+# Slack per corner after global routing, and at the end with the unrouted
+# nets, for the report
+export POST_GLOBAL_ROUTE_TCL = $(PNR_DIR)/global_route_checks.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/final_checks.tcl
 
 export NUM_CORES ?= 4
