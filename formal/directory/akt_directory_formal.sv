@@ -597,6 +597,37 @@ module akt_directory_formal
         (TrigCountW + 1)'(outstanding[c]);
   end
 
+  // NOW at the accept, carried beside stages 2 and 3, which keep only the
+  // window ends taken from it
+  xing_t s2_now;
+  xing_t s3_now;
+  logic [1:0] lemma_stage;
+
+  always_ff @(posedge clk) begin
+    if (u_trigger.s1_valid) begin
+      s2_now <= u_trigger.s1_now;
+    end
+    if (u_trigger.s2_valid) begin
+      s3_now <= s2_now;
+    end
+  end
+
+  assign lemma_stage[0] = !u_trigger.s2_valid ||
+      (u_trigger.s2_now_first == s2_now - XingW'(offset) &&
+      u_trigger.s2_now_last == u_trigger.s2_now_first + XingW'(width) - 1'b1);
+  assign lemma_stage[1] = !u_trigger.s3_valid ||
+      (s3_now - XingW'(offset) - u_trigger.s3_first < XingW'(1 << BcidW) &&
+      u_trigger.s3_last == u_trigger.s3_first + XingW'(width) - 1'b1);
+
+  // Ring-space test: the registered distance is from g a cycle back, and g
+  // steps by at most one crossing
+  logic [1:0] lemma_reach;
+
+  assign lemma_reach[0] = !u_trigger.reach_ok || u_trigger.reach_known;
+  assign lemma_reach[1] = !(reach && u_trigger.reach_known) ||
+      u_trigger.reach_distance == u_trigger.pin_last - collect +
+      XingW'(collect[0] != u_trigger.collect_low);
+
   // Slots: each busy slot is in the extension pipeline or in its class queue,
   // and each undecided one past the pipeline is in the order queue
   logic [5:0] lemma_slot;
@@ -632,8 +663,8 @@ module akt_directory_formal
   ) >= 0 && $signed(
       lag
   ) < LagLimit) && (!u_trigger.s1_valid || now - u_trigger.s1_now <= XingW'(1)) &&
-      (!u_trigger.s2_valid || now - u_trigger.s2_now <= XingW'(2)) &&
-      (!u_trigger.s3_valid || now - u_trigger.s3_now <= XingW'(3));
+      (!u_trigger.s2_valid || now - s2_now <= XingW'(2)) &&
+      (!u_trigger.s3_valid || now - s3_now <= XingW'(3));
   assign lemma_lag[1] = !u_trigger.s3_valid || $signed(
       u_trigger.s3_first - collect
   ) < 0 || u_trigger.s3_first - collect <= lag;
@@ -669,8 +700,7 @@ module akt_directory_formal
   for (genvar i = 0; i < MAX_TRIG; i++) begin : g_lemma_trigger
     assign lemma_trigger[i][0] = (!handed[i] || (busy[i] && decided[i] && class_mask[i])) &&
         (!read[i] || handed[i]);
-    assign lemma_trigger[i][3] = !pinned[i] || (busy[i] && decided[i] && !read[i] &&
-        !unpin_pending[i]);
+    assign lemma_trigger[i][3] = !pinned[i] || (busy[i] && decided[i] && !unpin_pending[i]);
     assign lemma_trigger[i][4] = !pinning[i] || (!decided[i] && !pinned[i] && !unpin_pending[i]);
     assign lemma_trigger[i][1] = !(busy[i] && !pipe_mask[i]) ||
         u_trigger.slot_last[i] == u_trigger.slot_first[i] + XingW'(width) - 1'b1;
@@ -706,8 +736,8 @@ module akt_directory_formal
   assign head = u_trigger.order_fifo[u_trigger.order_head];
   assign second = u_trigger.order_fifo[index_t'(u_trigger.order_head+1'b1)];
   assign second_valid = u_trigger.order_count == TrigCountW'(2);
-  assign latency_left = u_trigger.pin_state == 2'd0 ? 2'd2 :
-      (reach && !u_trigger.reach_ok ? 2'd1 : 2'd0);
+  assign latency_left = u_trigger.pin_state == 2'd0 ? 2'd3 :
+      (reach && !u_trigger.reach_known ? 2'd2 : (reach && !u_trigger.reach_ok ? 2'd1 : 2'd0));
 
   // Cycles until the unpin of a slot ends
   always_comb begin
@@ -776,7 +806,7 @@ module akt_directory_formal
   assign guarded = u_trigger.slot_guard;
 
   assign head_wait = work[head] > 6'(latency_left) ? work[head] : 6'(latency_left);
-  assign second_wait = work[second] > head_wait + 6'd3 ? work[second] : head_wait + 6'd3;
+  assign second_wait = work[second] > head_wait + 6'd4 ? work[second] : head_wait + 6'd4;
 
   for (genvar i = 0; i < MAX_TRIG; i++) begin : g_passed
     assign beyond[i] = collect - accept_now[i];
@@ -788,8 +818,8 @@ module akt_directory_formal
   logic [MAX_TRIG-1:0][3:0] lemma_guard;
 
   assign lemma_accept[0] = (!u_trigger.s1_valid || accept_now[u_trigger.s1_slot] == u_trigger.s1_now) &&
-      (!u_trigger.s2_valid || accept_now[u_trigger.s2_slot] == u_trigger.s2_now) &&
-      (!u_trigger.s3_valid || accept_now[u_trigger.s3_slot] == u_trigger.s3_now);
+      (!u_trigger.s2_valid || accept_now[u_trigger.s2_slot] == s2_now) &&
+      (!u_trigger.s3_valid || accept_now[u_trigger.s3_slot] == s3_now);
   assign lemma_accept[1] = (guarded & ~order_mask) == '0 &&
       (order_mask & (guarded ^ ~u_trigger.slot_expired)) == '0;
   assign lemma_accept[2] = !(second_valid && guarded[second] && guarded[head]) || $signed(
@@ -958,6 +988,8 @@ module akt_directory_formal
       a_lemma_class : assert (&lemma_class);
       a_lemma_trigger : assert (&lemma_trigger);
       a_lemma_unpin : assert (&lemma_unpin);
+      a_lemma_stage : assert (&lemma_stage);
+      a_lemma_reach : assert (&lemma_reach);
 `ifdef PINS
       a_lemma_age : assert (&lemma_age);
       a_lemma_lag : assert (&lemma_lag);
