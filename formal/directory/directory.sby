@@ -27,7 +27,7 @@ order: depth 3
 progress: mode prove
 progress: depth 3
 waits: mode cover
-waits: depth 18
+waits: depth 20
 wrap: mode bmc
 wrap: depth 12
 reach: mode cover
