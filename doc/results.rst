@@ -54,15 +54,26 @@ quantity gives its target where the block has one.
        2 triggers, same package cut
      - No commit of g while g is pinned or pinned in the same cycle, and no
        pin count is incremented at its maximum or decremented at zero.
-       Bounded, 17 cycles from reset, no failure
+       Proved unbounded (k-induction, depth 3) while g trails NOW by fewer
+       than 1,984 crossings, with every pin count proved equal to the windows
+       pinned, being pinned or queued to be unpinned over its slot
      - ``make formal``
    * - Trigger unit hand-off, same build
      - Each class hands its triggers to the matcher in accept order, each
-       accept at most once and with its own id. Bounded, 17 cycles from
-       reset, no failure
+       accept at most once and with its own id. Proved unbounded
+       (k-induction, depth 3)
+     - ``make formal``
+   * - Trigger unit progress, same build, matcher taking each offer within
+       4 cycles
+     - An accept is handed off within 3 x WINDOW + 7 cycles of the first
+       cycle in which the older accepts of its class are handed off, every
+       older accept is admitted or expired, and it is expired or its window
+       is complete and inside the ring. Proved unbounded (k-induction,
+       depth 3)
      - ``make formal``
    * - Formal proofs, wall time on 2 jobs (target about 5 minutes)
-     - 3 min 32 s, all 17 tasks pass (on a machine shared with other jobs)
+     - 6 min 21 s, all 19 tasks pass (on an eight-core machine shared with
+       other jobs, load average about 15)
      - ``make formal -j2``
    * - Network throughput, deskewed (cyclic-shift) traffic, 4 to 16 ports
      - 1.00 word per port per cycle, no blocking
@@ -361,11 +372,21 @@ limits of the specification, none of them corrupts data or hangs the block.
   the proof takes of the ingress and does not check), and the matcher to
   read sealed crossings only, to finish a read once per hand-off and to
   complete fragments in hand-off order after their reads.
-* The pin rules (no commit past a pinned crossing, no pin count wrap) and
-  the trigger unit's hand-off order are proved for 17 cycles from reset
-  only. Beyond that they are checked in simulation by the directory checker
-  (``a_collect_unpinned``, ``a_pin_no_overflow``, ``a_pin_no_underflow``).
-  That every accept is handed off at all is not proved formally.
+* Crossings are compared as signed distances, so they hold only while g
+  trails NOW by less than half the crossing range, 2^31 crossings or about
+  54 s at one crossing every 10 cycles. A port stalled that long leaves the
+  collector's age test and the admission's ring test wrapped. An accept
+  whose window's first crossing lies within WINDOW - 1 crossings of the
+  wrap then passes the ring test and pins a window that covers g, and the
+  collector can commit g in the cycle one of those pins lands. The pins
+  proof therefore keeps g less than 2^(XingW-1) - 64 crossings behind NOW
+  (1,984 with the proof's 12-bit crossings). The directory proof's wrap
+  task drops that limit and fails, but it has not been shown by a trace
+  of the full-width design.
+* The progress proof takes the matcher to accept every offer within 4
+  cycles, and its start condition names the trigger unit's own admission
+  (every older accept admitted or expired). It has no twin in simulation,
+  because the testbenches stall the ports.
 * The link-RAM pipeline model (``make model``) does not include the
   matcher's chase from the link RAM's read data one cycle after a walk
   read. That read is checked by the ``rsp_link`` assertions of the bank
