@@ -143,9 +143,11 @@ word.
 Banks
 -----
 
-Each bank stores 2048 hits in one 2048x39 SRAM macro and keeps one linked
-list per link and crossing. The next-cell pointers live in a link RAM of four
-128x64 register files, four pointers to a row, written through the bit mask.
+Each bank stores 2048 hits in one 2048x39 SRAM macro, each hit with its seven
+check bits, and keeps one linked list per link and crossing. The next-cell
+pointers live in a link RAM of four 128x64 register files, four 16-bit
+pointer words to a row (an 11-bit pointer and five check bits), written
+through the bit mask. Error correction on the banks describes the codes.
 The free list lives in the same RAM. A never-used pointer hands out cells
 that were never written, so no RAM is initialized after reset. Freeing a list
 is one splice, whatever its length.
@@ -160,8 +162,10 @@ is bypassed. A read of another cell of that row never happens, because the
 pop waits for the write and the splice for the walk. The last free cell is
 popped without a read unless a splice writes its link in that cycle.
 A walk read answers the hit and the next cell, registered, two cycles after
-it is accepted. The link RAM's read data also goes to the matcher one cycle
-after (``rsp_link``), so the matcher can chase a list at one read a cycle.
+it is accepted, both corrected and with their error status. The link RAM's
+read data also goes to the matcher one cycle after (``rsp_link``), raw and
+before its check, so the matcher can chase a list at one read a cycle. A read
+made from a raw pointer that then fails its check is void (see The replay).
 
 The buffer manager counts the cells of each link in each bank in flops, one
 12-bit count per bank and link (256 in the 16-link build). A bank reads one
@@ -230,8 +234,10 @@ fragment order, with its bank, head and the count it may take.
 Only 34 rows of the table are in use (12,672 bits), but the crossing must be
 written in one cycle, and 16 entries a row need the full width. The link
 word's fields have the widths of the fragment format (see Fragments in
-``doc/interface.rst``), with 12 bits for each count, so 28 bits hold
-everything but the link number. The list masks (one bit per link and
+``doc/interface.rst``), with 12 bits for the stored count, 11 for the dropped
+count and five flags, so 28 bits hold everything but the link number. The
+data-error flag is always 0 in the table and is set only when the output
+stage patches the word. The list masks (one bit per link and
 crossing with hits to take) stay in flops, because the sequencer scans them
 to find the next list.
 
@@ -273,6 +279,16 @@ list longer than the 64-hit credit therefore leaves at one word a cycle once
 its buffered hits have gone, while the later slots are full and wait. Lists
 of up to about 64 hits are read ahead in full and leave at two words a cycle.
 
+A link word leaves only once each of the link's lists in the fragment has
+been answered for its first 64 hits, or for all of them when it has fewer, or
+has stopped at a pointer error. Errors found by then change the link word,
+and later ones go to the fragment's error trailer (see Bank errors in
+``doc/interface.rst``). The hold needs no storage beyond a slot's 64-hit credit, so it
+cannot deadlock, and since slots are taken in fragment order it costs time
+only where the output reaches a link before its lists have been read, which
+is at the first link of a fragment after an idle matcher and at lists longer
+than the credit.
+
 A trigger's read_done is raised once the sequencer has handed out the
 trigger's last list and no slot of the trigger has a read left or in flight.
 This includes a fragment with no lists at all, so the packer never waits for
@@ -288,6 +304,351 @@ both contexts have reads ready, spy gets the banks only while it had fewer
 than SPY_WEIGHT of the last 15 such cycles. The compare with SPY_WEIGHT is
 made a cycle ahead on the count the history will hold, so a write of
 SPY_WEIGHT takes effect a cycle later.
+
+Error correction on the banks
+-----------------------------
+
+Every word a bank keeps in RAM carries a single-error-correcting,
+double-error-detecting Hsiao code: the hits in the data RAM and every pointer
+in the link RAM, which holds both the list links and the free list. We encode
+where the bank writes and check where it reads, correct a single flipped bit
+and report anything worse. Nothing is scrubbed or written back, so a corrected
+error is found again at every read of that cell until the cell is written
+anew. The other RAMs of the block (ingress queues, crossing directory, the
+matcher's entry tables and hit RAMs) are not protected.
+
+Codes and packing
+~~~~~~~~~~~~~~~~~
+
+Both codes are systematic Hsiao codes. The data bits keep their places and
+the check bits sit above them, so a raw read already holds the hit or the
+pointer. Their columns, packing and decoding are given in Bank errors in
+``doc/interface.rst``, because the capture register shows the syndrome.
+
+The codes fill bits that are there today and unused. The data macro is 39
+bits wide and holds a 32-bit hit with bits 38:32 written as zero, and each
+16-bit lane of a link-RAM row holds an 11-bit pointer with bits 15:11 never
+written. So the macro count does not change: per bank one 2048x39 SRAM and
+four 128x64 register files, 80 macros over the 16 banks, before and after.
+The lane write mask grows from 11 to 16 bits.
+
+Where the code sits
+~~~~~~~~~~~~~~~~~~~
+
+The encoders sit in the RAM wrappers' write path inside the bank, after the
+write-stage registers. The data encoder takes ``data_hit_q``. The pointer
+encoder is in ``akt_link_ram`` and takes the one write of the cycle, whether
+an append, a marker's tail or a splice. The injection mask (below) is XORed
+in behind the encoder. The link RAM's same-cell bypass holds the stored
+16-bit word, injected bits included, so a bypassed read sees exactly what the
+RAM holds.
+
+The decoders sit in the stage after the read, in the cycle the RAM's data
+appears:
+
+* The data decoder corrects the macro's read data on its way into
+  ``walk_hit_q``, so ``rsp_hit`` keeps its two-cycle latency and carries the
+  corrected hit, with ``rsp_hit_error`` set when the hit is uncorrectable and
+  delivered as read.
+* The pointer decoder works on the lane that ``akt_link_ram`` returns. The
+  raw 11 bits still go straight out as ``rsp_link`` and as the allocator's
+  ``link_rdata``, and the syndrome, the corrected pointer and the outcome are
+  registered beside them. ``rsp_next`` and the allocator's ``link_fixed``
+  are the corrected pointer, a cycle later, with their status.
+
+Neither chase (the walker's from ``rsp_link`` and the allocator's pop chase
+from ``link_rdata``) gets any deeper, because the check runs beside them and
+is used only from a register, in the cycle after.
+
+The replay
+~~~~~~~~~~
+
+A pointer that was chased raw and then shows a non-zero syndrome makes the
+read chased from it void. The bank decides this itself, so no wrong cell is
+ever taken as part of a list or of the free list.
+
+Each walk request says where its cell came from (``req_source``): the slot's
+own register, ``rsp_link`` of the read the bank accepted in the cycle before,
+or ``rsp_next`` of the answer in this cycle. The bank marks the new read void
+when its source is ``rsp_link`` and that earlier read was void or its pointer
+was not clean, or when its source is ``rsp_next`` and that answer was void or
+uncorrectable. A corrected ``rsp_next`` is a good pointer. A void read is
+answered with ``rsp_void`` at the usual time, its hit and next cell are
+meaningless, and it counts no error.
+
+The walker drops a void answer and gives its read back to the slot's reads
+left. A void answer never updates the slot's cell register, and only a
+non-void answer can start what follows. When an answer that is not void
+carries a corrected pointer, the slot takes the corrected pointer from
+``rsp_next`` into its cell register and makes no offer in the second and
+third cycles after that answer. Its offer in the first cycle was chosen
+before the answer came, so it goes out and comes back void. The pause ends
+the chain of void reads, and the next offer reads from the cell register,
+because no read of the slot was accepted in the two cycles before it. For a
+slot that reads cells c0 and c1 and finds a single error in the link of c0:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Bank
+     - Walker
+   * - T
+     - accepts c0 (source slot)
+     -
+   * - T+1
+     - raw link of c0 (a wrong cell c1') on ``rsp_link``, syndrome non-zero;
+       accepts c1' (source ``rsp_link``), marked void
+     -
+   * - T+2
+     - answers c0 with ``rsp_next`` = c1, corrected; accepts the read chased
+       from c1', void
+     - writes the hit of c0, takes c1 into the cell register
+   * - T+3
+     - answers c1', void; accepts the offer chosen in T+2, void
+     - drops the answer
+   * - T+4, T+5
+     - answers the two other void reads
+     - makes no offer, drops the answers
+   * - T+6
+     - accepts c1 (source slot)
+     -
+
+With no error nothing changes: the slot chases from ``rsp_link`` every cycle
+and a list alone in a bank reads one hit a cycle. A corrected pointer costs
+the slot five cycles when the bank takes every read.
+
+An uncorrectable pointer stops the list. The hit of that cell is kept, its
+link is never followed, the slot reads no more, and the reads still in flight
+come back void. The slot retires only when none is left in flight. A pointer
+error on the last cell the walk takes from a list changes nothing, because
+that link is not followed.
+
+The allocator's pop chase works the same way. A pop of head h reads
+``link[h]`` and, in the next cycle, takes the raw pointer h' as the new head
+and can pop it at once. h' goes into the prefetch queue unconfirmed, and an
+append takes only confirmed cells (``free_valid`` counts confirmed ones).
+When the registered status of the read of ``link[h]`` arrives:
+
+* clean: h' is confirmed.
+* corrected: h' is taken out of the prefetch queue and given back to the free
+  count, the corrected pointer becomes the free head, no pop is made in that
+  cycle, and the read chased from h' is void.
+* uncorrectable: h' is taken out likewise, and every cell still in the free
+  list (the free count after the pop of h) is retired. The free list is then
+  empty, and a pending or later splice starts a new one.
+
+There is at most one unconfirmed entry, the newest. A splice only writes
+``link[free tail]`` and never reads a pointer, so a bad link inside a spliced
+list (or its tail's own link, which the next splice overwrites) is found by
+the pop that reaches it. The last free cell is still popped without a read.
+
+A pop chased from a wrong raw pointer can read another cell of a row that
+is being written, which the row rules above otherwise exclude. Its data is
+undefined and is discarded with the void read, so the checker's same-row
+assertion must allow a read that is void.
+
+In the matcher
+~~~~~~~~~~~~~~
+
+Each slot records, from the answers, the index of its first uncorrectable
+hit and of its first uncorrectable pointer (the link of a cell that is not
+the last it takes). An index below 64 is early. The output stage holds a
+link word until every list of the link's item has been answered for
+min(count, 64) hits or has stopped, then patches it from the slots in list
+order: the data-error flag for an early hit error, and for the first early
+pointer error the new stored count, the left-out hits added to the dropped
+count (saturating at 2047) and the truncated and data-error flags. The lists
+after an early cut are walked as usual, and their slots are freed without
+output once their reads are in. A late pointer error
+stops the slot's reads, and the output stage sends filler words for that
+slot's rows from the index after the error, without reading the hit RAM.
+The fragment's pad count (the hits left out by early cuts) and its trailer
+mask are complete at read_done, which the packer already waits for before the
+fragment's last word, so the pad words and the trailer go out after the last
+link's part. The rules are in Bank errors in ``doc/interface.rst``.
+
+Retired cells
+~~~~~~~~~~~~~
+
+A retired cell is one the bank can no longer reach without following an
+untrusted pointer. It is never handed out again until the data path resets,
+which makes every cell never-used again: at the end of a drain, and at reset.
+The allocator keeps a 12-bit count of retired cells per bank, and the cell
+invariant of the allocator's checker becomes free + held + in flight
+(prefetch, confirmed or not, and the pending splice) + retired = 2048.
+
+Retiring is coarse. Since the free list is one chain, an uncorrectable link
+in it retires every free cell behind it, including cells spliced in later,
+which can be most of a bank. The bank then stores hits only in cells that the
+collector returns afterwards. A hit that finds no free cell at all is dropped
+as a quota drop, as today, so the bank never waits on a cell that will not
+come, and the links are never stalled.
+
+Injection
+~~~~~~~~~
+
+``ECC_INJECT`` (see Registers in ``doc/interface.rst``) holds one pending
+injection: a bank, a RAM and one or two bit positions, turned into a 39-bit
+XOR mask. The register block keeps it, because the banks are in reset while
+the block is idle, and drives it to the banks as a level. Each bank registers
+its match once and injects the first write of the chosen RAM that its write
+port makes while the match is registered and its own used flag is clear.
+It then sets the flag and returns a one-cycle ``inject_used``, and the
+register block clears the pending bit. The used flag stays set until the
+register block's pending bit has dropped, so one arm injects one write.
+
+Events, counters and capture
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The bank reports, per cycle, at most one data outcome (its one walk read) and
+one pointer outcome (its one link-RAM read), each with the cell read and the
+syndrome, on ``akt_ecc_if``. Void walk reads and the void pop read report
+nothing. The register block stages them like the other events, counts them in
+four 32-bit saturating counters per bank, and loads the capture register from
+the staged events when it is empty, taking the lowest bank and, within a
+bank, the data RAM first.
+
+Cost
+~~~~
+
+Estimated before synthesis, to be measured by ``make synth``: per bank the
+data encoder and decoder are about 330 XOR2 equivalents plus 39 syndrome
+compares, the pointer code about 120, and the injection, void and status
+stages some 20 flops. The register block adds 64 counters of 32 bits (about
+2,000 flops with their incrementers) and the capture and injection
+registers, and the matcher a few flops per slot for the stop, the void drops
+and the hold. Together this is about 15,000 to 20,000 cells on the 404,722 of
+the full build, with no new macro.
+
+Without errors the cycles are those of today, except the link word's hold,
+which delays the first link of a fragment after an idle matcher by the time
+its lists take to be read (a few cycles at the lossless load) and a long
+list's link word until its first 64 hits have been read. The walk rates are
+unchanged. The new timing paths are the data decode behind the 2048x39
+macro's read data, and the void decision, which adds the syndrome's non-zero
+test of the link RAM's read data to the bank's void register.
+
+Interfaces
+~~~~~~~~~~
+
+The bank and the matcher and register block are built against these
+changes. Widths are from ``akt_pkg``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 18 34
+
+   * - Where
+     - Name
+     - Width or type
+     - Meaning
+   * - akt_pkg
+     - ``DataCheckW``, ``DataCodeW``
+     - 7, 39
+     - Data code
+   * - akt_pkg
+     - ``LinkCheckW``, ``LinkCodeW``
+     - 5, 16
+     - Pointer code (``akt_link_ram`` lane width)
+   * - akt_pkg
+     - ``data_code_t``, ``link_code_t``
+     - logic [38:0], logic [15:0]
+     - Stored words
+   * - akt_pkg
+     - ``ecc_status_e``
+     - enum logic [1:0]
+     - ``ECC_CLEAN``, ``ECC_CORRECTED``, ``ECC_UNCORRECTABLE``
+   * - akt_pkg
+     - ``ecc_ram_e``
+     - enum logic
+     - ``ECC_RAM_DATA`` = 0, ``ECC_RAM_POINTER`` = 1
+   * - akt_pkg
+     - ``walk_source_e``
+     - enum logic [1:0]
+     - ``WALK_FROM_SLOT``, ``WALK_FROM_LINK``, ``WALK_FROM_NEXT``
+   * - akt_pkg
+     - ``data_check``, ``data_syndrome``, ``link_check``, ``link_syndrome``,
+       ``data_correct``, ``link_correct``
+     - functions
+     - Check bits and syndrome from the column tables above, and correction
+       with the outcome
+   * - akt_pkg
+     - ``RetiredW``, ``EccBitW``, ``EarlyHits``
+     - 12, 6, 64
+     - Retired count (0 to 2048), injection bit index, link-word hold
+   * - akt_pkg
+     - ``link_word_t``
+     - 32 bits
+     - ``link``, ``data_error``, ``flags``, ``dropped`` (``LinkDropW`` = 11),
+       ``count``
+   * - akt_pkg
+     - ``frag_trailer_t``, ``FragTrailerMagic``, ``FragFiller``
+     - 32 bits, 4'hE, 32'hFFFF_FFFF
+     - Error trailer (magic, 12 zero bits, link mask) and filler word
+   * - akt_pkg
+     - ``RegEccInject``, ``RegEccCapture``, ``RegBankCounterBase``,
+       ``BankCounterStride``, ``bank_counter_e``, ``NumBankCounters``
+     - 0x064, 0x068, 0x400, 32, 3 bits, 4
+     - Register map
+   * - akt_walk_if
+     - ``req_source`` (matcher out)
+     - walk_source_e per bank
+     - Where the request's cell came from, registered with the offer
+   * - akt_walk_if
+     - ``rsp_void``, ``rsp_hit_error`` (bank out)
+     - 1 per bank
+     - With ``rsp_valid``: void read, hit uncorrectable
+   * - akt_walk_if
+     - ``rsp_next_status`` (bank out)
+     - ecc_status_e per bank
+     - Status of ``rsp_next``, which is now corrected
+   * - akt_alloc_if
+     - ``link_fixed``, ``link_status`` (frontend out)
+     - cell_t, ecc_status_e
+     - Corrected pointer and status of the read whose raw data was on
+       ``link_rdata`` in the cycle before
+   * - akt_alloc_if
+     - ``link_read_void`` (allocator out)
+     - 1
+     - The pop read whose data is on ``link_rdata`` now was chased from a bad
+       pointer
+   * - akt_alloc_if
+     - ``retired`` (allocator out)
+     - logic [RetiredW-1:0]
+     - Retired cells of the bank
+   * - akt_ecc_if (new, modports ``regs`` and ``banks``)
+     - ``inject_valid``, ``inject_bank``, ``inject_ram``, ``inject_mask``
+       (regs out)
+     - 1, link_idx_t, ecc_ram_e, data_code_t
+     - Pending injection, a level. The pointer RAM uses mask bits 15:0
+   * - akt_ecc_if
+     - ``inject_used`` (banks out)
+     - NUM_BANKS
+     - One cycle, registered, after the injected write
+   * - akt_ecc_if
+     - ``data_status``, ``data_cell``, ``data_syndrome`` (banks out)
+     - ecc_status_e, cell_t, logic [6:0] per bank
+     - Outcome of the bank's walk read, registered
+   * - akt_ecc_if
+     - ``pointer_status``, ``pointer_cell``, ``pointer_syndrome`` (banks
+       out)
+     - ecc_status_e, cell_t, logic [4:0] per bank
+     - Outcome of the bank's link-RAM read (walk or pop), registered
+   * - akt_ecc_if
+     - ``retired`` (banks out)
+     - logic [RetiredW-1:0] per bank
+     - For ``RETIRED_CELLS``
+   * - akt_match_walker to akt_match_output
+     - per slot: ``slot_stopped``, ``slot_early_error``, ``slot_cut``,
+       ``slot_late_error``, ``slot_filler_from``
+     - 1, 1, 1, 1, ListCountW
+     - Hold, link-word patch, pad count and trailer mask (internal to the
+       matcher)
+
+``list_flags_t``, the directory entry and the marker do not change. The bank
+top ``akt_banks`` and ``akt_top`` gain the ``akt_ecc_if`` connection to
+``akt_regs``.
 
 Protocol models
 ---------------

@@ -109,7 +109,7 @@ whole block. While ``rst`` is high every ready and valid output is low, no
 port accepts a transfer, link words are ignored and ``busy`` is low. Reset
 clears every register to its reset value, every counter to zero, and drops the
 crossing counter's lock on BC0 (``STATUS.LOADED`` = 0). RAM contents are not
-initialized and are never read before they are written.
+initialized, and no RAM word is used before it is written.
 
 In the first cycle after ``rst`` falls, the register port accepts an access
 and the block is idle (``STATUS.IDLE`` = 1). The links and the command stream
@@ -154,7 +154,8 @@ A link delivers decoded words in the core clock domain, at most one per cycle,
 with no flow control. A header word (``link_header`` = 1) starts a crossing.
 Its bits 7:0 are the low eight bits of the crossing's bcid, and bits 31:8 are
 ignored. The hits that follow belong to that crossing, until the next header.
-A hit is 32 bits and is stored and delivered unchanged.
+A hit is 32 bits and is stored and delivered unchanged, unless a bank finds
+an uncorrectable error in it (see Bank errors).
 
 .. list-table:: Hit word
    :header-rows: 1
@@ -456,8 +457,9 @@ Each trigger gives exactly one fragment, on the physics port for a physics
 trigger and on the spy port for a spy trigger. Each port carries its
 fragments in trigger order. A fragment is a sequence of 32-bit words. Four
 header words come first, and then for each link from 0 to NUM_LINKS - 1 one
-link word followed by that link's hits. An expired fragment is the four
-header words only.
+link word followed by that link's hits. A fragment with uncorrectable bank
+errors can end with filler words and an error trailer (see Bank errors). An
+expired fragment is the four header words only.
 
 .. list-table:: Header word 0
    :header-rows: 1
@@ -482,7 +484,8 @@ header words only.
      - bcid of t
 
 Header word 1 is the trigger id. Header word 2 is the orbit number of t.
-Header word 3 holds the number of hit words in the fragment in bits 15:0 and
+Header word 3 holds the number of hit and filler words in the fragment in
+bits 15:0 and
 NUM_LINKS in bits 23:16, with bits 31:24 zero. The window, offset and bcid
 are the values in force when the trigger was accepted. When the counter was
 not loaded, or the bcid is not below ORBIT_LEN, the bcid field carries the
@@ -503,7 +506,9 @@ accept's bcid and the orbit word is zero.
      - late
    * - 24
      - truncated
-   * - 23:12
+   * - 23
+     - data error (see Bank errors)
+   * - 22:12
      - dropped count
    * - 11:0
      - stored count, the number of hit words that follow
@@ -515,7 +520,7 @@ first of its lists that carries any flag. The stored counts of the lists
 after it are added to the dropped count. A link's part also ends at 4095
 hits, with the rest added to the dropped count. The link word's dropped
 count is the sum of its lists' dropped counts and these additions, saturating
-at 4095. Its flags are the OR of its lists' flags, and truncated is also set
+at 2047. Its flags are the OR of its lists' flags, and truncated is also set
 when anything was added this way.
 
 For example, a window of three crossings in which link 4 sent 3, 2 and 5 hits,
@@ -531,6 +536,148 @@ Two words make a 64-bit beat, the earlier word in bits 31:0. ``tkeep`` is
 ``tlast`` marks the fragment's last beat. While ``tvalid`` is high and
 ``tready`` low, the beat stays unchanged. A stall on one port stalls only that
 port in the short term.
+
+Bank errors
+-----------
+
+Every hit and every pointer that a bank keeps in RAM is stored with check
+bits. A single flipped bit is corrected where the bank reads it, and the
+fragment is then the same as without the error. Two flipped bits are detected
+and change the fragment as given below. Every detection is counted (see Bank
+counters) and the first one is held in ``ECC_CAPTURE``. Nothing is written
+back, so a cell with an error reports it again at every read. The other RAMs
+of the block (ingress queues, crossing directory and the matcher's tables and
+hit RAMs) are not protected, and an error in them is neither corrected nor
+reported.
+
+Codes
+~~~~~
+
+Both codes are Hsiao codes with the data bits in place and the check bits
+above them. Check bit j is the XOR of the data bits whose column has bit j
+set, the column of check bit j itself is 1 << j, and the syndrome of a word
+is its stored check bits XOR the check bits computed from its data bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Word
+     - Columns of data bits 0, 1, 2, ...
+   * - Data
+     - 39 bits: 31:0 the hit, 32 + j check bit j (j = 0 to 6)
+     - 0x07, 0x0B, 0x0D, 0x0E, 0x13, 0x15, 0x16, 0x19, 0x1A, 0x1C, 0x23,
+       0x25, 0x26, 0x29, 0x2A, 0x2C, 0x31, 0x32, 0x34, 0x38, 0x43, 0x45,
+       0x46, 0x49, 0x4A, 0x4C, 0x51, 0x52, 0x54, 0x58, 0x61, 0x62 (the 32
+       smallest 7-bit values of weight 3)
+   * - Pointer
+     - 16 bits: 10:0 the next cell, 11 + j check bit j (j = 0 to 4)
+     - 0x07, 0x0B, 0x0D, 0x0E, 0x13, 0x15, 0x16, 0x19, 0x1A, 0x1C, 0x1F
+
+A zero syndrome is clean. A syndrome equal to the column of one bit is a
+corrected error in that bit (a check bit included). Any other syndrome is
+uncorrectable. For example, the hit 0x00000001 is stored with check bits
+0x07, and a read of it with bits 0 and 1 flipped has the syndrome
+0x07 XOR 0x0B = 0x0C, which is uncorrectable.
+
+A bank writes the data RAM once for every stored hit, and the pointer RAM for
+every hit appended behind another in its list, for every close of a non-empty
+list (the last cell's link points at itself) and for every list returned to
+the free list. It reads both RAMs when the matcher walks a list and the
+pointer RAM when it takes a free cell.
+
+Fragments with bank errors
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Below, the part of link l is the one given by Fragments, with N stored hits,
+made of the hits of its lists in order. A hit's index is its place in its own
+list, counting from 0, and an error at index i is early when i < 64 and late
+otherwise. A pointer error is one found in the link of a cell that is not the
+last cell the fragment takes from its list. An error in the link of that last
+cell is counted and changes nothing.
+
+Uncorrectable hit
+   The hit is delivered as read. When it is early, the link word's data-error
+   flag is set.
+
+Uncorrectable pointer, early
+   The part ends after the hit of that cell, which is delivered. The link
+   word's stored count is the number of hits delivered. The hits left out,
+   those of the rest of that list and of the link's later lists, are added
+   to the dropped count, and the truncated and data-error flags are set. So
+   that the fragment keeps its length, as many filler words (``0xFFFFFFFF``)
+   as hits were left out follow the last link's part.
+
+Uncorrectable pointer, late
+   The link word is not changed. The hits of that list after the cell are
+   replaced by filler words in place, and the link's later lists are
+   delivered as usual.
+
+Error trailer
+   A fragment in which any link had an uncorrectable hit or pointer that the
+   rules above act on ends with one more word, after the filler words: bits
+   31:28 are 0xE, bits 27:16 zero, and bit l of bits 15:0 is set for every
+   such link l, early or late.
+
+Only errors in cells that the fragment delivers, or in the link that ends an
+early part, act on it. An error in a cell that is left out or replaced by
+filler has no effect on the fragment. Header word 3 counts filler words as
+hit words and does not count the trailer. An expired fragment has no
+trailer. Without uncorrectable errors a fragment is exactly as given by
+Fragments.
+
+The data-error flag takes bit 23 of the link word, which was the top bit of
+the dropped count, so that count is now 11 bits wide and saturates at 2047.
+Header word 0 is unchanged, because it leaves before any list is read, and
+software finds the trailer as a word left over after the last link's part.
+
+For example, link 2 has lists of 5 and 100 hits in a window of two crossings,
+and the pointer in the link of the fourth cell of the first list
+(index 3) is uncorrectable. The link word is {link 2, data error, truncated,
+dropped 1 + 100 = 101, count 4}, followed by the first four hits. After the
+last link's part come 101 filler words, then the trailer 0xE0000004. Had the
+error been at index 70 of the second list instead, the link word would be
+unchanged with count 105, the second list's hits 71 to 99 would be 29 filler
+words in place, and the trailer would follow the last link's part.
+
+A link word leaves the block only after the early cells of its lists have
+been read. Without errors this is the only change seen at the ports, and it
+delays a link's part by at most the time the bank takes to read those
+cells.
+
+Free cells and retired cells
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A bank never hands out a cell whose place in the free list it learned from a
+pointer with an uncorrectable error. When it finds one, it retires every
+cell then in its free list. A retired cell stores no hit until the data path
+next resets, at the end of a drain or at reset, which returns every retired
+cell. ``RETIRED_CELLS[b]`` reads the count of bank b. For every bank,
+free + allocated + in flight + retired cells equal 2048 at all times, and
+once traffic stops after a drain every cell is free.
+
+While cells are retired the bank has fewer to give. A hit that then finds no
+free cell is dropped and counted in ``QUOTA_DROPS``, like any hit that the
+buffer quota refuses, and its list is truncated. ``USED_CELLS`` does not count
+retired cells.
+
+Error injection
+~~~~~~~~~~~~~~~
+
+Software can make the next write of one RAM of one bank store one or two
+flipped bits (see ``ECC_INJECT``). The flip is applied to the whole stored
+word, check bits included, so bit positions 0 to 38 of a data word and 0 to
+15 of a pointer word can be chosen. A write to ECC_INJECT takes effect at the
+clock edge that raises its BVALID, with B defined as in Enable and the
+disable drain. An arm applies to the first write to that RAM of that bank in
+cycle B + 1 or later, and to no other write. A cancel (a write with ARM 0)
+stops it for writes in cycle B + 1 or later. ARM reads 1 from B until the
+injection is used or cancelled, and reads 0 at most two cycles after the
+write that used it.
+
+A pending injection is kept while the block is idle and through a drain, and
+it waits for the bank's next write however long that takes. Reset clears it.
+One injection can be pending in the block at a time.
 
 busy
 ----
@@ -686,6 +833,16 @@ before or after the write.
      - RW
      - 1536 x NUM_LINKS
      - 0 to 2048 x NUM_LINKS
+   * - 0x064
+     - ECC_INJECT
+     - RW, self-clearing
+     - 0
+     - See Error registers
+   * - 0x068
+     - ECC_CAPTURE
+     - RO, VALID write 1 to clear
+     - 0
+     - See Error registers
    * - 0x080 + 4l
      - LINK_RESERVE[l]
      - geometry
@@ -706,6 +863,16 @@ before or after the write.
      - RO
      - 0
      - See below
+   * - 0x400 + 32b + 4k
+     - bank b counter k, k = 0 to 3
+     - RO
+     - 0
+     - See below
+   * - 0x410 + 32b
+     - RETIRED_CELLS[b]
+     - RO
+     - 0
+     - 0 to 2048, cells retired in bank b (see Free cells and retired cells)
 
 LATE_MARGIN is limited to 24 because a lane at full rate must hold
 LATE_MARGIN + 1 crossings of hits in its queue (see Queue overflow) while a
@@ -722,6 +889,79 @@ holds, the write gets SLVERR and the block stays disabled:
 
 Writing ENABLE = 1 while DRAINING gets SLVERR. Writing ENABLE = 1 while
 already enabled, or 0 while idle, is accepted and changes nothing.
+
+Error registers
+~~~~~~~~~~~~~~~
+
+Bank numbers b run from 0 to NUM_LINKS - 1. The blocks of banks at or above
+NUM_LINKS, and the words 0x414 + 32b to 0x41C + 32b, are unmapped. ECC_INJECT and
+ECC_CAPTURE can be written at any time, idle or not.
+
+.. list-table:: ECC_INJECT (0x064)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 5:0
+     - BIT0
+     - Bit to flip, 0 to 38 in the data RAM, 0 to 15 in the pointer RAM
+   * - 13:8
+     - BIT1
+     - Second bit to flip when DOUBLE is set, in the same range, not BIT0
+   * - 16
+     - DOUBLE
+     - Flip BIT1 as well
+   * - 20
+     - RAM
+     - 0 data RAM, 1 pointer RAM
+   * - 27:24
+     - BANK
+     - Bank, below NUM_LINKS
+   * - 31
+     - ARM
+     - Write 1 to arm, 0 to cancel. Reads 1 while an injection is pending
+
+A write with ARM 1 while ARM reads 1, or with a field out of its range, gets
+SLVERR and changes nothing. A write with ARM 0 is accepted at any time and
+cancels a pending injection. The other fields read back as last written, and
+ARM clears itself once the injection is used (see Error injection).
+
+.. list-table:: ECC_CAPTURE (0x068)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 6:0
+     - SYNDROME
+     - Syndrome, 7 bits for the data RAM, bits 4:0 for the pointer RAM
+   * - 18:8
+     - CELL
+     - Cell read. For a pointer, the cell whose link was read
+   * - 23:20
+     - BANK
+     - Bank
+   * - 24
+     - RAM
+     - 0 data RAM, 1 pointer RAM
+   * - 25
+     - UNCORRECTABLE
+     - 1 when the error was uncorrectable, 0 when it was corrected
+   * - 31
+     - VALID
+     - Set when the fields hold an error. Write 1 to clear
+
+ECC_CAPTURE takes the first error detected while VALID is clear, corrected
+or not, and holds it until software writes 1 to VALID. When several are
+detected in one cycle, the lowest bank wins and, within a bank, the data RAM.
+A read shows the errors detected up to two cycles before it, like the
+counters. The clear takes effect at the clock edge that raises its BVALID,
+and an error that would be captured at that same edge is captured after the
+clear, so VALID reads 1 with that error. An error detected while VALID is
+set is only counted. A write that sets any bit other than VALID gets SLVERR, and a write
+of 0 is accepted and changes nothing. Neither COUNTER_CLEAR nor a drain
+clears ECC_CAPTURE. Reset does.
 
 Counters
 ~~~~~~~~
@@ -786,6 +1026,33 @@ the same cycle as the clear is lost, and the counter reads 0.
      - UNLOCKED_DROPS
      - Words dropped while unlocked
 
+.. list-table:: Bank counters (0x400 + 32b + 4k)
+   :header-rows: 1
+
+   * - k
+     - Name
+     - Counts
+   * - 0
+     - DATA_CORRECTED
+     - Hits read with a corrected error
+   * - 1
+     - DATA_UNCORRECTABLE
+     - Hits read with an uncorrectable error
+   * - 2
+     - POINTER_CORRECTED
+     - Pointers read with a corrected error
+   * - 3
+     - POINTER_UNCORRECTABLE
+     - Pointers read with an uncorrectable error
+
+The bank counters count reads, not cells, so a cell read by two triggers
+counts twice. A read made from a pointer that had just failed its check is
+not counted, and a free-list pointer is read once, when its cell is taken.
+After an early pointer error the matcher may or may not have read the lists
+that the part leaves out, depending on timing, so their errors may or may not
+be counted. RETIRED_CELLS is a level and not a counter, so COUNTER_CLEAR does
+not change it.
+
 Enable and the disable drain
 ----------------------------
 
@@ -818,6 +1085,10 @@ no counter. After a long output stall this can be up to a full queue per link.
 A geometry write during the drain gets SLVERR. A stalled port keeps the block
 draining until it takes its last beat.
 
+The return of the data path to its reset state also returns every retired
+cell, so RETIRED_CELLS reads 0 at most two cycles after STATUS.IDLE is set. A
+pending injection, ECC_CAPTURE and the bank counters are kept.
+
 Where requests meet
 -------------------
 
@@ -842,6 +1113,16 @@ The rule for each of these cases is given in the section named.
      - Registers
    * - Fragments of the two ports
      - Commands and Fragments
+   * - An ECC_CAPTURE clear and a new error in one cycle
+     - Error registers
+   * - An injection armed or cancelled in the cycle of a write to its RAM
+     - Error injection
+   * - A second arm while an injection is pending
+     - Error registers
+   * - An injection pending across a drain or reset
+     - Error injection
+   * - A link word and a pointer error found after it would have left
+     - Fragments with bank errors
 
 Limits of the specification
 ---------------------------
@@ -852,4 +1133,10 @@ Limits of the specification
   wrong crossing.
 * Crossings that are compared must lie within the span given in Crossing
   numbering, and further apart they alias.
-* The 12-bit stored and dropped counts saturate at 4095.
+* The 12-bit stored and dropped counts saturate at 4095, and the link word's
+  11-bit dropped count at 2047.
+* Only the bank RAMs are protected (see Bank errors). A double error in a
+  bank's free list retires every free cell of that bank until the next drain
+  or reset, and the bank then drops hits as quota drops while the collector
+  returns cells. Three or more flipped bits in one word can be taken for a
+  single error and wrongly corrected, or for no error.
