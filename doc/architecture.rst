@@ -427,7 +427,9 @@ that link is not followed.
 The allocator's pop chase works the same way. A pop of head h reads
 ``link[h]`` and, in the next cycle, takes the raw pointer h' as the new head
 and can pop it at once. h' goes into the prefetch queue unconfirmed, and an
-append takes only confirmed cells (``free_valid`` counts confirmed ones).
+append takes only confirmed cells (``free_valid`` counts confirmed ones,
+and ``free_pending`` includes an unconfirmed one, so a hit waits for it
+rather than being dropped).
 When the registered status of the read of ``link[h]`` arrives:
 
 * clean: h' is confirmed.

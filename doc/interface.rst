@@ -543,8 +543,8 @@ Bank errors
 Every hit and every pointer that a bank keeps in RAM is stored with check
 bits. A single flipped bit is corrected where the bank reads it, and the
 fragment is then the same as without the error. Two flipped bits are detected
-and change the fragment as given below. Every detection is counted (see Bank
-counters) and the first one is held in ``ECC_CAPTURE``. Nothing is written
+and change the fragment as given below. Every detection is counted (see
+Counters) and the first one is held in ``ECC_CAPTURE``. Nothing is written
 back, so a cell with an error reports it again at every read. The other RAMs
 of the block (ingress queues, crossing directory and the matcher's tables and
 hit RAMs) are not protected, and an error in them is neither corrected nor
@@ -840,7 +840,7 @@ before or after the write.
      - See Error registers
    * - 0x068
      - ECC_CAPTURE
-     - RO, VALID write 1 to clear
+     - RO, W1C (VALID)
      - 0
      - See Error registers
    * - 0x080 + 4l
@@ -922,8 +922,9 @@ ECC_CAPTURE can be written at any time, idle or not.
      - ARM
      - Write 1 to arm, 0 to cancel. Reads 1 while an injection is pending
 
-A write with ARM 1 while ARM reads 1, or with a field out of its range, gets
-SLVERR and changes nothing. A write with ARM 0 is accepted at any time and
+A write with ARM 1 gets SLVERR and changes nothing when ARM reads 1, when
+BANK, BIT0 or, with DOUBLE set, BIT1 is out of its range, or when DOUBLE is
+set and BIT1 equals BIT0. A write with ARM 0 is accepted at any time and
 cancels a pending injection. The other fields read back as last written, and
 ARM clears itself once the injection is used (see Error injection).
 
