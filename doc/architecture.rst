@@ -279,9 +279,9 @@ list longer than the 64-hit credit therefore leaves at one word a cycle once
 its buffered hits have gone, while the later slots are full and wait. Lists
 of up to about 64 hits are read ahead in full and leave at two words a cycle.
 
-A link word leaves only once each of the link's lists in the fragment has
-been answered for its first 64 hits, or for all of them when it has fewer, or
-has stopped at a pointer error. Errors found by then change the link word,
+A link word leaves only once the cells of the first 64 words of its part
+(all of them, when the part is shorter) have been answered, or the part has
+stopped at a pointer error. Errors found by then change the link word,
 and later ones go to the fragment's error trailer (see Bank errors in
 ``doc/interface.rst``). The hold needs no storage beyond a slot's 64-hit credit, so it
 cannot deadlock, and since slots are taken in fragment order it costs time
@@ -372,7 +372,11 @@ own register, ``rsp_link`` of the read the bank accepted in the cycle before,
 or ``rsp_next`` of the answer in this cycle. The bank marks the new read void
 when its source is ``rsp_link`` and that earlier read was void or its pointer
 was not clean, or when its source is ``rsp_next`` and that answer was void or
-uncorrectable. A corrected ``rsp_next`` is a good pointer. A void read is
+uncorrectable. A request whose source is ``rsp_link`` is also void when the
+bank accepted no walk read of the same context and slot in the cycle before,
+because ``rsp_link`` then carries the link of another read (a pop, or the
+other context's walk). This is the case of an offer the bank refused, which
+today costs the slot a cycle, and the rule makes the bank itself enforce it. A corrected ``rsp_next`` is a good pointer. A void read is
 answered with ``rsp_void`` at the usual time, its hit and next cell are
 meaningless, and it counts no error.
 
@@ -430,14 +434,24 @@ and can pop it at once. h' goes into the prefetch queue unconfirmed, and an
 append takes only confirmed cells (``free_valid`` counts confirmed ones,
 and ``free_pending`` includes an unconfirmed one, so a hit waits for it
 rather than being dropped).
+A popped cell is confirmed only when both reads behind it are known: the
+read that named it (``link`` of the cell popped before) and the read of its
+own link, made by its own pop. So a stuck double error in one cell's link
+retires that cell once, rather than the whole free list at every turn of
+the list. With pops in back-to-back cycles at most two entries, the newest,
+are unconfirmed, which the four-entry prefetch queue covers.
 When the registered status of the read of ``link[h]`` arrives:
 
 * clean: h' is confirmed.
 * corrected: h' is taken out of the prefetch queue and given back to the free
   count, the corrected pointer becomes the free head, no pop is made in that
   cycle, and the read chased from h' is void.
-* uncorrectable: h' is taken out likewise, and every cell still in the free
-  list (the free count after the pop of h) is retired. The free list is then
+* uncorrectable: h' is taken out likewise, and h itself and every cell
+  chained in the free list in that cycle are retired. The count retired is
+  the chained free count of that cycle after h' has been given back, and it
+  includes every splice written up to the cycle before. Never-used cells
+  are not chained and are not retired, and a splice in that same cycle
+  starts the new free list. The free list is then
   empty, and a pending or later splice starts a new one.
 
 There is at most one unconfirmed entry, the newest. A splice only writes
@@ -448,16 +462,21 @@ the pop that reaches it. The last free cell is still popped without a read.
 A pop chased from a wrong raw pointer can read another cell of a row that
 is being written, which the row rules above otherwise exclude. Its data is
 undefined and is discarded with the void read, so the checker's same-row
-assertion must allow a read that is void.
+assertion must allow a read that is void. A void read can also read a word that was
+never written, which is X in simulation. Its data and check status are
+gated by the void flag before they reach any register, counter or the
+matcher.
 
 In the matcher
 ~~~~~~~~~~~~~~
 
 Each slot records, from the answers, the index of its first uncorrectable
 hit and of its first uncorrectable pointer (the link of a cell that is not
-the last it takes). An index below 64 is early. The output stage holds a
-link word until every list of the link's item has been answered for
-min(count, 64) hits or has stopped, then patches it from the slots in list
+the last it takes). The sequencer gives each slot the place of its first
+word in the link's part, so an error is early when that place plus the
+index is below 64. The output stage holds a link word until the slots
+holding the part's first 64 words have been answered for those words or
+have stopped, then patches it from the slots in list
 order: the data-error flag for an early hit error, and for the first early
 pointer error the new stored count, the left-out hits added to the dropped
 count (saturating at 2047) and the truncated and data-error flags. The lists
@@ -498,7 +517,10 @@ its match once and injects the first write of the chosen RAM that its write
 port makes while the match is registered and its own used flag is clear.
 It then sets the flag and returns a one-cycle ``inject_used``, and the
 register block clears the pending bit. The used flag stays set until the
-register block's pending bit has dropped, so one arm injects one write.
+register block's pending bit has dropped, so one arm injects one write. The used flag and ``inject_used`` are
+reset by the block reset only, not by the data path's reset at the end of a
+drain, so a write injected in the last cycle before that reset is still
+reported and the arm is not used twice.
 
 Events, counters and capture
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -589,9 +589,10 @@ pointer RAM when it takes a free cell.
 Fragments with bank errors
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Below, the part of link l is the one given by Fragments, with N stored hits,
-made of the hits of its lists in order. A hit's index is its place in its own
-list, counting from 0, and an error at index i is early when i < 64 and late
+Below, the part of link l is the one given by Fragments: its link word and
+the words that follow it, taken in order from the link's lists. A word's
+place is its position among those words, counting from 0, and an error is
+early when it is found in the cell of a word at place 0 to 63 and late
 otherwise. A pointer error is one found in the link of a cell that is not the
 last cell the fragment takes from its list. An error in the link of that last
 cell is counted and changes nothing.
@@ -602,16 +603,17 @@ Uncorrectable hit
 
 Uncorrectable pointer, early
    The part ends after the hit of that cell, which is delivered. The link
-   word's stored count is the number of hits delivered. The hits left out,
-   those of the rest of that list and of the link's later lists, are added
-   to the dropped count, and the truncated and data-error flags are set. So
-   that the fragment keeps its length, as many filler words (``0xFFFFFFFF``)
-   as hits were left out follow the last link's part.
+   word's stored count is the number of words that follow it. The hits left
+   out, those the fragment would have taken from the rest of that list and
+   from the link's later lists, are added to the dropped count, and the
+   truncated and data-error flags are set. So that the fragment keeps its
+   length, as many filler words (``0xFFFFFFFF``) as hits were left out follow
+   the last link's part.
 
 Uncorrectable pointer, late
-   The link word is not changed. The hits of that list after the cell are
-   replaced by filler words in place, and the link's later lists are
-   delivered as usual.
+   The link word is not changed. The words that the fragment would have taken
+   from that list after the cell are filler words in place, and the link's
+   later lists are delivered as usual.
 
 Error trailer
    A fragment in which any link had an uncorrectable hit or pointer that the
@@ -626,31 +628,44 @@ hit words and does not count the trailer. An expired fragment has no
 trailer. Without uncorrectable errors a fragment is exactly as given by
 Fragments.
 
+So a late error shows only in the trailer and, for a pointer, in the filler
+words. The link word has left by the time a late error can be found, and
+the block does not hold a part longer than its first 64 words. Note that the
+filler word is also a legal hit (chip 15, column 511, row 1023, time over
+threshold 15, flags 31), so software must take the filler words of a link
+from the trailer's mask and the rules above, not from their value.
+
 The data-error flag takes bit 23 of the link word, which was the top bit of
 the dropped count, so that count is now 11 bits wide and saturates at 2047.
 Header word 0 is unchanged, because it leaves before any list is read, and
 software finds the trailer as a word left over after the last link's part.
 
 For example, link 2 has lists of 5 and 100 hits in a window of two crossings,
-and the pointer in the link of the fourth cell of the first list
-(index 3) is uncorrectable. The link word is {link 2, data error, truncated,
-dropped 1 + 100 = 101, count 4}, followed by the first four hits. After the
-last link's part come 101 filler words, then the trailer 0xE0000004. Had the
-error been at index 70 of the second list instead, the link word would be
-unchanged with count 105, the second list's hits 71 to 99 would be 29 filler
-words in place, and the trailer would follow the last link's part.
+and the pointer in the link of the fourth cell of the first list (place 3)
+is uncorrectable. The link word is {link 2, data error, truncated, dropped
+1 + 100 = 101, count 4}, followed by the first four hits. After the last
+link's part come 101 filler words, then the trailer 0xE0000004. Had the
+error been in the link of the cell at index 70 of the second list instead
+(place 75), the link word would be unchanged with count 105, the second
+list's hits 71 to 99 would be 29 filler words in place, and the trailer
+would follow the last link's part.
 
-A link word leaves the block only after the early cells of its lists have
-been read. Without errors this is the only change seen at the ports, and it
-delays a link's part by at most the time the bank takes to read those
-cells.
+A link word leaves the block only after the cells of its first 64 words
+(all of them, when the part is shorter) have been read, or the part has
+stopped at an early pointer error. Without errors this is the only change
+seen at the ports, and it delays a link's part by at most the time the
+banks take to read those cells.
 
 Free cells and retired cells
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A bank never hands out a cell whose place in the free list it learned from a
-pointer with an uncorrectable error. When it finds one, it retires every
-cell then in its free list. A retired cell stores no hit until the data path
+pointer with an uncorrectable error, nor a cell whose own link it read as
+uncorrectable. When a pop finds an uncorrectable link, the bank retires the
+popped cell and every cell chained in its free list in the cycle the
+outcome is known, including every list spliced in up to that cycle. Cells
+never used since the data path last reset are not in the chain and are not
+retired, and a splice in that same cycle starts the new free list. A retired cell stores no hit until the data path
 next resets, at the end of a drain or at reset, which returns every retired
 cell. ``RETIRED_CELLS[b]`` reads the count of bank b. For every bank,
 free + allocated + in flight + retired cells equal 2048 at all times, and
@@ -673,7 +688,11 @@ disable drain. An arm applies to the first write to that RAM of that bank in
 cycle B + 1 or later, and to no other write. A cancel (a write with ARM 0)
 stops it for writes in cycle B + 1 or later. ARM reads 1 from B until the
 injection is used or cancelled, and reads 0 at most two cycles after the
-write that used it.
+write that used it. A second arm whose write is taken in those two cycles
+can get either SLVERR or OKAY, and with OKAY it arms a new injection.
+A drain does not cancel or repeat an injection: the write that uses it is
+the only one, even when it falls in the last cycles before the data path
+resets.
 
 A pending injection is kept while the block is idle and through a drain, and
 it waits for the bank's next write however long that takes. Reset clears it.
@@ -922,10 +941,11 @@ ECC_CAPTURE can be written at any time, idle or not.
      - ARM
      - Write 1 to arm, 0 to cancel. Reads 1 while an injection is pending
 
-A write with ARM 1 gets SLVERR and changes nothing when ARM reads 1, when
-BANK, BIT0 or, with DOUBLE set, BIT1 is out of its range, or when DOUBLE is
-set and BIT1 equals BIT0. A write with ARM 0 is accepted at any time and
-cancels a pending injection. The other fields read back as last written, and
+A write gets SLVERR and changes nothing when BANK, BIT0 or, with DOUBLE
+set, BIT1 is out of its range, or when DOUBLE is set and BIT1 equals BIT0,
+whatever its ARM bit. A write with ARM 1 also gets SLVERR and changes
+nothing while ARM reads 1. A write with ARM 0 and fields in range is
+accepted at any time and cancels a pending injection. The other fields read back as last written, and
 ARM clears itself once the injection is used (see Error injection).
 
 .. list-table:: ECC_CAPTURE (0x068)
@@ -1054,6 +1074,20 @@ that the part leaves out, depending on timing, so their errors may or may not
 be counted. RETIRED_CELLS is a level and not a counter, so COUNTER_CLEAR does
 not change it.
 
+Not every value here is fixed by the traffic alone. The fragments are exact
+once it is known which stored word holds which flipped bits. An injection
+armed while the block is idle lands on the first write to that RAM of that
+bank after enable, which is the bank's first stored hit for the data RAM and
+its first link written (an append behind a hit, or the close of a non-empty
+list) for the pointer RAM, so a test that sends one link's hits into one
+bank knows the word. Once several lists are written and freed, which write
+comes next depends on cycle timing. The data counters are exact for reads
+of a known word. The pointer counters of pops, RETIRED_CELLS (at most the
+cells chained in the free list, plus the popped cell) and ECC_CAPTURE when
+more than one bad word is read in the run depend on the order in which
+cells are popped and read, and are bounds for a model rather than exact
+values.
+
 Enable and the disable drain
 ----------------------------
 
@@ -1124,6 +1158,8 @@ The rule for each of these cases is given in the section named.
      - Error injection
    * - A link word and a pointer error found after it would have left
      - Fragments with bank errors
+   * - A second arm in the two cycles after the injected write
+     - Error injection (either outcome)
 
 Limits of the specification
 ---------------------------
