@@ -8,7 +8,8 @@ came from the first pass and cases 14 to 19 from a second one. The crossing
 lifecycle model found cases 20 to 22 in the rules as first written, and a pass
 over the matcher's RAM storage and list walk found cases 23 to 26. A second
 pass over the changed walk, which chases a list from the link RAM's read data
-and chooses its offers a cycle ahead, found cases 27 and 28. Each row
+and chooses its offers a cycle ahead, found cases 27 and 28. A pass over the plan for error correction on the
+banks found cases 31 to 40. Each row
 gives the failing case, its severity, the fix, and the test or run that covers
 it.
 
@@ -269,3 +270,95 @@ it.
      - ``a_fetch_arrived`` and ``a_no_read_of_written_row`` of the walker
        checker, in every matcher unit and top-level test;
        ``test_single_list_rate`` (matcher unit)
+   * - 31
+     - A slot's offer is refused while the bank pops a free cell, and the
+       slot's next request, already chosen with its cell from ``rsp_link``,
+       takes the popped cell's free-list link and walks a free cell or
+       another list into the fragment.
+     - high
+     - A request chained from ``rsp_link`` is void unless the bank accepted
+       a walk read of the same context and slot in the cycle before.
+     - ``test_chase_after_refused_offer_is_void`` (bank unit)
+   * - 32
+     - A stuck double error in one cell's link is found by every pop of
+       that cell, and each time the free list behind it is retired, so a
+       bank loses nearly all its cells within a few turns of the ring.
+     - medium
+     - A popped cell is confirmed only once its own link reads clean, and a
+       cell whose link is uncorrectable is retired with the chain behind
+       it, once.
+     - ``test_stuck_pointer_error_retires_cell_once`` (bank unit)
+   * - 33
+     - A 100-hit list with an uncorrectable hit at index 80, or a pointer
+       error at index 70, cannot change a link word that has already left,
+       so the data-error flag and the delivered count the feature asks for
+       cannot be given for every error.
+     - medium
+     - Errors in the first 64 words of a link's part change the link word.
+       Later ones show in the error trailer and, for a pointer, as filler
+       words in place. The specification states the rule and its limit.
+     - ``test_ecc_early_pointer_error_cuts_part``,
+       ``test_ecc_late_pointer_error_fills_in_place`` (top)
+   * - 34
+     - A pop finds an uncorrectable link while a 10-cell splice is written
+       before the outcome arrives, and retiring only the free count of the
+       pop's cycle leaves 10 cells neither free nor retired.
+     - medium
+     - The cells retired are those chained in the free list in the cycle the
+       outcome arrives, every splice written before it included, never-used
+       cells excluded. A splice in that cycle starts the new list.
+     - ``test_retire_count_with_splice_pending`` (bank unit); the cell
+       invariant assertion of the allocator checker
+   * - 35
+     - Which write an arm hits, RETIRED_CELLS, the pop counters and the
+       capture register depend on cycle timing, so a reference model
+       cannot compute them in general.
+     - medium
+     - The specification says which values are exact and which are bounds,
+       and how an injection armed while idle lands on a known word.
+     - ``test_ecc_data_single_and_double``,
+       ``test_ecc_pointer_errors_and_retire`` (top)
+   * - 36
+     - With a window of 15 crossings and 20-hit lists, holding each link
+       word until every list of the link has its first 64 hits read delays
+       every link by about 13 cycles, an 8 % rate loss.
+     - medium
+     - The hold covers only the slots that hold the first 64 words of the
+       part.
+     - ``test_rate_window15_lists20`` and the 48-list rate test (matcher
+       unit)
+   * - 37
+     - A write in the last cycle before the data path resets at the end of a
+       drain takes the injection, and its used pulse is lost in that reset,
+       so the arm is used a second time after the next enable.
+     - medium
+     - The bank's used flag and ``inject_used`` are reset by the block reset
+       only.
+     - ``test_ecc_injection_across_drain`` (top)
+   * - 38
+     - A list with filler words in place from a late pointer error, followed
+       by an early cut in a later list of the same link, gives a stored
+       count of hits that does not match the words that follow the link
+       word.
+     - medium
+     - The stored count is the number of words that follow the link word,
+       and early is decided by place in the part, so an early cut always
+       comes before any filler in place.
+     - ``test_model_ecc_place_rules`` (model self-test)
+   * - 39
+     - A cancel with an out-of-range bank is accepted by one rule and
+       refused by another, and a second arm just after the used write can
+       get either answer.
+     - low
+     - Out-of-range fields get SLVERR on any write. A second arm in the two
+       cycles after the used write may get either answer, and Where
+       requests meet lists it.
+     - ``test_ecc_inject_register_rules`` (regs unit)
+   * - 40
+     - The filler word is a legal hit, and a void read can read a word that
+       was never written.
+     - low
+     - The specification tells software to find filler words from the
+       trailer, and the bank gates a void read's data and status before any
+       register or counter.
+     - ``a_void_read_gated`` (bank front end checker)
