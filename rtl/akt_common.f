@@ -2,6 +2,7 @@ akt_pkg.sv
 if/akt_cfg_if.sv
 if/akt_dir_rd_if.sv
 if/akt_dir_wr_if.sv
+if/akt_ecc_if.sv
 if/akt_lane_if.sv
 if/akt_net_if.sv
 if/akt_pin_if.sv

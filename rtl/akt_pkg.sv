@@ -36,6 +36,16 @@ package akt_pkg;
   localparam int WalkTagW = 6;
   localparam int SealSpan = 32;
 
+  // Bank error correction
+  localparam int DataCheckW = 7;
+  localparam int DataCodeW = HitW + DataCheckW;
+  localparam int LinkCheckW = 5;
+  localparam int LinkCodeW = CellW + LinkCheckW;
+  localparam int RetiredW = 12;
+  localparam int EccBitW = 6;
+  localparam int EarlyHits = 64;
+  localparam int LinkDropW = 11;
+
   // Link word
   typedef logic [HitW-1:0] hit_word_t;
 
@@ -169,9 +179,20 @@ package akt_pkg;
   typedef struct packed {
     link_idx_t link;
     list_flags_t flags;
-    logic [DropW-1:0] dropped;
+    logic data_error;
+    logic [LinkDropW-1:0] dropped;
     logic [ListCountW-1:0] count;
   } link_word_t;
+
+  // Error trailer and filler word of a fragment with bank errors
+  localparam logic [3:0] FragTrailerMagic = 4'hE;
+  localparam logic [HitW-1:0] FragFiller = 32'hFFFF_FFFF;
+
+  typedef struct packed {
+    logic [3:0] magic;
+    logic [11:0] reserved;
+    logic [MaxLinks-1:0] links;
+  } frag_trailer_t;
 
   // Per-link counters
   typedef enum logic [2:0] {
@@ -198,6 +219,16 @@ package akt_pkg;
   } global_counter_e;
 
   localparam int NumGlobalCounters = 7;
+
+  // Bank counters
+  typedef enum logic [2:0] {
+    BANK_CNT_DATA_CORRECTED,
+    BANK_CNT_DATA_UNCORRECTABLE,
+    BANK_CNT_POINTER_CORRECTED,
+    BANK_CNT_POINTER_UNCORRECTABLE
+  } bank_counter_e;
+
+  localparam int NumBankCounters = 4;
 
   // Register map, byte addresses
   localparam int RegAddrW = 12;
@@ -230,6 +261,10 @@ package akt_pkg;
   localparam logic [RegAddrW-1:0] RegGlobalCounterBase = 12'h100;
   localparam logic [RegAddrW-1:0] RegLinkCounterBase = 12'h200;
   localparam int LinkCounterStride = 32;
+  localparam logic [RegAddrW-1:0] RegEccInject = 12'h064;
+  localparam logic [RegAddrW-1:0] RegEccCapture = 12'h068;
+  localparam logic [RegAddrW-1:0] RegBankCounterBase = 12'h400;
+  localparam int BankCounterStride = 32;
 
   localparam logic [31:0] BlockId = 32'h414B_5401;
 
@@ -254,6 +289,103 @@ package akt_pkg;
   // AXI response codes
   localparam logic [1:0] AxiRespOkay = 2'b00;
   localparam logic [1:0] AxiRespSlvErr = 2'b10;
+
+  // Stored words of the bank RAMs and the outcome of their check
+  typedef logic [DataCodeW-1:0] data_code_t;
+  typedef logic [LinkCodeW-1:0] link_code_t;
+
+  typedef enum logic [1:0] {
+    ECC_CLEAN,
+    ECC_CORRECTED,
+    ECC_UNCORRECTABLE
+  } ecc_status_e;
+
+  typedef enum logic {
+    ECC_RAM_DATA    = 1'b0,
+    ECC_RAM_POINTER = 1'b1
+  } ecc_ram_e;
+
+  // Where a walk request's cell came from
+  typedef enum logic [1:0] {
+    WALK_FROM_SLOT,
+    WALK_FROM_LINK,
+    WALK_FROM_NEXT
+  } walk_source_e;
+
+  // Hsiao code columns, highest data bit first. The data code uses the 32
+  // smallest 7-bit values of weight 3.
+  localparam logic [HitW-1:0][DataCheckW-1:0] DataColumns = {
+    7'h62, 7'h61, 7'h58, 7'h54, 7'h52, 7'h51, 7'h4C, 7'h4A,
+    7'h49, 7'h46, 7'h45, 7'h43, 7'h38, 7'h34, 7'h32, 7'h31,
+    7'h2C, 7'h2A, 7'h29, 7'h26, 7'h25, 7'h23, 7'h1C, 7'h1A,
+    7'h19, 7'h16, 7'h15, 7'h13, 7'h0E, 7'h0D, 7'h0B, 7'h07
+  };
+
+  localparam logic [CellW-1:0][LinkCheckW-1:0] LinkColumns = {
+    5'h1F, 5'h1C, 5'h1A, 5'h19, 5'h16, 5'h15, 5'h13, 5'h0E, 5'h0D, 5'h0B, 5'h07
+  };
+
+  function automatic logic [DataCheckW-1:0] data_check(input hit_word_t data);
+    logic [DataCheckW-1:0] check;
+    check = '0;
+    for (int i = 0; i < HitW; i++) begin
+      check ^= data[i] ? DataColumns[i] : '0;
+    end
+    return check;
+  endfunction
+
+  function automatic logic [DataCheckW-1:0] data_syndrome(input data_code_t code);
+    return code[DataCodeW-1:HitW] ^ data_check(code[HitW-1:0]);
+  endfunction
+
+  // Corrected word and outcome of a data word. A syndrome equal to one
+  // column flips that bit, check bits included.
+  function automatic ecc_status_e data_correct(input data_code_t code, output data_code_t fixed);
+    logic [DataCheckW-1:0] syndrome;
+    logic [DataCodeW-1:0] flip;
+    syndrome = data_syndrome(code);
+    for (int i = 0; i < HitW; i++) begin
+      flip[i] = syndrome == DataColumns[i];
+    end
+    for (int j = 0; j < DataCheckW; j++) begin
+      flip[HitW+j] = syndrome == DataCheckW'(1 << j);
+    end
+    fixed = code ^ flip;
+    if (syndrome == '0) begin
+      return ECC_CLEAN;
+    end
+    return flip != '0 ? ECC_CORRECTED : ECC_UNCORRECTABLE;
+  endfunction
+
+  function automatic logic [LinkCheckW-1:0] link_check(input cell_t pointer);
+    logic [LinkCheckW-1:0] check;
+    check = '0;
+    for (int i = 0; i < CellW; i++) begin
+      check ^= pointer[i] ? LinkColumns[i] : '0;
+    end
+    return check;
+  endfunction
+
+  function automatic logic [LinkCheckW-1:0] link_syndrome(input link_code_t code);
+    return code[LinkCodeW-1:CellW] ^ link_check(code[CellW-1:0]);
+  endfunction
+
+  function automatic ecc_status_e link_correct(input link_code_t code, output link_code_t fixed);
+    logic [LinkCheckW-1:0] syndrome;
+    logic [LinkCodeW-1:0] flip;
+    syndrome = link_syndrome(code);
+    for (int i = 0; i < CellW; i++) begin
+      flip[i] = syndrome == LinkColumns[i];
+    end
+    for (int j = 0; j < LinkCheckW; j++) begin
+      flip[CellW+j] = syndrome == LinkCheckW'(1 << j);
+    end
+    fixed = code ^ flip;
+    if (syndrome == '0) begin
+      return ECC_CLEAN;
+    end
+    return flip != '0 ? ECC_CORRECTED : ECC_UNCORRECTABLE;
+  endfunction
 
   // Directory tag. It is taken from the crossing bits that a network word
   // carries, because the bank writes it from the marker's 16-bit crossing and

@@ -98,6 +98,7 @@ module akt_top #(
   akt_dir_rd_if #(.NUM_BANKS(NUM_LINKS)) match_rd ();
   akt_dir_rd_if #(.NUM_BANKS(NUM_LINKS)) collect_rd ();
   akt_walk_if #(.NUM_BANKS(NUM_LINKS)) walk ();
+  akt_ecc_if #(.NUM_BANKS(NUM_LINKS)) ecc ();
   akt_splice_if #(.NUM_BANKS(NUM_LINKS)) splice ();
   akt_pin_if pins ();
   akt_trig_if trig ();
@@ -183,6 +184,20 @@ module akt_top #(
       .out_ports(bank_net.source)
   );
 
+  // The register block has no error port yet, so the banks see no injection
+  // and their events go unread
+  assign ecc.inject_valid = 1'b0;
+  assign ecc.inject_bank = '0;
+  assign ecc.inject_ram = ECC_RAM_DATA;
+  assign ecc.inject_mask = '0;
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_ecc;
+  assign unused_ecc = ^{ecc.inject_used, ecc.data_status, ecc.data_cell, ecc.data_syndrome,
+                        ecc.pointer_status, ecc.pointer_cell, ecc.pointer_syndrome, ecc.retired,
+                        walk.rsp_void, walk.rsp_hit_error, walk.rsp_next_status};
+  // verilator lint_on UNUSEDSIGNAL
+
   // Banks
   akt_banks #(
       .NUM_BANKS (NUM_LINKS),
@@ -190,12 +205,14 @@ module akt_top #(
   ) u_banks (
       .clk(clk),
       .rst(datapath_rst),
+      .block_rst(rst),
       .net(bank_net.sink),
       .quota(quota.bank),
       .dir_wr(dir_wr.bank),
       .walk(walk.bank),
       .splice(splice.bank),
-      .stat(stat.banks)
+      .stat(stat.banks),
+      .ecc(ecc.banks)
   );
 
   akt_buffer_manager #(

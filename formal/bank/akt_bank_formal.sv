@@ -40,6 +40,7 @@ module akt_bank_formal
   akt_walk_if #(.NUM_BANKS(1)) walk ();
   akt_splice_if #(.NUM_BANKS(1)) splice ();
   akt_stat_if #(.NUM_LINKS(1)) stat ();
+  akt_ecc_if #(.NUM_BANKS(1)) ecc ();
   akt_alloc_if alloc ();
 
   assign net.valid[0] = in_valid;
@@ -48,6 +49,11 @@ module akt_bank_formal
   assign walk.req_valid[0] = walk_valid;
   assign walk.req_cell[0] = walk_cell;
   assign walk.req_tag[0] = walk_tag;
+  assign walk.req_source[0] = WALK_FROM_SLOT;
+  assign ecc.inject_valid = 1'b0;
+  assign ecc.inject_bank = '0;
+  assign ecc.inject_ram = ECC_RAM_DATA;
+  assign ecc.inject_mask = '0;
 
   akt_bank_frontend #(
       .RING_DEPTH(8),
@@ -55,12 +61,14 @@ module akt_bank_formal
   ) u_frontend (
       .clk(clk),
       .rst(rst),
+      .block_rst(rst),
       .net(net.sink),
       .quota(quota.bank),
       .dir_wr(dir_wr.bank),
       .walk(walk.bank),
       .splice(splice.bank),
       .stat(stat.banks),
+      .ecc(ecc.banks),
       .alloc(alloc.frontend)
   );
 

@@ -38,6 +38,15 @@ interface akt_alloc_if;
   cell_t link_wdata;
   cell_t link_rdata;
 
+  // Check of the read whose raw data was on link_rdata in the cycle before
+  cell_t link_fixed;
+  ecc_status_e link_status;
+
+  // The pop read whose data is on link_rdata now was chased from a bad pointer
+  logic link_read_void;
+
+  logic [RetiredW-1:0] retired;
+
   // Free-list reads need the read port ahead of walks
   logic pop_urgent;
 
@@ -65,6 +74,10 @@ interface akt_alloc_if;
       input link_waddr,
       input link_wdata,
       output link_rdata,
+      output link_fixed,
+      output link_status,
+      input link_read_void,
+      input retired,
       input pop_urgent
   );
 
@@ -92,6 +105,10 @@ interface akt_alloc_if;
       output link_waddr,
       output link_wdata,
       input link_rdata,
+      input link_fixed,
+      input link_status,
+      output link_read_void,
+      output retired,
       output pop_urgent
   );
 endinterface

@@ -11,12 +11,14 @@ module akt_bank_frontend
 ) (
     input logic clk,
     input logic rst,
+    input logic block_rst,
     akt_net_if.sink net,
     akt_quota_if.bank quota,
     akt_dir_wr_if.bank dir_wr,
     akt_walk_if.bank walk,
     akt_splice_if.bank splice,
     akt_stat_if.banks stat,
+    akt_ecc_if.banks ecc,
     akt_alloc_if.frontend alloc
 );
 
@@ -208,6 +210,9 @@ module akt_bank_frontend
   assign walk.rsp_hit[BANK] = walk_hit_q;
   assign walk.rsp_next[BANK] = walk_next_q;
   assign walk.rsp_tag[BANK] = walk_tag2_q;
+  assign walk.rsp_void[BANK] = 1'b0;
+  assign walk.rsp_hit_error[BANK] = 1'b0;
+  assign walk.rsp_next_status[BANK] = ECC_CLEAN;
 
   // The link RAM's read data, one cycle after a walk read, lets the matcher
   // chase the list without waiting for the registered answer
@@ -242,6 +247,8 @@ module akt_bank_frontend
   assign alloc.front_write = link_we_q;
   assign alloc.front_write_cell = link_waddr_q;
   assign alloc.link_rdata = link_rdata;
+  assign alloc.link_fixed = '0;
+  assign alloc.link_status = ECC_CLEAN;
 
   assign link_re = walk_accept || alloc.link_re;
   assign link_raddr = walk_accept ? walk.req_cell[BANK] : alloc.link_raddr;
@@ -286,5 +293,22 @@ module akt_bank_frontend
   assign stat.stored_link[BANK] = event_link_q;
   assign stat.quota_drop[BANK] = quota_drop_q;
   assign stat.quota_drop_link[BANK] = event_link_q;
+
+  // Error events
+  assign ecc.inject_used[BANK] = 1'b0;
+  assign ecc.data_status[BANK] = ECC_CLEAN;
+  assign ecc.data_cell[BANK] = '0;
+  assign ecc.data_syndrome[BANK] = '0;
+  assign ecc.pointer_status[BANK] = ECC_CLEAN;
+  assign ecc.pointer_cell[BANK] = '0;
+  assign ecc.pointer_syndrome[BANK] = '0;
+  assign ecc.retired[BANK] = alloc.retired;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Read once the error checks are in
+  logic unused_ecc;
+  assign unused_ecc = ^{block_rst, alloc.link_read_void, walk.req_source, ecc.inject_valid,
+                        ecc.inject_bank, ecc.inject_ram, ecc.inject_mask};
+  // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -5,12 +5,14 @@ module akt_banks #(
 ) (
     input logic clk,
     input logic rst,
+    input logic block_rst,
     akt_net_if.sink net,
     akt_quota_if.bank quota,
     akt_dir_wr_if.bank dir_wr,
     akt_walk_if.bank walk,
     akt_splice_if.bank splice,
-    akt_stat_if.banks stat
+    akt_stat_if.banks stat,
+    akt_ecc_if.banks ecc
 );
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
@@ -22,12 +24,14 @@ module akt_banks #(
     ) u_frontend (
         .clk(clk),
         .rst(rst),
+        .block_rst(block_rst),
         .net(net),
         .quota(quota),
         .dir_wr(dir_wr),
         .walk(walk),
         .splice(splice),
         .stat(stat),
+        .ecc(ecc),
         .alloc(alloc)
     );
 

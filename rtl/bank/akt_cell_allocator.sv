@@ -266,5 +266,13 @@ module akt_cell_allocator
   assign alloc.free_cell = prefetch_q[prefetch_read_q];
   assign alloc.free_pending = fresh_left || free_count_q != '0 || splice_valid_q;
   assign alloc.pop_urgent = pop_urgent_q;
+  assign alloc.link_read_void = 1'b0;
+  assign alloc.retired = '0;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Read once the replay is in
+  logic unused_check;
+  assign unused_check = ^{alloc.link_fixed, alloc.link_status};
+  // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -301,6 +301,7 @@ module akt_matcher
     assign walk.req_valid[bank] = bank_req_valid[grant_spy][bank] && !rst;
     assign walk.req_cell[bank]  = bank_req_cell[grant_spy][bank];
     assign walk.req_tag[bank]   = {grant_spy, (WalkTagW - 1)'(bank_req_slot[grant_spy][bank])};
+    assign walk.req_source[bank] = WALK_FROM_SLOT;
     assign bank_accept[0][bank] = !grant_spy && walk.req_valid[bank] && walk.req_ready[bank];
     assign bank_accept[1][bank] = grant_spy && walk.req_valid[bank] && walk.req_ready[bank];
   end

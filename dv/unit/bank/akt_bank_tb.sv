@@ -73,6 +73,7 @@ module akt_bank_tb
   akt_walk_if #(.NUM_BANKS(NUM_BANKS)) walk ();
   akt_splice_if #(.NUM_BANKS(NUM_BANKS)) splice ();
   akt_stat_if #(.NUM_LINKS(NUM_BANKS)) stat ();
+  akt_ecc_if #(.NUM_BANKS(NUM_BANKS)) ecc ();
 
   // Configuration
   assign cfg.run = 1'b1;
@@ -108,6 +109,7 @@ module akt_bank_tb
     assign walk.req_valid[b] = walk_req_valid[b];
     assign walk.req_cell[b] = walk_req_cell[b];
     assign walk.req_tag[b] = walk_req_tag[b];
+    assign walk.req_source[b] = WALK_FROM_SLOT;
     assign walk_req_ready[b] = walk.req_ready[b];
     assign walk_rsp_valid[b] = walk.rsp_valid[b];
     assign walk_rsp_hit[b] = walk.rsp_hit[b];
@@ -170,13 +172,20 @@ module akt_bank_tb
   ) u_banks (
       .clk(clk),
       .rst(rst),
+      .block_rst(rst),
       .net(net),
       .quota(quota),
       .dir_wr(dir_wr),
       .walk(walk),
       .splice(splice),
-      .stat(stat)
+      .stat(stat),
+      .ecc(ecc)
   );
+
+  assign ecc.inject_valid = 1'b0;
+  assign ecc.inject_bank = '0;
+  assign ecc.inject_ram = ECC_RAM_DATA;
+  assign ecc.inject_mask = '0;
 
   akt_buffer_manager #(
       .NUM_BANKS(NUM_BANKS)

@@ -1,6 +1,7 @@
 ../../../rtl/akt_pkg.sv
 ../../../rtl/if/akt_cfg_if.sv
 ../../../rtl/if/akt_dir_wr_if.sv
+../../../rtl/if/akt_ecc_if.sv
 ../../../rtl/if/akt_net_if.sv
 ../../../rtl/if/akt_quota_if.sv
 ../../../rtl/if/akt_splice_if.sv
