@@ -974,7 +974,8 @@ ARM clears itself once the injection is used (see Error injection).
      - Set when the fields hold an error. Write 1 to clear
 
 ECC_CAPTURE takes the first error detected while VALID is clear, corrected
-or not, and holds it until software writes 1 to VALID. When several are
+or not, and holds it until software writes 1 to VALID. The clear sets every field
+to 0. When several are
 detected in one cycle, the lowest bank wins and, within a bank, the data RAM.
 A read shows the errors detected up to two cycles before it, like the
 counters. The clear takes effect at the clock edge that raises its BVALID,

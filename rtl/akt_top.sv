@@ -138,7 +138,8 @@ module akt_top #(
       .cfg(cfg.regs),
       .xing(xing.reader),
       .stat(stat.regs),
-      .quota(quota.reader)
+      .quota(quota.reader),
+      .ecc(ecc.regs)
   );
 
   // Link ingress
@@ -184,18 +185,10 @@ module akt_top #(
       .out_ports(bank_net.source)
   );
 
-  // The register block has no error port yet, so the banks see no injection
-  // and their events go unread
-  assign ecc.inject_valid = 1'b0;
-  assign ecc.inject_bank = '0;
-  assign ecc.inject_ram = ECC_RAM_DATA;
-  assign ecc.inject_mask = '0;
-
+  // The matcher does not read the walk's error outputs yet
   // verilator lint_off UNUSEDSIGNAL
-  logic unused_ecc;
-  assign unused_ecc = ^{ecc.inject_used, ecc.data_status, ecc.data_cell, ecc.data_syndrome,
-                        ecc.pointer_status, ecc.pointer_cell, ecc.pointer_syndrome, ecc.retired,
-                        walk.rsp_void, walk.rsp_hit_error, walk.rsp_next_status};
+  logic unused_walk_errors;
+  assign unused_walk_errors = ^{walk.rsp_void, walk.rsp_hit_error, walk.rsp_next_status};
   // verilator lint_on UNUSEDSIGNAL
 
   // Banks

@@ -36,10 +36,20 @@
 #define AKT_TRIG_BUSY_LEVEL_OFFSET 0x05Cu
 #define AKT_BUF_BUSY_LEVEL_OFFSET 0x060u
 
+/* Bank errors, written at any time */
+#define AKT_ECC_INJECT_OFFSET 0x064u
+#define AKT_ECC_CAPTURE_OFFSET 0x068u
+
 /* Counters, 32-bit saturating */
 #define AKT_GLOBAL_COUNTER_OFFSET(k) (0x100u + 4u * (unsigned)(k))
 #define AKT_LINK_COUNTER_OFFSET(link, k) \
   (0x200u + 32u * (unsigned)(link) + 4u * (unsigned)(k))
+
+#define AKT_BANK_COUNTER_OFFSET(bank, k) \
+  (0x400u + 32u * (unsigned)(bank) + 4u * (unsigned)(k))
+
+/* Cells retired in a bank after an uncorrectable free-list pointer */
+#define AKT_RETIRED_CELLS_OFFSET(bank) (0x410u + 32u * (unsigned)(bank))
 
 /* Global counter indices */
 #define AKT_CNT_ACCEPT 0u
@@ -60,6 +70,13 @@
 #define AKT_LINK_CNT_ERROR 5u
 #define AKT_LINK_CNT_UNLOCKED_DROP 6u
 #define AKT_NUM_LINK_COUNTERS 7u
+
+/* Bank counter indices */
+#define AKT_BANK_CNT_DATA_CORRECTED 0u
+#define AKT_BANK_CNT_DATA_UNCORRECTABLE 1u
+#define AKT_BANK_CNT_POINTER_CORRECTED 2u
+#define AKT_BANK_CNT_POINTER_UNCORRECTABLE 3u
+#define AKT_NUM_BANK_COUNTERS 4u
 
 /* Fields */
 #define AKT_BUILD_NUM_LINKS_SHIFT 0u
@@ -88,6 +105,43 @@
 #define AKT_WINDOW_OFFSET_SHIFT 8u
 #define AKT_WINDOW_OFFSET_MASK 0x00000F00u
 
+#define AKT_ECC_INJECT_BIT0_SHIFT 0u
+#define AKT_ECC_INJECT_BIT0_MASK 0x0000003Fu
+#define AKT_ECC_INJECT_BIT1_SHIFT 8u
+#define AKT_ECC_INJECT_BIT1_MASK 0x00003F00u
+#define AKT_ECC_INJECT_DOUBLE_SHIFT 16u
+#define AKT_ECC_INJECT_DOUBLE_MASK 0x00010000u
+#define AKT_ECC_INJECT_RAM_SHIFT 20u
+#define AKT_ECC_INJECT_RAM_MASK 0x00100000u
+#define AKT_ECC_INJECT_BANK_SHIFT 24u
+#define AKT_ECC_INJECT_BANK_MASK 0x0F000000u
+#define AKT_ECC_INJECT_ARM_SHIFT 31u
+#define AKT_ECC_INJECT_ARM_MASK 0x80000000u
+
+#define AKT_ECC_CAPTURE_SYNDROME_SHIFT 0u
+#define AKT_ECC_CAPTURE_SYNDROME_MASK 0x0000007Fu
+#define AKT_ECC_CAPTURE_CELL_SHIFT 8u
+#define AKT_ECC_CAPTURE_CELL_MASK 0x0007FF00u
+#define AKT_ECC_CAPTURE_BANK_SHIFT 20u
+#define AKT_ECC_CAPTURE_BANK_MASK 0x00F00000u
+#define AKT_ECC_CAPTURE_RAM_SHIFT 24u
+#define AKT_ECC_CAPTURE_RAM_MASK 0x01000000u
+#define AKT_ECC_CAPTURE_UNCORRECTABLE_SHIFT 25u
+#define AKT_ECC_CAPTURE_UNCORRECTABLE_MASK 0x02000000u
+#define AKT_ECC_CAPTURE_VALID_SHIFT 31u
+#define AKT_ECC_CAPTURE_VALID_MASK 0x80000000u
+
+/* RAM selects of ECC_INJECT and ECC_CAPTURE */
+#define AKT_ECC_RAM_DATA 0u
+#define AKT_ECC_RAM_POINTER 1u
+
+/* Fragment words added by bank errors */
+#define AKT_FRAG_FILLER 0xFFFFFFFFu
+#define AKT_FRAG_TRAILER_MAGIC 0xEu
+#define AKT_FRAG_TRAILER_MAGIC_SHIFT 28u
+#define AKT_LINK_WORD_DATA_ERROR_SHIFT 23u
+#define AKT_LINK_WORD_DATA_ERROR_MASK 0x00800000u
+
 /* Value ranges */
 #define AKT_ORBIT_LEN_MIN 1u
 #define AKT_ORBIT_LEN_MAX 4095u
@@ -109,6 +163,8 @@
 #define AKT_BANK_CELLS 2048u
 #define AKT_TOTAL_CELLS(num_links) (AKT_BANK_CELLS * (unsigned)(num_links))
 #define AKT_RING_GUARD 8u
+#define AKT_ECC_DATA_BITS 39u
+#define AKT_ECC_POINTER_BITS 16u
 
 /* Values after reset */
 #define AKT_ID_VALUE 0x414B5401u
@@ -135,5 +191,8 @@
 #define AKT_BUF_BUSY_LEVEL_RESET(num_links) \
   (AKT_TOTAL_CELLS(num_links) / 4u * 3u)
 #define AKT_COUNTER_RESET 0u
+#define AKT_ECC_INJECT_RESET 0u
+#define AKT_ECC_CAPTURE_RESET 0u
+#define AKT_RETIRED_CELLS_RESET 0u
 
 #endif /* AKT_REGS_H */

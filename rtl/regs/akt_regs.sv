@@ -38,7 +38,8 @@ module akt_regs
     akt_cfg_if.regs     cfg,
     akt_xing_if.reader  xing,
     akt_stat_if.regs    stat,
-    akt_quota_if.reader quota
+    akt_quota_if.reader quota,
+    akt_ecc_if.regs     ecc
 );
 
   localparam int DataW = 32;
@@ -72,6 +73,9 @@ module akt_regs
   localparam int ArrayLsb = $clog2(MaxLinks * 4);
   localparam int GlobalLsb = $clog2(LinkCounterStride);
   localparam int LinkBlockLsb = $clog2(MaxLinks * LinkCounterStride);
+  localparam int BankLsb = $clog2(BankCounterStride);
+  localparam int BankBlockLsb = $clog2(MaxLinks * BankCounterStride);
+  localparam int BankRetiredWord = NumBankCounters;
 
   // Consistency check pipeline
   localparam int CheckDepth = 3;
@@ -145,6 +149,16 @@ module akt_regs
   logic counter_clear;
   logic [NumGlobalCounters-1:0][CounterW-1:0] global_count;
   logic [NUM_LINKS-1:0][NumLinkCounters-1:0][CounterW-1:0] link_count;
+  logic [NUM_LINKS-1:0][NumBankCounters-1:0][CounterW-1:0] bank_count;
+  logic [NUM_LINKS-1:0][RetiredW-1:0] retired;
+
+  // Bank error registers
+  logic sel_ecc_inject;
+  logic sel_ecc_capture;
+  logic ecc_inject_ok;
+  logic ecc_capture_ok;
+  logic [DataW-1:0] ecc_inject_word;
+  logic [DataW-1:0] ecc_capture_word;
 
   if (NUM_LINKS % GroupSize != 0 || NUM_LINKS > MaxLinks) begin : g_bad_links
     $error("akt_regs: NUM_LINKS must be 4, 8 or 16");
@@ -206,6 +220,8 @@ module akt_regs
   assign sel_police_burst = write_addr == RegPoliceBurst;
   assign sel_trig_busy_level = write_addr == RegTrigBusyLevel;
   assign sel_buf_busy_level = write_addr == RegBufBusyLevel;
+  assign sel_ecc_inject = write_addr == RegEccInject;
+  assign sel_ecc_capture = write_addr == RegEccCapture;
   assign sel_link_reserve = write_addr[RegAddrW-1:ArrayLsb] == RegLinkReserveBase[RegAddrW-1:ArrayLsb]
       && write_index_ok;
   assign sel_link_cap = write_addr[RegAddrW-1:ArrayLsb] == RegLinkCapBase[RegAddrW-1:ArrayLsb]
@@ -248,6 +264,10 @@ module akt_regs
       write_value_ok = in_range(w_data_q, 0, TotalCells);
     end else if (sel_link_reserve || sel_link_cap) begin
       write_value_ok = in_range(w_data_q, 0, QuotaMax);
+    end else if (sel_ecc_inject) begin
+      write_value_ok = ecc_inject_ok;
+    end else if (sel_ecc_capture) begin
+      write_value_ok = ecc_capture_ok;
     end
   end
 
@@ -445,6 +465,8 @@ module akt_regs
   logic [ArrayLsb-WordLsb-1:0] read_index;
   logic [LinkIdxW-1:0] read_link;
   logic [GlobalLsb-WordLsb-1:0] read_counter;
+  logic [BankBlockLsb-BankLsb-1:0] read_bank;
+  logic [BankLsb-WordLsb-1:0] read_bank_word;
   logic [DataW-1:0] read_data;
   logic read_error;
   logic [DataW-1:0] status_word;
@@ -454,6 +476,8 @@ module akt_regs
   assign read_index = read_addr[ArrayLsb-1:WordLsb];
   assign read_link = read_addr[LinkBlockLsb-1:GlobalLsb];
   assign read_counter = read_addr[GlobalLsb-1:WordLsb];
+  assign read_bank = read_addr[BankBlockLsb-1:BankLsb];
+  assign read_bank_word = read_addr[BankLsb-1:WordLsb];
 
   always_comb begin
     status_word = '0;
@@ -475,6 +499,20 @@ module akt_regs
         for (int index = 0; index < NumLinkCounters; index++) begin
           if (32'(read_link) == link && 32'(read_counter) == index) begin
             read_data = link_count[link][index];
+          end
+        end
+      end
+    end else if (read_addr[RegAddrW-1:BankBlockLsb] == RegBankCounterBase[RegAddrW-1:BankBlockLsb]) begin
+      read_error = 32'(read_bank) >= NUM_LINKS || 32'(read_bank_word) > BankRetiredWord;
+      for (int bank = 0; bank < NUM_LINKS; bank++) begin
+        if (32'(read_bank) == bank) begin
+          for (int index = 0; index < NumBankCounters; index++) begin
+            if (32'(read_bank_word) == index) begin
+              read_data = bank_count[bank][index];
+            end
+          end
+          if (32'(read_bank_word) == BankRetiredWord) begin
+            read_data = DataW'(retired[bank]);
           end
         end
       end
@@ -525,6 +563,8 @@ module akt_regs
         RegPoliceBurst: read_data = DataW'(police_burst_q);
         RegTrigBusyLevel: read_data = DataW'(trig_busy_level_q);
         RegBufBusyLevel: read_data = DataW'(buf_busy_level_q);
+        RegEccInject: read_data = ecc_inject_word;
+        RegEccCapture: read_data = ecc_capture_word;
         default: read_error = 1'b1;
       endcase
     end
@@ -568,6 +608,24 @@ module akt_regs
       .stat(stat),
       .global_count(global_count),
       .link_count(link_count)
+  );
+
+  akt_ecc_regs #(
+      .NUM_LINKS(NUM_LINKS)
+  ) u_ecc_regs (
+      .clk(clk),
+      .rst(rst),
+      .counter_clear(counter_clear),
+      .inject_write(write_go && write_ok && sel_ecc_inject),
+      .capture_write(write_go && write_ok && sel_ecc_capture),
+      .write_data(w_data_q),
+      .inject_write_ok(ecc_inject_ok),
+      .capture_write_ok(ecc_capture_ok),
+      .inject_word(ecc_inject_word),
+      .capture_word(ecc_capture_word),
+      .bank_count(bank_count),
+      .retired(retired),
+      .ecc(ecc)
   );
 
   // Configuration outputs

@@ -1,2 +1,3 @@
 akt_regs_checker.sv
 akt_regs_cover.sv
+akt_ecc_regs_checker.sv

@@ -1,2 +1,3 @@
 akt_regs_counters.sv
+akt_ecc_regs.sv
 akt_regs.sv
