@@ -60,6 +60,20 @@ module akt_regs_tb
     input logic [        NumClasses-1:0] stat_port_idle,
     input logic [          UsedCellsW:0] quota_used_cells,
 
+    // Bank error outcomes and the pending injection
+    input  logic [           NUM_LINKS-1:0] ecc_inject_used,
+    input  logic [         NUM_LINKS*2-1:0] ecc_data_status,
+    input  logic [     NUM_LINKS*CellW-1:0] ecc_data_cell,
+    input  logic [NUM_LINKS*DataCheckW-1:0] ecc_data_syndrome,
+    input  logic [         NUM_LINKS*2-1:0] ecc_pointer_status,
+    input  logic [     NUM_LINKS*CellW-1:0] ecc_pointer_cell,
+    input  logic [NUM_LINKS*LinkCheckW-1:0] ecc_pointer_syndrome,
+    input  logic [  NUM_LINKS*RetiredW-1:0] ecc_retired,
+    output logic                            ecc_inject_valid,
+    output logic [            LinkIdxW-1:0] ecc_inject_bank,
+    output logic                            ecc_inject_ram,
+    output logic [           DataCodeW-1:0] ecc_inject_mask,
+
     // Configuration
     output logic                            cfg_run,
     output logic                            cfg_active,
@@ -84,6 +98,20 @@ module akt_regs_tb
   akt_xing_if xing ();
   akt_stat_if #(.NUM_LINKS(NUM_LINKS)) stat ();
   akt_quota_if #(.NUM_BANKS(NUM_LINKS)) quota ();
+  akt_ecc_if #(.NUM_BANKS(NUM_LINKS)) ecc ();
+
+  assign ecc.inject_used = ecc_inject_used;
+  assign ecc.data_status = ecc_data_status;
+  assign ecc.data_cell = ecc_data_cell;
+  assign ecc.data_syndrome = ecc_data_syndrome;
+  assign ecc.pointer_status = ecc_pointer_status;
+  assign ecc.pointer_cell = ecc_pointer_cell;
+  assign ecc.pointer_syndrome = ecc_pointer_syndrome;
+  assign ecc.retired = ecc_retired;
+  assign ecc_inject_valid = ecc.inject_valid;
+  assign ecc_inject_bank = ecc.inject_bank;
+  assign ecc_inject_ram = ecc.inject_ram;
+  assign ecc_inject_mask = ecc.inject_mask;
 
   assign xing.strobe = 1'b0;
   assign xing.loaded = xing_loaded;
@@ -169,7 +197,8 @@ module akt_regs_tb
       .cfg(cfg),
       .xing(xing),
       .stat(stat),
-      .quota(quota)
+      .quota(quota),
+      .ecc(ecc)
   );
 
 endmodule

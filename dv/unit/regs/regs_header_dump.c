@@ -44,6 +44,12 @@ int main(int argc, char **argv) {
       [AKT_LINK_CNT_ERROR] = "ERROR",
       [AKT_LINK_CNT_UNLOCKED_DROP] = "UNLOCKED_DROP",
   };
+  static const char *const bank_names[AKT_NUM_BANK_COUNTERS] = {
+      [AKT_BANK_CNT_DATA_CORRECTED] = "DATA_CORRECTED",
+      [AKT_BANK_CNT_DATA_UNCORRECTABLE] = "DATA_UNCORRECTABLE",
+      [AKT_BANK_CNT_POINTER_CORRECTED] = "POINTER_CORRECTED",
+      [AKT_BANK_CNT_POINTER_UNCORRECTABLE] = "POINTER_UNCORRECTABLE",
+  };
   char name[64];
   unsigned num_links;
   unsigned max_trig;
@@ -100,6 +106,9 @@ int main(int argc, char **argv) {
   plain("BUF_BUSY_LEVEL", AKT_BUF_BUSY_LEVEL_OFFSET, "RW", AKT_BUF_BUSY_LEVEL_RESET(num_links),
         0, AKT_BUF_BUSY_LEVEL_MAX(num_links));
 
+  plain("ECC_INJECT", AKT_ECC_INJECT_OFFSET, "INJECT", AKT_ECC_INJECT_RESET, NONE, NONE);
+  plain("ECC_CAPTURE", AKT_ECC_CAPTURE_OFFSET, "W1C", AKT_ECC_CAPTURE_RESET, NONE, NONE);
+
   for (unsigned index = 0; index < AKT_NUM_GLOBAL_COUNTERS; index++) {
     snprintf(name, sizeof name, "CNT_%s", global_names[index]);
     row("GLOBAL_COUNTER", name, AKT_GLOBAL_COUNTER_OFFSET(index), "RO", AKT_COUNTER_RESET, NONE,
@@ -111,6 +120,16 @@ int main(int argc, char **argv) {
       row("LINK_COUNTER", name, AKT_LINK_COUNTER_OFFSET(link, index), "RO", AKT_COUNTER_RESET,
           NONE, NONE);
     }
+  }
+  for (unsigned bank = 0; bank < num_links; bank++) {
+    for (unsigned index = 0; index < AKT_NUM_BANK_COUNTERS; index++) {
+      snprintf(name, sizeof name, "BANK%u_CNT_%s", bank, bank_names[index]);
+      row("BANK_COUNTER", name, AKT_BANK_COUNTER_OFFSET(bank, index), "RO", AKT_COUNTER_RESET,
+          NONE, NONE);
+    }
+    snprintf(name, sizeof name, "RETIRED_CELLS%u", bank);
+    row("RETIRED_CELLS", name, AKT_RETIRED_CELLS_OFFSET(bank), "RO", AKT_RETIRED_CELLS_RESET, NONE,
+        NONE);
   }
   return 0;
 }

@@ -23,7 +23,9 @@ STAT_INPUTS = [
     "stat_orbit_error", "stat_overflow_drop", "stat_stored", "stat_stored_link", "stat_quota_drop",
     "stat_quota_drop_link", "stat_accept", "stat_expired", "stat_cmd_error", "stat_cmd_unknown",
     "stat_in_flight", "stat_busy", "stat_fragment", "quota_used_cells", "xing_loaded", "xing_bcid",
-    "xing_orbit", "xing_now", "xing_horizon", "xing_sealed", "xing_collect",
+    "xing_orbit", "xing_now", "xing_horizon", "xing_sealed", "xing_collect", "ecc_inject_used",
+    "ecc_data_status", "ecc_data_cell", "ecc_data_syndrome", "ecc_pointer_status",
+    "ecc_pointer_cell", "ecc_pointer_syndrome", "ecc_retired",
 ]
 MASTER_INPUTS = [
     "s_axil_awvalid", "s_axil_awaddr", "s_axil_awprot", "s_axil_wvalid", "s_axil_wdata",
