@@ -40,6 +40,7 @@ module akt_match_frontend
     output logic  [     LinkW-1:0] alloc_bank,
     output cell_t                  alloc_head,
     output logic  [ListCountW-1:0] alloc_count,
+    output logic                   alloc_first,
 
     // Last list of a trigger
     output logic      trig_end_valid,
@@ -56,7 +57,7 @@ module akt_match_frontend
 
   localparam int WindowRows = 1 << WindowW;
   localparam int EntryW = CellW + ListCountW;
-  localparam int LinkInfoW = $bits(list_flags_t) + DropW + ListCountW;
+  localparam int LinkInfoW = $bits(list_flags_t) + 1 + LinkDropW + ListCountW;
   localparam int TileW = 64;
   localparam int TableDepth = 128;
   localparam int TableAddrW = $clog2(TableDepth);
@@ -108,7 +109,7 @@ module akt_match_frontend
 
   // Per-link accumulators
   logic [NUM_LINKS-1:0][ListCountW-1:0] acc_count;
-  logic [NUM_LINKS-1:0][DropW-1:0] acc_dropped;
+  logic [NUM_LINKS-1:0][LinkDropW-1:0] acc_dropped;
   list_flags_t [NUM_LINKS-1:0] acc_flags;
   logic [NUM_LINKS-1:0] acc_ended;
   logic [NUM_LINKS-1:0] acc_truncated;
@@ -157,7 +158,7 @@ module akt_match_frontend
         acc_truncated[link] <= 1'b0;
       end else if (list_write) begin
         acc_count[link] <= acc_count[link] + list_take[link];
-        acc_dropped[link] <= dropped_sum[DropSumW-1:DropW] != '0 ? '1 : dropped_sum[DropW-1:0];
+        acc_dropped[link] <= dropped_sum[DropSumW-1:LinkDropW] != '0 ? '1 : dropped_sum[LinkDropW-1:0];
         acc_flags[link] <= acc_flags[link] | list_entry[link].flags;
         acc_ended[link] <= acc_ended[link] || list_entry[link].flags != '0 ||
             list_take[link] != count;
@@ -173,7 +174,7 @@ module akt_match_frontend
     for (int link = 0; link < NUM_LINKS; link++) begin
       entry_row[link*EntryW+:EntryW] = {list_entry[link].head, list_take[link]};
       link_row[link*LinkInfoW+:LinkInfoW] = {
-        acc_flags[link] | {3'b000, acc_truncated[link]}, acc_dropped[link], acc_count[link]
+        acc_flags[link] | {3'b000, acc_truncated[link]}, 1'b0, acc_dropped[link], acc_count[link]
       };
     end
   end
@@ -485,6 +486,7 @@ module akt_match_frontend
 
   // Stage B: slot and trigger end leave with the table data
   logic b_alloc;
+  logic b_first;
   logic [SlotW-1:0] b_slot;
   logic [LinkW-1:0] b_bank;
   logic [LinkW-1:0] b_link;
@@ -507,6 +509,7 @@ module akt_match_frontend
     item_lists <= next_lists;
     item_end <= next_end;
     b_slot <= alloc_pointer;
+    b_first <= !link_started;
     b_bank <= seq_meta.first[LinkW-1:0] + LinkW'(pick_index) + seq_link;
     b_link <= seq_link;
     b_trig_slot <= seq_meta.slot;
@@ -519,6 +522,7 @@ module akt_match_frontend
   assign alloc_bank = b_bank;
   assign alloc_head = b_entry[EntryW-1-:CellW];
   assign alloc_count = b_entry[ListCountW-1:0];
+  assign alloc_first = b_first;
   assign trig_end_valid = b_trig_end;
   assign trig_end_slot = b_trig_slot;
   assign trig_end_expired = b_expired;

@@ -3,6 +3,10 @@
 // takes up to two segments a cycle, each an item word or one hit RAM row of a
 // list, into a short word queue. The packer sends two words a transfer, or
 // one when it ends the fragment, so every fragment starts on a fresh beat.
+// A link word waits until the cells of its part's first 64 words have been
+// read, and leaves patched with the bank errors found there. Lists left out
+// after an early cut are fetched and dropped, and the fragment then ends with
+// as many filler words and the error trailer.
 module akt_match_output
   import akt_pkg::*;
 #(
@@ -32,6 +36,12 @@ module akt_match_output
     input  logic [LIST_SLOTS-1:0][ListCountW-1:0] slot_remaining,
     input  logic [LIST_SLOTS-1:0][   RowPtrW-1:0] slot_row,
     output logic [LIST_SLOTS-1:0][           1:0] slot_fetch,
+    input  logic [LIST_SLOTS-1:0]                 slot_settled,
+    input  logic [LIST_SLOTS-1:0]                 slot_covers,
+    input  logic [LIST_SLOTS-1:0]                 slot_early_cut,
+    input  logic [LIST_SLOTS-1:0][ListCountW-1:0] slot_cut_place,
+    input  logic [LIST_SLOTS-1:0]                 slot_early_hit,
+    input  logic [LIST_SLOTS-1:0]                 slot_error,
 
     // Hit RAM reads
     output logic [SlotGroups-1:0]               hit_re,
@@ -86,6 +96,40 @@ module akt_match_output
   logic head0_end;
   logic head1_end;
 
+  // Patch of the head item's link word, worked out a cycle ahead
+  localparam int PadW = 16;
+  localparam int LinkIdW = 4;
+
+  logic [SlotW-1:0] base_slot;
+  logic patch_ready;
+  logic [HitW-1:0] patch_word;
+  logic [ListCountW-1:0] patch_pad;
+  logic [WindowW-1:0] patch_drop;
+  logic patch_ready_q;
+  logic [HitW-1:0] patch_word_q;
+  logic [ListCountW-1:0] patch_pad_q;
+  logic [WindowW-1:0] patch_drop_q;
+  logic [ItemPtrW-1:0] patch_ptr_q;
+  logic [SlotW-1:0] patch_base_q;
+  logic head0_link;
+  logic head0_ok_now;
+  logic head1_plain;
+  logic [HitW-1:0] head0_out;
+
+  // Lists dropped at the end of the current item, the link of that item, and
+  // the fragment's pad words and trailer mask
+  logic [WindowW-1:0] drop_lists;
+  logic [WindowW-1:0] next_drop_lists;
+  logic [LinkIdW-1:0] item_link;
+  logic [LinkIdW-1:0] next_item_link;
+  logic [PadW-1:0] pad_count;
+  logic [PadW-1:0] next_pad_count;
+  logic [MaxLinks-1:0] trailer_mask;
+  logic [MaxLinks-1:0] next_trailer_mask;
+  logic tail;
+  logic next_tail;
+  logic tail_needed;
+
   assign head1_ptr = item_read_ptr + 1'b1;
   assign head0_ok = item_count != '0;
   assign head1_ok = item_count >= ItemCountW'(2);
@@ -126,6 +170,9 @@ module akt_match_output
   logic b_ends_list;
   logic [HitW-1:0] a_word;
   logic [HitW-1:0] b_word;
+  logic [HitW-1:0] a_word_high;
+  logic a_drop;
+  logic b_drop;
 
   logic next_in_list;
   logic [WindowW-1:0] next_lists_left;
@@ -140,12 +187,15 @@ module akt_match_output
   logic p_a_last;
   logic [GroupW-1:0] p_a_group;
   logic [HitW-1:0] p_a_word;
+  logic [HitW-1:0] p_a_word_high;
+  logic p_a_drop;
   logic p_b_valid;
   logic p_b_row;
   logic [1:0] p_b_count;
   logic p_b_last;
   logic [GroupW-1:0] p_b_group;
   logic [HitW-1:0] p_b_word;
+  logic p_b_drop;
   logic [2:0] p_words;
 
   // Word queue
@@ -181,11 +231,114 @@ module akt_match_output
   assign head_row_ends = slot_row_ends[oldest_slot];
   assign next_row_ends = slot_row_ends[next_slot];
 
+  // First slot of the head item: after the lists left of the current item
+  assign base_slot = oldest_slot + (in_list ? SlotW'(lists_left) : '0);
+
+  // The head item's lists, rotated so that its first list is at 0. A list
+  // that reaches the part's 64th word, or cuts it early, ends the hold.
+  always_comb begin
+    logic [LIST_SLOTS-1:0] in_item;
+    logic [LIST_SLOTS-1:0] ok;
+    logic [LIST_SLOTS-1:0] stop;
+    logic [LIST_SLOTS-1:0] cut;
+    logic [LIST_SLOTS-1:0] hit;
+    logic stopped;
+    logic cut_found;
+    logic hit_found;
+    logic [ListCountW-1:0] cut_place;
+    logic [WindowW-1:0] cut_lists;
+    logic [ListCountW-1:0] count;
+    logic [LinkDropW:0] dropped;
+    link_word_t word;
+
+    for (int index = 0; index < LIST_SLOTS; index++) begin
+      logic [SlotW-1:0] slot;
+      slot = base_slot + SlotW'(index);
+      in_item[index] = index < 32'(head0_lists);
+      ok[index] = slot_active[slot] && slot_settled[slot];
+      stop[index] = slot_active[slot] && (slot_covers[slot] || slot_early_cut[slot]);
+      cut[index] = slot_active[slot] && slot_early_cut[slot];
+      hit[index] = slot_active[slot] && slot_early_hit[slot];
+    end
+
+    patch_ready = head0_ok;
+    stopped = 1'b0;
+    cut_found = 1'b0;
+    hit_found = 1'b0;
+    cut_place = '0;
+    cut_lists = '0;
+    for (int index = 0; index < LIST_SLOTS; index++) begin
+      if (in_item[index] && !stopped) begin
+        patch_ready = patch_ready && ok[index];
+        hit_found = hit_found || hit[index];
+        if (cut[index]) begin
+          cut_found = 1'b1;
+          cut_place = slot_cut_place[base_slot+SlotW'(index)];
+          cut_lists = WindowW'(index + 1);
+        end
+        stopped = stop[index];
+      end
+    end
+
+    word = link_word_t'(head0_word);
+    count = word.count;
+    dropped = '0;
+    patch_pad = '0;
+    patch_drop = '0;
+    if (cut_found) begin
+      patch_pad = count - cut_place;
+      patch_drop = head0_lists - cut_lists;
+      dropped = (LinkDropW + 1)'(word.dropped) + (LinkDropW + 1)'(patch_pad);
+      word.count = cut_place;
+      word.dropped = dropped[LinkDropW] || patch_pad[ListCountW-1:LinkDropW] != '0 ?
+          '1 : dropped[LinkDropW-1:0];
+      word.flags.truncated = 1'b1;
+      word.data_error = 1'b1;
+    end else if (hit_found) begin
+      word.data_error = 1'b1;
+    end
+    patch_word = word;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      patch_ready_q <= 1'b0;
+    end else begin
+      patch_ready_q <= patch_ready && head0_lists != '0;
+    end
+    patch_word_q <= patch_word;
+    patch_pad_q  <= patch_pad;
+    patch_drop_q <= patch_drop;
+    patch_ptr_q  <= item_read_ptr;
+    patch_base_q <= base_slot;
+  end
+
+  // The head item can go now: a word without lists as it is, a link word
+  // once its patch is ready for this same item and first slot
+  assign head0_link = head0_lists != '0;
+  assign head0_ok_now = head0_ok && (!head0_link ||
+      (patch_ready_q && patch_ptr_q == item_read_ptr && patch_base_q == base_slot));
+  assign head0_out = head0_link ? patch_word_q : head0_word;
+  assign head1_plain = head1_ok && head1_lists == '0;
+
   // Room for the most a fetch can bring, counting the words still in flight
   // and those the packer takes now
   assign p_words = (p_a_valid ? {1'b0, p_a_count} : 3'd0) + (p_b_valid ? {1'b0, p_b_count} : 3'd0);
   assign fetch_room = queue_count + QueueCountW'(p_words) - QueueCountW'(pop_words) <=
       QueueCountW'(WordDepth - FetchMax);
+
+  // Lists of the current item from the one at lists_left == drop_lists on
+  // are dropped. So are the next slot's when it is one list further.
+  logic head_drop;
+  logic next_drop;
+  logic tail_early;
+
+  // A tail is due when the current list ends the fragment, so the next
+  // fragment's first item must wait
+  assign tail_early = trailer_mask != '0 || (slot_error[oldest_slot] && !head_drop);
+
+  assign head_drop = lists_left <= drop_lists;
+  assign next_drop = lists_left - 1'b1 <= drop_lists;
 
   always_comb begin
     a_valid = 1'b0;
@@ -194,26 +347,46 @@ module akt_match_output
     a_last = 1'b0;
     a_slot = oldest_slot;
     a_ends_list = 1'b0;
-    a_word = head0_word;
+    a_word = head0_out;
+    a_word_high = FragFiller;
+    a_drop = 1'b0;
     b_valid = 1'b0;
     b_row = 1'b0;
     b_count = 2'd1;
     b_last = 1'b0;
     b_slot = oldest_slot;
     b_ends_list = 1'b0;
-    b_word = head0_word;
+    b_word = head0_out;
+    b_drop = 1'b0;
     next_in_list = in_list;
     next_lists_left = lists_left;
     next_list_end = list_end;
+    next_drop_lists = drop_lists;
+    next_item_link = item_link;
+    next_pad_count = pad_count;
+    next_tail = tail;
     pop_items = '0;
 
     if (fetch_room) begin
-      if (in_list) begin
+      if (tail) begin
+        // Filler words for the hits left out, then the trailer
+        a_valid = 1'b1;
+        if (pad_count != '0) begin
+          a_word = FragFiller;
+          a_count = pad_count >= PadW'(2) ? 2'd2 : 2'd1;
+          next_pad_count = pad_count - PadW'(a_count);
+        end else begin
+          a_word = {FragTrailerMagic, 12'd0, 16'(trailer_mask)};
+          a_last = 1'b1;
+          next_tail = 1'b0;
+        end
+      end else if (in_list) begin
         // A row of the current list, then the next list's first row or the
         // next item
         if (head_row_ok) begin
           a_valid = 1'b1;
           a_row = 1'b1;
+          a_drop = head_drop;
           a_count = head_need;
           a_ends_list = head_row_ends;
           a_last = head_row_ends && lists_left == WindowW'(1) && list_end;
@@ -223,6 +396,7 @@ module akt_match_output
               if (next_row_ok) begin
                 b_valid = 1'b1;
                 b_row = 1'b1;
+                b_drop = next_drop;
                 b_slot = next_slot;
                 b_count = next_need;
                 b_ends_list = next_row_ends;
@@ -234,28 +408,34 @@ module akt_match_output
               end
             end else begin
               next_in_list = 1'b0;
-              if (head0_ok) begin
+              if (head0_ok_now && !(list_end && tail_early)) begin
                 b_valid = 1'b1;
-                b_word = head0_word;
-                b_last = head0_end && head0_lists == '0;
+                b_word = head0_out;
+                b_last = head0_end && !head0_link;
                 pop_items = 2'd1;
-                next_in_list = head0_lists != '0;
+                next_in_list = head0_link;
                 next_lists_left = head0_lists;
                 next_list_end = head0_end;
+                next_drop_lists = patch_drop_q;
+                next_item_link = LinkIdW'(head0_word[HitW-1-:LinkIdW]);
+                next_pad_count = pad_count + PadW'(head0_link ? patch_pad_q : '0);
               end
             end
           end
         end
-      end else if (head0_ok) begin
+      end else if (head0_ok_now) begin
         // An item word, then its first list's first row or the next item
         a_valid = 1'b1;
-        a_word = head0_word;
-        a_last = head0_end && head0_lists == '0;
+        a_word = head0_out;
+        a_last = head0_end && !head0_link;
         pop_items = 2'd1;
-        next_in_list = head0_lists != '0;
+        next_in_list = head0_link;
         next_lists_left = head0_lists;
         next_list_end = head0_end;
-        if (head0_lists != '0) begin
+        next_drop_lists = head0_link ? patch_drop_q : '0;
+        next_item_link = LinkIdW'(head0_word[HitW-1-:LinkIdW]);
+        next_pad_count = pad_count + PadW'(head0_link ? patch_pad_q : '0);
+        if (head0_link) begin
           if (head_row_ok) begin
             b_valid = 1'b1;
             b_row = 1'b1;
@@ -267,16 +447,35 @@ module akt_match_output
               next_in_list = head0_lists != WindowW'(1);
             end
           end
-        end else if (head1_ok) begin
+        end else if (head1_plain && !(head0_end && trailer_mask != '0)) begin
           b_valid = 1'b1;
           b_word = head1_word;
-          b_last = head1_end && head1_lists == '0;
+          b_last = head1_end;
           pop_items = 2'd2;
-          next_in_list = head1_lists != '0;
-          next_lists_left = head1_lists;
+          next_in_list = 1'b0;
+          next_lists_left = '0;
           next_list_end = head1_end;
         end
       end
+    end
+
+    // Errors of the lists ending now, into the trailer. The first row of an
+    // item's first list belongs to the item just taken.
+    next_trailer_mask = trailer_mask;
+    if (a_valid && a_row && a_ends_list && !a_drop && slot_error[a_slot]) begin
+      next_trailer_mask[item_link] = 1'b1;
+    end
+    if (b_valid && b_row && b_ends_list && !b_drop && slot_error[b_slot]) begin
+      next_trailer_mask[in_list ? item_link : next_item_link] = 1'b1;
+    end
+
+    // A fragment with bank errors ends with its filler words and trailer
+    tail_needed = next_trailer_mask != '0;
+    if (!tail && tail_needed && (a_last || b_last)) begin
+      a_last = 1'b0;
+      b_last = 1'b0;
+      next_tail = 1'b1;
+      next_in_list = 1'b0;
     end
   end
 
@@ -305,6 +504,11 @@ module akt_match_output
       in_list <= 1'b0;
       lists_left <= '0;
       list_end <= 1'b0;
+      drop_lists <= '0;
+      item_link <= '0;
+      pad_count <= '0;
+      trailer_mask <= '0;
+      tail <= 1'b0;
       oldest_slot <= '0;
       p_a_valid <= 1'b0;
       p_b_valid <= 1'b0;
@@ -312,6 +516,16 @@ module akt_match_output
       in_list <= next_in_list;
       lists_left <= next_lists_left;
       list_end <= next_list_end;
+      drop_lists <= next_drop_lists;
+      item_link <= next_item_link;
+      if (tail && !next_tail) begin
+        pad_count <= '0;
+        trailer_mask <= '0;
+      end else begin
+        pad_count <= next_pad_count;
+        trailer_mask <= next_trailer_mask;
+      end
+      tail <= next_tail;
       oldest_slot <= oldest_slot + SlotW'(retire_count);
       p_a_valid <= a_valid;
       p_b_valid <= b_valid;
@@ -321,11 +535,14 @@ module akt_match_output
     p_a_last  <= a_last;
     p_a_group <= GroupW'(a_slot);
     p_a_word  <= a_word;
+    p_a_word_high <= a_word_high;
+    p_a_drop  <= a_drop;
     p_b_row   <= b_row;
     p_b_count <= b_count;
     p_b_last  <= b_last;
     p_b_group <= GroupW'(b_slot);
     p_b_word  <= b_word;
+    p_b_drop  <= b_drop;
   end
 
   // Words of the fetch, in order, with the hit RAM data
@@ -339,18 +556,18 @@ module akt_match_output
     logic [FetchMax-1:0][HitW-1:0] words;
     logic [FetchMax-1:0] lasts;
 
-    a_data = p_a_row ? hit_rdata[p_a_group] : {{HitW{1'b0}}, p_a_word};
+    a_data = p_a_row ? hit_rdata[p_a_group] : {p_a_word_high, p_a_word};
     b_data = p_b_row ? hit_rdata[p_b_group] : {{HitW{1'b0}}, p_b_word};
     words = '0;
     lasts = '0;
     push_count = '0;
-    if (p_a_valid) begin
+    if (p_a_valid && !p_a_drop) begin
       words[0] = a_data[HitW-1:0];
       words[1] = a_data[2*HitW-1:HitW];
       lasts[p_a_count-1'b1] = p_a_last;
       push_count = {1'b0, p_a_count};
     end
-    if (p_b_valid) begin
+    if (p_b_valid && !p_b_drop) begin
       words[push_count] = b_data[HitW-1:0];
       words[push_count+1'b1] = b_data[2*HitW-1:HitW];
       lasts[2'(push_count+3'(p_b_count)-1'b1)] = p_b_last;
@@ -452,7 +669,7 @@ module akt_match_output
     end
   end
 
-  assign busy = item_count != '0 || in_list || p_a_valid || p_b_valid || queue_count != '0 ||
-      out_valid;
+  assign busy = item_count != '0 || in_list || tail || p_a_valid || p_b_valid ||
+      queue_count != '0 || out_valid;
 
 endmodule

@@ -4,7 +4,10 @@
 // cycle after it accepts a read, so a slot can read one cell every cycle, and
 // the hit arrives a cycle later. Offers to the banks are chosen a cycle ahead,
 // at most one per slot group, so every answer finds its hit RAM's write port
-// free.
+// free. The bank checks the pointer beside the raw chase, so a read chased
+// from a pointer that then fails its check comes back void: the slot drops it,
+// pauses after a corrected pointer and reads again from its own register, and
+// stops at an uncorrectable one.
 module akt_match_walker
   import akt_pkg::*;
 #(
@@ -30,6 +33,7 @@ module akt_match_walker
     input logic  [     LinkW-1:0] alloc_bank,
     input cell_t                  alloc_head,
     input logic  [ListCountW-1:0] alloc_count,
+    input logic                   alloc_first,
 
     // Last list of a trigger
     input logic      trig_end_valid,
@@ -40,11 +44,15 @@ module akt_match_walker
     output logic                                 has_work,
     output logic      [NUM_LINKS-1:0]            bank_req_valid,
     output logic      [NUM_LINKS-1:0][SlotW-1:0] bank_req_slot,
-    output cell_t     [NUM_LINKS-1:0]            bank_req_cell,
-    input  logic      [NUM_LINKS-1:0]            bank_accept,
-    input  hit_word_t [NUM_LINKS-1:0]            rsp_hit,
-    input  cell_t     [NUM_LINKS-1:0]            rsp_next,
-    input  cell_t     [NUM_LINKS-1:0]            rsp_link,
+    output cell_t        [NUM_LINKS-1:0]            bank_req_cell,
+    output walk_source_e [NUM_LINKS-1:0]            bank_req_source,
+    input  logic         [NUM_LINKS-1:0]            bank_accept,
+    input  hit_word_t    [NUM_LINKS-1:0]            rsp_hit,
+    input  cell_t        [NUM_LINKS-1:0]            rsp_next,
+    input  cell_t        [NUM_LINKS-1:0]            rsp_link,
+    input  logic         [NUM_LINKS-1:0]            rsp_void,
+    input  logic         [NUM_LINKS-1:0]            rsp_hit_error,
+    input  ecc_status_e  [NUM_LINKS-1:0]            rsp_next_status,
 
     // Slot state for the output, and the hits it fetched
     input  logic [     SlotW-1:0]                 oldest_slot,
@@ -53,6 +61,14 @@ module akt_match_walker
     output logic [LIST_SLOTS-1:0][ListCountW-1:0] slot_remaining,
     output logic [LIST_SLOTS-1:0][   RowPtrW-1:0] slot_row,
     input  logic [LIST_SLOTS-1:0][           1:0] slot_fetch,
+
+    // Error state of each slot for the link word's hold and patch
+    output logic [LIST_SLOTS-1:0]                 slot_settled,
+    output logic [LIST_SLOTS-1:0]                 slot_covers,
+    output logic [LIST_SLOTS-1:0]                 slot_early_cut,
+    output logic [LIST_SLOTS-1:0][ListCountW-1:0] slot_cut_place,
+    output logic [LIST_SLOTS-1:0]                 slot_early_hit,
+    output logic [LIST_SLOTS-1:0]                 slot_error,
 
     // Hit RAM reads of the output, data one cycle later
     input  logic [SlotGroups-1:0]               hit_re,
@@ -90,6 +106,24 @@ module akt_match_walker
   logic [LIST_SLOTS-1:0] slot_sent;
   logic [LIST_SLOTS-1:0] slot_arrive;
 
+  // Error handling of each slot
+  localparam int EarlyW = $clog2(EarlyHits + 1);
+  localparam int PauseCycles = 2;
+  localparam int PauseW = $clog2(PauseCycles + 1);
+
+  logic [LIST_SLOTS-1:0][ListCountW-1:0] slot_place;
+  logic [LIST_SLOTS-1:0][EarlyW-1:0] slot_early_room;
+  logic [LIST_SLOTS-1:0][ListCountW-1:0] slot_index;
+  logic [LIST_SLOTS-1:0][ListCountW-1:0] slot_last_index;
+  logic [LIST_SLOTS-1:0][PauseW-1:0] slot_pause;
+  logic [LIST_SLOTS-1:0] slot_stopped;
+  logic [LIST_SLOTS-1:0][ListCountW-1:0] slot_filler_left;
+  logic [LIST_SLOTS-1:0] good_arrive;
+  logic [LIST_SLOTS-1:0] filler_write;
+  logic [LIST_SLOTS-1:0] filler_want;
+  logic [ListCountW-1:0] place_next;
+  logic [ListCountW-1:0] alloc_place;
+
   logic [LIST_SLOTS-1:0] want_next;
   logic [LIST_SLOTS-1:0] slot_offered;
   logic [LIST_SLOTS-1:0] slot_left_some;
@@ -100,9 +134,26 @@ module akt_match_walker
   logic [LIST_SLOTS-1:0] retire;
   logic [SeqW-1:0] alloc_seq;
 
+  // Place of each list's first word in its link's part
+  assign alloc_place = alloc_first ? '0 : place_next;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      place_next <= '0;
+    end else if (alloc_valid) begin
+      place_next <= alloc_place + alloc_count;
+    end
+  end
+
   for (genvar slot = 0; slot < LIST_SLOTS; slot++) begin : g_slot
     logic [LinkW-1:0] bank;
     logic allocate;
+    logic pointer_bad;
+    logic pointer_fixed;
+    logic cut;
+    logic cut_early;
+    logic hit_early;
+    logic [ListCountW-1:0] index_next;
 
     assign bank = slot_bank[slot];
     assign allocate = alloc_valid && alloc_slot == SlotW'(slot);
@@ -113,8 +164,21 @@ module akt_match_walker
     // the next offers: it needs a second read left and room for one more hit
     // than the reads already in flight. If the bank refuses, the slot only
     // loses a cycle where it was down to its last read or credit.
-    assign want_next[slot] = slot_active[slot] && (slot_offered[slot] ?
+    assign want_next[slot] = slot_active[slot] && slot_pause[slot] == '0 && (slot_offered[slot] ?
         slot_left_more[slot] && slot_room_two[slot] : slot_left_some[slot] && slot_room_one[slot]);
+
+    // Answers. A void one is dropped and gives its read back. The link of the
+    // last cell the list gives is never followed, so its check changes
+    // nothing.
+    assign good_arrive[slot] = slot_arrive[slot] && !rsp_void[bank] && !slot_stopped[slot];
+    assign pointer_bad = good_arrive[slot] && rsp_next_status[bank] == ECC_UNCORRECTABLE &&
+        slot_index[slot] != slot_last_index[slot];
+    assign pointer_fixed = good_arrive[slot] && rsp_next_status[bank] == ECC_CORRECTED &&
+        slot_index[slot] != slot_last_index[slot];
+    assign hit_early = 32'(slot_index[slot]) < 32'(slot_early_room[slot]);
+    assign cut = pointer_bad;
+    assign cut_early = cut && hit_early;
+    assign index_next = slot_index[slot] + ListCountW'(good_arrive[slot]);
 
     // Reads left and credit, kept as flags for the next cycle. The credit
     // leaves out the hits fetched in this cycle, which only frees room.
@@ -122,8 +186,19 @@ module akt_match_walker
     logic [ListCountW-1:0] left_next;
 
     assign held_next = (HitPtrW + 2)'(slot_fill[slot]) + (HitPtrW + 2)'(slot_arrive[slot]) +
-        (HitPtrW + 2)'(slot_sent[slot]) + (HitPtrW + 2)'(accept[slot]);
-    assign left_next = allocate ? alloc_count : slot_issue_left[slot] - ListCountW'(accept[slot]);
+        (HitPtrW + 2)'(slot_sent[slot]) + (HitPtrW + 2)'(accept[slot]) +
+        (HitPtrW + 2)'(filler_write[slot]);
+
+    always_comb begin
+      if (allocate) begin
+        left_next = alloc_count;
+      end else if (cut || slot_stopped[slot]) begin
+        left_next = '0;
+      end else begin
+        left_next = slot_issue_left[slot] - ListCountW'(accept[slot]) +
+            ListCountW'(slot_arrive[slot] && rsp_void[bank]);
+      end
+    end
 
     always_ff @(posedge clk) begin
       slot_left_some[slot] <= left_next != '0;
@@ -164,21 +239,95 @@ module akt_match_walker
         slot_fill[slot] <= '0;
         slot_seq[slot] <= alloc_seq;
       end else begin
-        if (accept[slot]) begin
-          slot_issue_left[slot] <= slot_issue_left[slot] - 1'b1;
-        end
-        if (slot_arrive[slot]) begin
+        slot_issue_left[slot] <= left_next;
+        if (good_arrive[slot]) begin
           slot_cell[slot] <= rsp_next[bank];
+        end
+        if (good_arrive[slot] || filler_write[slot]) begin
           slot_write_ptr[slot] <= slot_write_ptr[slot] + 1'b1;
         end
         if (slot_fetch[slot] != '0) begin
           slot_row[slot] <= slot_row[slot] + 1'b1;
         end
-        slot_remaining[slot] <= slot_remaining[slot] - ListCountW'(slot_fetch[slot]);
-        slot_fill[slot] <= slot_fill[slot] + (HitPtrW + 1)'(slot_arrive[slot]) -
-            (HitPtrW + 1)'(slot_fetch[slot]);
+
+        // An early cut ends the list after this hit
+        if (cut_early) begin
+          slot_remaining[slot] <= slot_remaining[slot] + slot_index[slot] -
+              slot_last_index[slot] - ListCountW'(slot_fetch[slot]);
+        end else begin
+          slot_remaining[slot] <= slot_remaining[slot] - ListCountW'(slot_fetch[slot]);
+        end
+        slot_fill[slot] <= slot_fill[slot] + (HitPtrW + 1)'(good_arrive[slot]) +
+            (HitPtrW + 1)'(filler_write[slot]) - (HitPtrW + 1)'(slot_fetch[slot]);
       end
     end
+
+    // Error state, cleared at allocation
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        slot_pause[slot] <= '0;
+        slot_stopped[slot] <= 1'b0;
+        slot_filler_left[slot] <= '0;
+      end else if (allocate) begin
+        slot_pause[slot] <= '0;
+        slot_stopped[slot] <= 1'b0;
+        slot_filler_left[slot] <= '0;
+      end else begin
+        if (pointer_fixed) begin
+          slot_pause[slot] <= PauseW'(PauseCycles);
+        end else if (slot_pause[slot] != '0) begin
+          slot_pause[slot] <= slot_pause[slot] - 1'b1;
+        end
+        if (cut) begin
+          slot_stopped[slot] <= 1'b1;
+        end
+        if (cut && !cut_early) begin
+          slot_filler_left[slot] <= slot_last_index[slot] - slot_index[slot];
+        end else if (filler_write[slot]) begin
+          slot_filler_left[slot] <= slot_filler_left[slot] - 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (allocate) begin
+        slot_place[slot] <= alloc_place;
+        slot_early_room[slot] <= alloc_place < ListCountW'(EarlyHits) ?
+            EarlyW'(ListCountW'(EarlyHits) - alloc_place) : '0;
+        slot_last_index[slot] <= alloc_count - 1'b1;
+        slot_index[slot] <= '0;
+        slot_covers[slot] <= (ListCountW + 1)'(alloc_place) + (ListCountW + 1)'(alloc_count) >=
+            (ListCountW + 1)'(EarlyHits);
+        slot_settled[slot] <= alloc_place >= ListCountW'(EarlyHits);
+        slot_early_cut[slot] <= 1'b0;
+        slot_cut_place[slot] <= '0;
+        slot_early_hit[slot] <= 1'b0;
+        slot_error[slot] <= 1'b0;
+      end else begin
+        slot_index[slot] <= index_next;
+
+        // Settled once the cells of the part's first words have answered
+        if (cut_early || 32'(index_next) >= 32'(slot_early_room[slot]) ||
+            index_next == slot_last_index[slot] + 1'b1) begin
+          slot_settled[slot] <= 1'b1;
+        end
+        if (cut_early) begin
+          slot_early_cut[slot] <= 1'b1;
+          slot_cut_place[slot] <= slot_place[slot] + slot_index[slot] + 1'b1;
+        end
+        if (good_arrive[slot] && rsp_hit_error[bank] && hit_early) begin
+          slot_early_hit[slot] <= 1'b1;
+        end
+        if (cut || (good_arrive[slot] && rsp_hit_error[bank])) begin
+          slot_error[slot] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < LIST_SLOTS; slot++) begin : g_filler
+    assign filler_want[slot] = slot_active[slot] && slot_filler_left[slot] != '0 &&
+        slot_room_one[slot] && !slot_sent[slot] && !slot_arrive[slot];
   end
 
   // One offer a bank for the next cycle, oldest list first, then one a slot
@@ -238,11 +387,14 @@ module akt_match_walker
     // A slot continues from the newest pointer the bank has given it
     always_comb begin
       if (bank_from_link[bank]) begin
-        bank_req_cell[bank] = rsp_link[bank];
+        bank_req_cell[bank]   = rsp_link[bank];
+        bank_req_source[bank] = WALK_FROM_LINK;
       end else if (bank_from_next[bank]) begin
-        bank_req_cell[bank] = rsp_next[bank];
+        bank_req_cell[bank]   = rsp_next[bank];
+        bank_req_source[bank] = WALK_FROM_NEXT;
       end else begin
-        bank_req_cell[bank] = slot_cell[bank_req_slot[bank]];
+        bank_req_cell[bank]   = slot_cell[bank_req_slot[bank]];
+        bank_req_source[bank] = WALK_FROM_SLOT;
       end
     end
   end
@@ -298,18 +450,34 @@ module akt_match_walker
   logic [SlotGroups-1:0][2*HitW-1:0] hit_wmask;
 
   for (genvar group = 0; group < SlotGroups; group++) begin : g_hits
+    logic [SlotsPerGroup-1:0] member_answer;
+    logic [SlotsPerGroup-1:0] member_filler;
+    logic [SlotsPerGroup-1:0] member_filler_pick;
+
+    // A slot past a late cut writes filler words into its own rows when no
+    // answer of the group takes the write port
+    for (genvar member = 0; member < SlotsPerGroup; member++) begin : g_member
+      assign member_answer[member] = good_arrive[member*SlotGroups+group];
+      assign member_filler[member] = filler_want[member*SlotGroups+group];
+      assign filler_write[member*SlotGroups+group] = member_filler_pick[member];
+    end
+
+    assign member_filler_pick = member_answer != '0 ? '0 :
+        member_filler & (~member_filler + 1'b1);
+
     always_comb begin
       hit_we[group] = 1'b0;
       hit_waddr[group] = '0;
       hit_wdata[group] = '0;
       hit_wmask[group] = '0;
       for (int member = 0; member < SlotsPerGroup; member++) begin
-        if (slot_arrive[member*SlotGroups+group]) begin
+        if (member_answer[member] || member_filler_pick[member]) begin
           hit_we[group] = 1'b1;
           hit_waddr[group] = HitAddrW'({
             (SlotW - GroupW)'(member), slot_write_ptr[member*SlotGroups+group][HitPtrW-1:1]
           });
-          hit_wdata[group] = {2{rsp_hit[slot_bank[member*SlotGroups+group]]}};
+          hit_wdata[group] = member_answer[member] ?
+              {2{rsp_hit[slot_bank[member*SlotGroups+group]]}} : {2{FragFiller}};
           hit_wmask[group] = slot_write_ptr[member*SlotGroups+group][0] ?
               {{HitW{1'b1}}, {HitW{1'b0}}} : {{HitW{1'b0}}, {HitW{1'b1}}};
         end
@@ -344,7 +512,8 @@ module akt_match_walker
 
   for (genvar slot = 0; slot < LIST_SLOTS; slot++) begin : g_reading
     assign slot_reading[slot] = slot_active[slot] && slot_seq[slot] == done_seq &&
-        (slot_issue_left[slot] != '0 || slot_sent[slot] || slot_arrive[slot]);
+        (slot_issue_left[slot] != '0 || slot_sent[slot] || slot_arrive[slot] ||
+        slot_filler_left[slot] != '0);
   end
 
   assign done_ready = done_count != '0 && slot_reading == '0;

@@ -73,6 +73,14 @@ module akt_matcher
   logic [NumClasses-1:0][NUM_LINKS-1:0] bank_req_valid;
   logic [NumClasses-1:0][NUM_LINKS-1:0][SlotW-1:0] bank_req_slot;
   cell_t [NumClasses-1:0][NUM_LINKS-1:0] bank_req_cell;
+  walk_source_e [NumClasses-1:0][NUM_LINKS-1:0] bank_req_source;
+  logic [NumClasses-1:0] alloc_first;
+  logic [NumClasses-1:0][ListSlots-1:0] slot_settled;
+  logic [NumClasses-1:0][ListSlots-1:0] slot_covers;
+  logic [NumClasses-1:0][ListSlots-1:0] slot_early_cut;
+  logic [NumClasses-1:0][ListSlots-1:0][ListCountW-1:0] slot_cut_place;
+  logic [NumClasses-1:0][ListSlots-1:0] slot_early_hit;
+  logic [NumClasses-1:0][ListSlots-1:0] slot_error;
   logic [NumClasses-1:0][NUM_LINKS-1:0] bank_accept;
 
   logic [NumClasses-1:0] done_req;
@@ -85,11 +93,17 @@ module akt_matcher
   hit_word_t [NUM_LINKS-1:0] walk_rsp_hit;
   cell_t [NUM_LINKS-1:0] walk_rsp_next;
   cell_t [NUM_LINKS-1:0] walk_rsp_link;
+  logic [NUM_LINKS-1:0] walk_rsp_void;
+  logic [NUM_LINKS-1:0] walk_rsp_hit_error;
+  ecc_status_e [NUM_LINKS-1:0] walk_rsp_next_status;
 
   for (genvar bank = 0; bank < NUM_LINKS; bank++) begin : g_rsp
     assign walk_rsp_hit[bank]  = walk.rsp_hit[bank];
     assign walk_rsp_next[bank] = walk.rsp_next[bank];
     assign walk_rsp_link[bank] = walk.rsp_link[bank];
+    assign walk_rsp_void[bank] = walk.rsp_void[bank];
+    assign walk_rsp_hit_error[bank] = walk.rsp_hit_error[bank];
+    assign walk_rsp_next_status[bank] = walk.rsp_next_status[bank];
   end
 
   // Contexts
@@ -118,6 +132,7 @@ module akt_matcher
         .alloc_bank(alloc_bank[context_index]),
         .alloc_head(alloc_head[context_index]),
         .alloc_count(alloc_count[context_index]),
+        .alloc_first(alloc_first[context_index]),
         .trig_end_valid(trig_end_valid[context_index]),
         .trig_end_slot(trig_end_slot[context_index]),
         .trig_end_expired(trig_end_expired[context_index]),
@@ -140,6 +155,7 @@ module akt_matcher
         .alloc_bank(alloc_bank[context_index]),
         .alloc_head(alloc_head[context_index]),
         .alloc_count(alloc_count[context_index]),
+        .alloc_first(alloc_first[context_index]),
         .trig_end_valid(trig_end_valid[context_index]),
         .trig_end_slot(trig_end_slot[context_index]),
         .trig_end_expired(trig_end_expired[context_index]),
@@ -147,16 +163,26 @@ module akt_matcher
         .bank_req_valid(bank_req_valid[context_index]),
         .bank_req_slot(bank_req_slot[context_index]),
         .bank_req_cell(bank_req_cell[context_index]),
+        .bank_req_source(bank_req_source[context_index]),
         .bank_accept(bank_accept[context_index]),
         .rsp_hit(walk_rsp_hit),
         .rsp_next(walk_rsp_next),
         .rsp_link(walk_rsp_link),
+        .rsp_void(walk_rsp_void),
+        .rsp_hit_error(walk_rsp_hit_error),
+        .rsp_next_status(walk_rsp_next_status),
         .oldest_slot(oldest_slot[context_index]),
         .slot_active(slot_active[context_index]),
         .slot_fill(slot_fill[context_index]),
         .slot_remaining(slot_remaining[context_index]),
         .slot_row(slot_row[context_index]),
         .slot_fetch(slot_fetch[context_index]),
+        .slot_settled(slot_settled[context_index]),
+        .slot_covers(slot_covers[context_index]),
+        .slot_early_cut(slot_early_cut[context_index]),
+        .slot_cut_place(slot_cut_place[context_index]),
+        .slot_early_hit(slot_early_hit[context_index]),
+        .slot_error(slot_error[context_index]),
         .hit_re(hit_re[context_index]),
         .hit_raddr(hit_raddr[context_index]),
         .hit_rdata(hit_rdata[context_index]),
@@ -185,6 +211,12 @@ module akt_matcher
         .slot_remaining(slot_remaining[context_index]),
         .slot_row(slot_row[context_index]),
         .slot_fetch(slot_fetch[context_index]),
+        .slot_settled(slot_settled[context_index]),
+        .slot_covers(slot_covers[context_index]),
+        .slot_early_cut(slot_early_cut[context_index]),
+        .slot_cut_place(slot_cut_place[context_index]),
+        .slot_early_hit(slot_early_hit[context_index]),
+        .slot_error(slot_error[context_index]),
         .hit_re(hit_re[context_index]),
         .hit_raddr(hit_raddr[context_index]),
         .hit_rdata(hit_rdata[context_index]),
@@ -301,7 +333,7 @@ module akt_matcher
     assign walk.req_valid[bank] = bank_req_valid[grant_spy][bank] && !rst;
     assign walk.req_cell[bank]  = bank_req_cell[grant_spy][bank];
     assign walk.req_tag[bank]   = {grant_spy, (WalkTagW - 1)'(bank_req_slot[grant_spy][bank])};
-    assign walk.req_source[bank] = WALK_FROM_SLOT;
+    assign walk.req_source[bank] = bank_req_source[grant_spy][bank];
     assign bank_accept[0][bank] = !grant_spy && walk.req_valid[bank] && walk.req_ready[bank];
     assign bank_accept[1][bank] = grant_spy && walk.req_valid[bank] && walk.req_ready[bank];
   end

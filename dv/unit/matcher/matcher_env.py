@@ -181,6 +181,9 @@ class MatcherEnv:
         self.put("walk_rsp_hit", 0)
         self.put("walk_rsp_next", 0)
         self.put("walk_rsp_link", 0)
+        self.put("walk_rsp_void", 0)
+        self.put("walk_rsp_hit_error", 0)
+        self.put("walk_rsp_next_status", 0)
         self.put("walk_rsp_tag", 0)
 
     def error(self, text):

@@ -41,6 +41,10 @@ module tb_matcher
     input  cell_t     [NUM_LINKS-1:0]               walk_rsp_next,
     input  cell_t     [NUM_LINKS-1:0]               walk_rsp_link,
     input  logic      [NUM_LINKS-1:0][WalkTagW-1:0] walk_rsp_tag,
+    output logic      [NUM_LINKS-1:0][         1:0] walk_req_source,
+    input  logic      [NUM_LINKS-1:0]               walk_rsp_void,
+    input  logic      [NUM_LINKS-1:0]               walk_rsp_hit_error,
+    input  logic      [NUM_LINKS-1:0][         1:0] walk_rsp_next_status,
 
     // Ports
     output logic        phys_tvalid,
@@ -127,6 +131,10 @@ module tb_matcher
   assign walk.rsp_next = walk_rsp_next;
   assign walk.rsp_link = walk_rsp_link;
   assign walk.rsp_tag = walk_rsp_tag;
+  assign walk_req_source = walk.req_source;
+  assign walk.rsp_void = walk_rsp_void;
+  assign walk.rsp_hit_error = walk_rsp_hit_error;
+  assign walk.rsp_next_status = walk_rsp_next_status;
 
   assign fragment = stat.fragment;
   assign port_idle = stat.port_idle;
