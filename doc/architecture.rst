@@ -279,12 +279,14 @@ list longer than the 64-hit credit therefore leaves at one word a cycle once
 its buffered hits have gone, while the later slots are full and wait. Lists
 of up to about 64 hits are read ahead in full and leave at two words a cycle.
 
-A link word leaves only once the cells of the first 64 words of its part
+A link word leaves only once the cells of the first 48 words of its part
 (all of them, when the part is shorter) have been answered, or the part has
 stopped at a pointer error. Errors found by then change the link word,
 and later ones go to the fragment's error trailer (see Bank errors in
-``doc/interface.rst``). The hold needs no storage beyond a slot's 64-hit credit, so it
-cannot deadlock, and since slots are taken in fragment order it costs time
+``doc/interface.rst``). The hold needs no storage beyond a slot's 64-hit
+credit, so it cannot deadlock. It ends 16 hits short of the credit, so that
+a long list alone in its bank is still read while its link word and first
+rows go out, and never waits for its own link word, and since slots are taken in fragment order it costs time
 only where the output reaches a link before its lists have been read, which
 is at the first link of a fragment after an idle matcher and at lists longer
 than the credit.
@@ -474,8 +476,8 @@ Each slot records, from the answers, the index of its first uncorrectable
 hit and of its first uncorrectable pointer (the link of a cell that is not
 the last it takes). The sequencer gives each slot the place of its first
 word in the link's part, so an error is early when that place plus the
-index is below 64. The output stage holds a link word until the slots
-holding the part's first 64 words have been answered for those words or
+index is below 48. The output stage holds a link word until the slots
+holding the part's first 48 words have been answered for those words or
 have stopped, then patches it from the slots in list
 order: the data-error flag for an early hit error, and for the first early
 pointer error the new stored count, the left-out hits added to the dropped
@@ -548,7 +550,7 @@ the full build, with no new macro.
 Without errors the cycles are those of today, except the link word's hold,
 which delays the first link of a fragment after an idle matcher by the time
 its lists take to be read (a few cycles at the lossless load) and a long
-list's link word until its first 64 hits have been read. The walk rates are
+list's link word until its first 48 hits have been read. The walk rates are
 unchanged. The new timing paths are the data decode behind the 2048x39
 macro's read data, and the void decision, which adds the syndrome's non-zero
 test of the link RAM's read data to the bank's void register.

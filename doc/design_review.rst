@@ -294,7 +294,7 @@ it.
        so the data-error flag and the delivered count the feature asks for
        cannot be given for every error.
      - medium
-     - Errors in the first 64 words of a link's part change the link word.
+     - Errors in the first 48 words of a link's part change the link word.
        Later ones show in the error trailer and, for a pointer, as filler
        words in place. The specification states the rule and its limit.
      - ``test_ecc_early_pointer_error_cuts_part``,
@@ -323,8 +323,9 @@ it.
        word until every list of the link has its first 64 hits read delays
        every link by about 13 cycles, an 8 % rate loss.
      - medium
-     - The hold covers only the slots that hold the first 64 words of the
-       part.
+     - The hold covers only the slots that hold the first 48 words of the
+       part, and ends 16 hits short of a slot's credit so that a long list's
+       walk never waits for its own link word.
      - ``test_rate_window15_lists20`` and the 48-list rate test (matcher
        unit)
    * - 37

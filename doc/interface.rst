@@ -592,7 +592,7 @@ Fragments with bank errors
 Below, the part of link l is the one given by Fragments: its link word and
 the words that follow it, taken in order from the link's lists. A word's
 place is its position among those words, counting from 0, and an error is
-early when it is found in the cell of a word at place 0 to 63 and late
+early when it is found in the cell of a word at place 0 to 47 and late
 otherwise. A pointer error is one found in the link of a cell that is not the
 last cell the fragment takes from its list. An error in the link of that last
 cell is counted and changes nothing.
@@ -630,7 +630,7 @@ Fragments.
 
 So a late error shows only in the trailer and, for a pointer, in the filler
 words. The link word has left by the time a late error can be found, and
-the block does not hold a part longer than its first 64 words. Note that the
+the block does not hold a part longer than its first 48 words. Note that the
 filler word is also a legal hit (chip 15, column 511, row 1023, time over
 threshold 15, flags 31), so software must take the filler words of a link
 from the trailer's mask and the rules above, not from their value.
@@ -650,7 +650,7 @@ error been in the link of the cell at index 70 of the second list instead
 list's hits 71 to 99 would be 29 filler words in place, and the trailer
 would follow the last link's part.
 
-A link word leaves the block only after the cells of its first 64 words
+A link word leaves the block only after the cells of its first 48 words
 (all of them, when the part is shorter) have been read, or the part has
 stopped at an early pointer error. Without errors this is the only change
 seen at the ports, and it delays a link's part by at most the time the
