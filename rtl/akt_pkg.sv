@@ -43,7 +43,7 @@ package akt_pkg;
   localparam int LinkCodeW = CellW + LinkCheckW;
   localparam int RetiredW = 12;
   localparam int EccBitW = 6;
-  localparam int EarlyHits = 64;
+  localparam int EarlyHits = 48;
   localparam int LinkDropW = 11;
 
   // Link word

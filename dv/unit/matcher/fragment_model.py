@@ -1,6 +1,7 @@
 """Reference model of the fragment format, written from the unit contracts."""
 
 MAX_HITS = 4095
+MAX_LINK_DROPPED = 2047
 MAGIC = 0xA
 
 TRUNCATED = 0x1
@@ -129,7 +130,7 @@ def link_part(image, trigger, link):
             ended = True
     if added:
         flags |= TRUNCATED
-    dropped = min(MAX_HITS, dropped + added)
+    dropped = min(MAX_LINK_DROPPED, dropped + added)
     word = (link << 28) | (flags << 24) | (dropped << 12) | len(delivered)
     return word, delivered
 
