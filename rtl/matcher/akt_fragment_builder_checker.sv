@@ -85,11 +85,19 @@ module akt_fragment_builder_checker
     assert property (@(posedge clk) disable iff (rst)
         fire && beat == 0 |-> info.magic == FragMagic && !tlast[port]);
 
+    // A fragment with bank errors has one more word, the trailer, at its end
+    int last_words;
+    logic [3:0] last_magic;
+
+    assign last_words = 2 * beat + (tkeep[port] == 8'hFF ? 2 : 1);
+    assign last_magic = tkeep[port] == 8'hFF ? tdata[port][2*HitW-1-:4] : tdata[port][HitW-1-:4];
+
     a_length :
     assert property (@(posedge clk) disable iff (rst)
         fire && beat >= 1 |->
-        tlast[port] == (2 * beat + 2 >= expected_words) &&
-        (!tlast[port] || (tkeep[port] == 8'h0F) == (2 * beat + 1 == expected_words)));
+        (tlast[port] ? last_words == expected_words ||
+        (last_words == expected_words + 1 && last_magic == FragTrailerMagic) :
+        2 * beat + 2 <= expected_words));
   end
 
   // Beats from the matcher leave their port once, in order and unchanged,

@@ -270,7 +270,7 @@ module akt_match_output
     for (int index = 0; index < LIST_SLOTS; index++) begin
       if (in_item[index] && !stopped) begin
         patch_ready = patch_ready && ok[index];
-        hit_found = hit_found || hit[index];
+        hit_found   = hit_found || hit[index];
         if (cut[index]) begin
           cut_found = 1'b1;
           cut_place = slot_cut_place[base_slot+SlotW'(index)];
@@ -337,8 +337,8 @@ module akt_match_output
   // fragment's first item must wait
   assign tail_early = trailer_mask != '0 || (slot_error[oldest_slot] && !head_drop);
 
-  assign head_drop = lists_left <= drop_lists;
-  assign next_drop = lists_left - 1'b1 <= drop_lists;
+  assign head_drop  = lists_left <= drop_lists;
+  assign next_drop  = lists_left - 1'b1 <= drop_lists;
 
   always_comb begin
     a_valid = 1'b0;
@@ -466,7 +466,7 @@ module akt_match_output
       next_trailer_mask[item_link] = 1'b1;
     end
     if (b_valid && b_row && b_ends_list && !b_drop && slot_error[b_slot]) begin
-      next_trailer_mask[in_list ? item_link : next_item_link] = 1'b1;
+      next_trailer_mask[in_list?item_link : next_item_link] = 1'b1;
     end
 
     // A fragment with bank errors ends with its filler words and trailer
@@ -530,19 +530,19 @@ module akt_match_output
       p_a_valid <= a_valid;
       p_b_valid <= b_valid;
     end
-    p_a_row   <= a_row;
+    p_a_row <= a_row;
     p_a_count <= a_count;
-    p_a_last  <= a_last;
+    p_a_last <= a_last;
     p_a_group <= GroupW'(a_slot);
-    p_a_word  <= a_word;
+    p_a_word <= a_word;
     p_a_word_high <= a_word_high;
-    p_a_drop  <= a_drop;
-    p_b_row   <= b_row;
+    p_a_drop <= a_drop;
+    p_b_row <= b_row;
     p_b_count <= b_count;
-    p_b_last  <= b_last;
+    p_b_last <= b_last;
     p_b_group <= GroupW'(b_slot);
-    p_b_word  <= b_word;
-    p_b_drop  <= b_drop;
+    p_b_word <= b_word;
+    p_b_drop <= b_drop;
   end
 
   // Words of the fetch, in order, with the hit RAM data

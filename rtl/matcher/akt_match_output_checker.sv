@@ -17,7 +17,13 @@ module akt_match_output_checker #(
     input logic       out_valid,
     input logic       out_ready,
     input logic       out_last,
-    input logic       out_pair
+    input logic       out_pair,
+
+    input logic tail,
+    input logic link_held,
+    input logic link_patched_cut,
+    input logic row_dropped,
+    input logic trailer_taken
 );
 
   // Queues stay within their depth
@@ -44,6 +50,25 @@ module akt_match_output_checker #(
       out_pair
   ));
 
+  // The tail of a fragment takes no item and ends with the trailer
+  a_tail_no_items :
+  assert property (@(posedge clk) disable iff (rst) tail |-> items_popped == '0);
+
+  a_tail_ends :
+  assert property (@(posedge clk) disable iff (rst) tail && !trailer_taken |=> tail);
+
+  c_link_held :
+  cover property (@(posedge clk) disable iff (rst) link_held);
+
+  c_link_cut :
+  cover property (@(posedge clk) disable iff (rst) link_patched_cut);
+
+  c_row_dropped :
+  cover property (@(posedge clk) disable iff (rst) row_dropped);
+
+  c_trailer :
+  cover property (@(posedge clk) disable iff (rst) trailer_taken);
+
 endmodule
 
 bind akt_match_output akt_match_output_checker #(
@@ -63,5 +88,10 @@ bind akt_match_output akt_match_output_checker #(
     .out_valid(out_valid),
     .out_ready(out_ready),
     .out_last(out_last),
-    .out_pair(out_pair)
+    .out_pair(out_pair),
+    .tail(tail),
+    .link_held(head0_ok && head0_link && !head0_ok_now && !in_list),
+    .link_patched_cut(pop_items != '0 && head0_link && head0_ok_now && patch_pad_q != '0),
+    .row_dropped((a_valid && a_row && a_drop) || (b_valid && b_row && b_drop)),
+    .trailer_taken(tail && a_valid && a_last)
 );

@@ -41,9 +41,9 @@ module akt_match_walker
     input logic      trig_end_expired,
 
     // Walk reads, one candidate a bank
-    output logic                                 has_work,
-    output logic      [NUM_LINKS-1:0]            bank_req_valid,
-    output logic      [NUM_LINKS-1:0][SlotW-1:0] bank_req_slot,
+    output logic                                    has_work,
+    output logic         [NUM_LINKS-1:0]            bank_req_valid,
+    output logic         [NUM_LINKS-1:0][SlotW-1:0] bank_req_slot,
     output cell_t        [NUM_LINKS-1:0]            bank_req_cell,
     output walk_source_e [NUM_LINKS-1:0]            bank_req_source,
     input  logic         [NUM_LINKS-1:0]            bank_accept,
@@ -123,6 +123,10 @@ module akt_match_walker
   logic [LIST_SLOTS-1:0] filler_want;
   logic [ListCountW-1:0] place_next;
   logic [ListCountW-1:0] alloc_place;
+  logic [LIST_SLOTS-1:0] slot_pause_flags;
+  logic [LIST_SLOTS-1:0] slot_cut;
+  logic [NUM_LINKS-1:0] bank_cut;
+  logic [LIST_SLOTS-1:0] slot_late_cut_flags;
 
   logic [LIST_SLOTS-1:0] want_next;
   logic [LIST_SLOTS-1:0] slot_offered;
@@ -177,6 +181,7 @@ module akt_match_walker
         slot_index[slot] != slot_last_index[slot];
     assign hit_early = 32'(slot_index[slot]) < 32'(slot_early_room[slot]);
     assign cut = pointer_bad;
+    assign slot_cut[slot] = cut;
     assign cut_early = cut && hit_early;
     assign index_next = slot_index[slot] + ListCountW'(good_arrive[slot]);
 
@@ -240,7 +245,7 @@ module akt_match_walker
         slot_seq[slot] <= alloc_seq;
       end else begin
         slot_issue_left[slot] <= left_next;
-        if (good_arrive[slot]) begin
+        if (good_arrive[slot] && !cut) begin
           slot_cell[slot] <= rsp_next[bank];
         end
         if (good_arrive[slot] || filler_write[slot]) begin
@@ -326,6 +331,8 @@ module akt_match_walker
   end
 
   for (genvar slot = 0; slot < LIST_SLOTS; slot++) begin : g_filler
+    assign slot_pause_flags[slot] = slot_pause[slot] != '0;
+    assign slot_late_cut_flags[slot] = slot_filler_left[slot] != '0;
     assign filler_want[slot] = slot_active[slot] && slot_filler_left[slot] != '0 &&
         slot_room_one[slot] && !slot_sent[slot] && !slot_arrive[slot];
   end
@@ -425,15 +432,21 @@ module akt_match_walker
     assign member_granted = member_from & (~member_from + 1'b1);
   end
 
-  // Registered offers keep the bank's port decision short
+  // Registered offers keep the bank's port decision short. A slot that cuts
+  // its list now drops the offer it was given for the next cycle, because
+  // that offer can come from its own register and would read a cell past the
+  // cut for real.
+  for (genvar bank = 0; bank < NUM_LINKS; bank++) begin : g_cut
+    assign bank_cut[bank] = (granted & slot_cut & bank_match[bank]) != '0;
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
       bank_req_valid <= '0;
       slot_offered   <= '0;
     end else begin
-      bank_req_valid <= offer_valid;
-      slot_offered   <= granted;
+      bank_req_valid <= offer_valid & ~bank_cut;
+      slot_offered   <= granted & ~slot_cut;
     end
     bank_req_slot  <= bank_pick;
     bank_from_link <= offer_link;
@@ -462,8 +475,7 @@ module akt_match_walker
       assign filler_write[member*SlotGroups+group] = member_filler_pick[member];
     end
 
-    assign member_filler_pick = member_answer != '0 ? '0 :
-        member_filler & (~member_filler + 1'b1);
+    assign member_filler_pick = member_answer != '0 ? '0 : member_filler & (~member_filler + 1'b1);
 
     always_comb begin
       hit_we[group] = 1'b0;

@@ -4,7 +4,8 @@ module akt_match_walker_checker #(
     parameter int HIT_DEPTH = 64,
     parameter int SLOT_GROUPS = 4,
     parameter int ADDR_W = 7,
-    parameter int COUNT_W = 12
+    parameter int COUNT_W = 12,
+    parameter int EARLY_HITS = 48
 ) (
     input logic clk,
     input logic rst,
@@ -19,6 +20,17 @@ module akt_match_walker_checker #(
     input logic [        LIST_SLOTS-1:0][        COUNT_W-1:0] slot_issue_left,
     input logic [        LIST_SLOTS-1:0][        COUNT_W-1:0] slot_remaining,
     input logic [        LIST_SLOTS-1:0][                1:0] slot_fetch,
+
+    input logic [LIST_SLOTS-1:0]              good_arrive,
+    input logic [LIST_SLOTS-1:0]              void_arrive,
+    input logic [LIST_SLOTS-1:0]              filler_write,
+    input logic [LIST_SLOTS-1:0]              slot_stopped,
+    input logic [LIST_SLOTS-1:0]              slot_paused,
+    input logic [LIST_SLOTS-1:0]              slot_settled,
+    input logic [LIST_SLOTS-1:0]              slot_early_cut,
+    input logic [LIST_SLOTS-1:0]              slot_late_cut,
+    input logic [LIST_SLOTS-1:0]              slot_early_hit,
+    input logic [LIST_SLOTS-1:0][COUNT_W-1:0] slot_cut_place,
 
     input logic [SLOT_GROUPS-1:0]             hit_re,
     input logic [SLOT_GROUPS-1:0][ADDR_W-1:0] hit_raddr,
@@ -55,6 +67,41 @@ module akt_match_walker_checker #(
     assert property (@(posedge clk) disable iff (rst)
         accept[slot] |-> slot_active[slot] && slot_issue_left[slot] != '0);
 
+    // A stopped slot writes no answer, and a paused one makes no offer
+    a_stopped_stays :
+    assert property (@(posedge clk) disable iff (rst)
+        slot_stopped[slot] && !(alloc_valid && alloc_slot == $clog2(
+        LIST_SLOTS
+    )'(slot)) |=> slot_stopped[slot]);
+
+    a_stopped_no_read :
+    assert property (@(posedge clk) disable iff (rst) slot_stopped[slot] |-> !accept[slot]);
+
+    a_filler_alone :
+    assert property (@(posedge clk) disable iff (rst)
+        filler_write[slot] |-> !good_arrive[slot] && !void_arrive[slot] && slot_stopped[slot]);
+
+    // An early cut settles the slot and lies in the held words
+    a_early_cut_settled :
+    assert property (@(posedge clk) disable iff (rst)
+        slot_active[slot] && slot_early_cut[slot] |->
+        slot_settled[slot] && slot_stopped[slot] && int'(slot_cut_place[slot]) <= EARLY_HITS);
+
+    c_void_answer :
+    cover property (@(posedge clk) disable iff (rst) void_arrive[slot]);
+
+    c_pause :
+    cover property (@(posedge clk) disable iff (rst) slot_paused[slot] && slot_active[slot]);
+
+    c_early_cut :
+    cover property (@(posedge clk) disable iff (rst) slot_active[slot] && slot_early_cut[slot]);
+
+    c_late_cut :
+    cover property (@(posedge clk) disable iff (rst) slot_late_cut[slot] && filler_write[slot]);
+
+    c_early_hit_error :
+    cover property (@(posedge clk) disable iff (rst) slot_active[slot] && slot_early_hit[slot]);
+
     // The output fetches only hits that have arrived, and never past the list
     a_fetch_arrived :
     assert property (@(posedge clk) disable iff (rst)
@@ -67,7 +114,8 @@ module akt_match_walker_checker #(
     logic [Members-1:0] arriving;
 
     for (genvar member = 0; member < Members; member++) begin : g_member
-      assign arriving[member] = slot_arrive[member*SLOT_GROUPS+group];
+      assign arriving[member] = good_arrive[member*SLOT_GROUPS+group] ||
+          filler_write[member*SLOT_GROUPS+group];
     end
 
     // Every answer has its group's write port
@@ -87,7 +135,8 @@ bind akt_match_walker akt_match_walker_checker #(
     .HIT_DEPTH(HIT_DEPTH),
     .SLOT_GROUPS(SlotGroups),
     .ADDR_W(HitAddrW),
-    .COUNT_W(akt_pkg::ListCountW)
+    .COUNT_W(akt_pkg::ListCountW),
+    .EARLY_HITS(akt_pkg::EarlyHits)
 ) u_akt_match_walker_checker (
     .clk(clk),
     .rst(rst),
@@ -101,6 +150,16 @@ bind akt_match_walker akt_match_walker_checker #(
     .slot_issue_left(slot_issue_left),
     .slot_remaining(slot_remaining),
     .slot_fetch(slot_fetch),
+    .good_arrive(good_arrive),
+    .void_arrive(slot_arrive & ~good_arrive),
+    .filler_write(filler_write),
+    .slot_stopped(slot_stopped),
+    .slot_paused(slot_pause_flags),
+    .slot_settled(slot_settled),
+    .slot_early_cut(slot_early_cut),
+    .slot_late_cut(slot_late_cut_flags),
+    .slot_early_hit(slot_early_hit),
+    .slot_cut_place(slot_cut_place),
     .hit_re(hit_re),
     .hit_raddr(hit_raddr),
     .hit_we(hit_we),

@@ -98,7 +98,7 @@ module akt_matcher
   ecc_status_e [NUM_LINKS-1:0] walk_rsp_next_status;
 
   for (genvar bank = 0; bank < NUM_LINKS; bank++) begin : g_rsp
-    assign walk_rsp_hit[bank]  = walk.rsp_hit[bank];
+    assign walk_rsp_hit[bank] = walk.rsp_hit[bank];
     assign walk_rsp_next[bank] = walk.rsp_next[bank];
     assign walk_rsp_link[bank] = walk.rsp_link[bank];
     assign walk_rsp_void[bank] = walk.rsp_void[bank];
@@ -331,8 +331,8 @@ module akt_matcher
 
   for (genvar bank = 0; bank < NUM_LINKS; bank++) begin : g_walk
     assign walk.req_valid[bank] = bank_req_valid[grant_spy][bank] && !rst;
-    assign walk.req_cell[bank]  = bank_req_cell[grant_spy][bank];
-    assign walk.req_tag[bank]   = {grant_spy, (WalkTagW - 1)'(bank_req_slot[grant_spy][bank])};
+    assign walk.req_cell[bank] = bank_req_cell[grant_spy][bank];
+    assign walk.req_tag[bank] = {grant_spy, (WalkTagW - 1)'(bank_req_slot[grant_spy][bank])};
     assign walk.req_source[bank] = bank_req_source[grant_spy][bank];
     assign bank_accept[0][bank] = !grant_spy && walk.req_valid[bank] && walk.req_ready[bank];
     assign bank_accept[1][bank] = grant_spy && walk.req_valid[bank] && walk.req_ready[bank];

@@ -25,6 +25,7 @@ module akt_matcher_checker
     input logic [NUM_LINKS-1:0][WalkTagW-1:0] walk_req_tag,
     input logic [NUM_LINKS-1:0]               walk_rsp_valid,
     input logic [NUM_LINKS-1:0][WalkTagW-1:0] walk_rsp_tag,
+    input logic [NUM_LINKS-1:0]               walk_rsp_void,
 
     input logic [NumClasses-1:0]                         has_work,
     input logic [NumClasses-1:0]                         alloc_valid,
@@ -43,9 +44,11 @@ module akt_matcher_checker
   localparam int OrderPtrW = $clog2(OrderDepth);
   localparam int HistoryLen = SpyWeightMax - 1;
 
-  // Walk reads per slot never pass the list's count
+  // Cells given to a slot never pass the list's count. A void answer gives
+  // no cell, so the count is kept on the answers.
   logic [NumClasses-1:0][LIST_SLOTS-1:0][ListCountW-1:0] reads_left;
   logic [NumClasses-1:0][LIST_SLOTS-1:0][ NUM_LINKS-1:0] slot_accept;
+  logic [NumClasses-1:0][LIST_SLOTS-1:0][ NUM_LINKS-1:0] slot_answer;
 
   for (genvar class_index = 0; class_index < NumClasses; class_index++) begin : g_class
     for (genvar slot = 0; slot < LIST_SLOTS; slot++) begin : g_slot
@@ -53,12 +56,15 @@ module akt_matcher_checker
         assign slot_accept[class_index][slot][bank] = walk_req_valid[bank] &&
             walk_req_ready[bank] &&
             walk_req_tag[bank] == {1'(class_index), (WalkTagW - 1)'(slot)};
+        assign slot_answer[class_index][slot][bank] = walk_rsp_valid[bank] &&
+            !walk_rsp_void[bank] &&
+            walk_rsp_tag[bank] == {1'(class_index), (WalkTagW - 1)'(slot)};
       end
 
       always_ff @(posedge clk) begin
         if (alloc_valid[class_index] && alloc_slot[class_index] == SlotW'(slot)) begin
           reads_left[class_index][slot] <= alloc_count[class_index];
-        end else if (slot_accept[class_index][slot] != '0) begin
+        end else if (slot_answer[class_index][slot] != '0) begin
           reads_left[class_index][slot] <= reads_left[class_index][slot] - 1'b1;
         end
       end
@@ -68,7 +74,7 @@ module akt_matcher_checker
 
       a_reads_within_count :
       assert property (@(posedge clk) disable iff (rst)
-          slot_accept[class_index][slot] != '0 |-> reads_left[class_index][slot] != '0);
+          slot_answer[class_index][slot] != '0 |-> reads_left[class_index][slot] != '0);
     end
   end
 
@@ -251,6 +257,7 @@ bind akt_matcher akt_matcher_checker #(
     .walk_req_tag(walk.req_tag[NUM_LINKS-1:0]),
     .walk_rsp_valid(walk.rsp_valid[NUM_LINKS-1:0]),
     .walk_rsp_tag(walk.rsp_tag[NUM_LINKS-1:0]),
+    .walk_rsp_void(walk.rsp_void[NUM_LINKS-1:0]),
     .has_work(has_work),
     .alloc_valid(alloc_valid),
     .alloc_slot(alloc_slot),

@@ -11,6 +11,16 @@ LOST = 0x8
 
 XING_MASK = (1 << 32) - 1
 
+# Bank errors: check outcomes, the words of the part a link word waits for,
+# and the words a fragment with errors adds
+CLEAN = 0
+CORRECTED = 1
+UNCORRECTABLE = 2
+EARLY_WORDS = 48
+FILLER = 0xFFFFFFFF
+TRAILER_MAGIC = 0xE
+DATA_ERROR_BIT = 23
+
 
 class DirEntry:
     """One list as the directory holds it."""
@@ -85,6 +95,8 @@ class BufferImage:
         self.ring_depth = ring_depth
         self.entries = {}
         self.cells = [dict() for _ in range(num_links)]
+        # (bank, cell): (hit uncorrectable, check outcome of the cell's link)
+        self.faults = {}
 
     def entry(self, xing, bank):
         found = self.entries.get((xing & XING_MASK, bank))
@@ -93,46 +105,94 @@ class BufferImage:
         return found
 
     def list_hits(self, bank, entry):
-        hits = []
+        return [hit for hit, _ in self.list_cells(bank, entry)]
+
+    def list_cells(self, bank, entry):
+        """(hit, cell) of each cell of a list, in list order."""
+        result = []
         cell = entry.head
         for _ in range(entry.count):
             hit, following = self.cells[bank][cell]
-            hits.append(hit)
+            result.append((hit, cell))
             cell = following
-        return hits
+        return result
+
+    def fault(self, bank, cell):
+        return self.faults.get((bank, cell), (False, CLEAN))
 
 
 def link_part(image, trigger, link):
-    """Link word and hits of one link."""
-    delivered = []
+    """Link word, words that follow it, and the bank errors that act on them:
+    (word, words, pad, error, reads)."""
+    taken_lists = []
     dropped = 0
     added = 0
     flags = 0
     ended = False
+    taken_total = 0
     for index in range(trigger.window):
         xing = (trigger.first + index) & XING_MASK
         bank = (xing + link) % image.num_links
         entry = image.entry(xing, bank)
         if entry.tag != ring_tag(xing, image.ring_depth):
-            hits, list_dropped, list_flags = [], 0, ERROR
+            cells, list_dropped, list_flags = [], 0, ERROR
         else:
-            hits, list_dropped, list_flags = image.list_hits(bank, entry), entry.dropped, entry.flags
+            cells, list_dropped, list_flags = image.list_cells(bank, entry), entry.dropped, \
+                entry.flags
         flags |= list_flags
         dropped += list_dropped
         if ended:
-            added += len(hits)
+            added += len(cells)
             continue
-        room = MAX_HITS - len(delivered)
-        taken = hits[:room]
-        delivered += taken
-        added += len(hits) - len(taken)
-        if list_flags or len(taken) < len(hits):
+        room = MAX_HITS - taken_total
+        taken = cells[:room]
+        taken_total += len(taken)
+        if taken:
+            taken_lists.append((bank, taken))
+        added += len(cells) - len(taken)
+        if list_flags or len(taken) < len(cells):
             ended = True
     if added:
         flags |= TRUNCATED
+
+    # Bank errors, list by list in place order
+    words = []
+    data_error = False
+    error = False
+    pad = 0
+    reads = 0
+    cut = False
+    for bank, taken in taken_lists:
+        stop = len(taken)
+        for index, (_, cell) in enumerate(taken[:-1]):
+            if image.fault(bank, cell)[1] == UNCORRECTABLE:
+                stop = index + 1
+                break
+        reads += stop
+        if cut:
+            continue
+        for index, (hit, cell) in enumerate(taken):
+            place = len(words)
+            hit_bad, pointer = image.fault(bank, cell)
+            words.append(hit)
+            if hit_bad:
+                error = True
+                data_error = data_error or place < EARLY_WORDS
+            if index + 1 == stop and stop < len(taken):
+                error = True
+                if place < EARLY_WORDS:
+                    cut = True
+                    pad = taken_total - len(words)
+                    dropped += pad
+                    flags |= TRUNCATED
+                    data_error = True
+                else:
+                    words += [FILLER] * (len(taken) - stop)
+                break
     dropped = min(MAX_LINK_DROPPED, dropped + added)
-    word = (link << 28) | (flags << 24) | (dropped << 12) | len(delivered)
-    return word, delivered
+    word = (link << 28) | (flags << 24) | (int(data_error) << DATA_ERROR_BIT) | (dropped << 12) \
+        | len(words)
+    return word, words, pad, error, reads
 
 
 def fragment_words(image, trigger):
@@ -141,14 +201,22 @@ def fragment_words(image, trigger):
         | ((trigger.window & 0xF) << 12) | (trigger.bcid & 0xFFF)
     body = []
     total = 0
+    reads = 0
+    pad = 0
+    mask = 0
     if not trigger.expired:
         for link in range(image.num_links):
-            word, hits = link_part(image, trigger, link)
+            word, words, link_pad, error, link_reads = link_part(image, trigger, link)
             body.append(word)
-            body += hits
-            total += len(hits)
+            body += words
+            total += len(words) + link_pad
+            pad += link_pad
+            reads += link_reads
+            mask |= int(error) << link
+    if mask:
+        body += [FILLER] * pad + [(TRAILER_MAGIC << 28) | mask]
     size = (image.num_links << 16) | total
-    return [info, trigger.trig_id & XING_MASK, trigger.orbit & XING_MASK, size] + body, total
+    return [info, trigger.trig_id & XING_MASK, trigger.orbit & XING_MASK, size] + body, reads
 
 
 def beats(words):

@@ -15,6 +15,8 @@ HIT_BITS = 32
 BANK_CELLS = 2048
 LIST_SLOTS = 16
 SLOT_BITS = 4
+SOURCE_BITS = 2
+FROM_SLOT, FROM_LINK, FROM_NEXT = 0, 1, 2
 
 _clock_task = None
 _answer_task = None
@@ -114,6 +116,7 @@ class MatcherEnv:
         self.slot_owner = {}
         self.dir_answers = {}
         self.walk_answers = collections.defaultdict(list)
+        self.walk_accepted = [dict() for _ in range(image.num_links)]
         self.pending_answers = None
         self.errors = []
         self.done = []
@@ -213,6 +216,7 @@ class MatcherEnv:
         self.slot_owner = {}
         self.dir_answers = {}
         self.walk_answers = collections.defaultdict(list)
+        self.walk_accepted = [dict() for _ in range(self.num_links)]
         self.pending_answers = None
         self.read_done_needed = []
         self.reads = [0, 0]
@@ -328,6 +332,7 @@ class MatcherEnv:
         if request_valid:
             cells = self.get("walk_req_cell")
             tags = self.get("walk_req_tag")
+            sources = self.get("walk_req_source")
             contexts = set()
             for bank in range(n):
                 if not (request_valid >> bank) & 1:
@@ -337,24 +342,49 @@ class MatcherEnv:
                 if not (ready_mask >> bank) & 1:
                     continue
                 cell = field(cells, bank, CELL_BITS)
-                if cell not in self.image.cells[bank]:
-                    self.error(f"walk read of free cell {cell} in bank {bank}")
-                    hit, following = 0, 0
+                void = self.void_read(bank, tag, field(sources, bank, SOURCE_BITS))
+                hit_bad, pointer = False, model.CLEAN
+                if void:
+                    hit = self.rng.getrandbits(32)
+                    following = raw = self.rng.randrange(BANK_CELLS)
+                elif cell not in self.image.cells[bank]:
+                    self.error(f"walk read of free cell {cell} in bank {bank}, tag {tag}, source "
+                               f"{field(sources, bank, SOURCE_BITS)}, before "
+                               f"{sorted(self.walk_accepted[bank].items())}")
+                    hit, following, raw = 0, 0, 0
                 else:
                     hit, following = self.image.cells[bank][cell]
-                self.walk_answers[self.cycle + 2].append((bank, hit, following, tag))
-                links |= following << (bank * CELL_BITS)
+                    hit_bad, pointer = self.image.fault(bank, cell)
+                    raw = following
+                    if pointer == model.CORRECTED:
+                        raw ^= 1 << self.rng.randrange(CELL_BITS)
+                    elif pointer == model.UNCORRECTABLE:
+                        raw ^= 3 << self.rng.randrange(CELL_BITS - 1)
+                        following = raw
+                self.walk_accepted[bank][self.cycle] = (tag, void, pointer)
+                self.walk_answers[self.cycle + 2].append(
+                    (bank, hit, following, tag, void, hit_bad and not void,
+                     model.CLEAN if void else pointer))
+                links |= raw << (bank * CELL_BITS)
             if len(contexts) > 1:
                 self.error("walk requests of both contexts in one cycle")
+        for bank in range(n):
+            self.walk_accepted[bank].pop(self.cycle - 3, None)
         # Answers for the next cycle, driven at the coming rising edge
         rsp_valid = rsp_hit = rsp_next = rsp_tag = 0
+        rsp_void = rsp_hit_error = rsp_status = 0
         reads = [0, 0]
-        for bank, hit, following, tag in self.walk_answers.pop(self.cycle + 1, []):
+        for bank, hit, following, tag, void, hit_bad, pointer in \
+                self.walk_answers.pop(self.cycle + 1, []):
             rsp_valid |= 1 << bank
             rsp_hit |= hit << (bank * HIT_BITS)
             rsp_next |= following << (bank * CELL_BITS)
             rsp_tag |= tag << (bank * TAG_BITS)
-            reads[tag >> (TAG_BITS - 1)] += 1
+            rsp_void |= int(void) << bank
+            rsp_hit_error |= int(hit_bad) << bank
+            rsp_status |= pointer << (bank * 2)
+            if not void:
+                reads[tag >> (TAG_BITS - 1)] += 1
         # The next cell of a read accepted now comes on rsp_link in the next cycle;
         # between walk reads it holds no meaning, so the model drives it random
         for bank in range(n):
@@ -362,7 +392,9 @@ class MatcherEnv:
                 links |= rng.randrange(BANK_CELLS) << (bank * CELL_BITS)
         self.pending_answers = ([("walk_rsp_valid", rsp_valid), ("walk_rsp_hit", rsp_hit),
                                  ("walk_rsp_next", rsp_next), ("walk_rsp_tag", rsp_tag),
-                                 ("walk_rsp_link", links)], reads)
+                                 ("walk_rsp_link", links), ("walk_rsp_void", rsp_void),
+                                 ("walk_rsp_hit_error", rsp_hit_error),
+                                 ("walk_rsp_next_status", rsp_status)], reads)
 
         # Ports
         for trig_class, prefix in ((0, "phys"), (1, "spy")):
@@ -376,6 +408,19 @@ class MatcherEnv:
             beat = (self.get(prefix + "_tdata"), keep, last)
             self.take_beat(trig_class, beat)
         self.put("control", control)
+
+    def void_read(self, bank, tag, source):
+        """The bank's rule: a read chained from a pointer that was not clean, or
+        from a read that was void, or from another read than its slot's own
+        last one, is void."""
+        if source == FROM_SLOT:
+            return False
+        before = self.walk_accepted[bank].get(self.cycle - (1 if source == FROM_LINK else 2))
+        if before is None or before[0] != tag or before[1]:
+            return True
+        if source == FROM_LINK:
+            return before[2] != model.CLEAN
+        return before[2] == model.UNCORRECTABLE
 
     def check_walk_order(self):
         """Lists are walked in fragment order: where lists of one context wait

@@ -63,10 +63,10 @@ module tb_matcher
     output logic [63:0] status,
 
     // Walker slots of both contexts, for the check of the per-bank read order
-    output logic [NumClasses-1:0][ListSlots-1:0]                 walk_want,
-    output logic [NumClasses-1:0][ListSlots-1:0][    LinkW-1:0] walk_slot_bank,
-    output logic [NumClasses-1:0][NUM_LINKS-1:0][    SlotW-1:0] walk_pick,
-    output logic [NumClasses-1:0][ListSlots+SlotW:0]             walk_events
+    output logic [NumClasses-1:0][    ListSlots-1:0]            walk_want,
+    output logic [NumClasses-1:0][    ListSlots-1:0][LinkW-1:0] walk_slot_bank,
+    output logic [NumClasses-1:0][    NUM_LINKS-1:0][SlotW-1:0] walk_pick,
+    output logic [NumClasses-1:0][ListSlots+SlotW:0]            walk_events
 );
 
   logic [NumClasses-1:0] trig_valid;

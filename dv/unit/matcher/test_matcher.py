@@ -461,3 +461,83 @@ async def test_reset_in_traffic(dut):
     check_clean(env)
     assert [trigger.trig_id for trigger, _, _, _ in env.done[-2:]] in ([500, 501], [501, 500])
     assert first.accepted == env.reset_end + 1, "trigger not taken in the first cycle"
+
+
+def add_faults(image, rng, rate):
+    """Random check outcomes on the cells of every list of the image."""
+    kinds = [(True, model.CLEAN), (False, model.CORRECTED), (False, model.UNCORRECTABLE),
+             (True, model.UNCORRECTABLE), (True, model.CORRECTED)]
+    for (_, bank), entry in image.entries.items():
+        for cell in getattr(entry, "cells", []):
+            if rng.random() < rate:
+                image.faults[(bank, cell)] = rng.choice(kinds)
+
+
+def error_outcomes(image, triggers):
+    """Counts of the outcomes the model gives the triggers: early cuts, filler
+    in place, early hit errors and trailers."""
+    found = {"early_cut": 0, "filler": 0, "early_hit": 0, "trailer": 0}
+    for trigger in triggers:
+        if trigger.expired:
+            continue
+        words, _ = model.fragment_words(image, trigger)
+        if words[-1] >> 28 == model.TRAILER_MAGIC and len(words) > 4 + image.num_links:
+            found["trailer"] += 1
+        for link in range(image.num_links):
+            word, part, pad, _, _ = model.link_part(image, trigger, link)
+            found["early_cut"] += int(pad > 0)
+            found["filler"] += int(model.FILLER in part[model.EARLY_WORDS:])
+            found["early_hit"] += int(pad == 0 and (word >> model.DATA_ERROR_BIT) & 1 == 1)
+    return found
+
+
+@cocotb.test()
+async def test_bank_errors(dut):
+    """Corrected and uncorrectable pointers and hits, early and late in a part, with
+    banks refusing reads: void answers, pauses, cuts, filler words and trailers."""
+    rng = make_rng(12)
+    num_links, ring_depth = geometry(dut)
+    image = model.BufferImage(num_links, ring_depth)
+    builder = ImageBuilder(image, rng)
+    base = 5000
+    span = 24
+    fill_random(builder, rng, base, span, mean_hits=4.0, big_rate=0.1)
+    long_lists = []
+    for link in range(0, num_links, 3):
+        xing = base + rng.randrange(span)
+        builder.put_list(xing, link, rng.randrange(60, 130))
+        long_lists.append((xing, link))
+    add_faults(image, rng, 0.04)
+
+    # A late pointer cut and a late hit error in every long list, so that
+    # each build sees filler words in place
+    for xing, link in long_lists:
+        bank = (xing + link) % num_links
+        cells = image.entries[(xing & model.XING_MASK, bank)].cells
+        image.faults[(bank, cells[56])] = (True, model.CLEAN)
+        image.faults[(bank, cells[58])] = (False, model.UNCORRECTABLE)
+        for cell in cells[:58]:
+            if image.faults.get((bank, cell), (False, model.CLEAN))[1] == model.UNCORRECTABLE:
+                del image.faults[(bank, cell)]
+
+    triggers = []
+    for trig_id in range(60):
+        trigger = random_trigger(rng, 3000 + trig_id, base, span, max_window=4,
+                                 expired_rate=0.05)
+        triggers.append(trigger)
+    outcomes = error_outcomes(image, triggers)
+    dut._log.info(f"outcomes the model gives: {outcomes}")
+    for name, count in outcomes.items():
+        assert count > 0, f"no {name} among the triggers"
+
+    env = MatcherEnv(dut, image, rng, dir_latency=3, dir_ready=0.8, bank_ready=0.7,
+                     port_ready=(0.8, 0.6), spy_weight=4)
+    await env.start()
+    release = 0
+    for trigger in triggers:
+        release += rng.choice([0, 10, 60])
+        env.add_trigger(trigger, release)
+    await env.run(200000)
+    dut._log.info(f"{len(env.done)} fragments, {env.checked_beats} beats checked")
+    check_clean(env)
+    assert len(env.done) == len(triggers)
