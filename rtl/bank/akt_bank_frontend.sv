@@ -2,7 +2,10 @@
 // decide stage looks up the link's open list, asks the buffer manager for a
 // cell and stores or drops a hit, or closes the list into the directory on a
 // marker. RAM writes follow one cycle later, and walk reads take the data RAM
-// and the link RAM read port in the cycles the write stage leaves free.
+// and the link RAM read port in the cycles the write stage leaves free. Both
+// RAMs hold SECDED code words. The checks run in the cycle after a read and
+// feed only registers, and a walk read chased from a pointer that fails its
+// check is marked void and answered with no data and no error.
 module akt_bank_frontend
   import akt_pkg::*;
 #(
@@ -67,6 +70,8 @@ module akt_bank_frontend
   logic link_we_q;
   cell_t link_waddr_q;
   cell_t link_wdata_q;
+  data_code_t data_code;
+  data_code_t data_wdata;
 
   // Walk reads
   logic walk_ready;
@@ -76,15 +81,51 @@ module akt_bank_frontend
   logic walk_valid2_q;
   logic [WalkTagW-1:0] walk_tag2_q;
   hit_word_t walk_hit_q;
-  cell_t walk_next_q;
+  logic walk_void;
+  logic walk_void1_q;
+  logic walk_void2_q;
+  logic walk_same_slot;
+  cell_t walk_cell1_q;
+
+  // Checks of the read data
+  hit_word_t data_fixed;
+  logic [DataCheckW-1:0] data_check_syndrome;
+  logic data_corrected;
+  logic data_uncorrectable;
+  ecc_status_e data_status_q;
+  logic [DataCheckW-1:0] data_syndrome_q;
+  cell_t data_cell2_q;
+  cell_t link_fixed;
+  logic [LinkCheckW-1:0] link_check_syndrome;
+  logic link_corrected;
+  logic link_uncorrectable;
+  logic link_bad;
+  logic link_read1_q;
+  cell_t link_cell1_q;
+  logic pointer_void;
+  logic pointer_check;
+  cell_t pointer_fixed_q;
+  ecc_status_e pointer_status_q;
+  logic [LinkCheckW-1:0] pointer_syndrome_q;
+  cell_t pointer_cell_q;
+
+  // Injection
+  logic inject_match_q;
+  ecc_ram_e inject_ram_q;
+  data_code_t inject_mask_q;
+  logic inject_used_q;
+  logic inject_done_q;
+  logic inject_data;
+  logic inject_pointer;
+  link_code_t link_inject;
 
   // RAM ports
   logic data_en;
   cell_t data_addr;
-  hit_word_t data_rdata;
+  data_code_t data_rdata;
   logic link_re;
   cell_t link_raddr;
-  cell_t link_rdata;
+  link_code_t link_rdata;
   logic link_we;
   cell_t link_waddr;
   cell_t link_wdata;
@@ -189,34 +230,114 @@ module akt_bank_frontend
   assign walk_accept = walk.req_valid[BANK] && walk_ready;
   assign walk.req_ready[BANK] = walk_ready;
 
+  // Void rule. A chase from rsp_link needs the read of the same context and
+  // slot accepted in the cycle before, itself not void and with a clean
+  // pointer. A chase from rsp_next needs this cycle's answer not void and
+  // its pointer not uncorrectable.
+  assign walk_same_slot = walk_valid1_q && walk_tag1_q == walk.req_tag[BANK];
+
+  always_comb begin
+    case (walk.req_source[BANK])
+      WALK_FROM_LINK: walk_void = !walk_same_slot || walk_void1_q || link_bad;
+      WALK_FROM_NEXT: walk_void = walk_void2_q || pointer_status_q == ECC_UNCORRECTABLE;
+      default: walk_void = 1'b0;
+    endcase
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
       walk_valid1_q <= 1'b0;
       walk_valid2_q <= 1'b0;
+      walk_void1_q  <= 1'b0;
+      walk_void2_q  <= 1'b0;
     end else begin
       walk_valid1_q <= walk_accept;
       walk_valid2_q <= walk_valid1_q;
+      walk_void1_q  <= walk_accept && walk_void;
+      walk_void2_q  <= walk_void1_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    walk_tag1_q <= walk.req_tag[BANK];
-    walk_tag2_q <= walk_tag1_q;
-    walk_hit_q  <= data_rdata;
-    walk_next_q <= link_rdata;
+    walk_tag1_q  <= walk.req_tag[BANK];
+    walk_tag2_q  <= walk_tag1_q;
+    walk_cell1_q <= walk.req_cell[BANK];
+  end
+
+  // Data check, into the answer register. A void read's data and status are
+  // dropped here, because it may have read a word never written.
+  akt_secded_data_decode u_data_decode (
+      .code(data_rdata),
+      .data(data_fixed),
+      .syndrome(data_check_syndrome),
+      .corrected(data_corrected),
+      .uncorrectable(data_uncorrectable)
+  );
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      data_status_q <= ECC_CLEAN;
+    end else if (walk_valid1_q && !walk_void1_q) begin
+      data_status_q <= data_uncorrectable ? ECC_UNCORRECTABLE :
+          data_corrected ? ECC_CORRECTED : ECC_CLEAN;
+    end else begin
+      data_status_q <= ECC_CLEAN;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    walk_hit_q <= walk_void1_q ? '0 : data_fixed;
+    data_syndrome_q <= walk_valid1_q && !walk_void1_q ? data_check_syndrome : '0;
+    data_cell2_q <= walk_cell1_q;
+  end
+
+  // Pointer check beside the raw chase. Its outcome is used only from the
+  // registers below, a cycle later.
+  akt_secded_link_decode u_link_decode (
+      .code(link_rdata),
+      .pointer(link_fixed),
+      .syndrome(link_check_syndrome),
+      .corrected(link_corrected),
+      .uncorrectable(link_uncorrectable)
+  );
+
+  assign link_bad = link_check_syndrome != '0;
+  assign pointer_void = (walk_valid1_q && walk_void1_q) || alloc.link_read_void;
+  assign pointer_check = link_read1_q && !pointer_void;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      link_read1_q <= 1'b0;
+      pointer_status_q <= ECC_CLEAN;
+    end else begin
+      link_read1_q <= link_re;
+      if (pointer_check) begin
+        pointer_status_q <= link_uncorrectable ? ECC_UNCORRECTABLE :
+            link_corrected ? ECC_CORRECTED : ECC_CLEAN;
+      end else begin
+        pointer_status_q <= ECC_CLEAN;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    link_cell1_q <= link_raddr;
+    pointer_cell_q <= link_cell1_q;
+    pointer_fixed_q <= pointer_check ? link_fixed : '0;
+    pointer_syndrome_q <= pointer_check ? link_check_syndrome : '0;
   end
 
   assign walk.rsp_valid[BANK] = walk_valid2_q;
   assign walk.rsp_hit[BANK] = walk_hit_q;
-  assign walk.rsp_next[BANK] = walk_next_q;
+  assign walk.rsp_next[BANK] = pointer_fixed_q;
   assign walk.rsp_tag[BANK] = walk_tag2_q;
-  assign walk.rsp_void[BANK] = 1'b0;
-  assign walk.rsp_hit_error[BANK] = 1'b0;
-  assign walk.rsp_next_status[BANK] = ECC_CLEAN;
+  assign walk.rsp_void[BANK] = walk_void2_q;
+  assign walk.rsp_hit_error[BANK] = data_status_q == ECC_UNCORRECTABLE;
+  assign walk.rsp_next_status[BANK] = pointer_status_q;
 
-  // The link RAM's read data, one cycle after a walk read, lets the matcher
-  // chase the list without waiting for the registered answer
-  assign walk.rsp_link[BANK] = link_rdata;
+  // The link RAM's raw read data, one cycle after a walk read, lets the
+  // matcher chase the list without waiting for the registered answer
+  assign walk.rsp_link[BANK] = link_rdata[CellW-1:0];
 
   // Splices go to the allocator
   assign alloc.splice_valid = splice.valid[BANK] && !rst;
@@ -225,19 +346,59 @@ module akt_bank_frontend
   assign alloc.splice_count = splice.count[BANK];
   assign splice.ready[BANK] = alloc.splice_ready && !rst;
 
+  // Injection. The match is registered once, and the first write of the
+  // chosen RAM while the used flag is clear takes the mask. The flag holds
+  // until the register block drops the pending injection, and it and the
+  // used pulse live on the block reset, so that a write in the last cycle
+  // before the data path resets is still reported and not injected twice.
+  assign inject_data = inject_match_q && !inject_used_q && inject_ram_q == ECC_RAM_DATA &&
+      data_we_q;
+  assign inject_pointer = inject_match_q && !inject_used_q && inject_ram_q == ECC_RAM_POINTER;
+  assign link_inject = inject_pointer ? inject_mask_q[LinkCodeW-1:0] : '0;
+
+  always_ff @(posedge clk) begin
+    if (block_rst) begin
+      inject_match_q <= 1'b0;
+      inject_used_q <= 1'b0;
+      inject_done_q <= 1'b0;
+    end else begin
+      inject_match_q <= ecc.inject_valid && ecc.inject_bank == link_idx_t'(BANK);
+      inject_done_q <= inject_data || (inject_pointer && link_we);
+      if (inject_data || (inject_pointer && link_we)) begin
+        inject_used_q <= 1'b1;
+      end else if (!inject_match_q) begin
+        inject_used_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    inject_ram_q  <= ecc.inject_ram;
+    inject_mask_q <= ecc.inject_mask;
+  end
+
+  assign ecc.inject_used[BANK] = inject_done_q;
+
   // Data RAM port
   assign data_en = data_we_q || walk_accept;
   assign data_addr = data_we_q ? data_cell_q : walk.req_cell[BANK];
 
+  akt_secded_data_encode u_data_encode (
+      .data(data_hit_q),
+      .code(data_code)
+  );
+
+  assign data_wdata = data_code ^ (inject_data ? inject_mask_q : '0);
+
   akt_ram_1rw #(
       .DEPTH(BankCells),
-      .WIDTH(HitW)
+      .WIDTH(DataCodeW)
   ) u_data_ram (
       .clk(clk),
       .en(data_en),
       .we(data_we_q),
       .addr(data_addr),
-      .wdata(data_hit_q),
+      .wdata(data_wdata),
       .rdata(data_rdata)
   );
 
@@ -246,9 +407,9 @@ module akt_bank_frontend
   assign alloc.front_read_cell = walk.req_cell[BANK];
   assign alloc.front_write = link_we_q;
   assign alloc.front_write_cell = link_waddr_q;
-  assign alloc.link_rdata = link_rdata;
-  assign alloc.link_fixed = '0;
-  assign alloc.link_status = ECC_CLEAN;
+  assign alloc.link_rdata = link_rdata[CellW-1:0];
+  assign alloc.link_fixed = pointer_fixed_q;
+  assign alloc.link_status = pointer_status_q;
 
   assign link_re = walk_accept || alloc.link_re;
   assign link_raddr = walk_accept ? walk.req_cell[BANK] : alloc.link_raddr;
@@ -263,7 +424,8 @@ module akt_bank_frontend
       .rdata(link_rdata),
       .we(link_we),
       .waddr(link_waddr),
-      .wdata(link_wdata)
+      .wdata(link_wdata),
+      .winject(link_inject)
   );
 
   // Directory writes and events
@@ -294,21 +456,13 @@ module akt_bank_frontend
   assign stat.quota_drop[BANK] = quota_drop_q;
   assign stat.quota_drop_link[BANK] = event_link_q;
 
-  // Error events
-  assign ecc.inject_used[BANK] = 1'b0;
-  assign ecc.data_status[BANK] = ECC_CLEAN;
-  assign ecc.data_cell[BANK] = '0;
-  assign ecc.data_syndrome[BANK] = '0;
-  assign ecc.pointer_status[BANK] = ECC_CLEAN;
-  assign ecc.pointer_cell[BANK] = '0;
-  assign ecc.pointer_syndrome[BANK] = '0;
+  // Error events, one data and one pointer outcome a cycle
+  assign ecc.data_status[BANK] = data_status_q;
+  assign ecc.data_cell[BANK] = data_cell2_q;
+  assign ecc.data_syndrome[BANK] = data_syndrome_q;
+  assign ecc.pointer_status[BANK] = pointer_status_q;
+  assign ecc.pointer_cell[BANK] = pointer_cell_q;
+  assign ecc.pointer_syndrome[BANK] = pointer_syndrome_q;
   assign ecc.retired[BANK] = alloc.retired;
-
-  // verilator lint_off UNUSEDSIGNAL
-  // Read once the error checks are in
-  logic unused_ecc;
-  assign unused_ecc = ^{block_rst, alloc.link_read_void, walk.req_source, ecc.inject_valid,
-                        ecc.inject_bank, ecc.inject_ram, ecc.inject_mask};
-  // verilator lint_on UNUSEDSIGNAL
 
 endmodule

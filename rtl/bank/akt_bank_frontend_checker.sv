@@ -37,7 +37,22 @@ module akt_bank_frontend_checker
     input cell_t link_wdata,
     input logic front_link_we,
     input logic alloc_link_re,
-    input logic alloc_link_we
+    input logic alloc_link_we,
+    input logic walk_void,
+    input walk_source_e walk_source,
+    input logic rsp_void,
+    input hit_word_t rsp_hit,
+    input logic rsp_hit_error,
+    input ecc_status_e rsp_next_status,
+    input ecc_status_e data_status,
+    input logic [DataCheckW-1:0] data_event_syndrome,
+    input ecc_status_e pointer_status,
+    input logic [LinkCheckW-1:0] pointer_syndrome,
+    input logic pointer_void,
+    input link_code_t link_inject,
+    input logic data_inject,
+    input logic inject_used,
+    input logic inject_armed
 );
 
   localparam int LinkRowW = 9;
@@ -53,10 +68,16 @@ module akt_bank_frontend_checker
   logic walk_unheld;
   logic walk_unwritten;
   logic link_read_unwritten;
+  logic link_injected_q[BankCells];
+  logic link_read_unwritten_q;
+  logic row_clash_q;
+  logic last_accept_q;
+  logic [WalkTagW-1:0] last_tag_q;
+  logic last_void_q;
 
   assign double_store = store && held_q[free_cell];
-  assign walk_unheld = walk_accept && !held_q[walk_cell];
-  assign walk_unwritten = walk_accept && !data_written_q[walk_cell];
+  assign walk_unheld = walk_accept && !walk_void && !held_q[walk_cell];
+  assign walk_unwritten = walk_accept && !walk_void && !data_written_q[walk_cell];
   assign link_read_unwritten = link_re && !link_written_q[link_raddr] &&
       !(link_we && link_waddr == link_raddr);
 
@@ -77,6 +98,7 @@ module akt_bank_frontend_checker
       if (link_we) begin
         link_written_q[link_waddr] <= 1'b1;
         link_shadow_q[link_waddr]  <= link_wdata;
+        link_injected_q[link_waddr] <= link_inject != '0;
       end
       if (store) begin
         held_q[free_cell] <= 1'b1;
@@ -114,6 +136,27 @@ module akt_bank_frontend_checker
   assert property (@(posedge clk) disable iff (rst) splice_accept |-> splice_count != '0);
   assert property (@(posedge clk) disable iff (rst) !splice_error_q);
 
+  // A read of an unwritten link word, or of another cell of the row being
+  // written, is allowed only when it turns out void
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      link_read_unwritten_q <= 1'b0;
+      row_clash_q <= 1'b0;
+      last_accept_q <= 1'b0;
+      last_void_q <= 1'b0;
+    end else begin
+      last_void_q <= walk_accept && walk_void;
+      link_read_unwritten_q <= link_read_unwritten;
+      row_clash_q <= link_re && link_we && link_raddr != link_waddr &&
+          link_raddr[LinkRowW-1:0] == link_waddr[LinkRowW-1:0];
+      last_accept_q <= walk_accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    last_tag_q <= walk_tag;
+  end
+
   // Walk reads
   assert property (@(posedge clk) disable iff (rst) !walk_unheld);
   assert property (@(posedge clk) disable iff (rst) !walk_unwritten);
@@ -125,21 +168,64 @@ module akt_bank_frontend_checker
 
   // The next cell given a cycle after the read is the read cell's pointer,
   // and the registered answer repeats it
-  assert property (@(posedge clk) disable iff (rst) walk_accept |=> rsp_link == link_shadow_q[$past(
-      walk_cell
-  )]);
-  assert property (@(posedge clk) disable iff (rst) walk_accept |-> ##2 rsp_next == $past(
-      rsp_link
-  ));
+  assert property (@(posedge clk) disable iff (rst)
+      walk_accept && !walk_void |=> link_injected_q[$past(walk_cell)] ||
+      rsp_link == link_shadow_q[$past(walk_cell)]);
+  assert property (@(posedge clk) disable iff (rst)
+      walk_accept && !walk_void |=> ##1 rsp_next_status == ECC_UNCORRECTABLE ||
+      rsp_next == link_shadow_q[$past(walk_cell, 2)]);
+  assert property (@(posedge clk) disable iff (rst)
+      walk_accept && !walk_void |=> ##1 link_injected_q[$past(walk_cell, 2)] ||
+      rsp_next_status == ECC_CLEAN);
+
+  // Void rule. A chase from rsp_link after the slot's offer was refused is
+  // void, and so is every chase from a void read.
+  a_chase_after_refused_void :
+  assert property (@(posedge clk) disable iff (rst)
+      walk_accept && walk_source == WALK_FROM_LINK && !(last_accept_q && last_tag_q == walk_tag)
+      |-> ##2 rsp_void);
+  assert property (@(posedge clk) disable iff (rst)
+      walk_accept && walk_source == WALK_FROM_SLOT |-> ##2 !rsp_void);
+  assert property (@(posedge clk) disable iff (rst)
+      walk_accept && walk_source == WALK_FROM_LINK && last_accept_q && last_tag_q == walk_tag &&
+      last_void_q |-> ##2 rsp_void);
+  a_next_source_answered :
+  assert property (@(posedge clk) disable iff (rst)
+      walk_accept && walk_source == WALK_FROM_NEXT |-> rsp_valid && rsp_tag == walk_tag);
+  assert property (@(posedge clk) disable iff (rst)
+      walk_accept && walk_source == WALK_FROM_NEXT && (rsp_void ||
+      rsp_next_status == ECC_UNCORRECTABLE) |-> ##2 rsp_void);
+
+  // A void read reaches no register, counter or answer field
+  a_void_read_gated :
+  assert property (@(posedge clk) disable iff (rst)
+      rsp_valid && rsp_void |-> rsp_hit == '0 && rsp_next == '0 && !rsp_hit_error &&
+      rsp_next_status == ECC_CLEAN && data_status == ECC_CLEAN && data_event_syndrome == '0);
+  assert property (@(posedge clk) disable iff (rst)
+      pointer_void |=> pointer_status == ECC_CLEAN && pointer_syndrome == '0);
+  assert property (@(posedge clk) disable iff (rst)
+      !rsp_valid |-> data_status == ECC_CLEAN && !rsp_hit_error);
+  assert property (@(posedge clk) disable iff (rst)
+      rsp_hit_error |-> rsp_valid && data_status == ECC_UNCORRECTABLE);
+  assert property (@(posedge clk) disable iff (rst)
+      (data_status == ECC_CLEAN) == (data_event_syndrome == '0));
+  assert property (@(posedge clk) disable iff (rst)
+      (pointer_status == ECC_CLEAN) == (pointer_syndrome == '0));
+
+  // Injection: one write, then a one-cycle used pulse
+  a_inject_used_pulse :
+  assert property (@(posedge clk) disable iff (rst)
+      inject_used |-> $past(data_inject || (link_inject != '0 && link_we)));
+  assert property (@(posedge clk) disable iff (rst)
+      data_inject || link_inject != '0 |-> inject_armed);
+  assert property (@(posedge clk) disable iff (rst) inject_used |=> !inject_used);
 
   // RAM ports
   assert property (@(posedge clk) disable iff (rst) !(walk_accept && data_we));
   assert property (@(posedge clk) disable iff (rst) !(walk_accept && alloc_link_re));
   assert property (@(posedge clk) disable iff (rst) !(front_link_we && alloc_link_we));
-  assert property (@(posedge clk) disable iff (rst)
-      link_re && link_we |-> link_raddr == link_waddr ||
-      link_raddr[LinkRowW-1:0] != link_waddr[LinkRowW-1:0]);
-  assert property (@(posedge clk) disable iff (rst) !link_read_unwritten);
+  assert property (@(posedge clk) disable iff (rst) row_clash_q |-> pointer_void);
+  assert property (@(posedge clk) disable iff (rst) link_read_unwritten_q |-> pointer_void);
 
 endmodule
 
@@ -179,5 +265,20 @@ bind akt_bank_frontend akt_bank_frontend_checker #(
     .link_wdata(link_wdata),
     .front_link_we(link_we_q),
     .alloc_link_re(alloc.link_re),
-    .alloc_link_we(alloc.link_we)
+    .alloc_link_we(alloc.link_we),
+    .walk_void(walk_void),
+    .walk_source(walk.req_source[BANK]),
+    .rsp_void(walk.rsp_void[BANK]),
+    .rsp_hit(walk.rsp_hit[BANK]),
+    .rsp_hit_error(walk.rsp_hit_error[BANK]),
+    .rsp_next_status(walk.rsp_next_status[BANK]),
+    .data_status(ecc.data_status[BANK]),
+    .data_event_syndrome(ecc.data_syndrome[BANK]),
+    .pointer_status(ecc.pointer_status[BANK]),
+    .pointer_syndrome(ecc.pointer_syndrome[BANK]),
+    .pointer_void(pointer_void),
+    .link_inject(link_inject),
+    .data_inject(inject_data),
+    .inject_used(ecc.inject_used[BANK]),
+    .inject_armed(inject_match_q && !inject_used_q)
 );

@@ -2,7 +2,11 @@
 // pointer that sweeps the bank once after reset, then from the free list
 // threaded through the link RAM, and wait in a small prefetch queue for the
 // write path. The open-list table keeps head, tail, count and drop state of
-// each link's list until its marker closes it.
+// each link's list until its marker closes it. A pop chases the raw pointer
+// it reads, and the popped cell waits unconfirmed in the prefetch queue until
+// the checks of the read that named it and of its own link are in. A bad
+// naming pointer is replayed from its corrected value, and an uncorrectable
+// link retires the cell and the free list chained behind it.
 module akt_cell_allocator
   import akt_pkg::*;
 #(
@@ -56,6 +60,25 @@ module akt_cell_allocator
   logic [PrefetchCountW-1:0] prefetch_count_q;
 
   logic pop_urgent_q;
+
+  // Replay state. Index 1 is the pop of the cycle before, index 2 of the
+  // cycle before that, whose read's check is in now.
+  logic prefetch_confirmed_q[PrefetchDepth];
+  logic pop_list1_q;
+  logic pop_read1_q;
+  logic pop_read2_q;
+  logic [PrefetchIdxW-1:0] pop_index1_q;
+  logic [PrefetchIdxW-1:0] pop_index2_q;
+  logic read_void1_q;
+  logic [RetiredW-1:0] retired_q;
+  logic check_in;
+  logic check_clean;
+  logic check_fix;
+  logic check_retire;
+  logic [1:0] taken_back;
+  logic push;
+  logic push_confirmed;
+  free_count_t retire_count;
 
   logic [LinkSelW-1:0] link_sel;
   cell_t head;
@@ -121,6 +144,18 @@ module akt_cell_allocator
     end
   end
 
+  // Check of the pop read two cycles ago, unless that read was void
+  assign check_in = pop_read2_q && !read_void1_q;
+  assign check_clean = check_in && alloc.link_status == ECC_CLEAN;
+  assign check_fix = check_in && alloc.link_status == ECC_CORRECTED;
+  assign check_retire = check_in && alloc.link_status == ECC_UNCORRECTABLE;
+
+  // The pop of the cycle before was chased from the bad pointer, so its read
+  // is void and its cell goes back; on an uncorrectable link the cell whose
+  // link it was goes too.
+  assign alloc.link_read_void = pop_read1_q && (check_fix || check_retire);
+  assign taken_back = 2'(pop_list1_q && (check_fix || check_retire)) + 2'(check_retire);
+
   // Free-list head, straight from the link RAM after a pop read
   assign head = head_pending_q ? alloc.link_rdata : free_head_q;
   assign fresh_left = never_used_q != free_count_t'(BankCells);
@@ -131,8 +166,12 @@ module akt_cell_allocator
   assign write_blocked = alloc.front_write ||
       (alloc.front_read && alloc.front_read_cell[LinkRowW-1:0] == free_tail_q[LinkRowW-1:0] &&
        alloc.front_read_cell != free_tail_q);
-  assign splice_write = splice_valid_q && free_count_q != '0 && !write_blocked;
-  assign splice_done = splice_valid_q && (free_count_q == '0 || !write_blocked);
+  // A splice in the cycle that retires the free list starts the new one, and
+  // a splice waits out the cycle that corrects the head.
+  assign splice_write = splice_valid_q && free_count_q != '0 && !write_blocked && !check_fix &&
+      !check_retire;
+  assign splice_done = splice_valid_q && !check_fix &&
+      (free_count_q == '0 || check_retire || !write_blocked);
 
   assign write_valid = alloc.front_write || splice_write;
   assign write_cell = alloc.front_write ? alloc.front_write_cell : free_tail_q;
@@ -144,7 +183,7 @@ module akt_cell_allocator
   // bypasses the new head to us.
   assign read_pop = free_count_q > free_count_t'(1) || (free_count_q == free_count_t'(1) && splice_write);
   assign pop_fresh = prefetch_room && fresh_left;
-  assign pop_list = prefetch_room && !fresh_left &&
+  assign pop_list = prefetch_room && !fresh_left && !check_fix && !check_retire &&
       (read_pop ? !alloc.front_read && !row_clash : free_count_q == free_count_t'(1));
   assign pop_read = pop_list && read_pop;
 
@@ -164,11 +203,17 @@ module akt_cell_allocator
       free_count_q <= '0;
       never_used_q <= '0;
       splice_valid_q <= 1'b0;
+      retired_q <= '0;
     end else begin
       never_used_q <= never_used_next;
 
-      if (splice_done && free_count_q == '0) begin
+      if (splice_done && (free_count_q == '0 || check_retire)) begin
         free_head_q <= splice_head_q;
+        head_pending_q <= 1'b0;
+      end else if (check_fix) begin
+        free_head_q <= alloc.link_fixed;
+        head_pending_q <= 1'b0;
+      end else if (check_retire) begin
         head_pending_q <= 1'b0;
       end else if (pop_list) begin
         head_pending_q <= pop_read;
@@ -181,6 +226,7 @@ module akt_cell_allocator
         free_tail_q <= splice_tail_q;
       end
       free_count_q <= free_count_next;
+      retired_q <= retired_q + (check_retire ? RetiredW'(retire_count) : '0);
 
       if (alloc.splice_valid && !splice_valid_q) begin
         splice_valid_q <= 1'b1;
@@ -207,6 +253,10 @@ module akt_cell_allocator
   assign free_with_splice = free_count_q + free_count_t'(splice_count_q);
   assign splice_less = free_with_splice - 1'b1;
 
+  // The retired count is the chained free list with the cell given back,
+  // and the cell whose link failed.
+  assign retire_count = free_count_q + free_count_t'(pop_list1_q) + free_count_t'(1);
+
   always_comb begin
     case ({
       splice_done, pop_list
@@ -228,12 +278,24 @@ module akt_cell_allocator
         free_many = free_with_splice > free_count_t'(2);
       end
     endcase
+
+    // A correction gives the chased cell back and takes no pop or splice. A
+    // retire empties the list, and a splice in that cycle starts a new one.
+    if (check_fix) begin
+      free_count_next = free_count_q + free_count_t'(pop_list1_q);
+      free_many = free_count_next > free_count_t'(1);
+    end else if (check_retire) begin
+      free_count_next = splice_done ? free_count_t'(splice_count_q) : '0;
+      free_many = free_count_next > free_count_t'(1);
+    end
   end
 
   // Prefetch queue
   assign never_used_next = never_used_q + free_count_t'(pop_fresh);
-  assign prefetch_count_next = prefetch_count_q + PrefetchCountW'(pop_fresh || pop_list) -
-      PrefetchCountW'(alloc.append);
+  assign push = pop_fresh || pop_list;
+  assign push_confirmed = pop_fresh || (pop_list && !pop_read && !head_pending_q);
+  assign prefetch_count_next = prefetch_count_q + PrefetchCountW'(push) -
+      PrefetchCountW'(alloc.append) - PrefetchCountW'(taken_back);
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -241,10 +303,18 @@ module akt_cell_allocator
       prefetch_write_q <= '0;
       prefetch_count_q <= '0;
       pop_urgent_q <= 1'b0;
+      pop_list1_q <= 1'b0;
+      pop_read1_q <= 1'b0;
+      pop_read2_q <= 1'b0;
+      read_void1_q <= 1'b0;
     end else begin
-      if (pop_fresh || pop_list) begin
-        prefetch_write_q <= prefetch_write_q + 1'b1;
-      end
+      // Pushes and take-backs never meet, because a check that takes cells
+      // back also stops the pop
+      prefetch_write_q <= prefetch_write_q + PrefetchIdxW'(push) - PrefetchIdxW'(taken_back);
+      pop_list1_q <= pop_list;
+      pop_read1_q <= pop_read;
+      pop_read2_q <= pop_read1_q;
+      read_void1_q <= alloc.link_read_void;
       if (alloc.append) begin
         prefetch_read_q <= prefetch_read_q + 1'b1;
       end
@@ -260,19 +330,37 @@ module akt_cell_allocator
     end else if (pop_list) begin
       prefetch_q[prefetch_write_q] <= head;
     end
+    pop_index1_q <= prefetch_write_q;
+    pop_index2_q <= pop_index1_q;
   end
 
-  assign alloc.free_valid = prefetch_count_q != '0;
-  assign alloc.free_cell = prefetch_q[prefetch_read_q];
-  assign alloc.free_pending = fresh_left || free_count_q != '0 || splice_valid_q;
-  assign alloc.pop_urgent = pop_urgent_q;
-  assign alloc.link_read_void = 1'b0;
-  assign alloc.retired = '0;
+  // Confirmation. A cell popped with a read is confirmed when that read
+  // checks clean or corrected, its naming read being known by then. A cell
+  // popped without a read from a raw head is confirmed when the naming read
+  // checks clean.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int i = 0; i < PrefetchDepth; i++) begin
+        prefetch_confirmed_q[i] <= 1'b0;
+      end
+    end else begin
+      if (push) begin
+        prefetch_confirmed_q[prefetch_write_q] <= push_confirmed;
+      end
+      if (check_clean || check_fix) begin
+        prefetch_confirmed_q[pop_index2_q] <= 1'b1;
+      end
+      if (check_clean && pop_list1_q && !pop_read1_q) begin
+        prefetch_confirmed_q[pop_index1_q] <= 1'b1;
+      end
+    end
+  end
 
-  // verilator lint_off UNUSEDSIGNAL
-  // Read once the replay is in
-  logic unused_check;
-  assign unused_check = ^{alloc.link_fixed, alloc.link_status};
-  // verilator lint_on UNUSEDSIGNAL
+  assign alloc.free_valid = prefetch_count_q != '0 && prefetch_confirmed_q[prefetch_read_q];
+  assign alloc.free_cell = prefetch_q[prefetch_read_q];
+  assign alloc.free_pending = fresh_left || free_count_q != '0 || splice_valid_q ||
+      prefetch_count_q != '0;
+  assign alloc.pop_urgent = pop_urgent_q;
+  assign alloc.retired = retired_q;
 
 endmodule

@@ -1,4 +1,5 @@
-// Assertions of one cell allocator: cell conservation and free-list shape
+// Assertions of one cell allocator: cell conservation, free-list shape and
+// the replay of bad free-list pointers
 module akt_cell_allocator_checker
   import akt_pkg::*;
 (
@@ -31,7 +32,15 @@ module akt_cell_allocator_checker
     input cell_t splice_tail,
     input logic splice_done,
     input logic pop_fresh,
-    input logic pop_list
+    input logic pop_list,
+    input logic head_pending_now,
+    input logic check_clean,
+    input logic check_fix,
+    input logic check_retire,
+    input logic [RetiredW-1:0] retired,
+    input logic free_valid_raw,
+    input logic head_confirmed,
+    input logic splice_write
 );
 
   localparam int PrefetchDepth = 4;
@@ -50,9 +59,12 @@ module akt_cell_allocator_checker
   end
 
   assign total = SumW'(free_count) + SumW'(BankCells) - SumW'(never_used) +
-      SumW'(prefetch_count) + (splice_valid ? SumW'(splice_pending_count) : '0) + held_q;
+      SumW'(prefetch_count) + (splice_valid ? SumW'(splice_pending_count) : '0) + held_q +
+      SumW'(retired);
 
-  // Free + held + in flight (prefetch, pending splice) is the bank
+  // Free + held + in flight (prefetch, confirmed or not, and the pending
+  // splice) + retired is the bank
+  a_cell_invariant :
   assert property (@(posedge clk) disable iff (rst) total == SumW'(BankCells));
 
   assert property (@(posedge clk) disable iff (rst) never_used <= 12'(BankCells));
@@ -60,7 +72,35 @@ module akt_cell_allocator_checker
   assert property (@(posedge clk) disable iff (rst) push |-> prefetch_count < 3'(PrefetchDepth));
   assert property (@(posedge clk) disable iff (rst) append |-> free_valid);
   assert property (@(posedge clk) disable iff (rst) free_count == '0 |-> !head_pending);
-  assert property (@(posedge clk) disable iff (rst) free_count == 12'd1 |-> head == free_tail);
+  // The head of a one-cell list is its tail, unless the head was read from
+  // a bad pointer, which the check finds in this cycle or the next
+  logic head_mismatch;
+  logic head_mismatch_q;
+  logic check_bad;
+
+  assign check_bad = check_fix || check_retire;
+  assign head_mismatch = free_count == 12'd1 && head != free_tail && !check_bad;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      head_mismatch_q <= 1'b0;
+    end else begin
+      head_mismatch_q <= head_mismatch;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (rst) !head_mismatch_q || check_bad);
+
+  // Only confirmed cells are handed out, and a bad check stops the pop and
+  // the splice write of its cycle
+  a_append_confirmed :
+  assert property (@(posedge clk) disable iff (rst) free_valid |-> head_confirmed);
+  assert property (@(posedge clk) disable iff (rst) free_valid |-> free_valid_raw);
+  a_check_stops_pop :
+  assert property (@(posedge clk) disable iff (rst) check_bad |-> !pop_list && !splice_write);
+  assert property (@(posedge clk) disable iff (rst) $onehot0({check_clean, check_fix, check_retire}));
+  a_retired_bounded :
+  assert property (@(posedge clk) disable iff (rst) retired <= RetiredW'(BankCells));
   assert property (@(posedge clk) disable iff (rst) link_re |-> !front_read);
   assert property (@(posedge clk) disable iff (rst) link_we |-> !front_write);
 
@@ -72,7 +112,8 @@ module akt_cell_allocator_checker
     CELL_FREE,
     CELL_PREFETCH,
     CELL_HELD,
-    CELL_SPLICE
+    CELL_SPLICE,
+    CELL_RETIRED
   } place_e;
 
   place_e place_q[BankCells];
@@ -87,13 +128,37 @@ module akt_cell_allocator_checker
   logic [SumW-1:0] prefetch_cells_q;
   logic [SumW-1:0] held_cells_q;
   logic [SumW-1:0] splice_cells_q;
+  logic [SumW-1:0] retired_cells_q;
   logic [SumW-1:0] splice_members;
+  logic [SumW-1:0] free_members;
+
+  // A pop chased from a raw head is placed a cycle later, once the check of
+  // the pointer that named it is in, and not at all when it goes back
+  logic pop_now;
+  logic pop_deferred_q;
+  cell_t pop_deferred_cell_q;
+  logic pop_settle;
+  cell_t pop_cell1_q;
+  cell_t pop_cell2_q;
   cell_t pop_cell;
   logic [ListCountW-1:0] open_count;
   cell_t open_head;
   cell_t open_tail;
 
   assign pop_cell   = pop_fresh ? never_used[CellW-1:0] : head;
+  assign pop_now    = pop_fresh || (pop_list && !head_pending_now);
+  assign pop_settle = pop_deferred_q && !check_bad;
+
+  always_comb begin
+    free_members = '0;
+    if (check_retire) begin
+      for (int c = 0; c < BankCells; c++) begin
+        if (place_q[c] == CELL_FREE) begin
+          free_members += 1'b1;
+        end
+      end
+    end
+  end
   assign open_count = open_count_q[link];
   assign open_head  = open_head_q[link];
   assign open_tail  = list_tail_q[open_head];
@@ -123,9 +188,29 @@ module akt_cell_allocator_checker
       prefetch_cells_q <= '0;
       held_cells_q <= '0;
       splice_cells_q <= '0;
+      retired_cells_q <= '0;
+      pop_deferred_q <= 1'b0;
     end else begin
-      if (pop_fresh || pop_list) begin
+      pop_deferred_q <= pop_list && head_pending_now;
+      pop_deferred_cell_q <= pop_cell;
+      pop_cell1_q <= pop_cell;
+      pop_cell2_q <= pop_cell1_q;
+
+      if (pop_now) begin
         place_q[pop_cell] <= CELL_PREFETCH;
+      end
+      if (pop_settle) begin
+        place_q[pop_deferred_cell_q] <= CELL_PREFETCH;
+      end
+
+      // An uncorrectable link retires its cell and the chained free list
+      if (check_retire) begin
+        for (int c = 0; c < BankCells; c++) begin
+          if (place_q[c] == CELL_FREE) begin
+            place_q[c] <= CELL_RETIRED;
+          end
+        end
+        place_q[pop_cell2_q] <= CELL_RETIRED;
       end
 
       if (append) begin
@@ -167,8 +252,11 @@ module akt_cell_allocator_checker
       end
 
       unused_cells_q <= unused_cells_q - SumW'(pop_fresh);
-      free_cells_q <= free_cells_q - SumW'(pop_list) + (splice_done ? splice_cells_q : '0);
-      prefetch_cells_q <= prefetch_cells_q + SumW'(pop_fresh || pop_list) - SumW'(append);
+      free_cells_q <= free_cells_q - SumW'(pop_list && !head_pending_now) - SumW'(pop_settle) -
+          free_members + (splice_done ? splice_cells_q : '0);
+      prefetch_cells_q <= prefetch_cells_q + SumW'(pop_now) + SumW'(pop_settle) -
+          SumW'(append) - SumW'(check_retire);
+      retired_cells_q <= retired_cells_q + (check_retire ? free_members + 1'b1 : '0);
       held_cells_q <= held_cells_q + SumW'(append) - splice_members;
       splice_cells_q <= (splice_done ? '0 : splice_cells_q) + splice_members;
     end
@@ -176,7 +264,12 @@ module akt_cell_allocator_checker
 
   // A cell leaves only the place the shadow has it in
   assert property (@(posedge clk) disable iff (rst) pop_fresh |-> place_q[pop_cell] == CELL_UNUSED);
-  assert property (@(posedge clk) disable iff (rst) pop_list |-> place_q[pop_cell] == CELL_FREE);
+  assert property (@(posedge clk) disable iff (rst)
+      pop_list && !head_pending_now |-> place_q[pop_cell] == CELL_FREE);
+  assert property (@(posedge clk) disable iff (rst)
+      pop_settle |-> place_q[pop_deferred_cell_q] == CELL_FREE);
+  assert property (@(posedge clk) disable iff (rst)
+      check_retire |-> place_q[pop_cell2_q] == CELL_PREFETCH);
   assert property (@(posedge clk) disable iff (rst) append |-> place_q[free_cell] == CELL_PREFETCH);
 
   // A close hands the open list over whole
@@ -193,8 +286,12 @@ module akt_cell_allocator_checker
   // Each structure holds as many cells as the shadow puts there
   assert property (@(posedge clk) disable iff (rst)
       unused_cells_q == SumW'(BankCells) - SumW'(never_used));
-  assert property (@(posedge clk) disable iff (rst) free_cells_q == SumW'(free_count));
-  assert property (@(posedge clk) disable iff (rst) prefetch_cells_q == SumW'(prefetch_count));
+  assert property (@(posedge clk) disable iff (rst)
+      free_cells_q == SumW'(free_count) + SumW'(pop_deferred_q));
+  assert property (@(posedge clk) disable iff (rst)
+      prefetch_cells_q + SumW'(pop_deferred_q) == SumW'(prefetch_count));
+  a_retired_count :
+  assert property (@(posedge clk) disable iff (rst) retired_cells_q == SumW'(retired));
   assert property (@(posedge clk) disable iff (rst) held_cells_q == held_q);
   assert property (@(posedge clk) disable iff (rst)
       splice_cells_q == (splice_valid ? SumW'(splice_pending_count) : '0));
@@ -231,5 +328,13 @@ bind akt_cell_allocator akt_cell_allocator_checker u_allocator_checker (
     .splice_tail(alloc.splice_tail),
     .splice_done(splice_done),
     .pop_fresh(pop_fresh),
-    .pop_list(pop_list)
+    .pop_list(pop_list),
+    .head_pending_now(head_pending_q),
+    .check_clean(check_clean),
+    .check_fix(check_fix),
+    .check_retire(check_retire),
+    .retired(retired_q),
+    .free_valid_raw(prefetch_count_q != '0),
+    .head_confirmed(prefetch_confirmed_q[prefetch_read_q]),
+    .splice_write(splice_write)
 );

@@ -7,6 +7,7 @@ module akt_bank_tb
 ) (
     input logic clk,
     input logic rst,
+    input logic block_rst,
 
     input  logic [NUM_BANKS-1:0]               net_valid,
     output logic [NUM_BANKS-1:0]               net_ready,
@@ -19,10 +20,29 @@ module akt_bank_tb
     output logic [NUM_BANKS-1:0]               walk_req_ready,
     input  logic [NUM_BANKS-1:0][   CellW-1:0] walk_req_cell,
     input  logic [NUM_BANKS-1:0][WalkTagW-1:0] walk_req_tag,
+    input  logic [NUM_BANKS-1:0][         1:0] walk_req_source,
     output logic [NUM_BANKS-1:0]               walk_rsp_valid,
     output logic [NUM_BANKS-1:0][    HitW-1:0] walk_rsp_hit,
     output logic [NUM_BANKS-1:0][   CellW-1:0] walk_rsp_next,
     output logic [NUM_BANKS-1:0][WalkTagW-1:0] walk_rsp_tag,
+    output logic [NUM_BANKS-1:0][   CellW-1:0] walk_rsp_link,
+    output logic [NUM_BANKS-1:0]               walk_rsp_void,
+    output logic [NUM_BANKS-1:0]               walk_rsp_hit_error,
+    output logic [NUM_BANKS-1:0][         1:0] walk_rsp_next_status,
+
+    // Error injection and check outcomes
+    input  logic                                 inject_valid,
+    input  logic [        LinkIdxW-1:0]          inject_bank,
+    input  logic                                 inject_ram,
+    input  logic [       DataCodeW-1:0]          inject_mask,
+    output logic [       NUM_BANKS-1:0]          inject_used,
+    output logic [NUM_BANKS-1:0][            1:0] data_status,
+    output logic [NUM_BANKS-1:0][       CellW-1:0] data_cell,
+    output logic [NUM_BANKS-1:0][  DataCheckW-1:0] data_syndrome,
+    output logic [NUM_BANKS-1:0][            1:0] pointer_status,
+    output logic [NUM_BANKS-1:0][       CellW-1:0] pointer_cell,
+    output logic [NUM_BANKS-1:0][  LinkCheckW-1:0] pointer_syndrome,
+    output logic [NUM_BANKS-1:0][    RetiredW-1:0] retired,
 
     input  logic [NUM_BANKS-1:0]                 splice_valid,
     output logic [NUM_BANKS-1:0]                 splice_ready,
@@ -109,12 +129,26 @@ module akt_bank_tb
     assign walk.req_valid[b] = walk_req_valid[b];
     assign walk.req_cell[b] = walk_req_cell[b];
     assign walk.req_tag[b] = walk_req_tag[b];
-    assign walk.req_source[b] = WALK_FROM_SLOT;
+    assign walk.req_source[b] = walk_source_e'(walk_req_source[b]);
     assign walk_req_ready[b] = walk.req_ready[b];
     assign walk_rsp_valid[b] = walk.rsp_valid[b];
     assign walk_rsp_hit[b] = walk.rsp_hit[b];
     assign walk_rsp_next[b] = walk.rsp_next[b];
     assign walk_rsp_tag[b] = walk.rsp_tag[b];
+    assign walk_rsp_link[b] = walk.rsp_link[b];
+    assign walk_rsp_void[b] = walk.rsp_void[b];
+    assign walk_rsp_hit_error[b] = walk.rsp_hit_error[b];
+    assign walk_rsp_next_status[b] = walk.rsp_next_status[b];
+
+    // Check outcomes
+    assign inject_used[b] = ecc.inject_used[b];
+    assign data_status[b] = ecc.data_status[b];
+    assign data_cell[b] = ecc.data_cell[b];
+    assign data_syndrome[b] = ecc.data_syndrome[b];
+    assign pointer_status[b] = ecc.pointer_status[b];
+    assign pointer_cell[b] = ecc.pointer_cell[b];
+    assign pointer_syndrome[b] = ecc.pointer_syndrome[b];
+    assign retired[b] = ecc.retired[b];
 
     // Splices and releases
     assign splice.valid[b] = splice_valid[b];
@@ -172,7 +206,7 @@ module akt_bank_tb
   ) u_banks (
       .clk(clk),
       .rst(rst),
-      .block_rst(rst),
+      .block_rst(block_rst),
       .net(net),
       .quota(quota),
       .dir_wr(dir_wr),
@@ -182,10 +216,10 @@ module akt_bank_tb
       .ecc(ecc)
   );
 
-  assign ecc.inject_valid = 1'b0;
-  assign ecc.inject_bank = '0;
-  assign ecc.inject_ram = ECC_RAM_DATA;
-  assign ecc.inject_mask = '0;
+  assign ecc.inject_valid = inject_valid;
+  assign ecc.inject_bank = inject_bank;
+  assign ecc.inject_ram = ecc_ram_e'(inject_ram);
+  assign ecc.inject_mask = inject_mask;
 
   akt_buffer_manager #(
       .NUM_BANKS(NUM_BANKS)

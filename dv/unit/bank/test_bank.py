@@ -175,6 +175,7 @@ class BankTb:
         dut.walk_req_valid.value = pack(walk_valid, 1)
         dut.walk_req_cell.value = pack(walk_cell, CELL_W)
         dut.walk_req_tag.value = pack(walk_tag, TAG_W)
+        dut.walk_req_source.value = 0
 
         # Splices, and the release one cycle after each
         splice_valid, heads, tails, counts = [], [], [], []
@@ -350,6 +351,12 @@ class BankTb:
         offered from the first cycle after reset."""
         dut = self.dut
         dut.rst.value = 1
+        dut.block_rst.value = 1
+        dut.inject_valid.value = 0
+        dut.inject_bank.value = 0
+        dut.inject_ram.value = 0
+        dut.inject_mask.value = 0
+        dut.walk_req_source.value = 0
         for _ in range(cycles):
             await RisingEdge(dut.clk)
             self.cycle += 1
@@ -365,6 +372,7 @@ class BankTb:
         await RisingEdge(dut.clk)
         self.cycle += 1
         dut.rst.value = 0
+        dut.block_rst.value = 0
         self.drive()
         await FallingEdge(dut.clk)
         self.sample()

@@ -1,9 +1,11 @@
-"""Unit test of the packed link RAM: lanes, masks and the same-cell bypass."""
+"""Unit test of the packed link RAM: lanes, masks, codes and the same-cell bypass."""
 import random
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
+
+from secded import LINK
 
 CELLS = 2048
 ROWS = 512
@@ -22,8 +24,9 @@ class LinkRamTb:
         self.checked = 0
         self.bypassed = 0
 
-    async def cycle(self, read=None, write=None):
-        """One cycle with an optional read cell and (cell, pointer) write."""
+    async def cycle(self, read=None, write=None, inject=0):
+        """One cycle with an optional read cell and (cell, pointer) write. The
+        stored word is the pointer's code word with the inject mask flipped."""
         dut = self.dut
         await RisingEdge(dut.clk)
         dut.re.value = int(read is not None)
@@ -31,6 +34,9 @@ class LinkRamTb:
         dut.we.value = int(write is not None)
         dut.waddr.value = write[0] if write else 0
         dut.wdata.value = write[1] if write else 0
+        dut.winject.value = inject
+        if write is not None:
+            write = (write[0], LINK.encode(write[1]) ^ inject)
         await FallingEdge(dut.clk)
         if self.expect is not None:
             cell, value = self.expect
@@ -56,6 +62,7 @@ async def test_lanes_and_bypass(dut):
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     dut.re.value = 0
     dut.we.value = 0
+    dut.winject.value = 0
 
     # The four lanes of one row, written one per cycle, then read back while
     # another row is written
@@ -87,7 +94,10 @@ async def test_lanes_and_bypass(dut):
                 while read is not None and row(cell) == row(read) and cell != read:
                     cell = tb.rng.randrange(CELLS)
             write = (cell, tb.rng.getrandbits(11))
-        await tb.cycle(read, write)
+        inject = 0
+        if write is not None and tb.rng.random() < 0.1:
+            inject = 1 << tb.rng.randrange(16)
+        await tb.cycle(read, write, inject)
     await tb.cycle()
     dut._log.info("reads checked %d, bypassed %d", tb.checked, tb.bypassed)
     assert tb.checked > 3000 and tb.bypassed > 500
