@@ -358,38 +358,41 @@ async def test_chase_after_refused_offer_is_void(dut):
     bank = 1
     closed = await store_list(tb, bank, 2, 40)
     tb.expect_lists(bank, [closed])
-    # Other links keep the write stage busy, so offers are refused
+    # Other links keep the write stage busy at random, so offers are refused
+    tb.net_rate = 0.5
     for link in (0, 3):
-        for xing in range(20):
+        for xing in range(40):
             tb.add_list(bank, link, 0x200 + xing, 6)
-    index, source, tag = 0, SOURCE_SLOT, 9
     reads = []
-    read = None
-    while index < len(closed.cells):
-        if read is None:
-            read = Read(bank, closed.cells[index], tag, source)
-            tb.offers[bank] = read
-        await tb.step()
-        if read.accepted is None:
-            # Refused: the offer stays, with the source it was chosen with
-            continue
-        reads.append(read)
-        if read.void:
-            source = SOURCE_SLOT
-        else:
-            index += 1
-            source = SOURCE_LINK
+    for tag in range(8, 14):
+        index, source = 0, SOURCE_SLOT
         read = None
+        while index < len(closed.cells):
+            if read is None:
+                read = Read(bank, closed.cells[index], tag, source)
+                tb.offers[bank] = read
+            await tb.step()
+            if read.accepted is None:
+                # Refused: the offer stays, with the source it was chosen with
+                continue
+            reads.append(read)
+            if read.void:
+                source = SOURCE_SLOT
+            else:
+                index += 1
+                source = SOURCE_LINK
+            read = None
     await tb.run_until_idle(5000)
     await tb.settle(4)
     voids = [r for r in reads if r.void]
-    assert tb.refused_chases > 0 and voids, "no chase followed a refused offer"
+    assert tb.refused_chases >= 10 and len(voids) == tb.refused_chases, \
+        f"chases after a refused offer {tb.refused_chases}, void reads {len(voids)}"
     for read in reads:
         assert read.answer is not None
         if read.void:
             assert read.answer == (0, 0, 1, 0, CLEAN)
-    delivered = sorted({r.cell for r in reads if not r.void})
-    assert delivered == sorted(closed.cells), "walk did not read every cell"
+    delivered = [r.cell for r in reads if not r.void]
+    assert delivered == closed.cells * 6, "walks did not read every cell in order"
     assert tb.data_events == [] and tb.pointer_events == []
     dut._log.info("reads %d, void %d, chases after a refused offer %d",
                   len(reads), len(voids), tb.refused_chases)
