@@ -266,10 +266,12 @@ FORMAL_BANK_TASKS := cells reach
 FORMAL_FRAGMENT_TASKS := order reach
 FORMAL_QUEUE_TASKS := window banks behind sent reach
 FORMAL_DIRECTORY_TASKS := writes pins order reach
+FORMAL_SECDED_TASKS := codes
 FORMAL_TASKS := $(addprefix queue-,$(FORMAL_QUEUE_TASKS)) \
   $(addprefix directory-,$(FORMAL_DIRECTORY_TASKS)) \
   $(addprefix network-,$(FORMAL_NETWORK_TASKS)) \
-  $(addprefix bank-,$(FORMAL_BANK_TASKS)) $(addprefix fragment-,$(FORMAL_FRAGMENT_TASKS))
+  $(addprefix bank-,$(FORMAL_BANK_TASKS)) $(addprefix fragment-,$(FORMAL_FRAGMENT_TASKS)) \
+  $(addprefix secded-,$(FORMAL_SECDED_TASKS))
 
 .PHONY: formal
 formal: $(addprefix formal-,$(FORMAL_TASKS))

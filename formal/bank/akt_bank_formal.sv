@@ -435,8 +435,17 @@ module akt_bank_formal
       (closed_count_q == '0 || (dir_wr.entry[0].head == closed_head_q &&
                                 dir_wr.entry[0].tail == closed_tail_q)));
 
+  // No error is injected, so every pointer read checks clean and nothing is
+  // retired or replayed
+  logic clean_holds;
+
+  assign clean_holds = !u_frontend.inject_match_q &&
+      u_frontend.pointer_status_q == ECC_CLEAN && u_allocator.retired_q == '0 &&
+      (!u_frontend.link_read1_q || link_syndrome(u_frontend.link_rdata) == '0);
+
   always_comb begin
     if (started && !rst) begin
+      a_clean : assert (clean_holds);
       a_total : assert (total_holds);
       a_places : assert (places_hold);
       a_ranks : assert (ranks_hold);

@@ -4,22 +4,28 @@
 // where the four-lane row packing has no rows to pack into. At that size
 // every cell has a row of its own, so the row clash that the allocator
 // avoids cannot occur, and a read of the cell written in the same cycle
-// returns the written pointer as in the real RAM.
+// returns the written pointer as in the real RAM. The proof injects no
+// errors (the harness proves the mask is never armed), so only the pointer
+// is kept and every read returns its code word.
 module akt_link_ram
   import akt_pkg::*;
 (
-    input  logic  clk,
-    input  logic  re,
-    input  cell_t raddr,
-    output cell_t rdata,
-    input  logic  we,
-    input  cell_t waddr,
-    input  cell_t wdata
+    input  logic       clk,
+    input  logic       re,
+    input  cell_t      raddr,
+    output link_code_t rdata,
+    input  logic       we,
+    input  cell_t      waddr,
+    input  cell_t      wdata,
+    // verilator lint_off UNUSEDSIGNAL
+    input  link_code_t winject
+    // verilator lint_on UNUSEDSIGNAL
 );
 
   localparam int IndexW = $clog2(BankCells);
 
   cell_t [BankCells-1:0] mem;
+  cell_t read_pointer;
 
   for (genvar index = 0; index < BankCells; index++) begin : g_cell
     always_ff @(posedge clk) begin
@@ -29,9 +35,11 @@ module akt_link_ram
     end
   end
 
+  assign read_pointer = (we && waddr == raddr) ? wdata : mem[raddr[IndexW-1:0]];
+
   always_ff @(posedge clk) begin
     if (re) begin
-      rdata <= (we && waddr == raddr) ? wdata : mem[raddr[IndexW-1:0]];
+      rdata <= {link_check(read_pointer), read_pointer};
     end
   end
 

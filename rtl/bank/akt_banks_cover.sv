@@ -23,7 +23,14 @@ module akt_banks_cover
     input logic [NUM_BANKS-1:0] splice_ready,
 
     input logic [NUM_BANKS-1:0] stored,
-    input logic [NUM_BANKS-1:0] quota_drop
+    input logic [NUM_BANKS-1:0] quota_drop,
+
+    input logic [NUM_BANKS-1:0] rsp_valid,
+    input logic [NUM_BANKS-1:0] rsp_void,
+    input ecc_status_e [NUM_BANKS-1:0] data_status,
+    input ecc_status_e [NUM_BANKS-1:0] pointer_status,
+    input logic [NUM_BANKS-1:0][RetiredW-1:0] retired,
+    input logic [NUM_BANKS-1:0] inject_used
 );
 
   logic [NUM_BANKS-1:0] splice_fire;
@@ -31,13 +38,35 @@ module akt_banks_cover
   logic [NUM_BANKS-1:0] close_flagged;
   logic [NUM_BANKS-1:0] close_long;
 
+  logic [NUM_BANKS-1:0] data_clean;
+  logic [NUM_BANKS-1:0] data_corrected;
+  logic [NUM_BANKS-1:0] data_uncorrectable;
+  logic [NUM_BANKS-1:0] pointer_corrected;
+  logic [NUM_BANKS-1:0] pointer_uncorrectable;
+  logic [NUM_BANKS-1:0] void_read;
+  logic [NUM_BANKS-1:0] retire;
+  logic [NUM_BANKS-1:0][RetiredW-1:0] retired_q;
+
   assign splice_fire = splice_valid & splice_ready;
+
+  always_ff @(posedge clk) begin
+    retired_q <= retired;
+  end
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     assign close_empty[bank] = dir_valid[bank] && dir_entry[bank].count == '0;
     assign close_flagged[bank] = dir_valid[bank] && dir_entry[bank].flags != '0
         && dir_entry[bank].count != '0;
     assign close_long[bank] = dir_valid[bank] && dir_entry[bank].count > ListCountW'(8);
+
+    assign data_clean[bank] = rsp_valid[bank] && !rsp_void[bank] &&
+        data_status[bank] == ECC_CLEAN;
+    assign data_corrected[bank] = data_status[bank] == ECC_CORRECTED;
+    assign data_uncorrectable[bank] = data_status[bank] == ECC_UNCORRECTABLE;
+    assign pointer_corrected[bank] = pointer_status[bank] == ECC_CORRECTED;
+    assign pointer_uncorrectable[bank] = pointer_status[bank] == ECC_UNCORRECTABLE;
+    assign void_read[bank] = rsp_valid[bank] && rsp_void[bank];
+    assign retire[bank] = retired[bank] > retired_q[bank];
   end
 
   // Storage and quota
@@ -74,6 +103,36 @@ module akt_banks_cover
   c_store_with_splice :
   cover property (@(posedge clk) disable iff (rst) (stored & splice_fire) != '0);
 
+  // Check outcomes. A clean pointer is every walk answer that is not void
+  // and not flagged.
+  c_ecc_data_clean :
+  cover property (@(posedge clk) disable iff (rst) data_clean != '0);
+
+  c_ecc_data_corrected :
+  cover property (@(posedge clk) disable iff (rst) data_corrected != '0);
+
+  c_ecc_data_uncorrectable :
+  cover property (@(posedge clk) disable iff (rst) data_uncorrectable != '0);
+
+  c_ecc_pointer_clean :
+  cover property (@(posedge clk) disable iff (rst)
+      (rsp_valid & ~rsp_void & ~pointer_corrected & ~pointer_uncorrectable) != '0);
+
+  c_ecc_pointer_corrected :
+  cover property (@(posedge clk) disable iff (rst) pointer_corrected != '0);
+
+  c_ecc_pointer_uncorrectable :
+  cover property (@(posedge clk) disable iff (rst) pointer_uncorrectable != '0);
+
+  c_ecc_void_read :
+  cover property (@(posedge clk) disable iff (rst) void_read != '0);
+
+  c_ecc_retire :
+  cover property (@(posedge clk) disable iff (rst) retire != '0);
+
+  c_ecc_inject_used :
+  cover property (@(posedge clk) inject_used != '0);
+
 endmodule
 
 bind akt_banks akt_banks_cover #(
@@ -92,5 +151,11 @@ bind akt_banks akt_banks_cover #(
     .splice_valid (splice.valid),
     .splice_ready (splice.ready),
     .stored       (stat.stored),
-    .quota_drop   (stat.quota_drop)
+    .quota_drop   (stat.quota_drop),
+    .rsp_valid    (walk.rsp_valid),
+    .rsp_void     (walk.rsp_void),
+    .data_status  (ecc.data_status),
+    .pointer_status(ecc.pointer_status),
+    .retired      (ecc.retired),
+    .inject_used  (ecc.inject_used)
 );
