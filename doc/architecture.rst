@@ -435,17 +435,22 @@ append takes only confirmed cells (``free_valid`` counts confirmed ones,
 and ``free_pending`` includes an unconfirmed one, so a hit waits for it
 rather than being dropped).
 A popped cell is confirmed only when both reads behind it are known: the
-read that named it (``link`` of the cell popped before) and the read of its
-own link, made by its own pop. So a stuck double error in one cell's link
-retires that cell once, rather than the whole free list at every turn of
-the list. With pops in back-to-back cycles at most two entries, the newest,
-are unconfirmed, which the four-entry prefetch queue covers.
+read that named it (``link`` of the cell popped before) must be clean, and
+the read of its own link, made by its own pop, clean or corrected. A cell
+popped without a read needs only the first. So a stuck double error in one
+cell's link retires that cell once, rather than the whole free list at every
+turn of the list. With pops in back-to-back cycles at most two entries, the
+newest, are unconfirmed, which the four-entry prefetch queue covers. Each
+entry carries its own confirmed flag, and ``free_valid`` is the flag of the
+oldest entry.
 When the registered status of the read of ``link[h]`` arrives:
 
 * clean: h' is confirmed.
-* corrected: h' is taken out of the prefetch queue and given back to the free
-  count, the corrected pointer becomes the free head, no pop is made in that
-  cycle, and the read chased from h' is void.
+* corrected: h is confirmed, h' is taken out of the prefetch queue and given
+  back to the free count, the corrected pointer becomes the free head, no pop
+  is made in that cycle, and the read chased from h' is void. A splice waits
+  out that cycle, so that it cannot take the list for empty while h' is
+  being given back.
 * uncorrectable: h' is taken out likewise, and h itself and every cell
   chained in the free list in that cycle are retired. The count retired is
   the chained free count of that cycle after h' has been given back, and it
@@ -454,7 +459,7 @@ When the registered status of the read of ``link[h]`` arrives:
   starts the new free list. The free list is then
   empty, and a pending or later splice starts a new one.
 
-There is at most one unconfirmed entry, the newest. A splice only writes
+A splice only writes
 ``link[free tail]`` and never reads a pointer, so a bad link inside a spliced
 list (or its tail's own link, which the next splice overwrites) is found by
 the pop that reaches it. The last free cell is still popped without a read.
@@ -663,6 +668,16 @@ changes. Widths are from ``akt_pkg``.
      - ``retired`` (banks out)
      - logic [RetiredW-1:0] per bank
      - For ``RETIRED_CELLS``
+   * - akt_banks, akt_bank_frontend
+     - ``block_rst`` (in)
+     - 1
+     - Block reset, for the injection match, used flag and ``inject_used``,
+       which the data path's reset must not clear
+   * - akt_link_ram
+     - ``rdata`` (out), ``winject`` (in)
+     - link_code_t
+     - The stored 16-bit word of the cell read, raw, and the injection mask
+       of the cycle's write
    * - akt_match_walker to akt_match_output
      - per slot: ``slot_stopped``, ``slot_early_error``, ``slot_cut``,
        ``slot_late_error``, ``slot_filler_from``

@@ -33,7 +33,7 @@ Where each set runs:
    * - Long runs
      - (long), in ``dv/top/long/runs.txt``
      - ``make test-long``, outside CI
-   * - Network proof
+   * - Proofs (network, bank cells, bank codes and others)
      - (formal)
      - ``make formal``
    * - Protocol models
@@ -415,6 +415,22 @@ Features
      - ``test_isolation_babbling_link``, ``test_fair_sharing_pool_exhausted``
        (long)
      - None
+   * - F48
+     - SECDED on the bank RAMs: a single flipped bit in a hit or a pointer
+       is corrected, two are flagged, and an injection flips the first write
+       of its RAM only
+     - ``test_data_errors_single_and_double``,
+       ``test_pointer_errors_single_and_double`` (bank unit, against a codec
+       written from the tables of Bank errors); the proof of both codes for
+       every word and error position (formal, ``formal/secded``), and the
+       same properties in ``akt_secded_checker`` on every word a bank writes
+     - ``akt_banks_cover.c_ecc_data_clean``,
+       ``akt_banks_cover.c_ecc_data_corrected``,
+       ``akt_banks_cover.c_ecc_data_uncorrectable``,
+       ``akt_banks_cover.c_ecc_pointer_clean``,
+       ``akt_banks_cover.c_ecc_pointer_corrected``,
+       ``akt_banks_cover.c_ecc_pointer_uncorrectable``,
+       ``akt_banks_cover.c_ecc_inject_used``
 
 Error cases
 -----------
@@ -711,3 +727,25 @@ Row R1 maps case 1 of ``doc/design_review.rst``, R2 maps case 2, and so on.
      - ``a_no_read_of_written_row`` and ``a_fetch_arrived`` (walker checker,
        every matcher and top-level test)
      - None
+   * - R31
+     - A chase from rsp_link is void unless the bank took a read of the same
+       context and slot in the cycle before
+     - ``test_chase_after_refused_offer_is_void`` (bank unit);
+       ``a_chase_after_refused_void`` (bank front end checker)
+     - ``akt_banks_cover.c_ecc_void_read``
+   * - R32
+     - A stuck double error in one free cell's link retires that cell and
+       the chain behind it once
+     - ``test_stuck_pointer_error_retires_cell_once`` (bank unit)
+     - ``akt_banks_cover.c_ecc_retire``
+   * - R34
+     - The retired count takes every splice written before the outcome, and
+       a splice in that cycle starts the new free list
+     - ``test_retire_count_with_splice_pending`` (bank unit);
+       ``a_cell_invariant`` and ``a_retired_count`` (allocator checker)
+     - ``akt_banks_cover.c_ecc_retire``
+   * - R40
+     - A void read's data and status reach no register, counter or answer
+     - ``a_void_read_gated`` (bank front end checker, every bank and
+       top-level test)
+     - ``akt_banks_cover.c_ecc_void_read``
