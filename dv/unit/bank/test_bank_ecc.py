@@ -452,15 +452,21 @@ async def test_stuck_pointer_error_retires_cell_once(dut):
     _, syndrome, status = LINK.decode(word)
     assert status == UNCORRECTABLE
 
-    # The bad list alone into the empty free list
+    # The bad list alone into the empty free list, with a hit right behind
+    # it. The hit waits for the popped cell, which is never confirmed, and
+    # is dropped once the list is retired and no cell is left.
     await splice_lists(tb, bank, [bad])
-    await tb.settle(12)
+    model_retire(tb, bank, bad.cells)
+    tb.keep_free = -1
+    tb.add_list(bank, 1, 0x300, 1)
+    await tb.run_until_idle(2000)
+    tb.keep_free = 0
+    assert tb.stats["drop"] == 1 and tb.stats["stored"] == BANK_CELLS, f"stats {tb.stats}"
     assert [(e[1], e[2], e[3], e[4]) for e in tb.pointer_events] == \
         [(bank, UNCORRECTABLE, stuck, syndrome)], f"pointer events {tb.pointer_events}"
     free, unused, prefetch, retired = tb.cell_totals(bank)
     assert retired == len(bad.cells), f"retired {retired}"
     assert free + unused + prefetch + retired + tb.held_cells(bank) == BANK_CELLS
-    model_retire(tb, bank, bad.cells)
 
     # Two turns: splice every other list back, store as many hits again
     retired_cells = set(bad.cells)
