@@ -435,13 +435,29 @@ module akt_bank_formal
       (closed_count_q == '0 || (dir_wr.entry[0].head == closed_head_q &&
                                 dir_wr.entry[0].tail == closed_tail_q)));
 
+  // Unconfirmed cells are those whose checks are still on their way: the
+  // pops with a read in the last two cycles, and a pop without a read
+  // chased from the read two cycles ago
+  logic [2:0] unconfirmed;
+  logic [2:0] checks_due;
+  logic confirmed_holds;
+
+  assign unconfirmed = prefetch_count - u_allocator.confirmed_count_q;
+  assign checks_due = 3'(u_allocator.pop_read1_q) + 3'(u_allocator.pop_read2_q) +
+      3'(u_allocator.pop_list1_q && !u_allocator.pop_read1_q && u_allocator.pop_read2_q);
+  assign confirmed_holds = u_allocator.confirmed_count_q <= prefetch_count &&
+      unconfirmed == checks_due;
+
   // No error is injected, so every pointer read checks clean and nothing is
   // retired or replayed
   logic clean_holds;
 
   assign clean_holds = !u_frontend.inject_match_q &&
       u_frontend.pointer_status_q == ECC_CLEAN && u_allocator.retired_q == '0 &&
-      (!u_frontend.link_read1_q || link_syndrome(u_frontend.link_rdata) == '0);
+      (!u_frontend.link_read1_q || link_syndrome(u_frontend.link_rdata) == '0) &&
+      !u_allocator.read_void1_q && u_allocator.head_pending_q == u_allocator.pop_read1_q &&
+      (!u_allocator.pop_read1_q || u_allocator.pop_list1_q) && confirmed_holds;
+
 
   always_comb begin
     if (started && !rst) begin

@@ -63,12 +63,11 @@ module akt_cell_allocator
 
   // Replay state. Index 1 is the pop of the cycle before, index 2 of the
   // cycle before that, whose read's check is in now.
-  logic prefetch_confirmed_q[PrefetchDepth];
+  logic [PrefetchCountW-1:0] confirmed_count_q;
+  logic [PrefetchCountW-1:0] confirmed_count_next;
   logic pop_list1_q;
   logic pop_read1_q;
   logic pop_read2_q;
-  logic [PrefetchIdxW-1:0] pop_index1_q;
-  logic [PrefetchIdxW-1:0] pop_index2_q;
   logic read_void1_q;
   logic [RetiredW-1:0] retired_q;
   logic check_in;
@@ -330,33 +329,27 @@ module akt_cell_allocator
     end else if (pop_list) begin
       prefetch_q[prefetch_write_q] <= head;
     end
-    pop_index1_q <= prefetch_write_q;
-    pop_index2_q <= pop_index1_q;
   end
 
   // Confirmation. A cell popped with a read is confirmed when that read
   // checks clean or corrected, its naming read being known by then. A cell
   // popped without a read from a raw head is confirmed when the naming read
-  // checks clean.
+  // checks clean. Checks come in pop order, so the confirmed entries are
+  // always the oldest and a count of them is enough. The count keeps
+  // free_valid a register compare, because it starts the decide stage.
+  assign confirmed_count_next = confirmed_count_q + PrefetchCountW'(push && push_confirmed) +
+      PrefetchCountW'(check_clean || check_fix) +
+      PrefetchCountW'(check_clean && pop_list1_q && !pop_read1_q) - PrefetchCountW'(alloc.append);
+
   always_ff @(posedge clk) begin
     if (rst) begin
-      for (int i = 0; i < PrefetchDepth; i++) begin
-        prefetch_confirmed_q[i] <= 1'b0;
-      end
+      confirmed_count_q <= '0;
     end else begin
-      if (push) begin
-        prefetch_confirmed_q[prefetch_write_q] <= push_confirmed;
-      end
-      if (check_clean || check_fix) begin
-        prefetch_confirmed_q[pop_index2_q] <= 1'b1;
-      end
-      if (check_clean && pop_list1_q && !pop_read1_q) begin
-        prefetch_confirmed_q[pop_index1_q] <= 1'b1;
-      end
+      confirmed_count_q <= confirmed_count_next;
     end
   end
 
-  assign alloc.free_valid = prefetch_count_q != '0 && prefetch_confirmed_q[prefetch_read_q];
+  assign alloc.free_valid = confirmed_count_q != '0;
   assign alloc.free_cell = prefetch_q[prefetch_read_q];
   assign alloc.free_pending = fresh_left || free_count_q != '0 || splice_valid_q ||
       prefetch_count_q != '0;

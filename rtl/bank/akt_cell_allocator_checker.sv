@@ -39,7 +39,7 @@ module akt_cell_allocator_checker
     input logic check_retire,
     input logic [RetiredW-1:0] retired,
     input logic free_valid_raw,
-    input logic head_confirmed,
+    input logic [2:0] confirmed_count,
     input logic splice_write
 );
 
@@ -93,8 +93,8 @@ module akt_cell_allocator_checker
 
   // Only confirmed cells are handed out, and a bad check stops the pop and
   // the splice write of its cycle
-  a_append_confirmed :
-  assert property (@(posedge clk) disable iff (rst) free_valid |-> head_confirmed);
+  a_confirmed_in_queue :
+  assert property (@(posedge clk) disable iff (rst) confirmed_count <= prefetch_count);
   assert property (@(posedge clk) disable iff (rst) free_valid |-> free_valid_raw);
   a_check_stops_pop :
   assert property (@(posedge clk) disable iff (rst) check_bad |-> !pop_list && !splice_write);
@@ -335,6 +335,6 @@ bind akt_cell_allocator akt_cell_allocator_checker u_allocator_checker (
     .check_retire(check_retire),
     .retired(retired_q),
     .free_valid_raw(prefetch_count_q != '0),
-    .head_confirmed(prefetch_confirmed_q[prefetch_read_q]),
+    .confirmed_count(confirmed_count_q),
     .splice_write(splice_write)
 );
