@@ -1,7 +1,8 @@
 """Comparison of observed fragments and counters with the model's expectations."""
 
-from akt_regs import (EXCUSING, FIELD_MAX, FRAG_MAGIC, GLOBAL_COUNTERS, LINK_COUNTERS, TRUNCATED, flag_names,
-                      split_header, split_link_word)
+from akt_ecc import FILLER, TRAILER_MAGIC
+from akt_regs import (BANK_COUNTERS, EXCUSING, FIELD_MAX, FRAG_MAGIC, GLOBAL_COUNTERS, LINK_COUNTERS, LINK_DROP_MAX,
+                      TRUNCATED, flag_names, split_header, split_link_word)
 
 
 def beats_to_words(beats):
@@ -34,8 +35,9 @@ def words_to_beats(words):
     return beats
 
 
-def split_fragment(words, num_links):
-    """Split a fragment's words into its header and per-link (word, hits); None where it is malformed."""
+def split_fragment(words, num_links, tail=None):
+    """Split a fragment's words into its header and per-link (word, hits); None where it is malformed. The
+    filler words and the error trailer after the last link go into tail when it is given."""
     if len(words) < 4:
         return None, None, [f"fragment of {len(words)} words"]
     header = split_header(words)
@@ -57,8 +59,11 @@ def split_fragment(words, num_links):
             return header, None, errors
         links.append((words[position], hits))
         position += 1 + fields["count"]
-    if position != len(words):
-        errors.append(f"{len(words) - position} words after the last link")
+    rest = words[position:]
+    if tail is not None:
+        tail += rest
+    elif rest:
+        errors.append(f"{len(rest)} words after the last link")
     return header, links, errors
 
 
@@ -66,7 +71,8 @@ def check_fragment(expectation, words, num_links, decode=None):
     """Return a list of mismatch lines; empty when the fragment is as expected."""
     trigger = expectation.trigger
     problems = []
-    header, links, errors = split_fragment(words, num_links)
+    tail = []
+    header, links, errors = split_fragment(words, num_links, tail)
     problems += errors
     if header is None:
         return problems
@@ -93,9 +99,11 @@ def check_fragment(expectation, words, num_links, decode=None):
             problems.append(f"header word {index} {words[index]:#010x}, expected {expectation.header[index]:#010x}")
     if links is None:
         return problems
-    total = sum(len(hits) for _, hits in links)
+    problems += check_tail(expectation, tail)
+    fillers = sum(1 for word in tail if word == FILLER)
+    total = sum(len(hits) for _, hits in links) + fillers
     if header["hits"] != total:
-        problems.append(f"header hit count {header['hits']}, the link words sum to {total}")
+        problems.append(f"header hit count {header['hits']}, the link words and filler words sum to {total}")
     if expectation.header[3] is not None and words[3] != expectation.header[3]:
         problems.append(f"header word 3 {words[3]:#010x}, expected {expectation.header[3]:#010x}")
 
@@ -104,6 +112,19 @@ def check_fragment(expectation, words, num_links, decode=None):
         if decode is not None:
             problems += [f"link {link}: {line}" for line in check_hit_invariants(link, hits, trigger, decode)]
     return problems
+
+
+def check_tail(expectation, tail):
+    """Filler words and the error trailer after the last link's part."""
+    want = [FILLER] * expectation.fillers
+    if expectation.trailer_mask:
+        want.append((TRAILER_MAGIC << 28) | expectation.trailer_mask)
+    if tail == want:
+        return []
+    seen_fillers = sum(1 for word in tail if word == FILLER)
+    seen_trailer = [f"{word:#010x}" for word in tail if word != FILLER]
+    return [f"after the last link {seen_fillers} filler words and {seen_trailer or 'no trailer'}, expected "
+            f"{expectation.fillers} and {[f'{word:#010x}' for word in want[expectation.fillers:]] or 'no trailer'}"]
 
 
 def check_link(expectation, word, hits):
@@ -116,8 +137,8 @@ def check_link(expectation, word, hits):
             want = split_link_word(expectation.word)
             problems.append(
                 f"link word {word:#010x} (count {fields['count']}, dropped {fields['dropped']}, "
-                f"{flag_names(fields['flags'])}), expected {expectation.word:#010x} (count {want['count']}, "
-                f"dropped {want['dropped']}, {flag_names(want['flags'])})")
+                f"{flag_names(fields['flags'], fields['data_error'])}), expected {expectation.word:#010x} "
+                f"(count {want['count']}, dropped {want['dropped']}, {flag_names(want['flags'], want['data_error'])})")
         if hits != expectation.hits:
             problems.append(first_difference(hits, expectation.hits))
         return problems
@@ -125,6 +146,8 @@ def check_link(expectation, word, hits):
     sent = expectation.sent
     count = fields["count"]
     flags = fields["flags"]
+    if fields["data_error"] and not expectation.data_error_allowed:
+        problems.append("data-error flag set with no bank error in the link's lists")
     if sent is None:
         # which crossing the link filed each hit under is not known
         if count > expectation.max_len or flags & ~expectation.flags_allowed:
@@ -143,7 +166,8 @@ def check_link(expectation, word, hits):
                         f"({expectation.note or 'no note'})")
     if not flags & EXCUSING:
         expected_total = min(len(sent), FIELD_MAX) if len(sent) <= FIELD_MAX else None
-        if expected_total is not None and count + fields["dropped"] != len(sent):
+        saturated = fields["dropped"] == LINK_DROP_MAX and count + fields["dropped"] <= len(sent)
+        if expected_total is not None and count + fields["dropped"] != len(sent) and not saturated:
             problems.append(f"stored {count} + dropped {fields['dropped']} != {len(sent)} sent, "
                             f"with no late, error or lost flag")
         if count < len(sent) and not flags & TRUNCATED:
@@ -183,6 +207,20 @@ def first_difference(seen, expected):
         if got != want:
             return f"hit {index} is {got:#010x}, expected {want:#010x} ({len(seen)} seen, {len(expected)} expected)"
     return f"{len(seen)} hits seen, {len(expected)} expected"
+
+
+def check_bank_registers(expect, bank_values, retired_values):
+    """Bank error counters and RETIRED_CELLS against the model."""
+    problems = []
+    for bank, values in enumerate(bank_values):
+        for name in BANK_COUNTERS:
+            if values[name] not in expect.bank_counters[bank][name]:
+                problems.append(f"bank {bank} {name} reads {values[name]}, expected {expect.bank_counters[bank][name]}")
+    for bank, value in enumerate(retired_values):
+        low, high = expect.retired[bank]
+        if not low <= value <= high:
+            problems.append(f"RETIRED_CELLS[{bank}] reads {value}, expected {low}..{high}")
+    return problems
 
 
 def check_counters(expect, global_values, link_values, num_links):

@@ -2,9 +2,11 @@
 
 import bisect
 
-from akt_regs import (ADDR, CTRL_COUNTER_CLEAR, CTRL_ENABLE, ERROR, FIELD_MAX, GLOBAL_COUNTERS, LATE,
-                      LINK_CAP_BASE, LINK_COUNTERS, LINK_RESERVE_BASE, LOST, OKAY, OPCODE_ACCEPT, PHYS,
-                      SLVERR, SPY, TRUNCATED, header_word0, header_word3, link_word)
+from akt_ecc import (CAPTURE_VALID, DATA, INJECT_ARM, POINTER, POINTER_CODE, UNCORRECTABLE, CellErrors, Reads,
+                     inject_mask, inject_refused, link_part, split_inject)
+from akt_regs import (ADDR, BANK_COUNTERS, CTRL_COUNTER_CLEAR, CTRL_ENABLE, ERROR, FIELD_MAX, GLOBAL_COUNTERS, LATE,
+                      LINK_CAP_BASE, LINK_COUNTERS, LINK_DROP_MAX, LINK_RESERVE_BASE, LOST, OKAY, OPCODE_ACCEPT,
+                      PHYS, SLVERR, SPY, TRUNCATED, header_word0, header_word3, link_word)
 
 BANK_CELLS = 2048
 ALL_FLAGS = TRUNCATED | LATE | ERROR | LOST
@@ -31,8 +33,16 @@ QUEUE_DRAIN_CYCLES = 400
 # draining or idle.
 DRAIN_SLACK = 16
 
+# Bank writes. A hit or close reaches its bank's RAMs within WRITE_REACH
+# cycles of its link word, and link words of two lists of one bank closer than
+# that may be written in either order. An injection is placed only on a write
+# that is certainly the first after the arm.
+WRITE_REACH = 48
+BANK_CELLS_PREFETCH = 2
+
 READ_ONLY = {"ID", "BUILD", "STATUS", "LOCKED", "BCID", "ORBIT", "NOW", "HORIZON", "SEALED", "COLLECT",
              "USED_CELLS", "IN_FLIGHT", "ENABLE_XING"}
+CAPTURE_FIELDS_MASK = CAPTURE_VALID
 LIMITS = {
     "ORBIT_LEN": (1, 4095),
     "LATENCY": (1, 4095),
@@ -80,7 +90,7 @@ class HitList:
 
     __slots__ = ("link", "xing", "sent", "stored", "stored_cycles", "min_stored", "max_stored", "hits_exact",
                  "dropped", "dropped_exact", "dropped_alt", "flags", "flags_opt", "closed", "maybe_truncating",
-                 "drop_reasons", "cut", "quota_drops", "share", "note")
+                 "drop_reasons", "cut", "quota_drops", "share", "note", "errors", "close_cycle")
 
     def __init__(self, link, xing):
         self.link = link
@@ -103,6 +113,8 @@ class HitList:
         self.quota_drops = 0
         self.share = None
         self.note = ""
+        self.errors = None
+        self.close_cycle = None
 
     @property
     def exact(self):
@@ -247,6 +259,33 @@ class Trigger:
         return f"trigger {self.index} (id {self.trigger_id:#x} {kind} bcid {self.bcid}{window}, accepted at cycle {self.cycle})"
 
 
+class Injection:
+    """One arm of ECC_INJECT and the write that took it."""
+
+    def __init__(self, bank, ram, mask, arm_cycle):
+        self.bank = bank
+        self.ram = ram
+        self.mask = mask
+        self.arm_cycle = arm_cycle
+        self.cancel_cycle = None
+        self.target = None
+        self.target_cycle = None
+        self.description = ""
+
+
+class BankState:
+    """A bank's writes and allocations as the model follows them."""
+
+    def __init__(self):
+        self.last_write = {DATA: None, POINTER: None}
+        self.allocs = 0
+        self.known = True
+        self.lists = []
+        self.pops = []
+        self.retired = (0, 0)
+        self.retired_from = None
+
+
 class LinkExpectation:
     def __init__(self, link):
         self.link = link
@@ -260,6 +299,10 @@ class LinkExpectation:
         self.flags_req = 0
         self.flags_allowed = 0
         self.note = ""
+        self.data_error_allowed = False
+        self.fillers = 0
+        self.trailer = False
+        self.reads = None
 
 
 class FragmentExpectation:
@@ -272,6 +315,8 @@ class FragmentExpectation:
         self.may_expire = False
         self.must_expire = False
         self.links = []
+        self.fillers = 0
+        self.trailer_mask = 0
 
 
 class Expectation:
@@ -285,6 +330,10 @@ class Expectation:
         self.notes = []
         self.errors = []
         self.open_lists = 0
+        self.bank_counters = []
+        self.retired = []
+        self.bank_events = []
+        self.injections = []
 
 
 class Record:
@@ -372,6 +421,11 @@ class Model:
         self.counters_loose = [False] * num_links
         self.clear_cycles = []
 
+        self.banks = [BankState() for _ in range(num_links)]
+        self.bank_counters = [{name: Counter() for name in BANK_COUNTERS} for _ in range(num_links)]
+        self.injection = None
+        self.injections = []
+
     @property
     def retention(self):
         return self.regs["LATENCY"] + self.regs["WINDOW"] + self.regs["LATE_MARGIN"]
@@ -416,6 +470,10 @@ class Model:
             return SLVERR
         if name == "CTRL":
             return self.write_ctrl(cycle, data, b_cycle)
+        if name == "ECC_INJECT":
+            return self.write_inject(cycle, data, b_cycle)
+        if name == "ECC_CAPTURE":
+            return SLVERR if data & ~CAPTURE_FIELDS_MASK else OKAY
         if name == "RESYNC":
             if data >> self.num_links:
                 return SLVERR
@@ -442,6 +500,155 @@ class Model:
         if name == "ORBIT_LEN":
             self.loaded = False
         return OKAY
+
+    # Error injection
+    def inject_pending(self, cycle):
+        """Whether ARM reads 1 for a write taken in this cycle; None when the write that uses it is too close."""
+        injection = self.injection
+        if injection is None:
+            return False
+        if injection.target is None:
+            return True
+        if cycle <= injection.target_cycle:
+            return True
+        if cycle > injection.target_cycle + WRITE_REACH + 2:
+            return False
+        return None
+
+    def write_inject(self, cycle, data, b_cycle):
+        effect = (b_cycle if b_cycle is not None else cycle + 2) + 1
+        arm = bool(data & INJECT_ARM)
+        pending = self.inject_pending(cycle)
+        if arm and pending is None and not inject_refused(data, self.num_links, False):
+            self.expect.errors.append(f"ECC_INJECT armed in cycle {cycle}, too close to the write that used the "
+                                      f"last injection to say whether it is refused")
+            return None
+        if inject_refused(data, self.num_links, bool(pending)):
+            return SLVERR
+        if not arm:
+            if pending and self.injection.target is None:
+                self.injection.cancel_cycle = effect
+                self.injection = None
+            elif pending is None:
+                self.expect.errors.append(f"ECC_INJECT cancelled in cycle {cycle}, close to the write that used it")
+            return OKAY
+        fields = split_inject(data)
+        injection = Injection(fields["bank"], fields["ram"], inject_mask(data), effect)
+        last = self.banks[injection.bank].last_write[injection.ram]
+        if last is not None and last >= effect - WRITE_REACH and self.enabled:
+            self.expect.errors.append(f"ECC_INJECT armed in cycle {cycle} within {WRITE_REACH} cycles of a write "
+                                      f"of bank {injection.bank}")
+        self.injection = injection
+        self.injections.append(injection)
+        return OKAY
+
+    def bank_write(self, bank, ram, hit_list, index, cycle, certain=True):
+        """A write of a bank RAM caused by a link word of this cycle: the hit or the link of cell index."""
+        state = self.banks[bank]
+        state.last_write[ram] = cycle
+        for injection in self.injections:
+            if injection.bank != bank or injection.ram != ram:
+                continue
+            if injection.cancel_cycle is not None and injection.cancel_cycle - WRITE_REACH <= cycle:
+                if injection.target is None and cycle <= injection.cancel_cycle:
+                    self.expect.errors.append(f"a write of bank {bank} in cycle {cycle} may come before or after "
+                                              f"the cancel of the injection")
+                continue
+            if injection.target is not None:
+                if injection.target[0] is not hit_list and cycle <= injection.target_cycle + WRITE_REACH:
+                    self.expect.errors.append(f"writes of bank {bank} from two lists in cycles "
+                                              f"{injection.target_cycle} and {cycle}: which takes the injection "
+                                              f"is not fixed")
+                continue
+            if cycle < injection.arm_cycle - WRITE_REACH:
+                continue
+            if cycle <= injection.arm_cycle or not certain or not hit_list.hits_exact:
+                self.expect.errors.append(f"a write of bank {bank} in cycle {cycle}, near the arm in cycle "
+                                          f"{injection.arm_cycle - 1} or of a list the model does not follow, "
+                                          f"may take the injection")
+                injection.target = (hit_list, index)
+                injection.target_cycle = cycle
+                continue
+            injection.target = (hit_list, index)
+            injection.target_cycle = cycle
+            injection.description = (f"bank {bank} {'pointer' if ram else 'data'} RAM, link {hit_list.link} "
+                                     f"crossing {hit_list.xing} cell {index}")
+            if hit_list.errors is None:
+                hit_list.errors = CellErrors()
+            cells = hit_list.errors.pointer if ram == POINTER else hit_list.errors.data
+            cells[index] = cells.get(index, 0) ^ injection.mask
+            if self.injection is injection:
+                self.injection = None
+
+    def bank_store(self, hit_list, cycle, certain):
+        """The writes of a stored hit: its data, and the link of the cell before it."""
+        bank = (hit_list.xing + hit_list.link) % self.num_links
+        index = len(hit_list.stored) - 1
+        self.bank_write(bank, DATA, hit_list, index, cycle, certain)
+        if index:
+            self.bank_write(bank, POINTER, hit_list, index - 1, cycle, certain)
+        state = self.banks[bank]
+        if not certain:
+            state.known = False
+            return
+        if index == 0:
+            state.lists.append(hit_list)
+            state.lists.sort(key=lambda owner: owner.xing)
+        self.allocate(bank, hit_list, index, cycle)
+
+    def close_write(self, hit_list, cycle):
+        """A close of a non-empty list points its last cell at itself."""
+        if hit_list.stored:
+            bank = (hit_list.xing + hit_list.link) % self.num_links
+            self.bank_write(bank, POINTER, hit_list, len(hit_list.stored) - 1, cycle,
+                            certain=hit_list.hits_exact)
+
+    def allocate(self, bank, hit_list, index, cycle):
+        """Follow the bank's cells: never-used ones first, then the free list, which is the collected lists
+        of the bank in crossing order. A pop reads the link of the cell it takes."""
+        state = self.banks[bank]
+        if not state.known:
+            return
+        position = state.allocs - BANK_CELLS
+        state.allocs += 1
+        if position + BANK_CELLS_PREFETCH < 0:
+            return
+        # pops run up to two cells ahead of the hit that takes them
+        for ahead in range(BANK_CELLS_PREFETCH + 1):
+            pop = position + ahead
+            if pop < 0 or pop in state.pops:
+                continue
+            state.pops.append(pop)
+            self.free_pop(bank, pop, cycle, certain=ahead == 0)
+
+    def free_pop(self, bank, position, cycle, certain):
+        state = self.banks[bank]
+        offset = position
+        for owner in state.lists:
+            size = len(owner.stored)
+            if offset >= size:
+                offset -= size
+                continue
+            mask = owner.errors.pointer.get(offset, 0) if owner.errors else 0
+            if offset == size - 1:
+                # the tail's link was written again by the next splice
+                mask = 0
+            if not mask:
+                return
+            outcome = POINTER_CODE.decode(POINTER_CODE.encode(0) ^ mask)
+            event = Reads()
+            event.add(bank, POINTER, outcome[0], outcome[2], certain)
+            self.expect.bank_events.append((cycle - WRITE_REACH, cycle + WRITE_REACH, event))
+            counter = self.bank_counters[bank]["POINTER_UNCORRECTABLE" if outcome[0] == UNCORRECTABLE
+                                                   else "POINTER_CORRECTED"]
+            counter.add() if certain else counter.maybe()
+            if outcome[0] == UNCORRECTABLE:
+                state.known = False
+                state.retired_from = cycle - WRITE_REACH
+                state.retired = (1, BANK_CELLS)
+                self.expect.notes.append(f"bank {bank} retires its free cells at about cycle {cycle}")
+            return
+        self.expect.errors.append(f"bank {bank} pops a free cell past the lists the model knows")
 
     def geometry_consistent(self):
         window = self.regs["WINDOW"]
@@ -475,6 +682,9 @@ class Model:
 
     def clear_counters(self, cycle):
         self.clear_cycles.append(cycle)
+        for counters in self.bank_counters:
+            for counter in counters.values():
+                counter.clear()
         if not self.idle():
             # counting lags the events, so a clear in traffic leaves every counter uncertain
             self.counters_loose = [True] * self.num_links
@@ -509,6 +719,14 @@ class Model:
             lane.start_police(cycle, self.regs["POLICE_BURST"])
         self.held = [[0] * self.num_links for _ in range(self.num_links)]
         self.held_floor = self.e
+        # the data path left reset with every cell never-used and none retired
+        for state in self.banks:
+            state.allocs = 0
+            state.known = True
+            state.lists = []
+            state.pops = []
+            state.retired = (0, 0)
+            state.retired_from = None
 
     def stop(self, cycle):
         """ENABLE clears at the start of cycle B: words from B on are ignored, and every link counts as unlocked."""
@@ -627,6 +845,7 @@ class Model:
             late_list = lane.lists[lane.cur]
             late_list.flags |= LATE
             late_list.closed = True
+            self.close_write(late_list, cycle)
             if lane.last_hit_cycle >= cycle - 1:
                 late_list.uncertain_hits("hit with the late strobe")
                 late_list.min_stored = max(0, len(late_list.stored) - 1)
@@ -649,6 +868,7 @@ class Model:
                 hit_list = lane.get_list(xing)
             hit_list.flags |= ERROR
             hit_list.closed = True
+            self.close_write(hit_list, cycle)
             hit_list.share = DropShare(lane.drop_log, lane.last_close, close)
             lane.last_close = close
             lane.h_closed[xing] = cycle
@@ -754,6 +974,10 @@ class Model:
         if lane.last_block_cycle is not None and cycle - lane.last_block_cycle <= QUEUE_DRAIN_CYCLES:
             reasons.add("OVERFLOW_DROPS")
         quota = self.quota(lane.link, hit_list)
+        retired_from = self.banks[(hit_list.xing + lane.link) % self.num_links].retired_from
+        if quota == "store" and retired_from is not None and cycle >= retired_from:
+            # a bank that retired its free cells drops hits until the collector returns some
+            quota = "maybe"
         if quota == "drop" and not reasons:
             return "drop", {"QUOTA_DROPS"}
         if quota != "store":
@@ -807,6 +1031,7 @@ class Model:
             counters["HITS_STORED"].add()
         hit_list.stored.append(hit)
         hit_list.stored_cycles.append(cycle)
+        self.bank_store(hit_list, cycle, certain=not hit_list.maybe_truncating and hit_list.hits_exact)
         if hit_list.xing >= self.held_floor:
             self.held[lane.link][(hit_list.xing + lane.link) % self.num_links] += 1
 
@@ -841,6 +1066,7 @@ class Model:
                 late_list.uncertain_hits("hit at the late close")
                 late_list.stored.append(data)
                 late_list.stored_cycles.append(cycle)
+                self.bank_store(late_list, cycle, certain=False)
                 counters["HITS_STORED"].maybe()
                 counters["LATE_HITS"].maybe()
             else:
@@ -853,6 +1079,7 @@ class Model:
                     open_list.uncertain_hits("resync")
                     open_list.stored.append(data)
                     open_list.stored_cycles.append(cycle)
+                    self.bank_store(open_list, cycle, certain=False)
                     counters["HITS_STORED"].maybe()
                     counters["UNLOCKED_DROPS"].maybe()
                     lane.drop_log.maybe.append(cycle)
@@ -884,6 +1111,7 @@ class Model:
                 return
             closing = lane.lists[lane.cur]
             closing.closed = True
+            self.close_write(closing, cycle)
             lane.prev_list = closing
             for xing in range(lane.cur + 1, target):
                 lane.get_list(xing).closed = True
@@ -966,6 +1194,7 @@ class Model:
             else:
                 hit_list.dropped_exact = hit_list.hits_exact and not recent
             hit_list.closed = True
+            self.close_write(hit_list, cycle)
             first = False
         if lane.open_unlocked is not None and lane.open_unlocked.xing == target:
             # the specification gives no flags for a relock on the open crossing
@@ -1200,6 +1429,14 @@ class Model:
                 self.lnk[lane.link]["ERRORS"].hi = 1 << 40
         self.expect.global_counters = self.glb
         self.expect.link_counters = self.lnk
+        self.expect.bank_counters = self.bank_counters
+        # the end of a drain returns every retired cell
+        self.expect.retired = [(0, 0) if self.idle() else state.retired for state in self.banks]
+        self.expect.injections = self.injections
+        for injection in self.injections:
+            if injection.target is not None and injection.description:
+                self.expect.notes.append(f"injection armed in cycle {injection.arm_cycle - 1} took the write of "
+                                         f"{injection.description} in about cycle {injection.target_cycle}")
         self.expect.hits_sent = self.hits_sent
         self.expect.headers_dropped = self.headers_dropped
         self.expect.uncounted = self.uncounted
@@ -1264,6 +1501,13 @@ class Model:
             expectation = self.link_expectation(link, trigger)
             fragment.links.append(expectation)
             total = total + len(expectation.hits) if expectation.exact and total is not None else None
+            fragment.fillers += expectation.fillers
+            if expectation.trailer:
+                fragment.trailer_mask |= 1 << link
+            if expectation.reads is not None:
+                self.count_reads(trigger, expectation.reads, certain=not fragment.may_expire)
+        if total is not None:
+            total += fragment.fillers
         fragment.header = [
             header_word0(trigger.bcid, trigger.window, trigger.offset, trigger.trigger_class, False, False),
             trigger.trigger_id,
@@ -1271,6 +1515,26 @@ class Model:
             header_word3(total, self.num_links) if total is not None else None,
         ]
         return fragment
+
+    def count_reads(self, trigger, reads, certain):
+        """Add a fragment's error reads to the bank counters, as far as the last counter clear allows."""
+        cleared = self.clear_cycles[-1] if self.clear_cycles else None
+        end = trigger.end_cycle
+        if cleared is not None and end is not None and end + 2 < cleared:
+            return
+        if cleared is not None and trigger.cycle <= cleared + 2:
+            certain = False
+        self.expect.bank_events.append((trigger.cycle, end, reads))
+        names = {(DATA, "corrected"): "DATA_CORRECTED", (DATA, UNCORRECTABLE): "DATA_UNCORRECTABLE",
+                 (POINTER, "corrected"): "POINTER_CORRECTED", (POINTER, UNCORRECTABLE): "POINTER_UNCORRECTABLE"}
+        for (bank, ram, outcome), count in reads.certain.items():
+            counter = self.bank_counters[bank][names[(ram, outcome)]]
+            if certain:
+                counter.add(count)
+            else:
+                counter.maybe(count)
+        for (bank, ram, outcome), count in reads.possible.items():
+            self.bank_counters[bank][names[(ram, outcome)]].maybe(count)
 
     def window_lists(self, link, trigger):
         lane = trigger.lanes[link]
@@ -1312,26 +1576,41 @@ class Model:
             flags = 0
             added = 0
             ended = False
+            takes = []
             for hit_list, options in zip(lists, joined_dropped_options(lists)):
                 flags |= hit_list.flags
                 dropped = {total + more for total in dropped for more in options}
                 if ended:
                     added += len(hit_list.stored)
+                    takes.append(0)
                     continue
                 take = hit_list.stored[:FIELD_MAX - len(hits)]
+                takes.append(len(take))
                 added += len(hit_list.stored) - len(take)
                 hits += take
                 if hit_list.flags or len(hits) >= FIELD_MAX:
                     ended = True
+            data_error = False
+            if any(hit_list.errors for hit_list in lists):
+                hits, cut, left_out, data_error, trailer, reads = link_part(
+                    [hit_list.stored for hit_list in lists], takes, [hit_list.errors for hit_list in lists],
+                    [(hit_list.xing + link) % self.num_links for hit_list in lists])
+                expectation.fillers = left_out
+                expectation.trailer = trailer
+                expectation.reads = reads
+                added += left_out
             if added:
                 flags |= TRUNCATED
             expectation.hits = hits
-            expectation.words = [link_word(link, flags, min(FIELD_MAX, total + added), len(hits))
+            expectation.words = [link_word(link, flags, min(LINK_DROP_MAX, total + added), len(hits), data_error)
                                  for total in sorted(dropped)]
             expectation.word = expectation.words[0]
             return expectation
 
         expectation.exact = False
+        if any(hit_list.errors for hit_list in lists):
+            self.expect.errors.append(f"link {link} of {trigger.describe()}: a bank error in a list the model does "
+                                      f"not follow exactly")
         low = high = 0
         low_done = high_done = False
         required = allowed = 0

@@ -25,12 +25,17 @@ ADDR = {
     "POLICE_BURST": 0x058,
     "TRIG_BUSY_LEVEL": 0x05C,
     "BUF_BUSY_LEVEL": 0x060,
+    "ECC_INJECT": 0x064,
+    "ECC_CAPTURE": 0x068,
 }
 LINK_RESERVE_BASE = 0x080
 LINK_CAP_BASE = 0x0C0
 GLOBAL_COUNTER_BASE = 0x100
 LINK_COUNTER_BASE = 0x200
 LINK_COUNTER_STRIDE = 32
+BANK_COUNTER_BASE = 0x400
+BANK_COUNTER_STRIDE = 32
+RETIRED_CELLS_BASE = 0x410
 
 BLOCK_ID = 0x414B5401
 
@@ -51,6 +56,13 @@ LINK_COUNTERS = [
     "LATE_HITS",
     "ERRORS",
     "UNLOCKED_DROPS",
+]
+
+BANK_COUNTERS = [
+    "DATA_CORRECTED",
+    "DATA_UNCORRECTABLE",
+    "POINTER_CORRECTED",
+    "POINTER_UNCORRECTABLE",
 ]
 
 # CTRL and STATUS bits
@@ -81,6 +93,8 @@ EXCUSING = LATE | ERROR | LOST
 
 FRAG_MAGIC = 0xA
 FIELD_MAX = 4095
+LINK_DROP_MAX = 2047
+DATA_ERROR_BIT = 23
 
 
 def global_counter_addr(name):
@@ -89,6 +103,14 @@ def global_counter_addr(name):
 
 def link_counter_addr(link, name):
     return LINK_COUNTER_BASE + LINK_COUNTER_STRIDE * link + 4 * LINK_COUNTERS.index(name)
+
+
+def bank_counter_addr(bank, name):
+    return BANK_COUNTER_BASE + BANK_COUNTER_STRIDE * bank + 4 * BANK_COUNTERS.index(name)
+
+
+def retired_cells_addr(bank):
+    return RETIRED_CELLS_BASE + BANK_COUNTER_STRIDE * bank
 
 
 def command_word(trigger_id, bcid, trigger_class, opcode=OPCODE_ACCEPT):
@@ -104,16 +126,17 @@ def header_word3(hit_words, num_links):
     return ((num_links & 0xFF) << 16) | (hit_words & 0xFFFF)
 
 
-def link_word(link, flags, dropped, count):
-    return (((link & 0xF) << 28) | ((flags & 0xF) << 24) | ((min(dropped, FIELD_MAX) & 0xFFF) << 12)
-            | (count & 0xFFF))
+def link_word(link, flags, dropped, count, data_error=False):
+    return (((link & 0xF) << 28) | ((flags & 0xF) << 24) | (int(data_error) << DATA_ERROR_BIT)
+            | ((min(dropped, LINK_DROP_MAX) & 0x7FF) << 12) | (count & 0xFFF))
 
 
 def split_link_word(word):
     return {
         "link": (word >> 28) & 0xF,
         "flags": (word >> 24) & 0xF,
-        "dropped": (word >> 12) & 0xFFF,
+        "data_error": (word >> DATA_ERROR_BIT) & 1,
+        "dropped": (word >> 12) & 0x7FF,
         "count": word & 0xFFF,
     }
 
@@ -137,7 +160,9 @@ def split_header(words):
     }
 
 
-def flag_names(flags):
+def flag_names(flags, data_error=False):
     names = [name for bit, name in ((TRUNCATED, "truncated"), (LATE, "late"), (ERROR, "error"), (LOST, "lost"))
              if flags & bit]
+    if data_error:
+        names.append("data error")
     return "+".join(names) if names else "none"

@@ -168,7 +168,8 @@ def test_truncated_link_example():
     trigger.lanes = model.lanes
     expectation = model.link_expectation(4, trigger)
     assert expectation.exact
-    assert split_link_word(expectation.word) == {"link": 4, "flags": TRUNCATED, "dropped": 6, "count": 4}
+    assert split_link_word(expectation.word) == {"link": 4, "flags": TRUNCATED, "data_error": 0, "dropped": 6,
+                                                "count": 4}
     assert expectation.hits == lane.lists[100].sent + second.sent[:1]
 
 
