@@ -223,6 +223,7 @@ def link_part(lists, take_counts, errors, bank_of):
                 trailer = True
                 if index < EARLY_HITS:
                     cut = len(hits)
+                    data_error = True
                     break
                 hits += [FILLER] * (take - index - 1)
                 break
