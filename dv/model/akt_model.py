@@ -282,6 +282,7 @@ class BankState:
         self.known = True
         self.lists = []
         self.pops = []
+        self.possible_pops = set()
         self.retired = (0, 0)
         self.retired_from = None
 
@@ -569,6 +570,8 @@ class Model:
                 injection.target = (hit_list, index)
                 injection.target_cycle = cycle
                 continue
+            if ram == POINTER:
+                self.check_splices(bank, hit_list, injection.arm_cycle, cycle)
             injection.target = (hit_list, index)
             injection.target_cycle = cycle
             injection.description = (f"bank {bank} {'pointer' if ram else 'data'} RAM, link {hit_list.link} "
@@ -595,6 +598,55 @@ class Model:
             state.lists.append(hit_list)
             state.lists.sort(key=lambda owner: owner.xing)
         self.allocate(bank, hit_list, index, cycle)
+
+    def splice_span(self, hit_list):
+        """Cycles in which the collector may return a list to the free list."""
+        retention = self.retention
+        strobes = self.all_strobes
+        index = hit_list.xing + retention - 1
+        if index >= len(strobes):
+            return None
+        first = strobes[index]
+        late = min(index + COLLECT_SLACK, len(strobes) - 1)
+        last = strobes[late] + SEAL_SLACK_CYCLES
+        for trigger in self.triggers:
+            if trigger.first is not None and trigger.first <= hit_list.xing <= trigger.last:
+                end = trigger.end_cycle if trigger.end_cycle is not None else 1 << 40
+                last = max(last, end + CATCHUP_CYCLES_PER_XING * (retention + trigger.window))
+        return first, last
+
+    def check_splices(self, bank, target_list, arm_cycle, cycle):
+        state = self.banks[bank]
+        if not state.known:
+            self.expect.errors.append(f"a pointer injection into bank {bank}, whose cells the model does not follow")
+            return
+        for owner in state.lists:
+            span = self.splice_span(owner)
+            if owner is target_list or span is None:
+                continue
+            if span[0] <= cycle + WRITE_REACH and span[1] >= arm_cycle - WRITE_REACH:
+                self.expect.errors.append(f"the splice of link {owner.link} crossing {owner.xing} into the free "
+                                          f"list of bank {bank} may take the pointer injection armed in cycle "
+                                          f"{arm_cycle - 1}")
+
+    def free_list_errors(self, cycle):
+        """Lists now past their retention can be in the free list and popped from then on."""
+        for bank, state in enumerate(self.banks):
+            if not state.known:
+                continue
+            for owner in state.lists:
+                if not owner.errors or not owner.errors.pointer or owner.xing + self.retention != self.now:
+                    continue
+                for index, mask in owner.errors.pointer.items():
+                    if index == len(owner.stored) - 1:
+                        continue
+                    outcome = POINTER_CODE.decode(POINTER_CODE.encode(0) ^ mask)[0]
+                    name = "POINTER_UNCORRECTABLE" if outcome == UNCORRECTABLE else "POINTER_CORRECTED"
+                    self.bank_counters[bank][name].maybe()
+                    state.possible_pops.add((id(owner), index))
+                    if outcome == UNCORRECTABLE and state.retired_from is None:
+                        state.retired_from = cycle
+                        state.retired = (0, BANK_CELLS)
 
     def close_write(self, hit_list, cycle):
         """A close of a non-empty list points its last cell at itself."""
@@ -641,10 +693,20 @@ class Model:
             self.expect.bank_events.append((cycle - WRITE_REACH, cycle + WRITE_REACH, event))
             counter = self.bank_counters[bank]["POINTER_UNCORRECTABLE" if outcome[0] == UNCORRECTABLE
                                                    else "POINTER_CORRECTED"]
-            counter.add() if certain else counter.maybe()
-            if outcome[0] == UNCORRECTABLE:
+            key = (id(owner), offset)
+            if key in state.possible_pops:
+                if certain:
+                    state.possible_pops.discard(key)
+                    counter.lo += 1
+            elif certain:
+                counter.add()
+            else:
+                counter.maybe()
+                state.possible_pops.add(key)
+            if outcome[0] == UNCORRECTABLE and certain:
                 state.known = False
-                state.retired_from = cycle - WRITE_REACH
+                if state.retired_from is None:
+                    state.retired_from = cycle - WRITE_REACH
                 state.retired = (1, BANK_CELLS)
                 self.expect.notes.append(f"bank {bank} retires its free cells at about cycle {cycle}")
             return
@@ -725,6 +787,7 @@ class Model:
             state.known = True
             state.lists = []
             state.pops = []
+            state.possible_pops = set()
             state.retired = (0, 0)
             state.retired_from = None
 
@@ -778,6 +841,8 @@ class Model:
         self.strobe_cycles.append(cycle)
         self.bcid_of.append(self.bcid if self.loaded else None)
         self.update_h(cycle + 1)
+        if self.enabled:
+            self.free_list_errors(cycle)
 
     def latest_with_low_bits(self, low):
         """Distance back from NOW to the latest crossing with these low bcid bits, and its bcid."""

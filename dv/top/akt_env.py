@@ -14,10 +14,11 @@ from cocotb.triggers import RisingEdge
 from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamSink
 
-from akt_check import beats_to_words, check_counters, check_fragment
+from akt_check import beats_to_words, check_bank_registers, check_counters, check_fragment
 from akt_model import Model, Record, readout_cycles
-from akt_regs import (ADDR, BLOCK_ID, GLOBAL_COUNTERS, LINK_COUNTERS, OKAY, PHYS, SLVERR, SPY, STATUS_DRAINING,
-                      STATUS_IDLE, STATUS_LOADED, global_counter_addr, link_counter_addr)
+from akt_regs import (ADDR, BANK_COUNTERS, BLOCK_ID, GLOBAL_COUNTERS, LINK_COUNTERS, OKAY, PHYS, SLVERR, SPY,
+                      STATUS_DRAINING, STATUS_IDLE, STATUS_LOADED, bank_counter_addr, global_counter_addr,
+                      link_counter_addr, retired_cells_addr)
 from akt_traffic import Stimulus, decode_hit
 
 CLOCK_PS = 2500
@@ -94,6 +95,7 @@ class TopEnv:
         self.last_drive = {}
         self.next_stimulus = None
         self.first_access = None
+        self.bank_values = None
 
         self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst)
         self.sinks = {
@@ -479,6 +481,13 @@ class TopEnv:
             links.append({name: await self.read(link_counter_addr(link, name)) for name in LINK_COUNTERS})
         return values, links
 
+    async def read_bank_registers(self):
+        banks = []
+        for bank in range(self.num_links):
+            banks.append({name: await self.read(bank_counter_addr(bank, name)) for name in BANK_COUNTERS})
+        retired = [await self.read(retired_cells_addr(bank)) for bank in range(self.num_links)]
+        return banks, retired
+
     async def finish(self, drain=True, check_counters=True, expect_lossless=(), final=True):
         """Wait for every fragment, drain, read back and compare the epoch with the model."""
         await self.wait_fragments()
@@ -488,6 +497,7 @@ class TopEnv:
         self.last_counters = counters
         registers = {name: await self.read(name) for name in ("STATUS", "IN_FLIGHT", "USED_CELLS", "LOCKED",
                                                               "ENABLE_XING", "BUILD", "ID")}
+        self.bank_values = await self.read_bank_registers() if check_counters else None
         self.check_epoch(self.epoch, counters, registers, expect_lossless=expect_lossless, drained=drain)
         if final:
             self.raise_problems()
@@ -608,6 +618,9 @@ class TopEnv:
                                                             "LATE_HITS") if values[name]}
                     if lost:
                         problems.append(f"link {link} lost hits: {lost}")
+        bank_values, self.bank_values = self.bank_values, None
+        if bank_values is not None and counters is not None:
+            problems += check_bank_registers(expect, *bank_values)
         if registers is not None:
             if registers["ID"] != BLOCK_ID:
                 problems.append(f"ID reads {registers['ID']:#x}")
