@@ -281,8 +281,10 @@ class BankState:
         self.allocs = 0
         self.known = True
         self.lists = []
-        self.pops = []
+        self.pops = set()
         self.possible_pops = set()
+        self.first_collect_allocs = None
+        self.pointer_errors = False
         self.retired = (0, 0)
         self.retired_from = None
 
@@ -579,6 +581,8 @@ class Model:
             if hit_list.errors is None:
                 hit_list.errors = CellErrors()
             cells = hit_list.errors.pointer if ram == POINTER else hit_list.errors.data
+            if ram == POINTER:
+                state.pointer_errors = True
             cells[index] = cells.get(index, 0) ^ injection.mask
             if self.injection is injection:
                 self.injection = None
@@ -632,21 +636,12 @@ class Model:
     def free_list_errors(self, cycle):
         """Lists now past their retention can be in the free list and popped from then on."""
         for bank, state in enumerate(self.banks):
-            if not state.known:
+            if not state.lists:
                 continue
-            for owner in state.lists:
-                if not owner.errors or not owner.errors.pointer or owner.xing + self.retention != self.now:
-                    continue
-                for index, mask in owner.errors.pointer.items():
-                    if index == len(owner.stored) - 1:
-                        continue
-                    outcome = POINTER_CODE.decode(POINTER_CODE.encode(0) ^ mask)[0]
-                    name = "POINTER_UNCORRECTABLE" if outcome == UNCORRECTABLE else "POINTER_CORRECTED"
-                    self.bank_counters[bank][name].maybe()
-                    state.possible_pops.add((id(owner), index))
-                    if outcome == UNCORRECTABLE and state.retired_from is None:
-                        state.retired_from = cycle
-                        state.retired = (0, BANK_CELLS)
+            if state.first_collect_allocs is None and state.lists[0].xing + self.retention <= self.now:
+                state.first_collect_allocs = state.allocs
+            if state.known and state.pointer_errors:
+                self.possible_free_pops(bank, cycle)
 
     def close_write(self, hit_list, cycle):
         """A close of a non-empty list points its last cell at itself."""
@@ -656,22 +651,44 @@ class Model:
                             certain=hit_list.hits_exact)
 
     def allocate(self, bank, hit_list, index, cycle):
-        """Follow the bank's cells: never-used ones first, then the free list, which is the collected lists
-        of the bank in crossing order. A pop reads the link of the cell it takes."""
+        """Follow the bank's cells. The free list is the collected lists of the bank in crossing order, and a
+        pop reads the link of the cell it takes. The specification leaves open whether never-used cells go
+        first, so the pop of free position p is certain only once the bank has handed out 2048 + p + 1 cells,
+        and possible as soon as the pops since the first collection, prefetch included, can reach it."""
         state = self.banks[bank]
         if not state.known:
             return
-        position = state.allocs - BANK_CELLS
         state.allocs += 1
-        if position + BANK_CELLS_PREFETCH < 0:
+        if state.pointer_errors:
+            self.possible_free_pops(bank, cycle)
+        position = state.allocs - 1 - BANK_CELLS
+        if position >= 0 and state.pointer_errors and position not in state.pops:
+            state.pops.add(position)
+            self.free_pop(bank, position, cycle, certain=True)
+
+    def possible_free_pops(self, bank, cycle):
+        state = self.banks[bank]
+        collected = sorted((owner for owner in state.lists if owner.xing + self.retention <= self.now),
+                           key=lambda owner: owner.xing)
+        if not collected or state.first_collect_allocs is None:
             return
-        # pops run up to two cells ahead of the hit that takes them
-        for ahead in range(BANK_CELLS_PREFETCH + 1):
-            pop = position + ahead
-            if pop < 0 or pop in state.pops:
-                continue
-            state.pops.append(pop)
-            self.free_pop(bank, pop, cycle, certain=ahead == 0)
+        reach = state.allocs - state.first_collect_allocs + BANK_CELLS_PREFETCH
+        position = 0
+        for owner in collected:
+            if position >= reach:
+                return
+            for index, mask in (owner.errors.pointer.items() if owner.errors else ()):
+                key = (id(owner), index)
+                if index == len(owner.stored) - 1 or position + index >= reach or key in state.possible_pops:
+                    continue
+                outcome = POINTER_CODE.decode(POINTER_CODE.encode(0) ^ mask)[0]
+                name = "POINTER_UNCORRECTABLE" if outcome == UNCORRECTABLE else "POINTER_CORRECTED"
+                self.bank_counters[bank][name].maybe()
+                state.possible_pops.add(key)
+                if outcome == UNCORRECTABLE and state.retired_from is None:
+                    state.retired_from = cycle
+                    state.retired = (0, BANK_CELLS)
+            position += len(owner.stored)
 
     def free_pop(self, bank, position, cycle, certain):
         state = self.banks[bank]
@@ -695,13 +712,9 @@ class Model:
                                                    else "POINTER_CORRECTED"]
             key = (id(owner), offset)
             if key in state.possible_pops:
-                if certain:
-                    state.possible_pops.discard(key)
-                    counter.lo += 1
-            elif certain:
-                counter.add()
+                counter.lo += 1
             else:
-                counter.maybe()
+                counter.add()
                 state.possible_pops.add(key)
             if outcome[0] == UNCORRECTABLE and certain:
                 state.known = False
@@ -786,8 +799,10 @@ class Model:
             state.allocs = 0
             state.known = True
             state.lists = []
-            state.pops = []
+            state.pops = set()
             state.possible_pops = set()
+            state.first_collect_allocs = None
+            state.pointer_errors = False
             state.retired = (0, 0)
             state.retired_from = None
 
