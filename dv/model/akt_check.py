@@ -110,7 +110,10 @@ def check_fragment(expectation, words, num_links, decode=None):
     for link, ((word, hits), link_expectation) in enumerate(zip(links, expectation.links)):
         problems += [f"link {link}: {line}" for line in check_link(link_expectation, word, hits)]
         if decode is not None:
-            problems += [f"link {link}: {line}" for line in check_hit_invariants(link, hits, trigger, decode)]
+            # filler words and hits delivered with an uncorrectable error carry no testbench encoding
+            checked = [hit for index, hit in enumerate(hits)
+                       if index not in link_expectation.corrupted and hit != FILLER]
+            problems += [f"link {link}: {line}" for line in check_hit_invariants(link, checked, trigger, decode)]
     return problems
 
 

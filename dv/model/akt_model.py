@@ -303,6 +303,7 @@ class LinkExpectation:
         self.flags_allowed = 0
         self.note = ""
         self.data_error_allowed = False
+        self.corrupted = set()
         self.fillers = 0
         self.trailer = False
         self.reads = None
@@ -1678,6 +1679,9 @@ class Model:
                 expectation.fillers = left_out
                 expectation.trailer = trailer
                 expectation.reads = reads
+                expected = [hit for hit_list, take in zip(lists, takes) for hit in hit_list.stored[:take]]
+                expectation.corrupted = {index for index, (hit, want) in enumerate(zip(hits, expected))
+                                         if hit != want}
                 added += left_out
             if added:
                 flags |= TRUNCATED
