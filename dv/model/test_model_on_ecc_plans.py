@@ -9,7 +9,7 @@ sys.path.insert(0, str(HERE))
 sys.path.insert(0, str(HERE.parent / "top"))
 
 from akt_check import check_fragment  # noqa: E402
-from akt_ecc import FILLER, trailer_word  # noqa: E402
+from akt_ecc import FILLER, POINTER, inject_word, trailer_word  # noqa: E402
 from akt_ecc_traffic import bank_error_plan, free_list_plan  # noqa: E402
 from akt_model import Model, Record  # noqa: E402
 from akt_regs import ADDR, PHYS, SPY, split_link_word  # noqa: E402
@@ -91,7 +91,23 @@ def test_free_list_plan():
     part = split_link_word(fragment.links[hit_list.link].word)
     # the rest of the list and the link's list of crossing 13 are left out
     assert part["count"] == 1 and part["data_error"] == 1 and fragment.fillers == 13 + 14
-    # one walk and one pop of the bad link, the pop certain once the bank has handed out 2049 cells
+    # one walk and one pop of the bad link. Which cells the bank hands out first is left open, so the pop
+    # may come as soon as the list is collected, and the model loses count of the bank's cells from there
     counter = expect.bank_counters[bank]["POINTER_UNCORRECTABLE"]
-    assert (counter.lo, counter.hi) == (2, 2)
+    assert (counter.lo, counter.hi) == (1, 2)
     assert model.banks[bank].retired_from is not None
+
+
+def test_free_list_single_error_is_popped_once():
+    links = 4
+    scenario, bank, _ = free_list_plan(links, 62)
+    single = inject_word(bank, POINTER, 14)
+    model = Model(links)
+    expect = model.run(ideal_record(scenario, single, []))
+    assert expect.errors == []
+    fragment = expect.fragments[PHYS][0]
+    assert not fragment.trailer_mask and not fragment.fillers
+    # certain once 2049 cells have been handed out, whichever cells go first
+    counter = expect.bank_counters[bank]["POINTER_CORRECTED"]
+    assert (counter.lo, counter.hi) == (2, 2)
+    assert expect.retired[bank] == (0, 0)
