@@ -415,6 +415,97 @@ Features
      - ``test_isolation_babbling_link``, ``test_fair_sharing_pool_exhausted``
        (long)
      - None
+   * - F48
+     - Bank codes. Encode, syndrome and correction of the data and pointer
+       words, every single and double error on corner and random words
+     - ``test_data_code``, ``test_pointer_code``, ``test_triple_errors``
+       (secded unit); ``test_every_single_and_double_error`` (model)
+     - None, the codes are functions
+   * - F49
+     - A single error in a hit or a list pointer is corrected, counted in
+       DATA_CORRECTED or POINTER_CORRECTED, and leaves the fragment unchanged
+     - ``test_bank_errors_in_hits_and_list_pointers`` (top, ecc16);
+       ``test_single_errors_change_nothing`` (model)
+     - ``akt_banks_cover.c_data_corrected``,
+       ``akt_banks_cover.c_pointer_corrected_walk``,
+       ``akt_banks_cover.c_corrected_pointer_replay``
+   * - F50
+     - An uncorrectable hit is delivered as read, sets the data-error flag
+       when early and the link's trailer bit early or late
+     - ``test_bank_errors_in_hits_and_list_pointers`` (top, hit 0 and hit 66);
+       ``test_data_errors_early_and_late`` (model)
+     - ``akt_banks_cover.c_data_uncorrectable``,
+       ``akt_matcher_cover.c_early_hit_error``,
+       ``akt_matcher_cover.c_late_hit_error``
+   * - F51
+     - An early uncorrectable pointer ends the link's part after its cell,
+       adds the left-out hits to the dropped count, sets truncated and data
+       error, and appends as many filler words
+     - ``test_bank_errors_in_hits_and_list_pointers`` (top, the
+       specification's lists of 5 and 100 hits, read by both ports);
+       ``test_free_list_pointer_retires_cells`` (top, ecc4, index 0);
+       ``test_early_pointer_example``, ``test_fragment_words_of_the_example``
+       (model)
+     - ``akt_banks_cover.c_pointer_uncorrectable_walk``,
+       ``akt_matcher_cover.c_early_pointer_cut``,
+       ``akt_matcher_cover.c_cut_leaves_later_lists``,
+       ``akt_fragment_builder_cover.c_filler_words``
+   * - F52
+     - A late uncorrectable pointer replaces the rest of its list with filler
+       words in place and leaves the link word unchanged
+     - ``test_bank_errors_in_hits_and_list_pointers`` (top, cell 70 of 100);
+       ``test_late_pointer_example`` (model)
+     - ``akt_matcher_cover.c_late_pointer_filler``
+   * - F53
+     - An uncorrectable link of the last cell a fragment takes from its list is
+       counted and changes nothing
+     - ``test_bank_errors_in_hits_and_list_pointers`` (top, written by the
+       list's close); ``test_last_cell_pointer_changes_nothing`` (model)
+     - ``akt_matcher_cover.c_last_cell_pointer_error``
+   * - F54
+     - Error trailer after the filler words, one bit per link with an error
+       that acted, header word 3 counting filler words and not the trailer
+     - ``test_bank_errors_in_hits_and_list_pointers`` (top);
+       ``test_fragment_words_of_the_example``,
+       ``test_fragment_without_errors_has_no_tail`` (model)
+     - ``akt_fragment_builder_cover.c_trailer``
+   * - F55
+     - Link word with the data-error flag in bit 23 and an 11-bit dropped
+       count saturating at 2047, and no other change without errors
+     - Every top-level run; ``test_dropped_count_saturates_at_2047`` (model)
+     - ``akt_matcher_cover.c_dropped_saturated``
+   * - F56
+     - An uncorrectable free-list pointer retires every free cell of its bank,
+       read in RETIRED_CELLS, until the drain returns them, with used plus
+       retired cells within the bank and every cell free after the drain
+     - ``test_free_list_pointer_retires_cells`` (top, ecc4);
+       ``test_free_list_plan``, ``test_free_list_single_error_is_popped_once``
+       (model)
+     - ``akt_banks_cover.c_pointer_uncorrectable_pop``,
+       ``akt_banks_cover.c_pointer_corrected_pop``,
+       ``akt_banks_cover.c_retired_hit_dropped``,
+       ``akt_regs_cover.c_retired_nonzero``
+   * - F57
+     - ECC_INJECT arms one write of one RAM of one bank, reads ARM until it is
+       used, and a cancel stops it
+     - ``test_bank_errors_in_hits_and_list_pointers``,
+       ``test_inject_register_rules`` (top); ``test_second_arm_is_refused_while_pending``,
+       ``test_arm_while_idle_takes_the_first_write`` (model)
+     - ``akt_regs_cover.c_inject_arm``, ``akt_regs_cover.c_inject_cancel``,
+       ``akt_banks_cover.c_inject_data``, ``akt_banks_cover.c_inject_pointer``,
+       ``akt_banks_cover.c_inject_close``
+   * - F58
+     - ECC_CAPTURE holds the first error, corrected or not, until VALID is
+       written, and keeps it through COUNTER_CLEAR and a drain
+     - ``test_bank_errors_in_hits_and_list_pointers``,
+       ``test_inject_register_rules`` (top)
+     - ``akt_regs_cover.c_capture_load``, ``akt_regs_cover.c_capture_held``
+   * - F59
+     - Bank counters count reads, a cell read by two triggers twice, are
+       cleared by COUNTER_CLEAR and kept through a drain
+     - ``test_bank_errors_in_hits_and_list_pointers`` (top, the early pointer
+       read by both ports); ``test_inject_register_rules`` (top)
+     - ``akt_regs_cover.c_bank_counter_step``
 
 Error cases
 -----------
@@ -492,6 +583,23 @@ Error cases
        ``test_late_margin_24_with_silent_link`` (top);
        ``test_late_close_and_silence`` (ingress unit)
      - ``akt_link_ingress_cover.c_link_unlocks_running``
+   * - E14
+     - An arm of ECC_INJECT with a bit out of its RAM's range, BIT1 equal to
+       BIT0, a bank at or above NUM_LINKS or a bit outside the fields gets
+       SLVERR and changes nothing
+     - ``test_inject_register_rules`` (top, ecc16 and ecc4);
+       ``test_inject_refusals`` (model)
+     - ``akt_regs_cover.c_inject_refused``
+   * - E15
+     - A write of ECC_CAPTURE that sets a bit other than VALID gets SLVERR, and
+       a write of 0 changes nothing
+     - ``test_bank_errors_in_hits_and_list_pointers`` (top)
+     - ``akt_regs_cover.c_capture_refused``
+   * - E16
+     - The bank words past RETIRED_CELLS and the blocks of banks at or above
+       NUM_LINKS are unmapped, and the bank registers are read-only
+     - ``test_inject_register_rules`` (top, ecc16 and ecc4)
+     - ``akt_regs_cover.c_read_error``
 
 Corner cases
 ------------
@@ -555,8 +663,42 @@ specification of ``doc/interface.rst``.
      - ``test_now_wraps`` (ingress unit); ``full_rate`` (queues unit)
      - None
    * - C11
-     - Stored and dropped counts saturate at 4095
-     - ``test_drop_saturation`` (bank unit); ``test_hit_cap`` (matcher unit)
+     - Stored and dropped counts of a list saturate at 4095, and the link
+       word's dropped count at 2047
+     - ``test_drop_saturation`` (bank unit); ``test_hit_cap`` (matcher unit);
+       ``test_dropped_count_saturates_at_2047`` (model)
+     - None
+   * - C12
+     - An ECC_CAPTURE clear and a new error in one cycle, and errors of two
+       banks in one cycle
+     - No test, the cycle cannot be aimed at from the ports
+     - ``akt_regs_cover.c_capture_clear_with_error``,
+       ``akt_regs_cover.c_capture_two_banks``
+   * - C13
+     - An injection armed or cancelled in the cycle of a write to its RAM
+     - No test. The top-level tests arm only between two planned writes, and
+       the model refuses an arm within 48 cycles of one
+     - ``akt_banks_cover.c_inject_at_arm``
+   * - C14
+     - A second arm while an injection is pending gets SLVERR
+     - ``test_inject_register_rules`` (top);
+       ``test_second_arm_is_refused_while_pending`` (model)
+     - ``akt_regs_cover.c_inject_refused``
+   * - C15
+     - An injection pending across a drain is kept and used after the next
+       enable, and reset clears it
+     - ``test_inject_register_rules`` (top)
+     - ``akt_regs_cover.c_inject_pending_idle``
+   * - C16
+     - A link word and a pointer error found after it would have left: the
+       link word waits for the early cells of its lists
+     - ``test_bank_errors_in_hits_and_list_pointers`` (top, a 100-hit list
+       behind the cut list)
+     - ``akt_matcher_cover.c_link_word_held``
+   * - C17
+     - Three flipped bits can be taken for a single error or none
+     - ``test_triple_errors`` (secded unit, the decoder against the column
+       tables); not at the top level
      - None
 
 Design review

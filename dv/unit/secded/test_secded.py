@@ -37,7 +37,7 @@ class CodecTb:
         self.code = code
         self.value = getattr(dut, f"{prefix}_value")
         self.word = getattr(dut, f"{prefix}_word")
-        self.check_bits = getattr(dut, f"{prefix}_check")
+        self.check_bits = getattr(dut, f"{prefix}_check_bits")
         self.syndrome = getattr(dut, f"{prefix}_syndrome")
         self.fixed = getattr(dut, f"{prefix}_fixed")
         self.corrected = getattr(dut, f"{prefix}_corrected")
