@@ -154,6 +154,8 @@ async def test_inject_register_rules(dut):
     scenario = Scenario(links, 4000, seed_of(61), orbit_len=300, latency=6, window=2, offset=0, late_margin=2,
                         bc0_xing=10, period=40)
     traffic = EccTraffic(scenario, first_xing=3, last_xing=40, background=3, hits_from=30)
+    # the injection's write alone in its bank, the bank's next list a crossing later
+    traffic.keep_quiet(30 % links, 31, 31)
     accept_after(scenario, 30, 32)
     traffic.build()
     env = await configured(dut, "inject_register_rules", scenario, None)
