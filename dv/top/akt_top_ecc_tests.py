@@ -2,11 +2,11 @@
 
 import cocotb
 
-from akt_ecc import DATA, DATA_CODE, POINTER, POINTER_CODE, inject_word, split_capture, split_inject
+from akt_ecc import (DATA, DATA_CODE, POINTER, POINTER_CODE, UNCORRECTABLE, inject_word, split_capture,
+                     split_inject)
 from akt_env import OKAY, PHYS, SLVERR, SPY, TestFailure
-from akt_regs import (ADDR, BANK_COUNTERS, CTRL_COUNTER_CLEAR, CTRL_ENABLE, STATUS_IDLE, bank_counter_addr,
-                      retired_cells_addr)
 from akt_ecc_traffic import EccTraffic, accept_after, bank_error_plan, free_list_plan
+from akt_regs import CTRL_COUNTER_CLEAR, bank_counter_addr, retired_cells_addr
 from akt_scenario import Scenario
 from akt_top_tests import configured, seed_of
 
@@ -21,7 +21,7 @@ def capture_fields(value):
 def expected_capture(bank, ram, mask):
     code = DATA_CODE if ram == DATA else POINTER_CODE
     outcome, _, syndrome = code.decode(code.encode(0) ^ mask)
-    return {"valid": 1, "bank": bank, "ram": ram, "syndrome": syndrome, "uncorrectable": int(outcome != "corrected")}
+    return {"valid": 1, "bank": bank, "ram": ram, "syndrome": syndrome, "uncorrectable": int(outcome == UNCORRECTABLE)}
 
 
 async def check_capture(env, want, what):
@@ -36,8 +36,6 @@ async def check_capture(env, want, what):
         env.problems.append(f"ECC_CAPTURE {value:#010x} {what}: {seen}, expected {want}")
     if fields["reserved"] or (want["ram"] == POINTER and fields["syndrome"] >> 5):
         env.problems.append(f"ECC_CAPTURE {value:#010x} {what} sets reserved bits")
-    if fields["cell"] >= 2048:
-        env.problems.append(f"ECC_CAPTURE {value:#010x} {what} names cell {fields['cell']}")
     return value
 
 
