@@ -494,7 +494,8 @@ async def test_register_map_rules(dut):
     resets = {"ID": BLOCK_ID, "BUILD": links | (max_trig << 8) | (ring_depth << 16), "CTRL": 0, "RESYNC": 0,
               "STATUS": STATUS_IDLE, "LOCKED": 0, "ORBIT_LEN": 3564, "LATENCY": 400, "WINDOW": 0x103,
               "LATE_MARGIN": 16, "SPY_WEIGHT": 2, "POLICE_RATE": 256, "POLICE_BURST": 64,
-              "TRIG_BUSY_LEVEL": max_trig, "BUF_BUSY_LEVEL": 1536 * links, "IN_FLIGHT": 0, "USED_CELLS": 0}
+              "TRIG_BUSY_LEVEL": max_trig, "BUF_BUSY_LEVEL": 1536 * links, "IN_FLIGHT": 0, "USED_CELLS": 0,
+              "ECC_INJECT": 0, "ECC_CAPTURE": 0}
     for name, value in resets.items():
         seen = await env.read(name)
         if seen != value:
@@ -504,12 +505,13 @@ async def test_register_map_rules(dut):
             seen = await env.read(base + 4 * link)
             if seen != value:
                 env.problems.append(f"register {base + 4 * link:#05x} reads {seen} after reset, expected {value}")
-    for address in (0x100, 0x118, 0x200 + 32 * (links - 1) + 24):
+    for address in (0x100, 0x118, 0x200 + 32 * (links - 1) + 24, 0x400, 0x40C + 32 * (links - 1), 0x410,
+                    0x410 + 32 * (links - 1)):
         seen = await env.read(address)
         if seen:
             env.problems.append(f"counter {address:#05x} reads {seen} after reset")
 
-    for address in (0x03C, 0x064, 0x07C, 0x11C):
+    for address in (0x03C, 0x06C, 0x07C, 0x11C, 0x41C, 0x400 + 32 * links):
         seen = await env.read(address, expect_resp=SLVERR)
         if seen:
             env.problems.append(f"unmapped {address:#05x} read returned {seen:#x} with SLVERR")
