@@ -172,15 +172,13 @@ class Reads:
     def __init__(self):
         self.certain = {}
         self.possible = {}
-        self.first = []
 
-    def add(self, bank, ram, outcome, syndrome, certain=True):
+    def add(self, bank, ram, outcome, certain=True):
         if outcome == CLEAN:
             return
         key = (bank, ram, outcome)
         target = self.certain if certain else self.possible
         target[key] = target.get(key, 0) + 1
-        self.first.append((bank, ram, outcome, syndrome, certain))
 
 
 def link_part(lists, take_counts, errors, bank_of):
@@ -202,14 +200,13 @@ def link_part(lists, take_counts, errors, bank_of):
         certain = cut is None
         for index in range(take):
             hit = stored[index]
-            outcome, value, syndrome = DATA_CODE.decode(DATA_CODE.encode(hit) ^ cell_errors.data.get(index, 0))
-            reads.add(bank, DATA, outcome, syndrome, certain)
+            outcome, value, _ = DATA_CODE.decode(DATA_CODE.encode(hit) ^ cell_errors.data.get(index, 0))
+            reads.add(bank, DATA, outcome, certain)
             last = index == take - 1
             link_mask = cell_errors.pointer.get(index, 0)
             # the link is checked on every read; the last cell's link is not followed
-            pointer_outcome, _, pointer_syndrome = POINTER_CODE.decode(
-                POINTER_CODE.encode(0) ^ link_mask) if link_mask else (CLEAN, 0, 0)
-            reads.add(bank, POINTER, pointer_outcome, pointer_syndrome, certain)
+            pointer_outcome = POINTER_CODE.decode(POINTER_CODE.encode(0) ^ link_mask)[0] if link_mask else CLEAN
+            reads.add(bank, POINTER, pointer_outcome, certain)
             if cut is not None:
                 if pointer_outcome == UNCORRECTABLE and not last:
                     break

@@ -2,7 +2,7 @@
 
 import bisect
 
-from akt_ecc import (CAPTURE_VALID, DATA, INJECT_ARM, POINTER, POINTER_CODE, UNCORRECTABLE, CellErrors, Reads,
+from akt_ecc import (CAPTURE_VALID, CORRECTED, DATA, INJECT_ARM, POINTER, POINTER_CODE, UNCORRECTABLE, CellErrors,
                      inject_mask, inject_refused, link_part, split_inject)
 from akt_regs import (ADDR, BANK_COUNTERS, CTRL_COUNTER_CLEAR, CTRL_ENABLE, ERROR, FIELD_MAX, GLOBAL_COUNTERS, LATE,
                       LINK_CAP_BASE, LINK_COUNTERS, LINK_DROP_MAX, LINK_RESERVE_BASE, LOST, OKAY, OPCODE_ACCEPT,
@@ -336,7 +336,6 @@ class Expectation:
         self.open_lists = 0
         self.bank_counters = []
         self.retired = []
-        self.bank_events = []
         self.injections = []
 
 
@@ -706,9 +705,6 @@ class Model:
             if not mask:
                 return
             outcome = POINTER_CODE.decode(POINTER_CODE.encode(0) ^ mask)
-            event = Reads()
-            event.add(bank, POINTER, outcome[0], outcome[2], certain)
-            self.expect.bank_events.append((cycle - WRITE_REACH, cycle + WRITE_REACH, event))
             counter = self.bank_counters[bank]["POINTER_UNCORRECTABLE" if outcome[0] == UNCORRECTABLE
                                                    else "POINTER_CORRECTED"]
             key = (id(owner), offset)
@@ -1605,9 +1601,8 @@ class Model:
             return
         if cleared is not None and trigger.cycle <= cleared + 2:
             certain = False
-        self.expect.bank_events.append((trigger.cycle, end, reads))
-        names = {(DATA, "corrected"): "DATA_CORRECTED", (DATA, UNCORRECTABLE): "DATA_UNCORRECTABLE",
-                 (POINTER, "corrected"): "POINTER_CORRECTED", (POINTER, UNCORRECTABLE): "POINTER_UNCORRECTABLE"}
+        names = {(DATA, CORRECTED): "DATA_CORRECTED", (DATA, UNCORRECTABLE): "DATA_UNCORRECTABLE",
+                 (POINTER, CORRECTED): "POINTER_CORRECTED", (POINTER, UNCORRECTABLE): "POINTER_UNCORRECTABLE"}
         for (bank, ram, outcome), count in reads.certain.items():
             counter = self.bank_counters[bank][names[(ram, outcome)]]
             if certain:
