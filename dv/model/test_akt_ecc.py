@@ -256,3 +256,26 @@ def test_second_arm_is_refused_while_pending():
 def test_arm_during_traffic_next_to_a_write_is_refused_by_the_model():
     expect = Model(num_links=16).run(injection_record(120))
     assert any("may take the injection" in line or "within" in line for line in expect.errors)
+
+
+def test_late_fillers_in_place_are_checked():
+    errors = CellErrors()
+    errors.pointer[70] = double_pointer()
+    model, trigger = fragment_model([None, errors], [(10, 5), (11, 100)])
+    fragment = model.fragment(trigger)
+    words = list(fragment.header)
+    for expectation in fragment.links:
+        words += [expectation.word] + expectation.hits
+    words.append(trailer_word(1 << 2))
+    assert check_fragment(fragment, words, 16) == []
+    assert fragment.header[3] == header_word3(105, 16)
+    # the real hit where a filler belongs, a wrong trailer mask, and header word 3 counting the trailer
+    position = words.index(FILLER)
+    real = list(words)
+    real[position] = hits(2, 11, 100)[71]
+    assert check_fragment(fragment, real, 16)
+    wrong_mask = words[:-1] + [trailer_word(1 << 3)]
+    assert check_fragment(fragment, wrong_mask, 16)
+    counted = list(words)
+    counted[3] += 1
+    assert check_fragment(fragment, counted, 16)
