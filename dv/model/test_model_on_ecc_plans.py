@@ -9,7 +9,7 @@ sys.path.insert(0, str(HERE))
 sys.path.insert(0, str(HERE.parent / "top"))
 
 from akt_check import check_fragment  # noqa: E402
-from akt_ecc import FILLER, POINTER, inject_word, trailer_word  # noqa: E402
+from akt_ecc import FILLER, trailer_word  # noqa: E402
 from akt_ecc_traffic import bank_error_plan, free_list_plan  # noqa: E402
 from akt_model import Model, Record  # noqa: E402
 from akt_regs import ADDR, PHYS, SPY, split_link_word  # noqa: E402
@@ -81,7 +81,7 @@ def test_bank_error_plan():
 
 def test_free_list_plan():
     links = 4
-    scenario, bank, idle_arm = free_list_plan(links, 62)
+    scenario, bank, idle_arm, _, _ = free_list_plan(links, 62)
     model = Model(links)
     expect = model.run(ideal_record(scenario, idle_arm, []))
     assert expect.errors == []
@@ -90,7 +90,7 @@ def test_free_list_plan():
     fragment = expect.fragments[PHYS][0]
     part = split_link_word(fragment.links[hit_list.link].word)
     # the rest of the list and the link's list of crossing 13 are left out
-    assert part["count"] == 1 and part["data_error"] == 1 and fragment.fillers == 13 + 14
+    assert part["count"] == 1 and part["data_error"] == 1 and fragment.fillers == 11 + 12
     # one walk and one pop of the bad link. Which cells the bank hands out first is left open, so the pop
     # may come as soon as the list is collected, and the model loses count of the bank's cells from there
     counter = expect.bank_counters[bank]["POINTER_UNCORRECTABLE"]
@@ -99,9 +99,8 @@ def test_free_list_plan():
 
 
 def test_free_list_single_error_is_popped_once():
-    links = 4
-    scenario, bank, _ = free_list_plan(links, 62)
-    single = inject_word(bank, POINTER, 14)
+    links = 16
+    scenario, bank, single, _, _ = free_list_plan(links, 64, bits=(14,), background=10)
     model = Model(links)
     expect = model.run(ideal_record(scenario, single, []))
     assert expect.errors == []

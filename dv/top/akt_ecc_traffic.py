@@ -1,6 +1,7 @@
 """Planned traffic for the bank-error tests: quiet banks, pauses for arms, and the arms."""
 
 from akt_ecc import DATA, POINTER, inject_word
+from akt_model import BANK_CELLS
 from akt_regs import PHYS, SPY
 from akt_scenario import Scenario
 from akt_traffic import build_strobes, hit_word
@@ -175,18 +176,22 @@ def bank_error_plan(links, seed):
     return scenario, idle_arm, arms
 
 
-def free_list_plan(links, seed):
-    """Traffic and the arm while idle of the free-list test: a double error in the link of the first cell of
-    bank 1's first list, which is later the head of the bank's free list."""
-    scenario = Scenario(links, 12000, seed, orbit_len=400, latency=6, window=2, offset=0, late_margin=2,
+def free_list_plan(links, seed, bits=(2, 12), background=12):
+    """Traffic and the arm while idle of the free-list tests: an error in the link of the first cell of bank
+    1's first list, which is later the head of the bank's free list. Returns the scenario, the bank, the
+    arm and the crossing by which the bank has handed out more than 2048 cells."""
+    scenario = Scenario(links, 12500, seed, orbit_len=400, latency=6, window=2, offset=0, late_margin=2,
                         bc0_xing=10, period=40)
     # the enable crossing is 11 and crossing 12 the first with hits, so bank b's first list is link
-    # (b - 12) mod links, and the bank takes 14 hits a crossing from then on
-    traffic = EccTraffic(scenario, first_xing=3, last_xing=200, background=14, hits_from=12)
+    # (b - 12) mod links, and the bank takes background hits a crossing from then on
+    last_xing = 230
+    traffic = EccTraffic(scenario, first_xing=3, last_xing=last_xing, background=background, hits_from=12)
     bank = 1
     # the arm needs its write alone, so the bank's next list waits a crossing
     traffic.keep_quiet(bank, 13, 13)
     accept_after(scenario, 12, 14)
     accept_after(scenario, 30, 32, SPY)
     traffic.build()
-    return scenario, bank, inject_word(bank, POINTER, 2, 12)
+    allocated = 12 + BANK_CELLS // background + 8
+    assert allocated + 10 < last_xing
+    return scenario, bank, inject_word(bank, POINTER, *bits), allocated, last_xing

@@ -243,7 +243,7 @@ async def test_free_list_pointer_retires_cells(dut):
     and once the list has gone to the free list its pop retires the bank's free cells. RETIRED_CELLS and
     USED_CELLS after traffic stops, after the drain, and a clean second run on the same bank."""
     links = len(dut.link_valid)
-    scenario, bank, idle_arm = free_list_plan(links, seed_of(62))
+    scenario, bank, idle_arm, allocated, last_xing = free_list_plan(links, seed_of(62))
     env = await configured(dut, "free_list_pointer_retires_cells", scenario, None)
     await env.write("ECC_INJECT", idle_arm, expect=OKAY)
     await env.enable(at_cycle=scenario.bc0_cycle + 20)
@@ -253,8 +253,7 @@ async def test_free_list_pointer_retires_cells(dut):
     await clear_capture(env)
 
     # the bank hands out 2048 cells and more: the pop of the first list's first cell has come
-    allocated = scenario.cycle_of(12 + 2048 // 14 + 8)
-    await env.wait_until_cycle(allocated)
+    await env.wait_until_cycle(scenario.cycle_of(allocated))
     retired = await env.read(retired_cells_addr(bank))
     if not 0 < retired <= 2048:
         env.problems.append(f"RETIRED_CELLS[{bank}] reads {retired} after the free list's bad link was popped")
@@ -264,7 +263,7 @@ async def test_free_list_pointer_retires_cells(dut):
             env.problems.append(f"RETIRED_CELLS[{other}] is not 0")
 
     # traffic stops and every crossing is collected: no cell is used, the retired ones stay retired
-    await env.wait_until_cycle(scenario.cycle_of(200 + scenario.retention + 6))
+    await env.wait_until_cycle(scenario.cycle_of(last_xing + scenario.retention + 6))
     used = await env.read("USED_CELLS")
     still = await env.read(retired_cells_addr(bank))
     if used != 0:
@@ -287,7 +286,7 @@ async def test_free_list_pointer_retires_cells(dut):
     # a second run over the same bank stores and reads every hit again
     second = Scenario(links, 3000, seed_of(63), orbit_len=400, latency=6, window=2, offset=0, late_margin=2,
                       bc0_xing=10, period=scenario.timeline.period)
-    again = EccTraffic(second, first_xing=3, last_xing=40, background=14, hits_from=12)
+    again = EccTraffic(second, first_xing=3, last_xing=40, background=12, hits_from=12)
     for xing in range(13, 34, 3):
         accept_after(second, xing, xing + 3, PHYS if xing % 2 else SPY)
     again.build()
@@ -295,5 +294,24 @@ async def test_free_list_pointer_retires_cells(dut):
     env.budget = second.cycles
     await env.configure(second.orbit_len, second.latency, second.window, second.offset, second.late_margin)
     await env.enable(at_cycle=second.bc0_cycle + 20)
+    await env.finish(final=False, expect_lossless=True)
+    env.raise_problems()
+
+
+@cocotb.test()
+async def test_free_list_pointer_corrected(dut):
+    """A single error in the link of the first cell of a bank's first list: corrected where the fragment reads
+    it and again where the bank pops the cell from its free list, with every fragment unchanged."""
+    links = len(dut.link_valid)
+    scenario, bank, idle_arm, allocated, _ = free_list_plan(links, seed_of(64), bits=(14,), background=10)
+    env = await configured(dut, "free_list_pointer_corrected", scenario, None)
+    await env.write("ECC_INJECT", idle_arm, expect=OKAY)
+    await env.enable(at_cycle=scenario.bc0_cycle + 20)
+    await wait_used(env, "the arm while idle", 1000)
+    await env.wait_until_cycle(scenario.cycle_of(allocated))
+    counted = await env.read(bank_counter_addr(bank, "POINTER_CORRECTED"))
+    if counted != 2:
+        env.problems.append(f"bank {bank} POINTER_CORRECTED reads {counted} once the bank has handed out more "
+                            f"than 2048 cells, one walk and one pop expected")
     await env.finish(final=False, expect_lossless=True)
     env.raise_problems()
