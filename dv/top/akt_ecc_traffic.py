@@ -180,11 +180,11 @@ def free_list_plan(links, seed, bits=(2, 12), background=12):
     """Traffic and the arm while idle of the free-list tests: an error in the link of the first cell of bank
     1's first list, which is later the head of the bank's free list. Returns the scenario, the bank, the
     arm and the crossing by which the bank has handed out more than 2048 cells."""
-    scenario = Scenario(links, 12500, seed, orbit_len=400, latency=6, window=2, offset=0, late_margin=2,
+    scenario = Scenario(links, 13500, seed, orbit_len=400, latency=6, window=2, offset=0, late_margin=2,
                         bc0_xing=10, period=40)
     # the enable crossing is 11 and crossing 12 the first with hits, so bank b's first list is link
     # (b - 12) mod links, and the bank takes background hits a crossing from then on
-    last_xing = 230
+    last_xing = 250
     traffic = EccTraffic(scenario, first_xing=3, last_xing=last_xing, background=background, hits_from=12)
     bank = 1
     # the arm needs its write alone, so the bank's next list waits a crossing
