@@ -100,7 +100,7 @@ def test_free_list_plan():
 
 def test_free_list_single_error_is_popped_once():
     links = 16
-    scenario, bank, single, _, _ = free_list_plan(links, 64, bits=(14,), background=10)
+    scenario, bank, single, _, _ = free_list_plan(links, 64, bits=(14,), background=14, busy_banks=(1, 2))
     model = Model(links)
     expect = model.run(ideal_record(scenario, single, []))
     assert expect.errors == []

@@ -23,13 +23,14 @@ class ListPlan:
 class EccTraffic:
     """Aligned links with a header every crossing, background hits, planned lists and quiet banks."""
 
-    def __init__(self, scenario, first_xing, last_xing, background=2, hits_from=None):
+    def __init__(self, scenario, first_xing, last_xing, background=2, hits_from=None, busy_banks=None):
         self.scenario = scenario
         self.num_links = scenario.num_links
         self.first_xing = first_xing
         self.last_xing = last_xing
         self.background = background
         self.hits_from = first_xing if hits_from is None else hits_from
+        self.busy_banks = busy_banks
         self.lists = {}
         self.quiet = set()
         self.arm_cycles = {}
@@ -55,7 +56,8 @@ class EccTraffic:
                 plan = self.lists.get((link, xing))
                 if plan is None:
                     bank = (xing + link) % self.num_links
-                    quiet = (bank, xing) in self.quiet or xing < self.hits_from
+                    quiet = ((bank, xing) in self.quiet or xing < self.hits_from
+                             or (self.busy_banks is not None and bank not in self.busy_banks))
                     plan = ListPlan(0 if quiet else self.background)
                 # two and three cycles apart in turn, the nominal 0.4 words per cycle
                 cycle = start + 2
@@ -176,22 +178,24 @@ def bank_error_plan(links, seed):
     return scenario, idle_arm, arms
 
 
-def free_list_plan(links, seed, bits=(2, 12), background=12):
+def free_list_plan(links, seed, bits=(2, 12), background=12, busy_banks=None):
     """Traffic and the arm while idle of the free-list tests: an error in the link of the first cell of bank
     1's first list, which is later the head of the bank's free list. Returns the scenario, the bank, the
-    arm and the crossing by which the bank has handed out more than 2048 cells."""
-    scenario = Scenario(links, 13500, seed, orbit_len=400, latency=6, window=2, offset=0, late_margin=2,
-                        bc0_xing=10, period=40)
+    arm, the crossing by which the bank has handed out more than 2048 cells, and the last crossing with
+    hits."""
+    period = 40
     # the enable crossing is 11 and crossing 12 the first with hits, so bank b's first list is link
     # (b - 12) mod links, and the bank takes background hits a crossing from then on
-    last_xing = 250
-    traffic = EccTraffic(scenario, first_xing=3, last_xing=last_xing, background=background, hits_from=12)
+    allocated = 12 + BANK_CELLS // background + 8
+    last_xing = allocated + 20
+    scenario = Scenario(links, period * (last_xing + 30) + 2000, seed, orbit_len=400, latency=6, window=2,
+                        offset=0, late_margin=2, bc0_xing=10, period=period)
+    traffic = EccTraffic(scenario, first_xing=3, last_xing=last_xing, background=background, hits_from=12,
+                         busy_banks=busy_banks)
     bank = 1
     # the arm needs its write alone, so the bank's next list waits a crossing
     traffic.keep_quiet(bank, 13, 13)
     accept_after(scenario, 12, 14)
     accept_after(scenario, 30, 32, SPY)
     traffic.build()
-    allocated = 12 + BANK_CELLS // background + 8
-    assert allocated + 10 < last_xing
     return scenario, bank, inject_word(bank, POINTER, *bits), allocated, last_xing

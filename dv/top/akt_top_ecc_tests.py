@@ -303,7 +303,9 @@ async def test_free_list_pointer_corrected(dut):
     """A single error in the link of the first cell of a bank's first list: corrected where the fragment reads
     it and again where the bank pops the cell from its free list, with every fragment unchanged."""
     links = len(dut.link_valid)
-    scenario, bank, idle_arm, allocated, _ = free_list_plan(links, seed_of(64), bits=(14,), background=10)
+    # hits only in the bank under test and its neighbour, so that the run stays short at 16 links
+    scenario, bank, idle_arm, allocated, _ = free_list_plan(links, seed_of(64), bits=(14,), background=14,
+                                                            busy_banks=(1, 2))
     env = await configured(dut, "free_list_pointer_corrected", scenario, None)
     await env.write("ECC_INJECT", idle_arm, expect=OKAY)
     await env.enable(at_cycle=scenario.bc0_cycle + 20)
