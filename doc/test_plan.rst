@@ -479,8 +479,9 @@ Features
        read in RETIRED_CELLS, until the drain returns them, with used plus
        retired cells within the bank and every cell free after the drain
      - ``test_free_list_pointer_retires_cells`` (top, ecc4);
-       ``test_free_list_plan``, ``test_free_list_single_error_is_popped_once``
-       (model)
+       ``test_free_list_pointer_corrected`` (top, ecc16, a single error
+       corrected at the walk and at the pop); ``test_free_list_plan``,
+       ``test_free_list_single_error_is_popped_once`` (model)
      - ``akt_banks_cover.c_pointer_uncorrectable_pop``,
        ``akt_banks_cover.c_pointer_corrected_pop``,
        ``akt_banks_cover.c_retired_hit_dropped``,
