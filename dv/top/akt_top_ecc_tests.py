@@ -272,8 +272,13 @@ async def test_free_list_pointer_retires_cells(dut):
         env.problems.append(f"RETIRED_CELLS[{bank}] went from {retired} to {still} with no drain")
     if used + still > 2048 * links:
         env.problems.append(f"USED_CELLS {used} and RETIRED_CELLS {still} exceed the cells of the block")
+    # RETIRED_CELLS reads 0 from two cycles after IDLE, and the read below follows the read of IDLE
+    await env.wait_fragments()
+    await env.disable_and_drain()
+    value = await env.read(retired_cells_addr(bank))
+    if value:
+        env.problems.append(f"RETIRED_CELLS[{bank}] reads {value} right after the drain")
     await env.finish(final=False)
-    await env.wait_cycles(2)
     for other in range(links):
         value = await env.read(retired_cells_addr(other))
         if value:
