@@ -431,9 +431,11 @@ Features
        ``akt_banks_cover.c_corrected_pointer_replay``
    * - F50
      - An uncorrectable hit is delivered as read, sets the data-error flag
-       when early and the link's trailer bit early or late
+       when early (its word at place 0 to 63 of the link's part) and the
+       link's trailer bit early or late
      - ``test_bank_errors_in_hits_and_list_pointers`` (top, hit 0 and hit 66);
-       ``test_data_errors_early_and_late`` (model)
+       ``test_data_errors_early_and_late``,
+       ``test_early_and_late_by_place_in_the_part`` (model)
      - ``akt_banks_cover.c_data_uncorrectable``,
        ``akt_matcher_cover.c_early_hit_error``,
        ``akt_matcher_cover.c_late_hit_error``
@@ -585,9 +587,9 @@ Error cases
        ``test_late_close_and_silence`` (ingress unit)
      - ``akt_link_ingress_cover.c_link_unlocks_running``
    * - E14
-     - An arm of ECC_INJECT with a bit out of its RAM's range, BIT1 equal to
-       BIT0, a bank at or above NUM_LINKS or a bit outside the fields gets
-       SLVERR and changes nothing
+     - A write of ECC_INJECT, arm or cancel, with a bit out of its RAM's
+       range, BIT1 equal to BIT0, a bank at or above NUM_LINKS or a bit
+       outside the fields gets SLVERR and changes nothing
      - ``test_inject_register_rules`` (top, ecc16 and ecc4);
        ``test_inject_refusals`` (model)
      - ``akt_regs_cover.c_inject_refused``

@@ -12,7 +12,7 @@ UNCORRECTABLE = "uncorrectable"
 DATA = 0
 POINTER = 1
 
-EARLY_HITS = 64
+EARLY_WORDS = 64
 FILLER = 0xFFFFFFFF
 TRAILER_MAGIC = 0xE
 
@@ -115,20 +115,17 @@ def split_inject(word):
 
 
 def inject_refused(word, num_links, pending):
-    """Whether a write of ECC_INJECT gets SLVERR, given whether an injection is pending."""
+    """Whether a write of ECC_INJECT gets SLVERR, given whether an injection is pending. The field ranges
+    hold for a cancel too."""
     if word & ~INJECT_FIELDS:
         return True
     fields = split_inject(word)
-    if not fields["arm"]:
-        return False
-    if pending or fields["bank"] >= num_links:
-        return True
     width = CODES[fields["ram"]].width
-    if fields["bit0"] >= width:
+    if fields["bank"] >= num_links or fields["bit0"] >= width:
         return True
     if fields["double"] and (fields["bit1"] >= width or fields["bit1"] == fields["bit0"]):
         return True
-    return False
+    return fields["arm"] and pending
 
 
 def inject_mask(word):
@@ -186,19 +183,23 @@ def link_part(lists, take_counts, errors, bank_of):
 
     lists holds the stored hits of each list in window order, take_counts how many hits the part takes of
     each (the part as given by Fragments), errors a CellErrors per list (or None), and bank_of each list's
-    bank. Returns (hits, early cut or None, left out, data error flag, trailer bit, reads), where the early
-    cut is the number of hits delivered when an early pointer error ends the part.
+    bank. An error is early when its cell's word has place 0 to 63 in the part. Returns (words, early cut
+    or None, left out, data error flag, trailer bit, reads), where the early cut is the number of words
+    that follow the link word when an early pointer error ends the part.
     """
     reads = Reads()
     hits = []
     data_error = False
     trailer = False
     cut = None
+    first_place = 0
     for position, (stored, take, cell_errors) in enumerate(zip(lists, take_counts, errors)):
         bank = bank_of[position]
         cell_errors = cell_errors or CellErrors()
         certain = cut is None
-        for index in range(take):
+        places = range(first_place, first_place + take)
+        first_place += take
+        for index, place in zip(range(take), places):
             hit = stored[index]
             outcome, value, _ = DATA_CODE.decode(DATA_CODE.encode(hit) ^ cell_errors.data.get(index, 0))
             reads.add(bank, DATA, outcome, certain)
@@ -214,11 +215,11 @@ def link_part(lists, take_counts, errors, bank_of):
             hits.append(value)
             if outcome == UNCORRECTABLE:
                 trailer = True
-                if index < EARLY_HITS:
+                if place < EARLY_WORDS:
                     data_error = True
             if pointer_outcome == UNCORRECTABLE and not last:
                 trailer = True
-                if index < EARLY_HITS:
+                if place < EARLY_WORDS:
                     cut = len(hits)
                     data_error = True
                     break

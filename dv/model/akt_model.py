@@ -38,7 +38,7 @@ DRAIN_SLACK = 16
 # that may be written in either order. An injection is placed only on a write
 # that is certainly the first after the arm.
 WRITE_REACH = 48
-BANK_CELLS_PREFETCH = 2
+BANK_CELLS_PREFETCH = 4
 
 READ_ONLY = {"ID", "BUILD", "STATUS", "LOCKED", "BCID", "ORBIT", "NOW", "HORIZON", "SEALED", "COLLECT",
              "USED_CELLS", "IN_FLIGHT", "ENABLE_XING"}

@@ -54,8 +54,13 @@ def test_inject_refusals():
     assert inject_refused(inject_word(3, DATA, 5, 39), 16, False)
     assert inject_refused(inject_word(4, DATA, 1), 4, False)
     assert inject_refused(inject_word(1, DATA, 1), 4, True)
-    # a cancel is taken at any time
-    assert not inject_refused(inject_word(15, DATA, 63, 63, arm=False), 4, True)
+    # a cancel is taken at any time, but its fields must be in range too
+    assert not inject_refused(inject_word(3, DATA, 38, 37, arm=False), 4, True)
+    assert inject_refused(inject_word(15, DATA, 3, arm=False), 4, True)
+    assert inject_refused(inject_word(1, POINTER, 20, arm=False), 4, False)
+    assert inject_refused(inject_word(1, POINTER, 2, 2, arm=False), 4, False)
+    # BIT1 counts only with DOUBLE
+    assert not inject_refused(inject_word(1, POINTER, 2) | (63 << 8), 4, False)
     assert inject_refused(inject_word(1, DATA, 1) | (1 << 6), 16, False)
 
 
@@ -119,6 +124,27 @@ def test_data_errors_early_and_late():
     late.data[64] = DATA_CODE.mask([1, 2])
     _, _, _, data_error, trailer, _ = link_part([stored], [80], [late], [7])
     assert (data_error, trailer) == (False, True)
+
+
+def test_early_and_late_by_place_in_the_part():
+    """An error is early by its word's place in the link's part, not by its index in its own list."""
+    first, second = hits(5, 20, 60), hits(5, 21, 30)
+    errors = CellErrors()
+    errors.data[3] = DATA_CODE.mask([7, 8])
+    _, _, _, data_error, trailer, _ = link_part([first, second], [60, 30], [None, errors], [9, 10])
+    # place 63
+    assert (data_error, trailer) == (True, True)
+    errors.data = {4: DATA_CODE.mask([7, 8])}
+    _, _, _, data_error, trailer, _ = link_part([first, second], [60, 30], [None, errors], [9, 10])
+    # place 64
+    assert (data_error, trailer) == (False, True)
+    errors.data = {}
+    errors.pointer[4] = double_pointer()
+    delivered, cut, _, _, _, _ = link_part([first, second], [60, 30], [None, errors], [9, 10])
+    assert cut is None and delivered == first + second[:5] + [FILLER] * 25
+    errors.pointer = {2: double_pointer()}
+    delivered, cut, left_out, _, _, _ = link_part([first, second], [60, 30], [None, errors], [9, 10])
+    assert (cut, left_out) == (63, 27) and delivered == first + second[:3]
 
 
 def test_single_errors_change_nothing():

@@ -162,7 +162,8 @@ async def test_inject_register_rules(dut):
     await env.write("ECC_INJECT", inject_word(1, DATA, 7, arm=False), expect=OKAY)
     refused = [inject_word(1, DATA, 39), inject_word(1, POINTER, 16), inject_word(1, DATA, 3, 3),
                inject_word(1, POINTER, 3, 16), inject_word(1, DATA, 3) | (1 << 7), inject_word(1, DATA, 3) | (1 << 17),
-               inject_word(1, DATA, 3) | (1 << 28)]
+               inject_word(1, DATA, 3) | (1 << 28), inject_word(1, POINTER, 20, arm=False),
+               inject_word(1, DATA, 5, 5, arm=False)]
     if links < 16:
         refused.append(inject_word(links, DATA, 3))
     for word in refused:
