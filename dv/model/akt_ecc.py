@@ -56,6 +56,13 @@ class Code:
             return CORRECTED, word & self.data_mask, syndrome
         return UNCORRECTABLE, data, syndrome
 
+    def fixed_word(self, word):
+        """The whole stored word after correction; unchanged when clean or uncorrectable."""
+        syndrome = self.syndrome(word)
+        if syndrome in self.all_columns:
+            return word ^ (1 << self.all_columns.index(syndrome))
+        return word
+
     def mask(self, bits):
         value = 0
         for bit in bits:

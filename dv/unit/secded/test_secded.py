@@ -37,8 +37,8 @@ class CodecTb:
         self.code = code
         self.value = getattr(dut, f"{prefix}_value")
         self.word = getattr(dut, f"{prefix}_word")
-        self.check_bits = getattr(dut, f"{prefix}_check_bits")
-        self.syndrome = getattr(dut, f"{prefix}_syndrome")
+        self.check_bits = getattr(dut, f"{prefix}_check_out")
+        self.syndrome = getattr(dut, f"{prefix}_syndrome_out")
         self.fixed = getattr(dut, f"{prefix}_fixed")
         self.corrected = getattr(dut, f"{prefix}_corrected")
         self.uncorrectable = getattr(dut, f"{prefix}_uncorrectable")
@@ -55,18 +55,21 @@ class CodecTb:
         return self.code.encode(value)
 
     async def decode(self, stored, mask):
+        """The corrected word is compared whole, check bits included, where the code corrects. An
+        uncorrectable hit is delivered as read, which the top-level tests check on the fragments."""
         word = stored ^ mask
         self.word.value = word
         await Timer(1, unit="ns")
-        outcome, data, syndrome = self.code.decode(word)
+        outcome, _, syndrome = self.code.decode(word)
         self.counts[outcome] += 1
-        seen = (int(self.syndrome.value), int(self.fixed.value), int(self.corrected.value),
-                int(self.uncorrectable.value))
-        want = (syndrome, data, int(outcome == CORRECTED), int(outcome == UNCORRECTABLE))
+        fixed = int(self.fixed.value)
+        seen = (int(self.syndrome.value), int(self.corrected.value), int(self.uncorrectable.value),
+                fixed if outcome != UNCORRECTABLE else None)
+        want = (syndrome, int(outcome == CORRECTED), int(outcome == UNCORRECTABLE),
+                self.code.fixed_word(word) if outcome != UNCORRECTABLE else None)
         if seen != want and len(self.problems) < 20:
-            self.problems.append(f"{self.code.name} word {stored:#x} flipped by {mask:#x}: syndrome, data, "
-                                 f"corrected, uncorrectable {[hex(v) for v in seen]}, expected "
-                                 f"{[hex(v) for v in want]}")
+            self.problems.append(f"{self.code.name} word {stored:#x} flipped by {mask:#x}: syndrome, corrected, "
+                                 f"uncorrectable, corrected word {seen}, expected {want}")
 
     async def run(self, rng):
         values = corner_values(self.code, rng)

@@ -1,0 +1,2 @@
+../../../rtl/akt_pkg.sv
+akt_secded_tb.sv
