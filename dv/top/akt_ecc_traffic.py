@@ -6,7 +6,9 @@ from akt_regs import PHYS, SPY
 from akt_scenario import Scenario
 from akt_traffic import build_strobes, hit_word
 
-# have reached their bank, and those after it reach the bank after the arm's BVALID.
+# A pause in a list leaves room for an arm between two hits. The arm's write starts ARM_AFTER cycles
+# after the last hit before the pause, which has reached its bank by then, and the next hit comes PAUSE
+# cycles after that last one, so it reaches the bank after the arm's BVALID.
 PAUSE = 90
 ARM_AFTER = 50
 HEADER_PHASE = 3
@@ -79,7 +81,6 @@ class EccTraffic:
         scenario.built = True
 
 
-
 def accept_after(scenario, xing, after_xing, trigger_class=PHYS):
     scenario.accept(scenario.cycle_of(after_xing) + 40, xing, trigger_class)
 
@@ -97,7 +98,7 @@ def bank_error_plan(links, seed):
     # early pointer: lists of 5 and 100 hits, the link of the fourth cell uncorrectable
     early_bank = traffic.plan(2, 6, 5, pause_after=4)
     traffic.plan(2, 7, 100)
-    # late pointer: the same lists, the link of cell 70 of the second uncorrectable
+    # late pointer: the same lists, the link of cell 70 of the second uncorrectable (place 75)
     traffic.plan(2, 9, 5)
     late_bank = traffic.plan(2, 10, 100, pause_after=71)
     # the link of a list's last cell, written by its close at the next header
@@ -144,7 +145,7 @@ def bank_error_plan(links, seed):
     # early pointer: lists of 5 and 100 hits, the link of the fourth cell uncorrectable
     early_bank = traffic.plan(2, 6, 5, pause_after=4)
     traffic.plan(2, 7, 100)
-    # late pointer: the same lists, the link of cell 70 of the second uncorrectable
+    # late pointer: the same lists, the link of cell 70 of the second uncorrectable (place 75)
     traffic.plan(2, 9, 5)
     late_bank = traffic.plan(2, 10, 100, pause_after=71)
     # the link of a list's last cell, written by its close at the next header
