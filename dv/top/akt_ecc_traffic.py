@@ -132,53 +132,6 @@ def bank_error_plan(links, seed):
     return scenario, idle_arm, arms
 
 
-def bank_error_plan(links, seed):
-    """Traffic, accepts and arms of the test of errors in hits and list pointers (16 links)."""
-    period = 400
-    scenario = Scenario(links, 12500, seed, orbit_len=400, latency=6, window=2, offset=0, late_margin=2,
-                        bc0_xing=2, period=period)
-    retention = scenario.retention
-    traffic = EccTraffic(scenario, first_xing=3, last_xing=26)
-
-    # the arm while idle takes the first data write of bank 5, link 2's first hit in crossing 3
-    idle_arm = inject_word(5, DATA, 0, 33)
-    # early pointer: lists of 5 and 100 hits, the link of the fourth cell uncorrectable
-    early_bank = traffic.plan(2, 6, 5, pause_after=4)
-    traffic.plan(2, 7, 100)
-    # late pointer: the same lists, the link of cell 70 of the second uncorrectable (place 75)
-    traffic.plan(2, 9, 5)
-    late_bank = traffic.plan(2, 10, 100, pause_after=71)
-    # the link of a list's last cell, written by its close at the next header
-    last_bank = traffic.plan(4, 13, 6, pause_after=6)
-    traffic.keep_quiet(last_bank, 14, 14)
-    # corrected hit, a check bit flipped
-    corrected_bank = traffic.plan(6, 16, 10, pause_after=3)
-    # late hit, two bits flipped
-    late_hit_bank = traffic.plan(8, 19, 80, pause_after=66)
-    # corrected pointer
-    pointer_bank = traffic.plan(10, 22, 8, pause_after=2)
-    # no splice may meet a pointer injection, and no later cell of the early pointer's bank may be
-    # taken from its free list, whose order the specification leaves open
-    for bank, xing in ((early_bank, 6), (late_bank, 10), (last_bank, 13), (pointer_bank, 22)):
-        traffic.keep_quiet(bank, xing - retention - 3, xing - retention + 3)
-    traffic.keep_quiet(early_bank, 7, 30)
-
-    # each window is read before the next arm is due
-    for xing in (3, 6, 9, 13, 16, 19, 22):
-        accept_after(scenario, xing, xing + 2)
-    accept_after(scenario, 6, 8, SPY)
-    traffic.build()
-    arms = [
-        ("the early pointer", inject_word(early_bank, POINTER, 3, 9), traffic.arm_cycles[(2, 6)]),
-        ("the late pointer", inject_word(late_bank, POINTER, 3, 9), traffic.arm_cycles[(2, 10)]),
-        ("the last cell's link", inject_word(last_bank, POINTER, 3, 9), traffic.arm_cycles[(4, 13)]),
-        ("the corrected hit", inject_word(corrected_bank, DATA, 38), traffic.arm_cycles[(6, 16)]),
-        ("the late hit", inject_word(late_hit_bank, DATA, 5, 20), traffic.arm_cycles[(8, 19)]),
-        ("the corrected pointer", inject_word(pointer_bank, POINTER, 15), traffic.arm_cycles[(10, 22)]),
-    ]
-    return scenario, idle_arm, arms
-
-
 def free_list_plan(links, seed, bits=(2, 12), background=12, busy_banks=None):
     """Traffic and the arm while idle of the free-list tests: an error in the link of the first cell of bank
     1's first list, which is later the head of the bank's free list. Returns the scenario, the bank, the
