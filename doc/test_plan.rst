@@ -431,7 +431,7 @@ Features
        ``akt_banks_cover.c_corrected_pointer_replay``
    * - F50
      - An uncorrectable hit is delivered as read, sets the data-error flag
-       when early (its word at place 0 to 63 of the link's part) and the
+       when early (its word at place 0 to 47 of the link's part) and the
        link's trailer bit early or late
      - ``test_bank_errors_in_hits_and_list_pointers`` (top, hit 0 and hit 66);
        ``test_data_errors_early_and_late``,

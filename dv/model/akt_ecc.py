@@ -12,7 +12,7 @@ UNCORRECTABLE = "uncorrectable"
 DATA = 0
 POINTER = 1
 
-EARLY_WORDS = 64
+EARLY_WORDS = 48
 FILLER = 0xFFFFFFFF
 TRAILER_MAGIC = 0xE
 
@@ -190,7 +190,7 @@ def link_part(lists, take_counts, errors, bank_of):
 
     lists holds the stored hits of each list in window order, take_counts how many hits the part takes of
     each (the part as given by Fragments), errors a CellErrors per list (or None), and bank_of each list's
-    bank. An error is early when its cell's word has place 0 to 63 in the part. Returns (words, early cut
+    bank. An error is early when its cell's word has place 0 to 47 in the part. Returns (words, early cut
     or None, left out, data error flag, trailer bit, reads), where the early cut is the number of words
     that follow the link word when an early pointer error ends the part.
     """

@@ -111,40 +111,40 @@ def test_data_errors_early_and_late():
     stored = hits(0, 7, 80)
     errors = CellErrors()
     errors.data[2] = DATA_CODE.mask([0])
-    errors.data[63] = DATA_CODE.mask([4, 35])
-    errors.data[64] = DATA_CODE.mask([1, 2])
+    errors.data[47] = DATA_CODE.mask([4, 35])
+    errors.data[48] = DATA_CODE.mask([1, 2])
     delivered, cut, _, data_error, trailer, reads = link_part([stored], [80], [errors], [7])
     assert cut is None and data_error and trailer
     assert delivered[2] == stored[2]
-    assert delivered[63] == stored[63] ^ (1 << 4)
-    assert delivered[64] == stored[64] ^ 0b110
+    assert delivered[47] == stored[47] ^ (1 << 4)
+    assert delivered[48] == stored[48] ^ 0b110
     assert reads.certain == {(7, DATA, CORRECTED): 1, (7, DATA, UNCORRECTABLE): 2}
     # a late hit error alone leaves the link word as it is
     late = CellErrors()
-    late.data[64] = DATA_CODE.mask([1, 2])
+    late.data[48] = DATA_CODE.mask([1, 2])
     _, _, _, data_error, trailer, _ = link_part([stored], [80], [late], [7])
     assert (data_error, trailer) == (False, True)
 
 
 def test_early_and_late_by_place_in_the_part():
     """An error is early by its word's place in the link's part, not by its index in its own list."""
-    first, second = hits(5, 20, 60), hits(5, 21, 30)
+    first, second = hits(5, 20, 44), hits(5, 21, 30)
     errors = CellErrors()
     errors.data[3] = DATA_CODE.mask([7, 8])
-    _, _, _, data_error, trailer, _ = link_part([first, second], [60, 30], [None, errors], [9, 10])
-    # place 63
+    _, _, _, data_error, trailer, _ = link_part([first, second], [44, 30], [None, errors], [9, 10])
+    # place 47
     assert (data_error, trailer) == (True, True)
     errors.data = {4: DATA_CODE.mask([7, 8])}
-    _, _, _, data_error, trailer, _ = link_part([first, second], [60, 30], [None, errors], [9, 10])
-    # place 64
+    _, _, _, data_error, trailer, _ = link_part([first, second], [44, 30], [None, errors], [9, 10])
+    # place 48
     assert (data_error, trailer) == (False, True)
     errors.data = {}
     errors.pointer[4] = double_pointer()
-    delivered, cut, _, _, _, _ = link_part([first, second], [60, 30], [None, errors], [9, 10])
+    delivered, cut, _, _, _, _ = link_part([first, second], [44, 30], [None, errors], [9, 10])
     assert cut is None and delivered == first + second[:5] + [FILLER] * 25
     errors.pointer = {2: double_pointer()}
-    delivered, cut, left_out, _, _, _ = link_part([first, second], [60, 30], [None, errors], [9, 10])
-    assert (cut, left_out) == (63, 27) and delivered == first + second[:3]
+    delivered, cut, left_out, _, _, _ = link_part([first, second], [44, 30], [None, errors], [9, 10])
+    assert (cut, left_out) == (47, 27) and delivered == first + second[:3]
 
 
 def test_single_errors_change_nothing():
