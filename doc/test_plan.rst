@@ -477,9 +477,10 @@ Features
      - Every top-level run; ``test_dropped_count_saturates_at_2047`` (model)
      - ``akt_matcher_cover.c_dropped_saturated``
    * - F56
-     - An uncorrectable free-list pointer retires every free cell of its bank,
-       read in RETIRED_CELLS, until the drain returns them, with used plus
-       retired cells within the bank and every cell free after the drain
+     - An uncorrectable link found by a pop retires the popped cell and every
+       cell chained in the bank's free list, read in RETIRED_CELLS, until the
+       drain returns them, with used plus retired cells within the block and
+       every cell free after the drain
      - ``test_free_list_pointer_retires_cells`` (top, ecc4);
        ``test_free_list_pointer_corrected`` (top, ecc16, a single error
        corrected at the walk and at the pop); ``test_free_list_plan``,
