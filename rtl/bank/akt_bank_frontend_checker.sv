@@ -52,7 +52,8 @@ module akt_bank_frontend_checker
     input link_code_t link_inject,
     input logic data_inject,
     input logic inject_used,
-    input logic inject_armed
+    input logic inject_armed,
+    input logic inject_match
 );
 
   localparam int LinkRowW = 9;
@@ -220,6 +221,26 @@ module akt_bank_frontend_checker
       data_inject || link_inject != '0 |-> inject_armed);
   assert property (@(posedge clk) disable iff (rst) inject_used |=> !inject_used);
 
+  // The used flag clears only once the pending injection has dropped, so the
+  // register block must drop it for a cycle before it arms the bank again.
+  // Its pending bit clears two cycles after the used pulse.
+  logic [2:0] used_wait_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      used_wait_q <= '0;
+    end else if (inject_used) begin
+      used_wait_q <= 3'd1;
+    end else if (!inject_match) begin
+      used_wait_q <= '0;
+    end else if (used_wait_q != '0 && used_wait_q != 3'd7) begin
+      used_wait_q <= used_wait_q + 1'b1;
+    end
+  end
+
+  a_inject_pending_drops :
+  assert property (@(posedge clk) disable iff (rst) used_wait_q < 3'd5);
+
   // RAM ports
   assert property (@(posedge clk) disable iff (rst) !(walk_accept && data_we));
   assert property (@(posedge clk) disable iff (rst) !(walk_accept && alloc_link_re));
@@ -280,5 +301,6 @@ bind akt_bank_frontend akt_bank_frontend_checker #(
     .link_inject(link_inject),
     .data_inject(inject_data),
     .inject_used(ecc.inject_used[BANK]),
-    .inject_armed(inject_match_q && !inject_used_q)
+    .inject_armed(inject_match_q && !inject_used_q),
+    .inject_match(inject_match_q)
 );
