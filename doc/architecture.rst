@@ -522,7 +522,10 @@ its match once and injects the first write of the chosen RAM that its write
 port makes while the match is registered and its own used flag is clear.
 It then sets the flag and returns a one-cycle ``inject_used``, and the
 register block clears the pending bit. The used flag stays set until the
-register block's pending bit has dropped, so one arm injects one write. The used flag and ``inject_used`` are
+register block's pending bit has dropped, so one arm injects one write. The
+pending bit must therefore be low for at least one cycle between two arms
+of the same bank, which the front end checker asserts
+(``a_inject_pending_drops``). The used flag and ``inject_used`` are
 reset by the block reset only, not by the data path's reset at the end of a
 drain, so a write injected in the last cycle before that reset is still
 reported and the arm is not used twice.
