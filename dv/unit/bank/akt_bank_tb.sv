@@ -83,7 +83,8 @@ module akt_bank_tb
     output logic [NUM_BANKS-1:0]       event_wait_cell,
     output logic [NUM_BANKS-1:0]       event_walk_held,
     output logic [NUM_BANKS-1:0]       event_splice_held,
-    output logic [NUM_BANKS-1:0]       event_release_grant
+    output logic [NUM_BANKS-1:0]       event_release_grant,
+    output logic [NUM_BANKS-1:0]       event_store
 );
 
   akt_cfg_if #(.NUM_LINKS(NUM_BANKS)) cfg ();
@@ -191,6 +192,7 @@ module akt_bank_tb
         !u_banks.g_bank[b].u_allocator.fresh_left &&
         u_banks.g_bank[b].u_allocator.read_pop;
     assign event_wait_cell[b] = u_banks.g_bank[b].u_frontend.wait_cell;
+    assign event_store[b] = u_banks.g_bank[b].u_frontend.store;
     assign event_walk_held[b] = walk_req_valid[b] && u_banks.g_bank[b].u_allocator.pop_urgent_q &&
         !u_banks.g_bank[b].u_frontend.data_we_q && !u_banks.g_bank[b].u_frontend.link_we_q;
     assign event_splice_held[b] = u_banks.g_bank[b].u_allocator.splice_valid_q &&

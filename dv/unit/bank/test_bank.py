@@ -346,12 +346,13 @@ class BankTb:
         self.dut.link_cap.value = pack(self.cap, QUOTA_W)
         await self.reset(reset_cycles)
 
-    async def reset(self, cycles, traffic=None):
+    async def reset(self, cycles, traffic=None, block=True):
         """Hold reset for `cycles` edges; `traffic` queues words that are
-        offered from the first cycle after reset."""
+        offered from the first cycle after reset. With `block` false only
+        the data path resets, as at the end of a drain."""
         dut = self.dut
         dut.rst.value = 1
-        dut.block_rst.value = 1
+        dut.block_rst.value = int(block)
         dut.inject_valid.value = 0
         dut.inject_bank.value = 0
         dut.inject_ram.value = 0

@@ -4,6 +4,7 @@ retire of free cells behind an uncorrectable free-list link."""
 import random
 
 import cocotb
+from cocotb.triggers import FallingEdge, RisingEdge
 
 from bank_model import BANK_CELLS
 from secded import CLEAN, CORRECTED, DATA, LINK, UNCORRECTABLE
@@ -525,3 +526,47 @@ async def test_retire_count_with_splice_pending(dut):
         assert retired == expected, f"gap {gap}: retired {retired}, expected {expected}"
         assert free + unused + prefetch + retired + tb.held_cells(bank) == BANK_CELLS
         assert free + prefetch == len(ten.cells) - (expected - len(bad.cells))
+
+
+@cocotb.test()
+async def test_injection_used_across_data_path_reset(dut):
+    """A data write injected in the last cycle before the data path resets
+    still returns its used pulse, because the injection state lives on the
+    block reset, and the arm injects no later write."""
+    tb = EccTb(dut)
+    tb.net_rate = 1.0
+    await tb.start()
+    bank = 3
+    tb.arm(bank, RAM_DATA, [5, 20])
+    tb.add_list(bank, 0, 0x10, 1)
+    # Find the decide-stage store, so that the data path resets in the cycle
+    # of its write
+    for _ in range(50):
+        await tb.step()
+        if unpack(dut.event_store, 1, tb.num_banks)[bank]:
+            break
+    else:
+        raise AssertionError("hit not stored")
+    # Reset from the write's cycle on, so that the edge that ends it resets
+    used = []
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+        tb.cycle += 1
+        tb.drive()
+        dut.rst.value = 1
+        await FallingEdge(dut.clk)
+        used.append(unpack(dut.inject_used, 1, tb.num_banks)[bank])
+        if used[-1]:
+            tb.inject = None
+    assert used == [0, 1, 0, 0], \
+        f"inject_used in reset {used}, before it {tb.inject_used_cycles} at cycle {tb.cycle}"
+
+    # The data path comes back with the block still armed for nothing
+    await tb.reset(2, block=False)
+    tb.net_rate = 1.0
+    closed = await store_list(tb, bank, 1, 3)
+    tb.expect_lists(bank, [closed])
+    reads = await walk_by_slot(tb, closed, 6)
+    await tb.settle(2)
+    assert all(r.answer[3] == 0 and r.answer[4] == CLEAN for r in reads)
+    assert tb.data_events == [] and tb.inject_used_cycles == []
