@@ -553,6 +553,12 @@ registers, and the matcher a few flops per slot for the stop, the void drops
 and the hold. Together this is about 15,000 to 20,000 cells on the 404,722 of
 the full build, with no new macro.
 
+For the bank side alone, ``make synth`` measured the 16 front ends at
+34,713 cells (28,508 before) and the 16 allocators at 48,040 cells (45,080
+before), with no new macro. The allocators' share is larger than estimated,
+mostly the 16 copies of the retired count, the confirmation count and the
+replay's registers and their next-state logic.
+
 Without errors the cycles are those of today, except the link word's hold,
 which delays the first link of a fragment after an idle matcher by the time
 its lists take to be read (a few cycles at the lossless load) and a long
