@@ -555,9 +555,9 @@ the full build, with no new macro.
 
 For the bank side alone, ``make synth`` measured the 16 front ends at
 34,713 cells (28,508 before) and the 16 allocators at 48,040 cells (45,080
-before), with no new macro. The allocators' share is larger than estimated,
-mostly the 16 copies of the retired count, the confirmation count and the
-replay's registers and their next-state logic.
+before), with no new macro. The front ends' share is the codes and the
+void and status stages, and the allocators' the replay, the confirmation
+count and the retired count.
 
 Without errors the cycles are those of today, except the link word's hold,
 which delays the first link of a fragment after an idle matcher by the time
