@@ -65,6 +65,8 @@ module akt_cell_allocator
   // cycle before that, whose read's check is in now.
   logic [PrefetchCountW-1:0] confirmed_count_q;
   logic [PrefetchCountW-1:0] confirmed_count_next;
+  (* keep *) logic [PrefetchCountW-1:0] confirmed_kept;
+  (* keep *) logic [PrefetchCountW-1:0] confirmed_less;
   logic pop_list1_q;
   logic pop_read1_q;
   logic pop_read2_q;
@@ -94,6 +96,8 @@ module akt_cell_allocator
   logic pop_fresh;
   logic pop_read;
   logic [PrefetchCountW-1:0] prefetch_count_next;
+  (* keep *) logic [PrefetchCountW-1:0] prefetch_kept;
+  (* keep *) logic [PrefetchCountW-1:0] prefetch_less;
   free_count_t never_used_next;
   free_count_t free_count_next;
   (* keep *) free_count_t free_less;
@@ -293,8 +297,11 @@ module akt_cell_allocator
   assign never_used_next = never_used_q + free_count_t'(pop_fresh);
   assign push = pop_fresh || pop_list;
   assign push_confirmed = pop_fresh || (pop_list && !pop_read && !head_pending_q);
-  assign prefetch_count_next = prefetch_count_q + PrefetchCountW'(push) -
-      PrefetchCountW'(alloc.append) - PrefetchCountW'(taken_back);
+  // The append comes last in the cycle, from the decide stage, so both
+  // outcomes are formed without it and the append only picks one
+  assign prefetch_kept = prefetch_count_q + PrefetchCountW'(push) - PrefetchCountW'(taken_back);
+  assign prefetch_less = prefetch_kept - 1'b1;
+  assign prefetch_count_next = alloc.append ? prefetch_less : prefetch_kept;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -337,9 +344,11 @@ module akt_cell_allocator
   // checks clean. Checks come in pop order, so the confirmed entries are
   // always the oldest and a count of them is enough. The count keeps
   // free_valid a register compare, because it starts the decide stage.
-  assign confirmed_count_next = confirmed_count_q + PrefetchCountW'(push && push_confirmed) +
+  assign confirmed_kept = confirmed_count_q + PrefetchCountW'(push && push_confirmed) +
       PrefetchCountW'(check_clean || check_fix) +
-      PrefetchCountW'(check_clean && pop_list1_q && !pop_read1_q) - PrefetchCountW'(alloc.append);
+      PrefetchCountW'(check_clean && pop_list1_q && !pop_read1_q);
+  assign confirmed_less = confirmed_kept - 1'b1;
+  assign confirmed_count_next = alloc.append ? confirmed_less : confirmed_kept;
 
   always_ff @(posedge clk) begin
     if (rst) begin
