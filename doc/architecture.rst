@@ -554,7 +554,7 @@ and the hold. Together this is about 15,000 to 20,000 cells on the 404,722 of
 the full build, with no new macro.
 
 For the bank side alone, ``make synth`` measured the 16 front ends at
-34,713 cells (28,508 before) and the 16 allocators at 48,040 cells (45,080
+34,679 cells (28,508 before) and the 16 allocators at 47,723 cells (45,080
 before), with no new macro. The front ends' share is the codes and the
 void and status stages, and the allocators' the replay, the confirmation
 count and the retired count.
