@@ -33,7 +33,7 @@ Where each set runs:
    * - Long runs
      - (long), in ``dv/top/long/runs.txt``
      - ``make test-long``, outside CI
-   * - Network proof
+   * - Proofs (network, bank cells, bank codes and others)
      - (formal)
      - ``make formal``
    * - Protocol models
@@ -416,19 +416,29 @@ Features
        (long)
      - None
    * - F48
-     - Bank codes. Encode, syndrome and correction of the data and pointer
-       words, every single and double error on corner and random words
+     - SECDED on the bank RAMs: a single flipped bit in a hit or a pointer
+       is corrected, two are flagged, and an injection flips the first write
+       of its RAM only. Encode, syndrome and correction of both codes for
+       every single and double error on corner and random words
      - ``test_data_code``, ``test_pointer_code``, ``test_triple_errors``
-       (secded unit); ``test_every_single_and_double_error`` (model)
-     - None, the codes are functions
+       (secded unit, against a codec written from the tables of Bank
+       errors); ``test_data_errors_single_and_double``,
+       ``test_pointer_errors_single_and_double`` (bank unit); the proof of
+       both codes for every word and error position (formal,
+       ``formal/secded``), and the same properties in
+       ``akt_secded_checker`` on every word a bank writes;
+       ``test_every_single_and_double_error`` (model)
+     - ``akt_banks_cover.c_ecc_data_clean``,
+       ``akt_banks_cover.c_ecc_pointer_clean``,
+       ``akt_banks_cover.c_ecc_inject_used``
    * - F49
      - A single error in a hit or a list pointer is corrected, counted in
        DATA_CORRECTED or POINTER_CORRECTED, and leaves the fragment unchanged
      - ``test_bank_errors_in_hits_and_list_pointers`` (top, ecc16);
        ``test_single_errors_change_nothing`` (model)
-     - ``akt_banks_cover.c_data_corrected``,
-       ``akt_banks_cover.c_pointer_corrected_walk``,
-       ``akt_banks_cover.c_corrected_pointer_replay``
+     - ``akt_banks_cover.c_ecc_data_corrected``,
+       ``akt_banks_cover.c_ecc_pointer_corrected``,
+       ``akt_banks_cover.c_ecc_void_read``
    * - F50
      - An uncorrectable hit is delivered as read, sets the data-error flag
        when early (its word at place 0 to 47 of the link's part) and the
@@ -436,7 +446,7 @@ Features
      - ``test_bank_errors_in_hits_and_list_pointers`` (top, hit 0 and hit 66);
        ``test_data_errors_early_and_late``,
        ``test_early_and_late_by_place_in_the_part`` (model)
-     - ``akt_banks_cover.c_data_uncorrectable``,
+     - ``akt_banks_cover.c_ecc_data_uncorrectable``,
        ``akt_matcher_cover.c_early_hit_error``,
        ``akt_matcher_cover.c_late_hit_error``
    * - F51
@@ -448,7 +458,7 @@ Features
        ``test_free_list_pointer_retires_cells`` (top, ecc4, index 0);
        ``test_early_pointer_example``, ``test_fragment_words_of_the_example``
        (model)
-     - ``akt_banks_cover.c_pointer_uncorrectable_walk``,
+     - ``akt_banks_cover.c_ecc_pointer_uncorrectable``,
        ``akt_matcher_cover.c_early_pointer_cut``,
        ``akt_matcher_cover.c_cut_leaves_later_lists``,
        ``akt_fragment_builder_cover.c_filler_words``
@@ -485,9 +495,9 @@ Features
        ``test_free_list_pointer_corrected`` (top, ecc16, a single error
        corrected at the walk and at the pop); ``test_free_list_plan``,
        ``test_free_list_single_error_is_popped_once`` (model)
-     - ``akt_banks_cover.c_pointer_uncorrectable_pop``,
-       ``akt_banks_cover.c_pointer_corrected_pop``,
-       ``akt_banks_cover.c_retired_hit_dropped``,
+     - ``akt_banks_cover.c_ecc_retire``,
+       ``akt_banks_cover.c_ecc_pop_corrected``,
+       ``akt_banks_cover.c_ecc_retired_drop``,
        ``akt_regs_cover.c_retired_nonzero``
    * - F57
      - ECC_INJECT arms one write of one RAM of one bank, reads ARM until it is
@@ -496,8 +506,8 @@ Features
        ``test_inject_register_rules`` (top); ``test_second_arm_is_refused_while_pending``,
        ``test_arm_while_idle_takes_the_first_write`` (model)
      - ``akt_regs_cover.c_inject_arm``, ``akt_regs_cover.c_inject_cancel``,
-       ``akt_banks_cover.c_inject_data``, ``akt_banks_cover.c_inject_pointer``,
-       ``akt_banks_cover.c_inject_close``
+       ``akt_banks_cover.c_ecc_inject_used``,
+       ``akt_banks_cover.c_ecc_inject_close``
    * - F58
      - ECC_CAPTURE holds the first error, corrected or not, until VALID is
        written, and keeps it through COUNTER_CLEAR and a drain
@@ -682,7 +692,7 @@ specification of ``doc/interface.rst``.
      - An injection armed or cancelled in the cycle of a write to its RAM
      - No test. The top-level tests arm only between two planned writes, and
        the model refuses an arm within 48 cycles of one
-     - ``akt_banks_cover.c_inject_at_arm``
+     - ``akt_banks_cover.c_ecc_inject_at_arm``
    * - C14
      - A second arm while an injection is pending gets SLVERR
      - ``test_inject_register_rules`` (top);
@@ -857,3 +867,25 @@ Row R1 maps case 1 of ``doc/design_review.rst``, R2 maps case 2, and so on.
      - ``a_no_read_of_written_row`` and ``a_fetch_arrived`` (walker checker,
        every matcher and top-level test)
      - None
+   * - R31
+     - A chase from rsp_link is void unless the bank took a read of the same
+       context and slot in the cycle before
+     - ``test_chase_after_refused_offer_is_void`` (bank unit);
+       ``a_chase_after_refused_void`` (bank front end checker)
+     - ``akt_banks_cover.c_ecc_void_read``
+   * - R32
+     - A stuck double error in one free cell's link retires that cell and
+       the chain behind it once
+     - ``test_stuck_pointer_error_retires_cell_once`` (bank unit)
+     - ``akt_banks_cover.c_ecc_retire``
+   * - R34
+     - The retired count takes every splice written before the outcome, and
+       a splice in that cycle starts the new free list
+     - ``test_retire_count_with_splice_pending`` (bank unit);
+       ``a_cell_invariant`` and ``a_retired_count`` (allocator checker)
+     - ``akt_banks_cover.c_ecc_retire``
+   * - R40
+     - A void read's data and status reach no register, counter or answer
+     - ``a_void_read_gated`` (bank front end checker, every bank and
+       top-level test)
+     - ``akt_banks_cover.c_ecc_void_read``

@@ -175,6 +175,7 @@ class BankTb:
         dut.walk_req_valid.value = pack(walk_valid, 1)
         dut.walk_req_cell.value = pack(walk_cell, CELL_W)
         dut.walk_req_tag.value = pack(walk_tag, TAG_W)
+        dut.walk_req_source.value = 0
 
         # Splices, and the release one cycle after each
         splice_valid, heads, tails, counts = [], [], [], []
@@ -345,11 +346,18 @@ class BankTb:
         self.dut.link_cap.value = pack(self.cap, QUOTA_W)
         await self.reset(reset_cycles)
 
-    async def reset(self, cycles, traffic=None):
+    async def reset(self, cycles, traffic=None, block=True):
         """Hold reset for `cycles` edges; `traffic` queues words that are
-        offered from the first cycle after reset."""
+        offered from the first cycle after reset. With `block` false only
+        the data path resets, as at the end of a drain."""
         dut = self.dut
         dut.rst.value = 1
+        dut.block_rst.value = int(block)
+        dut.inject_valid.value = 0
+        dut.inject_bank.value = 0
+        dut.inject_ram.value = 0
+        dut.inject_mask.value = 0
+        dut.walk_req_source.value = 0
         for _ in range(cycles):
             await RisingEdge(dut.clk)
             self.cycle += 1
@@ -365,6 +373,7 @@ class BankTb:
         await RisingEdge(dut.clk)
         self.cycle += 1
         dut.rst.value = 0
+        dut.block_rst.value = 0
         self.drive()
         await FallingEdge(dut.clk)
         self.sample()
