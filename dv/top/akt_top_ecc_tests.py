@@ -28,8 +28,9 @@ async def check_capture(env, want, what):
     value = await env.read("ECC_CAPTURE")
     fields = split_capture(value)
     if want is None:
-        if fields["valid"]:
-            env.problems.append(f"ECC_CAPTURE {value:#010x} valid {what}, expected clear")
+        # the clear sets every field to 0, as does reset
+        if value:
+            env.problems.append(f"ECC_CAPTURE reads {value:#010x} {what}, expected 0")
         return value
     seen = capture_fields(value)
     if seen != want:
