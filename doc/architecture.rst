@@ -524,7 +524,10 @@ its match once and injects the first write of the chosen RAM that its write
 port makes while the match is registered and its own used flag is clear.
 It then sets the flag and returns a one-cycle ``inject_used``, and the
 register block clears the pending bit. The used flag stays set until the
-register block's pending bit has dropped, so one arm injects one write. The used flag and ``inject_used`` are
+register block's pending bit has dropped, so one arm injects one write. The
+pending bit must therefore be low for at least one cycle between two arms
+of the same bank, which the front end checker asserts
+(``a_inject_pending_drops``). The used flag and ``inject_used`` are
 reset by the block reset only, not by the data path's reset at the end of a
 drain, so a write injected in the last cycle before that reset is still
 reported and the arm is not used twice.
@@ -551,6 +554,12 @@ stages some 20 flops. The register block adds 64 counters of 32 bits (about
 registers, and the matcher a few flops per slot for the stop, the void drops
 and the hold. Together this is about 15,000 to 20,000 cells on the 404,722 of
 the full build, with no new macro.
+
+For the bank side alone, ``make synth`` measured the 16 front ends at
+34,679 cells (28,508 before) and the 16 allocators at 47,723 cells (45,080
+before), with no new macro. The front ends' share is the codes and the
+void and status stages, and the allocators' the replay, the confirmation
+count and the retired count.
 
 Without errors the cycles are those of today, except the link word's hold,
 which delays the first link of a fragment after an idle matcher by the time
