@@ -268,10 +268,12 @@ FORMAL_BANK_TASKS := cells reach
 FORMAL_FRAGMENT_TASKS := order reach
 FORMAL_QUEUE_TASKS := window banks behind sent sums reach
 FORMAL_DIRECTORY_TASKS := writes pins order progress reach
+FORMAL_SECDED_TASKS := codes
 FORMAL_TASKS := directory-pins $(addprefix queue-,$(FORMAL_QUEUE_TASKS)) \
   $(addprefix directory-,$(filter-out pins,$(FORMAL_DIRECTORY_TASKS))) \
   $(addprefix network-,$(FORMAL_NETWORK_TASKS)) \
-  $(addprefix bank-,$(FORMAL_BANK_TASKS)) $(addprefix fragment-,$(FORMAL_FRAGMENT_TASKS))
+  $(addprefix bank-,$(FORMAL_BANK_TASKS)) $(addprefix fragment-,$(FORMAL_FRAGMENT_TASKS)) \
+  $(addprefix secded-,$(FORMAL_SECDED_TASKS))
 
 .PHONY: formal
 formal: $(addprefix formal-,$(FORMAL_TASKS))

@@ -98,6 +98,7 @@ module akt_top #(
   akt_dir_rd_if #(.NUM_BANKS(NUM_LINKS)) match_rd ();
   akt_dir_rd_if #(.NUM_BANKS(NUM_LINKS)) collect_rd ();
   akt_walk_if #(.NUM_BANKS(NUM_LINKS)) walk ();
+  akt_ecc_if #(.NUM_BANKS(NUM_LINKS)) ecc ();
   akt_splice_if #(.NUM_BANKS(NUM_LINKS)) splice ();
   akt_pin_if pins ();
   akt_trig_if trig ();
@@ -137,7 +138,8 @@ module akt_top #(
       .cfg(cfg.regs),
       .xing(xing.reader),
       .stat(stat.regs),
-      .quota(quota.reader)
+      .quota(quota.reader),
+      .ecc(ecc.regs)
   );
 
   // Link ingress
@@ -183,6 +185,12 @@ module akt_top #(
       .out_ports(bank_net.source)
   );
 
+  // The matcher does not read the walk's error outputs yet
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_walk_errors;
+  assign unused_walk_errors = ^{walk.rsp_void, walk.rsp_hit_error, walk.rsp_next_status};
+  // verilator lint_on UNUSEDSIGNAL
+
   // Banks
   akt_banks #(
       .NUM_BANKS (NUM_LINKS),
@@ -190,12 +198,14 @@ module akt_top #(
   ) u_banks (
       .clk(clk),
       .rst(datapath_rst),
+      .block_rst(rst),
       .net(bank_net.sink),
       .quota(quota.bank),
       .dir_wr(dir_wr.bank),
       .walk(walk.bank),
       .splice(splice.bank),
-      .stat(stat.banks)
+      .stat(stat.banks),
+      .ecc(ecc.banks)
   );
 
   akt_buffer_manager #(

@@ -40,6 +40,7 @@ module akt_bank_formal
   akt_walk_if #(.NUM_BANKS(1)) walk ();
   akt_splice_if #(.NUM_BANKS(1)) splice ();
   akt_stat_if #(.NUM_LINKS(1)) stat ();
+  akt_ecc_if #(.NUM_BANKS(1)) ecc ();
   akt_alloc_if alloc ();
 
   assign net.valid[0] = in_valid;
@@ -48,6 +49,11 @@ module akt_bank_formal
   assign walk.req_valid[0] = walk_valid;
   assign walk.req_cell[0] = walk_cell;
   assign walk.req_tag[0] = walk_tag;
+  assign walk.req_source[0] = WALK_FROM_SLOT;
+  assign ecc.inject_valid = 1'b0;
+  assign ecc.inject_bank = '0;
+  assign ecc.inject_ram = ECC_RAM_DATA;
+  assign ecc.inject_mask = '0;
 
   akt_bank_frontend #(
       .RING_DEPTH(8),
@@ -55,12 +61,14 @@ module akt_bank_formal
   ) u_frontend (
       .clk(clk),
       .rst(rst),
+      .block_rst(rst),
       .net(net.sink),
       .quota(quota.bank),
       .dir_wr(dir_wr.bank),
       .walk(walk.bank),
       .splice(splice.bank),
       .stat(stat.banks),
+      .ecc(ecc.banks),
       .alloc(alloc.frontend)
   );
 
@@ -427,8 +435,33 @@ module akt_bank_formal
       (closed_count_q == '0 || (dir_wr.entry[0].head == closed_head_q &&
                                 dir_wr.entry[0].tail == closed_tail_q)));
 
+  // Unconfirmed cells are those whose checks are still on their way: the
+  // pops with a read in the last two cycles, and a pop without a read
+  // chased from the read two cycles ago
+  logic [2:0] unconfirmed;
+  logic [2:0] checks_due;
+  logic confirmed_holds;
+
+  assign unconfirmed = prefetch_count - u_allocator.confirmed_count_q;
+  assign checks_due = 3'(u_allocator.pop_read1_q) + 3'(u_allocator.pop_read2_q) +
+      3'(u_allocator.pop_list1_q && !u_allocator.pop_read1_q && u_allocator.pop_read2_q);
+  assign confirmed_holds = u_allocator.confirmed_count_q <= prefetch_count &&
+      unconfirmed == checks_due;
+
+  // No error is injected, so every pointer read checks clean and nothing is
+  // retired or replayed
+  logic clean_holds;
+
+  assign clean_holds = !u_frontend.inject_match_q &&
+      u_frontend.pointer_status_q == ECC_CLEAN && u_allocator.retired_q == '0 &&
+      (!u_frontend.link_read1_q || link_syndrome(u_frontend.link_rdata) == '0) &&
+      !u_allocator.read_void1_q && u_allocator.head_pending_q == u_allocator.pop_read1_q &&
+      (!u_allocator.pop_read1_q || u_allocator.pop_list1_q) && confirmed_holds;
+
+
   always_comb begin
     if (started && !rst) begin
+      a_clean : assert (clean_holds);
       a_total : assert (total_holds);
       a_places : assert (places_hold);
       a_ranks : assert (ranks_hold);
