@@ -368,7 +368,7 @@ def test_carried_count_goes_to_the_first_close_after_a_new_unlock():
     trigger.lanes = model.lanes
     expectation = model.link_expectation(0, trigger)
     assert expectation.exact
-    assert split_link_word(expectation.word) == {"link": 0, "flags": ERROR | TRUNCATED, "dropped": 2, "count": 1}
+    assert split_link_word(expectation.word) == {"link": 0, "data_error": 0, "flags": ERROR | TRUNCATED, "dropped": 2, "count": 1}
 
 
 def test_carried_count_goes_to_a_close_of_the_drain():

@@ -253,7 +253,9 @@ async def test_relock_of_the_slowest_link_at_every_strobe_phase(dut):
     """The slowest link takes a link_error word and relocks on a header placed 0 to 9 cycles after a strobe; HORIZON is
     read all along and never moves back."""
     links = len(dut.link_valid)
-    scenario = Scenario(links, 4200, seed_of(26), orbit_len=300, latency=40)
+    # The fragments of this run are large, and each link word waits for the
+    # first words of its part, so the run needs more than its stimulus to drain
+    scenario = Scenario(links, 5000, seed_of(26), orbit_len=300, latency=40)
     enable_cycle = scenario.bc0_cycle + 20
     delays = [plan.delay for plan in scenario.plans]
     link = delays.index(max(delays))
