@@ -61,6 +61,19 @@ def candidates(path):
     return rows
 
 
+def changed_lines(path, since):
+    """Numbers of the lines of a file added or changed since a revision."""
+    if since is None:
+        return None
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", str(path)],
+                          capture_output=True, check=True, text=True).stdout
+    numbers = set()
+    for start, length in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        count = 1 if length == "" else int(length)
+        numbers.update(range(int(start), int(start) + count))
+    return numbers
+
+
 def shuf(lines, count, seed):
     if count <= 0 or not lines:
         return []
@@ -78,6 +91,9 @@ def main():
     parser.add_argument("--test", required=True, help="command that must catch the mutants")
     parser.add_argument("--seed", default="akeley")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--files", nargs="+", default=["*.sv"],
+                        help="file patterns within the unit folder")
+    parser.add_argument("--since", help="draw only lines added or changed since this revision")
     args = parser.parse_args()
 
     table = pathlib.Path(args.table)
@@ -91,10 +107,15 @@ def main():
     next_id = max(used, default=0) + 1
 
     pool = {"control": [], "data": []}
-    for path in sorted(pathlib.Path("rtl", args.unit).glob("*.sv")):
+    paths = sorted({path for pattern in args.files
+                    for path in pathlib.Path("rtl", args.unit).glob(pattern)})
+    for path in paths:
         if path.name.endswith("_checker.sv") or path.name.endswith("_if.sv"):
             continue
+        changed = changed_lines(path, args.since)
         for number, old, new, name, kind in candidates(path):
+            if changed is not None and number not in changed:
+                continue
             if (str(path), str(number)) not in taken:
                 pool[kind].append((str(path), number, old, new, name))
 

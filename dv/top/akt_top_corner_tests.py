@@ -342,6 +342,9 @@ async def test_stalled_port_narrow_trigger_keeps_its_window(dut):
                           spy_stalls=[(stalls[SPY], stalls[SPY] + stall_cycles)])
     scenario.build(hits_until_cycle=cycles - 800)
     env = await configured(dut, "stalled_port_narrow_trigger_keeps_its_window", scenario, enable_cycle)
+    # The backlog of both stalls drains after the stimulus, and each link word
+    # waits for the first words of its part, so the watchdog allows for it
+    env.budget = cycles + 1500
 
     for cls, label in ((PHYS, "physics"), (SPY, "spy")):
         first, _ = held[cls]

@@ -100,17 +100,19 @@ module akt_match_output
   localparam int PadW = 16;
   localparam int LinkIdW = 4;
 
+  localparam int Candidates = 2;
+
   logic [SlotW-1:0] base_slot;
-  logic patch_ready;
-  logic [HitW-1:0] patch_word;
-  logic [ListCountW-1:0] patch_pad;
-  logic [WindowW-1:0] patch_drop;
-  logic patch_ready_q;
-  logic [HitW-1:0] patch_word_q;
-  logic [ListCountW-1:0] patch_pad_q;
-  logic [WindowW-1:0] patch_drop_q;
-  logic [ItemPtrW-1:0] patch_ptr_q;
-  logic [SlotW-1:0] patch_base_q;
+  logic [Candidates-1:0] patch_ready_q;
+  logic [Candidates-1:0][HitW-1:0] patch_word_q;
+  logic [Candidates-1:0][ListCountW-1:0] patch_pad_q;
+  logic [Candidates-1:0][WindowW-1:0] patch_drop_q;
+  logic [Candidates-1:0][ItemPtrW-1:0] patch_ptr_q;
+  logic [Candidates-1:0][SlotW-1:0] patch_base_q;
+  logic [Candidates-1:0] patch_match;
+  logic [HitW-1:0] patch_word_now;
+  logic [ListCountW-1:0] patch_pad_now;
+  logic [WindowW-1:0] patch_drop_now;
   logic head0_link;
   logic head0_ok_now;
   logic head1_plain;
@@ -128,6 +130,10 @@ module akt_match_output
   logic [MaxLinks-1:0] next_trailer_mask;
   logic tail;
   logic next_tail;
+  logic tail_wait;
+  logic next_tail_wait;
+  logic take_link_pad;
+  logic [ListCountW-1:0] pad_add_q;
   logic tail_needed;
 
   assign head1_ptr = item_read_ptr + 1'b1;
@@ -234,91 +240,153 @@ module akt_match_output
   // First slot of the head item: after the lists left of the current item
   assign base_slot = oldest_slot + (in_list ? SlotW'(lists_left) : '0);
 
-  // The head item's lists, rotated so that its first list is at 0. A list
-  // that reaches the part's 64th word, or cuts it early, ends the hold.
-  always_comb begin
-    logic [LIST_SLOTS-1:0] in_item;
-    logic [LIST_SLOTS-1:0] ok;
-    logic [LIST_SLOTS-1:0] stop;
-    logic [LIST_SLOTS-1:0] cut;
-    logic [LIST_SLOTS-1:0] hit;
-    logic stopped;
-    logic cut_found;
-    logic hit_found;
-    logic [ListCountW-1:0] cut_place;
-    logic [WindowW-1:0] cut_lists;
-    logic [ListCountW-1:0] count;
-    logic [LinkDropW:0] dropped;
-    link_word_t word;
+  // The patch is worked out in two registered stages, so that neither the
+  // rotation nor the scan and the arithmetic meet the fetch decision. It is
+  // worked out for the head item and for the item behind it, so that an item
+  // whose lists are read finds its patch ready as soon as it becomes the
+  // head. A list that reaches the part's held words, or cuts them early,
+  // ends the hold.
+  localparam int PlaceW = $clog2(EarlyHits + 1);
 
-    for (int index = 0; index < LIST_SLOTS; index++) begin
-      logic [SlotW-1:0] slot;
-      slot = base_slot + SlotW'(index);
-      in_item[index] = index < 32'(head0_lists);
-      ok[index] = slot_active[slot] && slot_settled[slot];
-      stop[index] = slot_active[slot] && (slot_covers[slot] || slot_early_cut[slot]);
-      cut[index] = slot_active[slot] && slot_early_cut[slot];
-      hit[index] = slot_active[slot] && slot_early_hit[slot];
+  for (genvar candidate = 0; candidate < Candidates; candidate++) begin : g_patch
+    logic candidate_ok;
+    logic [ItemPtrW-1:0] candidate_ptr;
+    logic [SlotW-1:0] candidate_base;
+    logic [WindowW-1:0] candidate_lists;
+    logic [HitW-1:0] candidate_word;
+
+    logic rot_valid_q;
+    logic [ItemPtrW-1:0] rot_ptr_q;
+    logic [SlotW-1:0] rot_base_q;
+    logic [WindowW-1:0] rot_lists_q;
+    logic [HitW-1:0] rot_word_q;
+    logic [LinkDropW+1:0] rot_sum_q;
+    logic [LIST_SLOTS-1:0] rot_ok_q;
+    logic [LIST_SLOTS-1:0] rot_stop_q;
+    logic [LIST_SLOTS-1:0] rot_cut_q;
+    logic [LIST_SLOTS-1:0] rot_hit_q;
+    logic [LIST_SLOTS-1:0][PlaceW-1:0] rot_place_q;
+
+    logic patch_ready;
+    logic [HitW-1:0] patch_word;
+    logic [ListCountW-1:0] patch_pad;
+    logic [WindowW-1:0] patch_drop;
+
+    // The head item, or the one behind it with its first list after the
+    // head's lists
+    if (candidate == 0) begin : g_head
+      assign candidate_ok = head0_ok;
+      assign candidate_ptr = item_read_ptr;
+      assign candidate_base = base_slot;
+      assign candidate_lists = head0_lists;
+      assign candidate_word = head0_word;
+    end else begin : g_next
+      assign candidate_ok = head1_ok;
+      assign candidate_ptr = head1_ptr;
+      assign candidate_base = base_slot + SlotW'(head0_lists);
+      assign candidate_lists = head1_lists;
+      assign candidate_word = head1_word;
     end
 
-    patch_ready = head0_ok;
-    stopped = 1'b0;
-    cut_found = 1'b0;
-    hit_found = 1'b0;
-    cut_place = '0;
-    cut_lists = '0;
-    for (int index = 0; index < LIST_SLOTS; index++) begin
-      if (in_item[index] && !stopped) begin
-        patch_ready = patch_ready && ok[index];
-        hit_found   = hit_found || hit[index];
-        if (cut[index]) begin
-          cut_found = 1'b1;
-          cut_place = slot_cut_place[base_slot+SlotW'(index)];
-          cut_lists = WindowW'(index + 1);
-        end
-        stopped = stop[index];
+    // Stage one: the item's slots, rotated so that its first list is at 0
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        rot_valid_q <= 1'b0;
+      end else begin
+        rot_valid_q <= candidate_ok && candidate_lists != '0;
+      end
+      rot_ptr_q <= candidate_ptr;
+      rot_base_q <= candidate_base;
+      rot_lists_q <= candidate_lists;
+      rot_word_q <= candidate_word;
+      rot_sum_q   <= (LinkDropW + 2)'(candidate_word[ListCountW+:LinkDropW]) +
+          (LinkDropW + 2)'(candidate_word[ListCountW-1:0]);
+      for (int index = 0; index < LIST_SLOTS; index++) begin
+        logic [SlotW-1:0] slot;
+        slot = candidate_base + SlotW'(index);
+        rot_ok_q[index] <= slot_active[slot] && slot_settled[slot];
+        rot_stop_q[index] <= slot_active[slot] && (slot_covers[slot] || slot_early_cut[slot]);
+        rot_cut_q[index] <= slot_active[slot] && slot_early_cut[slot];
+        rot_hit_q[index] <= slot_active[slot] && slot_early_hit[slot];
+        rot_place_q[index] <= PlaceW'(slot_cut_place[slot]);
       end
     end
 
-    word = link_word_t'(head0_word);
-    count = word.count;
-    dropped = '0;
-    patch_pad = '0;
-    patch_drop = '0;
-    if (cut_found) begin
-      patch_pad = count - cut_place;
-      patch_drop = head0_lists - cut_lists;
-      dropped = (LinkDropW + 1)'(word.dropped) + (LinkDropW + 1)'(patch_pad);
-      word.count = cut_place;
-      word.dropped = dropped[LinkDropW] || patch_pad[ListCountW-1:LinkDropW] != '0 ?
-          '1 : dropped[LinkDropW-1:0];
-      word.flags.truncated = 1'b1;
-      word.data_error = 1'b1;
-    end else if (hit_found) begin
-      word.data_error = 1'b1;
+    // Stage two: the scan in list order and the patched word
+    always_comb begin
+      logic stopped;
+      logic cut_found;
+      logic hit_found;
+      logic [PlaceW-1:0] cut_place;
+      logic [WindowW-1:0] cut_lists;
+      logic [LinkDropW+1:0] dropped;
+      link_word_t word;
+
+      patch_ready = rot_valid_q;
+      stopped = 1'b0;
+      cut_found = 1'b0;
+      hit_found = 1'b0;
+      cut_place = '0;
+      cut_lists = '0;
+      for (int index = 0; index < LIST_SLOTS; index++) begin
+        if (index < 32'(rot_lists_q) && !stopped) begin
+          patch_ready = patch_ready && rot_ok_q[index];
+          hit_found   = hit_found || rot_hit_q[index];
+          if (rot_cut_q[index]) begin
+            cut_found = 1'b1;
+            cut_place = rot_place_q[index];
+            cut_lists = WindowW'(index + 1);
+          end
+          stopped = rot_stop_q[index];
+        end
+      end
+
+      // The dropped count takes the hits left out, count - place, from the
+      // sum of both registered in stage one
+      word = link_word_t'(rot_word_q);
+      dropped = rot_sum_q - (LinkDropW + 2)'(cut_place);
+      patch_pad = '0;
+      patch_drop = '0;
+      if (cut_found) begin
+        patch_pad = word.count - ListCountW'(cut_place);
+        patch_drop = rot_lists_q - cut_lists;
+        word.count = ListCountW'(cut_place);
+        word.dropped = dropped[LinkDropW+1:LinkDropW] != '0 ? '1 : dropped[LinkDropW-1:0];
+        word.flags.truncated = 1'b1;
+        word.data_error = 1'b1;
+      end else if (hit_found) begin
+        word.data_error = 1'b1;
+      end
+      patch_word = word;
     end
-    patch_word = word;
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        patch_ready_q[candidate] <= 1'b0;
+      end else begin
+        patch_ready_q[candidate] <= patch_ready;
+      end
+      patch_word_q[candidate] <= patch_word;
+      patch_pad_q[candidate]  <= patch_pad;
+      patch_drop_q[candidate] <= patch_drop;
+      patch_ptr_q[candidate]  <= rot_ptr_q;
+      patch_base_q[candidate] <= rot_base_q;
+    end
+
+    assign patch_match[candidate] = patch_ready_q[candidate] &&
+        patch_ptr_q[candidate] == item_read_ptr && patch_base_q[candidate] == base_slot;
   end
 
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      patch_ready_q <= 1'b0;
-    end else begin
-      patch_ready_q <= patch_ready && head0_lists != '0;
-    end
-    patch_word_q <= patch_word;
-    patch_pad_q  <= patch_pad;
-    patch_drop_q <= patch_drop;
-    patch_ptr_q  <= item_read_ptr;
-    patch_base_q <= base_slot;
-  end
+  // Either candidate may hold the head item's patch; both agree when both do
+  assign patch_word_now = patch_match[1] ? patch_word_q[1] : patch_word_q[0];
+  assign patch_pad_now = patch_match[1] ? patch_pad_q[1] : patch_pad_q[0];
+  assign patch_drop_now = patch_match[1] ? patch_drop_q[1] : patch_drop_q[0];
 
   // The head item can go now: a word without lists as it is, a link word
   // once its patch is ready for this same item and first slot
   assign head0_link = head0_lists != '0;
-  assign head0_ok_now = head0_ok && (!head0_link ||
-      (patch_ready_q && patch_ptr_q == item_read_ptr && patch_base_q == base_slot));
-  assign head0_out = head0_link ? patch_word_q : head0_word;
+  assign head0_ok_now = head0_ok && (!head0_link || patch_match != '0);
+  assign head0_out = head0_link ? patch_word_now : head0_word;
   assign head1_plain = head1_ok && head1_lists == '0;
 
   // Room for the most a fetch can bring, counting the words still in flight
@@ -364,10 +432,14 @@ module akt_match_output
     next_drop_lists = drop_lists;
     next_item_link = item_link;
     next_pad_count = pad_count;
-    next_tail = tail;
+    next_tail = tail || tail_wait;
+    next_tail_wait = 1'b0;
+    take_link_pad = 1'b0;
     pop_items = '0;
 
-    if (fetch_room) begin
+    if (tail_wait) begin
+      // A cycle for the last link's pad words to reach the count
+    end else if (fetch_room) begin
       if (tail) begin
         // Filler words for the hits left out, then the trailer
         a_valid = 1'b1;
@@ -416,9 +488,9 @@ module akt_match_output
                 next_in_list = head0_link;
                 next_lists_left = head0_lists;
                 next_list_end = head0_end;
-                next_drop_lists = patch_drop_q;
+                next_drop_lists = patch_drop_now;
                 next_item_link = LinkIdW'(head0_word[HitW-1-:LinkIdW]);
-                next_pad_count = pad_count + PadW'(head0_link ? patch_pad_q : '0);
+                take_link_pad = head0_link;
               end
             end
           end
@@ -432,9 +504,9 @@ module akt_match_output
         next_in_list = head0_link;
         next_lists_left = head0_lists;
         next_list_end = head0_end;
-        next_drop_lists = head0_link ? patch_drop_q : '0;
+        next_drop_lists = head0_link ? patch_drop_now : '0;
         next_item_link = LinkIdW'(head0_word[HitW-1-:LinkIdW]);
-        next_pad_count = pad_count + PadW'(head0_link ? patch_pad_q : '0);
+        take_link_pad = head0_link;
         if (head0_link) begin
           if (head_row_ok) begin
             b_valid = 1'b1;
@@ -474,7 +546,7 @@ module akt_match_output
     if (!tail && tail_needed && (a_last || b_last)) begin
       a_last = 1'b0;
       b_last = 1'b0;
-      next_tail = 1'b1;
+      next_tail_wait = 1'b1;
       next_in_list = 1'b0;
     end
   end
@@ -507,6 +579,8 @@ module akt_match_output
       drop_lists <= '0;
       item_link <= '0;
       pad_count <= '0;
+      pad_add_q <= '0;
+      tail_wait <= 1'b0;
       trailer_mask <= '0;
       tail <= 1'b0;
       oldest_slot <= '0;
@@ -518,11 +592,13 @@ module akt_match_output
       list_end <= next_list_end;
       drop_lists <= next_drop_lists;
       item_link <= next_item_link;
+      pad_add_q <= take_link_pad ? patch_pad_now : '0;
+      tail_wait <= next_tail_wait;
       if (tail && !next_tail) begin
         pad_count <= '0;
         trailer_mask <= '0;
       end else begin
-        pad_count <= next_pad_count;
+        pad_count <= next_pad_count + PadW'(pad_add_q);
         trailer_mask <= next_trailer_mask;
       end
       tail <= next_tail;
@@ -669,7 +745,7 @@ module akt_match_output
     end
   end
 
-  assign busy = item_count != '0 || in_list || tail || p_a_valid || p_b_valid ||
+  assign busy = item_count != '0 || in_list || tail || tail_wait || p_a_valid || p_b_valid ||
       queue_count != '0 || out_valid;
 
 endmodule

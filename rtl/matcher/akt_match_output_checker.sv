@@ -91,7 +91,7 @@ bind akt_match_output akt_match_output_checker #(
     .out_pair(out_pair),
     .tail(tail),
     .link_held(head0_ok && head0_link && !head0_ok_now && !in_list),
-    .link_patched_cut(pop_items != '0 && head0_link && head0_ok_now && patch_pad_q != '0),
+    .link_patched_cut(pop_items != '0 && head0_link && head0_ok_now && patch_pad_now != '0),
     .row_dropped((a_valid && a_row && a_drop) || (b_valid && b_row && b_drop)),
     .trailer_taken(tail && a_valid && a_last)
 );
