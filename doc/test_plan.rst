@@ -456,8 +456,8 @@ Features
        ``test_data_errors_early_and_late``,
        ``test_early_and_late_by_place_in_the_part`` (model)
      - ``akt_banks_cover.c_ecc_data_uncorrectable``,
-       ``akt_matcher_cover.c_early_hit_error``,
-       ``akt_matcher_cover.c_late_hit_error``
+       ``akt_match_walker_checker.c_early_hit_error``,
+       ``akt_match_walker_checker.c_late_hit_error``
    * - F51
      - An early uncorrectable pointer ends the link's part after its cell,
        adds the left-out hits to the dropped count, sets truncated and data
@@ -468,33 +468,33 @@ Features
        ``test_early_pointer_example``, ``test_fragment_words_of_the_example``
        (model)
      - ``akt_banks_cover.c_ecc_pointer_uncorrectable``,
-       ``akt_matcher_cover.c_early_pointer_cut``,
-       ``akt_matcher_cover.c_cut_leaves_later_lists``,
-       ``akt_fragment_builder_cover.c_filler_words``
+       ``akt_match_walker_checker.c_early_cut``,
+       ``akt_match_output_checker.c_link_cut``,
+       ``akt_match_output_checker.c_row_dropped``
    * - F52
      - A late uncorrectable pointer replaces the rest of its list with filler
        words in place and leaves the link word unchanged
      - ``test_bank_errors_in_hits_and_list_pointers`` (top, cell 70 of 100);
        ``test_late_pointer_example`` (model)
-     - ``akt_matcher_cover.c_late_pointer_filler``
+     - ``akt_match_walker_checker.c_late_cut``
    * - F53
      - An uncorrectable link of the last cell a fragment takes from its list is
        counted and changes nothing
      - ``test_bank_errors_in_hits_and_list_pointers`` (top, written by the
        list's close); ``test_last_cell_pointer_changes_nothing`` (model)
-     - ``akt_matcher_cover.c_last_cell_pointer_error``
+     - ``akt_match_walker_checker.c_last_cell_pointer_error``
    * - F54
      - Error trailer after the filler words, one bit per link with an error
        that acted, header word 3 counting filler words and not the trailer
      - ``test_bank_errors_in_hits_and_list_pointers`` (top);
        ``test_fragment_words_of_the_example``,
        ``test_fragment_without_errors_has_no_tail`` (model)
-     - ``akt_fragment_builder_cover.c_trailer``
+     - ``akt_match_output_checker.c_trailer``
    * - F55
      - Link word with the data-error flag in bit 23 and an 11-bit dropped
        count saturating at 2047, and no other change without errors
      - Every top-level run; ``test_dropped_count_saturates_at_2047`` (model)
-     - ``akt_matcher_cover.c_dropped_saturated``
+     - None. The saturation is checked on the model only
    * - F56
      - An uncorrectable link found by a pop retires the popped cell and every
        cell chained in the bank's free list, read in RETIRED_CELLS, until the
@@ -504,31 +504,31 @@ Features
        ``test_free_list_pointer_corrected`` (top, ecc16, a single error
        corrected at the walk and at the pop); ``test_free_list_plan``,
        ``test_free_list_single_error_is_popped_once`` (model)
-     - ``akt_banks_cover.c_ecc_retire``,
-       ``akt_banks_cover.c_ecc_pop_corrected``,
-       ``akt_banks_cover.c_ecc_retired_drop``,
-       ``akt_regs_cover.c_retired_nonzero``
+     - ``akt_banks_cover.c_ecc_retire``
    * - F57
      - ECC_INJECT arms one write of one RAM of one bank, reads ARM until it is
        used, and a cancel stops it
      - ``test_bank_errors_in_hits_and_list_pointers``,
        ``test_inject_register_rules`` (top); ``test_second_arm_is_refused_while_pending``,
        ``test_arm_while_idle_takes_the_first_write`` (model)
-     - ``akt_regs_cover.c_inject_arm``, ``akt_regs_cover.c_inject_cancel``,
-       ``akt_banks_cover.c_ecc_inject_used``,
-       ``akt_banks_cover.c_ecc_inject_close``
+     - ``akt_ecc_regs_checker.c_inject_used``,
+       ``akt_ecc_regs_checker.c_inject_double``,
+       ``akt_ecc_regs_checker.c_arm_refused``,
+       ``akt_banks_cover.c_ecc_inject_used``
    * - F58
      - ECC_CAPTURE holds the first error, corrected or not, until VALID is
        written, and keeps it through COUNTER_CLEAR and a drain
      - ``test_bank_errors_in_hits_and_list_pointers``,
        ``test_inject_register_rules`` (top)
-     - ``akt_regs_cover.c_capture_load``, ``akt_regs_cover.c_capture_held``
+     - ``akt_ecc_regs_checker.c_capture_first``,
+       ``akt_ecc_regs_checker.c_capture_clear_with_error``
    * - F59
      - Bank counters count reads, a cell read by two triggers twice, are
        cleared by COUNTER_CLEAR and kept through a drain
      - ``test_bank_errors_in_hits_and_list_pointers`` (top, the early pointer
        read by both ports); ``test_inject_register_rules`` (top)
-     - ``akt_regs_cover.c_bank_counter_step``
+     - ``akt_banks_cover.c_ecc_data_corrected``,
+       ``akt_banks_cover.c_ecc_pointer_uncorrectable``
 
 Error cases
 -----------
@@ -612,12 +612,12 @@ Error cases
        outside the fields gets SLVERR and changes nothing
      - ``test_inject_register_rules`` (top, ecc16 and ecc4);
        ``test_inject_refusals`` (model)
-     - ``akt_regs_cover.c_inject_refused``
+     - None. The refusals are seen at the port only
    * - E15
      - A write of ECC_CAPTURE that sets a bit other than VALID gets SLVERR, and
        a write of 0 changes nothing
      - ``test_bank_errors_in_hits_and_list_pointers`` (top)
-     - ``akt_regs_cover.c_capture_refused``
+     - None. The refusal is seen at the port only
    * - E16
      - The bank words past RETIRED_CELLS and the blocks of banks at or above
        NUM_LINKS are unmapped, and the bank registers are read-only
@@ -694,30 +694,32 @@ specification of ``doc/interface.rst``.
    * - C12
      - An ECC_CAPTURE clear and a new error in one cycle, and errors of two
        banks in one cycle
-     - No test, the cycle cannot be aimed at from the ports
-     - ``akt_regs_cover.c_capture_clear_with_error``,
-       ``akt_regs_cover.c_capture_two_banks``
+     - No test at the top, where the cycle cannot be aimed at from the ports;
+       ``test_ecc_capture_holds_first_error`` (regs unit), with an error held
+       through the clear and errors of several banks in one cycle
+     - ``akt_ecc_regs_checker.c_capture_clear_with_error``
    * - C13
      - An injection armed or cancelled in the cycle of a write to its RAM
      - No test. The top-level tests arm only between two planned writes, and
        the model refuses an arm within 48 cycles of one
-     - ``akt_banks_cover.c_ecc_inject_at_arm``
+     - None
    * - C14
      - A second arm while an injection is pending gets SLVERR
      - ``test_inject_register_rules`` (top);
-       ``test_second_arm_is_refused_while_pending`` (model)
-     - ``akt_regs_cover.c_inject_refused``
+       ``test_second_arm_is_refused_while_pending`` (model);
+       ``test_ecc_inject_register_rules`` (regs unit)
+     - ``akt_ecc_regs_checker.c_arm_refused``
    * - C15
      - An injection pending across a drain is kept and used after the next
        enable, and reset clears it
      - ``test_inject_register_rules`` (top)
-     - ``akt_regs_cover.c_inject_pending_idle``
+     - None
    * - C16
      - A link word and a pointer error found after it would have left: the
        link word waits for the early cells of its lists
      - ``test_bank_errors_in_hits_and_list_pointers`` (top, a 100-hit list
        behind the cut list)
-     - ``akt_matcher_cover.c_link_word_held``
+     - ``akt_match_output_checker.c_link_held``
    * - C17
      - Three flipped bits can be taken for a single error or none
      - ``test_triple_errors`` (secded unit, the decoder against the column

@@ -125,6 +125,8 @@ module akt_match_walker
   logic [ListCountW-1:0] alloc_place;
   logic [LIST_SLOTS-1:0] slot_pause_flags;
   logic [LIST_SLOTS-1:0] slot_cut;
+  logic [LIST_SLOTS-1:0] slot_late_hit_error;
+  logic [LIST_SLOTS-1:0] slot_last_pointer_error;
   logic [NUM_LINKS-1:0] bank_cut;
   logic [LIST_SLOTS-1:0] slot_late_cut_flags;
 
@@ -182,6 +184,9 @@ module akt_match_walker
     assign hit_early = 32'(slot_index[slot]) < 32'(slot_early_room[slot]);
     assign cut = pointer_bad;
     assign slot_cut[slot] = cut;
+    assign slot_late_hit_error[slot] = good_arrive[slot] && rsp_hit_error[bank] && !hit_early;
+    assign slot_last_pointer_error[slot] = good_arrive[slot] &&
+        rsp_next_status[bank] == ECC_UNCORRECTABLE && slot_index[slot] == slot_last_index[slot];
     assign cut_early = cut && hit_early;
     assign index_next = slot_index[slot] + ListCountW'(good_arrive[slot]);
 

@@ -30,6 +30,8 @@ module akt_match_walker_checker #(
     input logic [LIST_SLOTS-1:0]              slot_early_cut,
     input logic [LIST_SLOTS-1:0]              slot_late_cut,
     input logic [LIST_SLOTS-1:0]              slot_early_hit,
+    input logic [LIST_SLOTS-1:0]              late_hit_error,
+    input logic [LIST_SLOTS-1:0]              last_pointer_error,
     input logic [LIST_SLOTS-1:0][COUNT_W-1:0] slot_cut_place,
 
     input logic [SLOT_GROUPS-1:0]             hit_re,
@@ -102,6 +104,12 @@ module akt_match_walker_checker #(
     c_early_hit_error :
     cover property (@(posedge clk) disable iff (rst) slot_active[slot] && slot_early_hit[slot]);
 
+    c_late_hit_error :
+    cover property (@(posedge clk) disable iff (rst) late_hit_error[slot]);
+
+    c_last_cell_pointer_error :
+    cover property (@(posedge clk) disable iff (rst) last_pointer_error[slot]);
+
     // The output fetches only hits that have arrived, and never past the list
     a_fetch_arrived :
     assert property (@(posedge clk) disable iff (rst)
@@ -159,6 +167,8 @@ bind akt_match_walker akt_match_walker_checker #(
     .slot_early_cut(slot_early_cut),
     .slot_late_cut(slot_late_cut_flags),
     .slot_early_hit(slot_early_hit),
+    .late_hit_error(slot_late_hit_error),
+    .last_pointer_error(slot_last_pointer_error),
     .slot_cut_place(slot_cut_place),
     .hit_re(hit_re),
     .hit_raddr(hit_raddr),
