@@ -277,6 +277,8 @@ async def test_relock_of_the_slowest_link_at_every_strobe_phase(dut):
     scenario.backpressure(ready_probability=0.9)
     scenario.build(hits_until_cycle=3700)
     env = await configured(dut, "relock_of_the_slowest_link_at_every_strobe_phase", scenario, enable_cycle)
+    # the link word's hold delays the last fragments, and the drain and counter reads end past the stimulus
+    env.budget = scenario.cycles + 400
     await read_horizon_every(env, 3, scenario.cycle_of(end_xing + 2))
     await env.finish(expect_lossless=[other for other in range(links) if other != link], final=False)
     horizon_reads = sum(1 for read in env.epoch.reads if read[2] == ADDR["HORIZON"])
