@@ -527,7 +527,10 @@ specification of ``doc/interface.rst``.
      - ``akt_regs_cover.c_geometry_while_active``
    * - C5
      - Two accepts whose windows share crossings both get every hit
-     - ``test_back_to_back_triggers_sharing_crossings`` (top, also trig2)
+     - ``test_back_to_back_triggers_sharing_crossings`` (top, also trig2);
+       ``test_both_classes_wait_for_one_window`` (top, ring64 and
+       small4_ring), where a physics and a spy trigger of one window are
+       handed to the matcher in the same cycle
      - ``akt_matcher_cover.c_take_both``
    * - C6
      - A write and a read on the register port in one cycle

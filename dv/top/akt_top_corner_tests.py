@@ -230,3 +230,25 @@ async def test_stalled_trigger_keeps_its_crossings(dut):
         env.problems.append(f"STATUS.BUSY clear in cycle {cycle} with COLLECT {collect}, NOW {now} and retention "
                             f"{retention}")
     await env.finish()
+
+
+@cocotb.test()
+async def test_both_classes_wait_for_one_window(dut):
+    """A physics and a spy accept for the current crossing, whose window runs past NOW, wait together until it is
+    sealed and are handed to the matcher in the same cycle; both fragments match the model."""
+    links = len(dut.link_valid)
+    ring_depth = knob("AKT_RING_DEPTH", 512)
+    latency = latency_for(ring_depth)
+    cycles = 3000
+    scenario = Scenario(links, cycles, seed_of(45), orbit_len=300, latency=latency)
+    enable_cycle = scenario.bc0_cycle + 20
+    start = scenario.trigger_start(enable_cycle) + 200
+    for index in range(3):
+        cycle = start + 400 * index
+        now = scenario.xing_at(cycle)
+        scenario.accept(cycle, now, PHYS)
+        scenario.accept(cycle, now, SPY)
+    scenario.backpressure(ready_probability=1.0)
+    scenario.build(hits_until_cycle=cycles - 1000)
+    env = await configured(dut, "both_classes_wait_for_one_window", scenario, enable_cycle)
+    await env.finish(expect_lossless=True)

@@ -1,6 +1,7 @@
 """Top-level tests for a short ring, where a stalled port fills it quickly."""
 
 from akt_top_corner_tests import (  # noqa: F401
+    test_both_classes_wait_for_one_window,
     test_hits_queued_when_a_drain_ends_are_discarded,
     test_stalled_trigger_keeps_its_crossings,
 )
