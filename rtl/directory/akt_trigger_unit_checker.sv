@@ -152,7 +152,7 @@ module akt_trigger_unit_checker
   ) && $signed(
       pin_last - collect
   ) < RING_DEPTH && pin_last == pin_first + XingW'(window) - 1'b1 &&
-      pin_cursor == pin_first[SlotW-1:0] + SlotW'(window - 1'b1 - pin_left));
+      pin_cursor == pin_first[SlotW-1:0] + SlotW'(window) - 1'b1 - SlotW'(pin_left));
 
   // A slot is pinned, being pinned or waiting for its unpin, one at a time
   a_pin_slot_states :
