@@ -262,9 +262,10 @@ module akt_match_output
     logic [HitW-1:0] rot_word_q;
     logic [LinkDropW+1:0] rot_sum_q;
     logic [LIST_SLOTS-1:0] rot_ok_q;
-    logic [LIST_SLOTS-1:0] rot_stop_q;
+    logic [LIST_SLOTS-2:0] rot_stop_q;
     logic [LIST_SLOTS-1:0] rot_cut_q;
     logic [LIST_SLOTS-1:0] rot_hit_q;
+    logic [LIST_SLOTS-1:0] rot_in_q;
     logic [LIST_SLOTS-1:0][PlaceW-1:0] rot_place_q;
 
     logic patch_ready;
@@ -305,16 +306,34 @@ module akt_match_output
         logic [SlotW-1:0] slot;
         slot = candidate_base + SlotW'(index);
         rot_ok_q[index] <= slot_active[slot] && slot_settled[slot];
-        rot_stop_q[index] <= slot_active[slot] && (slot_covers[slot] || slot_early_cut[slot]);
+        if (index < LIST_SLOTS - 1) begin
+          rot_stop_q[index] <= slot_active[slot] && (slot_covers[slot] || slot_early_cut[slot]);
+        end
         rot_cut_q[index] <= slot_active[slot] && slot_early_cut[slot];
         rot_hit_q[index] <= slot_active[slot] && slot_early_hit[slot];
         rot_place_q[index] <= PlaceW'(slot_cut_place[slot]);
+        rot_in_q[index] <= index < 32'(candidate_lists);
       end
     end
 
-    // Stage two: the scan in list order and the patched word
+    // Stage two: the lists up to the first that stops the hold, and the
+    // patched word. A cut stops the hold, so at most one live list cuts.
+    logic [LIST_SLOTS-1:0] stop_before;
+    logic [LIST_SLOTS-1:0] live;
+    logic [LIST_SLOTS-1:0] live_cut;
+
+    for (genvar index = 0; index < LIST_SLOTS; index++) begin : g_stop
+      if (index == 0) begin : g_first
+        assign stop_before[index] = 1'b0;
+      end else begin : g_later
+        assign stop_before[index] = rot_stop_q[index-1:0] != '0;
+      end
+    end
+
+    assign live = rot_in_q & ~stop_before;
+    assign live_cut = live & rot_cut_q;
+
     always_comb begin
-      logic stopped;
       logic cut_found;
       logic hit_found;
       logic [PlaceW-1:0] cut_place;
@@ -322,23 +341,14 @@ module akt_match_output
       logic [LinkDropW+1:0] dropped;
       link_word_t word;
 
-      patch_ready = rot_valid_q;
-      stopped = 1'b0;
-      cut_found = 1'b0;
-      hit_found = 1'b0;
-      cut_place = '0;
-      cut_lists = '0;
+      patch_ready = rot_valid_q && (rot_ok_q | ~live) == '1;
+      cut_found   = live_cut != '0;
+      hit_found   = (live & rot_hit_q) != '0;
+      cut_place   = '0;
+      cut_lists   = '0;
       for (int index = 0; index < LIST_SLOTS; index++) begin
-        if (index < 32'(rot_lists_q) && !stopped) begin
-          patch_ready = patch_ready && rot_ok_q[index];
-          hit_found   = hit_found || rot_hit_q[index];
-          if (rot_cut_q[index]) begin
-            cut_found = 1'b1;
-            cut_place = rot_place_q[index];
-            cut_lists = WindowW'(index + 1);
-          end
-          stopped = rot_stop_q[index];
-        end
+        cut_place = cut_place | (live_cut[index] ? rot_place_q[index] : '0);
+        cut_lists = cut_lists | (live_cut[index] ? WindowW'(index + 1) : '0);
       end
 
       // The dropped count takes the hits left out, count - place, from the
