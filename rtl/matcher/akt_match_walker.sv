@@ -160,6 +160,7 @@ module akt_match_walker
     logic cut_early;
     logic hit_early;
     logic [ListCountW-1:0] index_next;
+    logic [ListCountW-1:0] cut_remaining;
 
     assign bank = slot_bank[slot];
     assign allocate = alloc_valid && alloc_slot == SlotW'(slot);
@@ -189,6 +190,7 @@ module akt_match_walker
         rsp_next_status[bank] == ECC_UNCORRECTABLE && slot_index[slot] == slot_last_index[slot];
     assign cut_early = cut && hit_early;
     assign index_next = slot_index[slot] + ListCountW'(good_arrive[slot]);
+    assign cut_remaining = slot_remaining[slot] + slot_index[slot] - slot_last_index[slot];
 
     // Reads left and credit, kept as flags for the next cycle. The credit
     // leaves out the hits fetched in this cycle, which only frees room.
@@ -260,13 +262,11 @@ module akt_match_walker
           slot_row[slot] <= slot_row[slot] + 1'b1;
         end
 
-        // An early cut ends the list after this hit
-        if (cut_early) begin
-          slot_remaining[slot] <= slot_remaining[slot] + slot_index[slot] -
-              slot_last_index[slot] - ListCountW'(slot_fetch[slot]);
-        end else begin
-          slot_remaining[slot] <= slot_remaining[slot] - ListCountW'(slot_fetch[slot]);
-        end
+        // An early cut ends the list after this hit. The cut count comes
+        // from registers alone, so only the fetch's small step follows the
+        // output's decision.
+        slot_remaining[slot] <= (cut_early ? cut_remaining : slot_remaining[slot]) -
+            ListCountW'(slot_fetch[slot]);
         slot_fill[slot] <= slot_fill[slot] + (HitPtrW + 1)'(good_arrive[slot]) +
             (HitPtrW + 1)'(filler_write[slot]) - (HitPtrW + 1)'(slot_fetch[slot]);
       end
