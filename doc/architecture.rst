@@ -524,24 +524,36 @@ matcher.
 In the matcher
 ~~~~~~~~~~~~~~
 
-Each slot records, from the answers, the index of its first uncorrectable
-hit and of its first uncorrectable pointer (the link of a cell that is not
-the last it takes). The sequencer gives each slot the place of its first
-word in the link's part, so an error is early when that place plus the
-index is below 48. The output stage holds a link word until the slots
-holding the part's first 48 words have been answered for those words or
-have stopped, then patches it from the slots in list
-order: the data-error flag for an early hit error, and for the first early
-pointer error the new stored count, the left-out hits added to the dropped
-count (saturating at 2047) and the truncated and data-error flags. The lists
-after an early cut are walked as usual, and their slots are freed without
-output once their reads are in. A late pointer error
-stops the slot's reads, and the output stage sends filler words for that
-slot's rows from the index after the error, without reading the hit RAM.
-The fragment's pad count (the hits left out by early cuts) and its trailer
-mask are complete at read_done, which the packer already waits for before the
-fragment's last word, so the pad words and the trailer go out after the last
-link's part. The rules are in Bank errors in ``doc/interface.rst``.
+The walker works out the place of each list's first word in its link's
+part from the counts of the lists before it, which the sequencer hands over
+in fragment order with a flag on a link's first list. Each slot keeps, from
+its answers, whether it has an early uncorrectable hit, where its walk was
+cut early, and whether the cells of its held words (those below place 48)
+have all answered. A void answer gives its read back, a corrected pointer
+pauses the slot as described in The replay, and an uncorrectable pointer
+stops its reads. A slot that cuts its list in a cycle also drops the offer
+it was given for the next cycle, because that offer can come from the
+slot's own register and would read a cell past the cut for real.
+
+After an early cut the slot's count shrinks to the hits it has. After a
+late cut the slot writes filler words into its own hit RAM rows for the
+rest of its count, in cycles where no answer of its slot group takes the
+write port, so the output stage reads them like hits.
+
+The output stage holds a link word until its lists have answered for their
+held words or stopped. The patch is worked out in two registered stages,
+first the item's slots rotated to list order and then a scan up to the
+first list that reaches place 48 or cuts early, with the patched count,
+dropped count and flags. It is worked out for the head item and for the
+item behind it, so that a link word whose lists are read is ready as soon
+as it becomes the head. The lists after an early cut are walked as usual,
+and the output stage fetches their rows and drops them, which frees their
+slots in order. The stage adds each early cut's left-out hits to the
+fragment's pad count and sets a link's trailer bit as each of its lists
+with an acting error ends. After the fragment's last list it waits a cycle
+for the pad count to settle, then sends the filler words and the trailer
+instead of marking the last word. The packer still holds that last word
+until read_done. The rules are in Bank errors in ``doc/interface.rst``.
 
 Retired cells
 ~~~~~~~~~~~~~
@@ -737,9 +749,9 @@ changes. Widths are from ``akt_pkg``.
      - The stored 16-bit word of the cell read, raw, and the injection mask
        of the cycle's write
    * - akt_match_walker to akt_match_output
-     - per slot: ``slot_stopped``, ``slot_early_error``, ``slot_cut``,
-       ``slot_late_error``, ``slot_filler_from``
-     - 1, 1, 1, 1, ListCountW
+     - per slot: ``slot_settled``, ``slot_covers``, ``slot_early_cut``,
+       ``slot_cut_place``, ``slot_early_hit``, ``slot_error``
+     - 1, 1, 1, ListCountW, 1, 1
      - Hold, link-word patch, pad count and trailer mask (internal to the
        matcher)
 

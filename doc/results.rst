@@ -40,10 +40,17 @@ quantity gives its target where the block has one.
        a marker moves that crossing on, so each bank sees every crossing of
        the lane closed once and in order, with the crossing's hits ahead of
        its marker. The candidates that the steering registers a cycle ahead
-       are in the window and free of an older entry of their bank. Proved
-       unbounded (k-induction, depth 1, four groups of properties each from
-       all of them a cycle before)
+       are in the window and free of an older entry of their bank. The send
+       tests, spans and reaches, formed without 32-bit carry chains, equal
+       the plain arithmetic. Proved unbounded (k-induction, depth 1, five
+       groups of properties each from all of them a cycle before)
      - ``make formal``
+   * - Both bank codes, (39,32) for hits and (16,11) for pointers, any data
+       word and any error positions
+     - The decoders return the word as written with no error or one flipped
+       bit, and flag every two flipped bits as uncorrectable. Proved for all
+       inputs
+     - ``make formal`` (secded-codes)
    * - Crossing directory and collector, 2 banks, 8-slot ring, package cut
        down to 12-bit crossings, trigger unit left out (any pins)
      - Every bank close lands on a crossing at or after g. Proved unbounded
@@ -84,33 +91,53 @@ quantity gives its target where the block has one.
      - ``make test`` (matcher unit test)
    * - Matcher output, fragments of 48 lists of 20 hits (16 links, window 3),
        port always ready (target 1.8 words a cycle)
-     - 2.00 words per cycle; lists of 8 hits also give 2.00
+     - 2.00 words per cycle; lists of 8 hits give 1.99
      - ``make test`` (matcher unit test)
+   * - Bank errors in the matcher: corrected and uncorrectable pointers and
+       hits, early and late in a part, with banks refusing reads (60
+       triggers, 4 % of cells with an error)
+     - Every fragment matches the unit model, with 96 early cuts, 37 lists
+       with filler words in place, 150 early hit errors and 57 trailers
+     - ``make test`` (matcher unit test, test_bank_errors)
+   * - Both bank codes against a codec written from the specification's
+       tables, every single and double error position on corner and random
+       words
+     - Corrected word, flags and syndrome match for all 39 + 741 data and
+       16 + 120 pointer positions
+     - ``make test`` (secded unit test)
+   * - Bank errors at the top level, 16 and 4 links: injected single and
+       double errors in hits, list pointers and free-list pointers during
+       traffic, the error registers, retired cells and the drain
+     - Every fragment, counter, capture and RETIRED_CELLS read matches the
+       model
+     - ``make test`` (ecc16, ecc4)
    * - Crossing lifecycle model
      - 1,322,855 states, no error, both liveness properties hold
      - ``make model``
-   * - Link-RAM pipeline model
-     - 516,837 states, no error
+   * - Link-RAM pipeline model, with the matcher's chase from the link RAM's
+       read data (two slots walking closed lists in order)
+     - 465,499 states, no error, all 11 cover points reached, 63 s
      - ``make model``
-   * - Mutants (30 deliberate one-line faults)
-     - 29 killed, 1 waived with its reason
+   * - Mutants (deliberate one-line faults, 30 drawn across the units and
+       10 more on the lines of error correction)
+     - 40 rows: 39 killed, 1 waived as equivalent with its reason
      - ``make mutants``
    * - Full-size synthesis (16 links, 512 crossings, 16 triggers) at
-       2,500 ps (target: no negative setup slack at the slow corner, under
-       8,000 matcher registers)
-     - 404,722 cells (182 macros), 155,258 um2, 74,065 registers, of which
-       the matcher holds 7,897. Worst slow-corner setup slack -205.4 ps in
-       the timing report, +4 ps in synthesis's layout estimate. The table by
-       unit is below
+       2,500 ps (target: no negative setup slack at the slow corner)
+     - 471,318 cells (182 macros), 163,937 um2, 82,283 registers, of which
+       the matcher holds 11,026. Worst slow-corner setup slack -270.0 ps in
+       the timing report, +10 ps in synthesis's layout estimate. The table
+       by unit is below
      - ``make synth``
    * - Lossless matching: 16 links at 75 % load, skew up to 8 crossings,
        latency 400, window 3, Poisson triggers at 1 MHz, 100,000 cycles
-     - 100,697 cycles, 232 fragments, no hit lost, every fragment matches the
+     - 101,025 cycles, 232 fragments, no hit lost, every fragment matches the
        model
      - ``make test-long`` (lossless100k)
    * - Readout time, 99.9th percentile from window-complete to last beat, at
        the same load (target under 600 cycles)
-     - 214 cycles (median 96)
+     - 223 cycles (median 103). 206 cycles (median 98) on the RTL before the
+       link word's hold for bank errors
      - ``make test-long`` (lossless100k)
    * - Isolation: the same run with link 5 babbling at full rate with random
        crossings (target: others lose nothing, their 99.9th percentile rises
@@ -122,60 +149,68 @@ quantity gives its target where the block has one.
    * - The whole block past crossing 65,536, with no stall and after a
        stall of 65,600 crossings
      - Every fragment matches the model (333,926 cycles with 6 fragments,
-       and 557,028 cycles with 16 fragments)
+       and 557,028 cycles with 16 fragments), on the window hold of this
+       release and before its other changes. Not rerun on the final RTL
      - ``make test-long`` (xing65k, stall65k)
    * - Fair sharing: all links at full rate, shared pool exhausted (target:
        within 5 %)
-     - Stored hits per link 4193 to 4195 (spread 0.05 %)
+     - Stored hits per link 4198 to 4201 (spread 0.07 %)
      - ``make test-long`` (fairsharing)
    * - Lossless matching and readout time, shortened for CI to 10,000 cycles
        at the same load (12 fragments, so the 99.9th percentile is the
        largest)
      - No hit lost, every fragment matches the model. 99.9th percentile
-       115 cycles (median 92)
+       132 cycles (median 99)
      - ``make test`` (targets)
    * - Isolation, shortened for CI to 10,000 cycles with link 5 babbling on
        recent crossings (the random-header epoch runs only in the long run)
      - Other links lose nothing, and every loss of link 5 is flagged.
-       99.9th percentile 115 cycles without the babbling link and 108 with
+       99.9th percentile 132 cycles without the babbling link and 121 with
        it
      - ``make test`` (targets)
    * - Fair sharing, shortened for CI to 20,000 cycles, measured from cycle
        9,953 to 18,500 once the pool has run out
-     - Stored hits per link 1878 to 1880 (spread 0.11 %)
+     - Stored hits per link 1880 to 1883 (spread 0.16 %)
      - ``make test`` (fairshort)
    * - Coverage of the shipped RTL on Verilator, from random start values
        (target: 90 % of lines, 90 % of branches, every cover point of the
        test plan hit)
-     - 99.6 % of lines (940 of 944), 99.3 % of branches (667 of 672), 120 of
-       120 cover points hit, no exclusion
+     - 97.0 % of lines (1,297 of 1,337), 98.4 % of branches (907 of 922),
+       149 of 149 cover points hit, no exclusion
      - ``make coverage``
    * - Synthesis of the layout build (8 links, 128 crossings, 16 triggers)
-     - 196,273 cells (72 macros), 71,510 um2, 36,247 registers. Worst
-       slow-corner setup slack -158.6 ps in the timing report, +5 ps in
-       synthesis's layout estimate
+     - @PNRSYNTH@
      - ``make pnr-synth``
    * - Layout of the same build at 2,500 ps, slow (WC) and fast (BC) corners
        (target: every net routed, no router DRC violation, no negative setup
        or hold slack at either corner)
-     - Not met. The router leaves 1,479 DRC violations, 1,419 of them on M4
-       at the register-file macros. After global routing, with 249,290
-       instances at 36.7 % utilization (75,472 um2), the estimated worst
-       slack over both corners is +293.9 ps for setup and +16.6 ps for hold.
-       Slack per corner on extracted wires is not reached, because
-       extraction refuses the shorted layout
+     - @PNRLAYOUT@
      - ``make pnr``
    * - Equivalence of the routed netlist with the RTL
-     - Equivalent (registers not paired one to one, x in the RTL taken as
-       don't care, the 72 macros compared at their pins), 140 s
+     - @PNREQ@
      - ``make pnr-eq``
+   * - Register-file macro test: four ``fakeregfile_128x64`` macros placed
+       off the M5 track grid, with the block's pin-strip blockage
+     - All 977 signal nets routed, no router DRC violation, positive slack
+       at both corners. Without the blockage the router leaves 1,570
+       violations
+     - ``make pnr-macro-test``
+   * - Full-size build (16 links, 512 crossings) through global routing,
+       worst setup slack at WC on global-route wires (target: zero or more)
+     - +187.2 ps at WC (+572.0 ps at BC), hold +40.0 ps at WC and +4.2 ps
+       at BC, 527,444 instances (182 macros) at 36.9 % utilization, on the
+       netlist before this release's timing and error-correction changes.
+       Detailed routing and extraction were not run
+     - ``make pnr-full-grt``
    * - Gate-level main-path test, 8 links, 128 crossings, synthesized
        netlist from unknown values
-     - Passes: 33 fragments, each matching the reference model, no hit lost
+     - Passed on the netlist of release 1.0 (33 fragments, each matching the
+       reference model, no hit lost). Not run on this release's netlist
      - ``make gls`` (gls-main)
    * - Reset from unknown values, synthesized netlist: ready and valid
        outputs, ``busy`` and AXI4-Lite handshakes
-     - Low in reset and known in each of the 64 cycles after it
+     - Passed on the netlist of release 1.0 (low in reset and known in each
+       of the 64 cycles after it). Not run on this release's netlist
      - ``make gls`` (gls-reset)
 
 Synthesis by unit
@@ -197,89 +232,89 @@ design-rule repair.
      - Area (um2)
      - Setup slack (ps)
    * - Link ingress
-     - 43,510
+     - 40,969
      - 0
-     - 6,223
-     - 5,783.9
-     - -200.9
+     - 6,258
+     - 5,642.7
+     - -270.0
    * - Ingress queues
-     - 88,087
+     - 108,877
      - 16
-     - 11,646
-     - 15,986.3
-     - -205.4
+     - 12,330
+     - 17,891.8
+     - 150.3
    * - Network
-     - 30,300
+     - 30,308
      - 0
-     - 7,380
-     - 4,399.5
-     - 388.1
+     - 7,424
+     - 4,460.2
+     - 767.2
    * - Bank front ends (16)
-     - 28,508
+     - 38,994
      - 80
-     - 4,640
-     - 75,275.6
-     - 491.2
+     - 5,897
+     - 76,676.2
+     - 415.4
    * - Cell allocators (16)
-     - 45,080
+     - 43,363
      - 0
-     - 14,176
-     - 7,132.7
-     - 281.3
+     - 14,480
+     - 7,438.0
+     - 245.0
    * - Buffer manager
-     - 29,679
+     - 29,508
      - 0
      - 4,922
-     - 4,152.6
-     - 371.3
+     - 4,133.8
+     - 416.6
    * - Crossing directory
-     - 28,605
+     - 28,239
      - 64
      - 4,388
-     - 21,245.5
-     - 137.8
+     - 21,205.3
+     - 180.5
    * - Garbage collector
-     - 13,099
+     - 12,911
      - 0
      - 3,874
-     - 2,032.7
-     - 23.9
+     - 2,008.8
+     - -25.4
    * - Trigger unit
-     - 15,964
+     - 16,535
      - 0
-     - 3,695
-     - 2,341.5
-     - -121.7
+     - 3,758
+     - 2,411.2
+     - 35.5
    * - Matcher
-     - 55,704
+     - 80,801
      - 22
-     - 7,897
-     - 13,388.4
-     - -56.0
+     - 11,026
+     - 16,703.8
+     - -129.6
    * - Fragment builder
-     - 1,000
+     - 997
      - 0
      - 272
-     - 143.9
-     - 859.0
+     - 143.6
+     - 583.1
    * - Registers and counters
-     - 25,002
+     - 39,632
      - 0
-     - 4,951
-     - 3,375.3
-     - 158.7
+     - 7,653
+     - 5,221.1
+     - -75.7
    * - Top level
      - 2
      - 0
      - 1
      - 0.4
-     - 1553.7
+     - 1542.5
    * - Block
-     - 404,540
+     - 471,136
      - 182
-     - 74,065
-     - 155,258.5
-     - -205.4
+     - 82,283
+     - 163,936.9
+     - -270.0
 
 How coverage is counted
 -----------------------
@@ -305,92 +340,120 @@ design as it stands are also listed in ``dv/known_failures.txt``, which
 ``make test`` reports apart and does not count as new failures. Within the
 limits of the specification, none of them corrupts data or hangs the block.
 
-* Full-size synthesis misses 400 MHz in its timing report by 205.4 ps
-  (``make synth``), although synthesis's own layout estimate meets it by
-  4 ps. The worst paths run from the registered pair choice of the queue
-  steering into the head window of a lane (-205.4 ps), through the link
-  lane's successor sums into its open crossing (-200.9 ps), and end in the
-  trigger unit (-121.7 ps) and the matcher (-56.0 ps). The report times
-  nets of up to 110 loads without the buffers that layout adds. Five
-  synthesis runs of changes to the queue steering and the link lane moved
-  the miss from -225.7 ps to this figure, and the RTL fix is not done.
-* The eight-link, 128-crossing build does not route clean as a whole block
-  (``make pnr``). The router leaves DRC violations on M4 at the pin edges of
-  the ``fakeregfile_128x64`` macros, whose M4 power stripes in the platform's
-  abstract start 0.048 um inside the pin edge, inside the strip that the
-  abstract leaves open to the router. Two attempts at the block's earlier
-  netlist (45 % utilization and density 0.60, then 35 % and 0.40) left 5,156
-  and 3,854 violations, and the netlist of this release at 35 % and 0.40
-  leaves 4,805. A hook after macro placement now shifts each register-file
-  macro by less than half an M5 track, so that the nearest track runs just
-  outside its pin edge. It clears the violations on a small test case of
-  three and four macros and brings the block to 1,479, of which 1,419 are on
-  M4. Layout unit by unit was not done, because the ingress queues, banks,
-  crossing directory and matcher each hold register-file macros. Slack per
-  corner on extracted wires is not reached, because extraction refuses the
-  shorted layout.
+* Full-size synthesis misses 400 MHz in its timing report (``make synth``),
+  by 270.0 ps on the final RTL of this
+  release, with 471,318 cells (182 macros), 163,937 um2 and 82,283
+  registers. Synthesis's own layout estimate meets the clock by 10 ps. The
+  failing units are the link ingress (-270.0 ps, the second stage of the
+  close horizon's minimum), the matcher (-129.6 ps, from the output stage's
+  fetch decision into a list slot's remaining count, a path that the link
+  word's hold for bank errors made longer), the register block (-75.7 ps,
+  the read multiplexer, which now also reads the bank counters) and the
+  garbage collector (-25.4 ps). The report times nets without the buffers that layout adds,
+  and the slack of a unit moves between synthesis runs by up to about
+  150 ps when only other units change. In runs of this release the link
+  ingress read between -26.8 ps and -294.6 ps, the ingress queues between
+  -32.1 ps and +111.9 ps and the trigger unit between -78.2 ps and
+  +127.4 ps. Two attempts on each of the link lane, the queue steering and
+  the trigger unit, and three on the matcher's link-word patch, were made
+  in this release. The link lane's remaining paths are late nets of about
+  20 loads (a weak carry cell of its successor sums and lock targets).
+* The layout figures of ``make pnr`` @PNRDETAIL@
+* The full-size build (``make pnr-full-grt``) was taken through global
+  routing only, on the netlist before this release's timing and
+  error-correction changes, where it gave +187.2 ps at WC on global-route
+  wires. Detailed routing and extracted timing of the full-size build have
+  not been run.
+* The register-file macro (``fakeregfile_128x64``) has its M4 power stripes
+  0.048 um inside its pin edge, in the strip that its M4 obstruction leaves
+  open. ``pnr/macro_pin_blockage.tcl`` blocks M5 over that strip after the
+  power grid is built, so the router reaches those pins along M4. Another
+  macro whose abstract has the same fault needs the same blockage, and the
+  script refuses a register file turned by 90 degrees.
+* The fast corner's library arcs from A to Y of ``XOR2x1``, ``XOR2x2``,
+  ``XNOR2x1`` and ``XNOR2x2`` are passed by in the layout's timing, with a
+  warning that the linked slow-corner cell has no such timing group. How
+  the BC corner then times those cells has not been checked, so the BC
+  hold slack through them is not confirmed.
 * ``test_skip_across_short_wrap`` (ingress unit test, three builds): a link
   that skips crossings across the end of an orbit whose length mod 256 is
   small is extended to the wrong crossing. Eight header bits cannot tell the
   cases apart, so the specification limits it and the test stays as a
   record.
-* ``test_stalled_trigger_keeps_its_crossings``, ``test_spy_stall_alone`` and
-  ``test_stalled_port_with_triggers_arriving`` (top, small4_ring): in the
-  4-link build the collector passes the window of a trigger whose fragment
-  is held by a stalled port, so COLLECT runs on at NOW - R, busy never rises
-  and storage never stops. The specification keeps a trigger's window until
-  its fragment's last beat, while the matcher releases it once the window's
-  lists have all been read. A 4-link window of three crossings has 12 lists,
-  which all fit in the matcher's 16 list slots, so the reads finish before
-  the port moves. The fragments still match the model, and the runs at 8
-  and 16 links pass. Specification and design still have to be brought
-  together.
-* A relock that closes no crossing (h has already reached the locking
-  crossing) puts the hits dropped since the link's last close in no list,
-  as the specification states. They are counted in ``UNLOCKED_DROPS`` but
-  flagged in no fragment, and no test covers the case.
+* ``test_spy_stall_alone`` (top, small4_ring) expects at least five physics
+  fragments to leave while the spy port is stalled. The spy window now holds
+  g until its last beat, so only physics windows below its first crossing +
+  RING_DEPTH - 3 can leave during the stall. At RING_DEPTH 64 those are the
+  accepts of about the first 600 cycles of the stall, about five at the
+  scenario's mean spacing of 120 cycles, and this seed gives three. Its
+  checks of busy, of storage stopping and of the physics windows that do
+  leave pass.
+* A link that locks on e, unlocks and relocks on e before the list of e is
+  closed clears the hits it dropped in between, because a lock carries
+  drops only once the link has closed a crossing since the enable. The
+  list of e has the error flag, and the hits are counted in
+  ``UNLOCKED_DROPS`` only.
 * A list longer than the matcher's 64-hit read-ahead leaves at one word a
   cycle once its buffered hits are gone, because a list lives in one bank,
   which gives one read a cycle. Fragments of 16 lists of 200 hits leave at
-  1.42 words a cycle, and fragments of 48 lists of 20 hits leave at 1.76
-  words a cycle when the banks take a walk read in only 60 % of the cycles
-  (``make test``, matcher unit test, where no assertion is made on that
-  figure).
+  1.42 words a cycle, and fragments of 48 lists of 20 hits at 1.57 words a
+  cycle when the banks take a walk read in only 60 % of the cycles (1.76
+  before the link word's hold for bank errors) (``make test``, matcher unit
+  test, where no assertion is made on that figure).
+* Crossings are compared as signed distances, so they hold only while g
+  trails NOW by less than half the crossing range, 2^31 crossings or about
+  54 s at one crossing every 10 cycles. A port stalled that long leaves the
+  collector's age test and the admission's ring test wrapped, and the
+  collector can commit a crossing that a new pin covers. The pins proof
+  therefore keeps g less than 2^(XingW-1) - 64 crossings behind NOW (1,984
+  with the proof's 12-bit crossings). The directory proof's wrap task drops
+  that limit and fails, but it has not been shown by a trace of the
+  full-width design.
 * The network's delivery bound is proved for the 4x4 network only.
 * The queue proof drives h, g and S as free inputs, takes the lane's closes
   to span at most 65,536 crossings each and the lane to run at most 2^23
   crossings ahead of the window's tail. The order of two hits of one
-  crossing is left to the queue checker in simulation.
-* The bank proof runs on four cells, where the stand-in link RAM gives each
-  cell a row of its own, so the rule that keeps a read off a row being
-  written is checked in simulation only (the bank unit test counts row
-  clashes). The collector is modelled as any environment that returns a
-  closed list whole. An eight-cell run of the same proof did not finish in
-  five minutes and is not part of ``make formal``.
+  crossing is left to the queue checker in simulation. Its proof that the
+  split sums equal the plain arithmetic covers the proof's parameters
+  (RING_DEPTH 8, 4 links) only.
+* The bank proof runs on four cells and injects no errors. It proves that
+  without errors nothing is replayed or retired. The replay, the void reads
+  and the retire count are checked in simulation only (bank unit test, the
+  allocator and front end checkers), and the link-RAM pipeline model does
+  not include void reads or the replay.
 * The directory proof takes the banks to close crossings inside their own
-  records, once each, short of S + 32 and short of g + RING_DEPTH (a rule
-  the proof takes of the ingress and does not check), and the matcher to
-  read sealed crossings only, to finish a read once per hand-off and to
-  complete fragments in hand-off order after their reads.
-* Crossings are compared as signed distances, so they hold only while g
-  trails NOW by less than half the crossing range, 2^31 crossings or about
-  54 s at one crossing every 10 cycles. A port stalled that long leaves the
-  collector's age test and the admission's ring test wrapped. An accept
-  whose window's first crossing lies within WINDOW - 1 crossings of the
-  wrap then passes the ring test and pins a window that covers g, and the
-  collector can commit g in the cycle one of those pins lands. The pins
-  proof therefore keeps g less than 2^(XingW-1) - 64 crossings behind NOW
-  (1,984 with the proof's 12-bit crossings). The directory proof's wrap
-  task drops that limit and fails, but it has not been shown by a trace
-  of the full-width design.
-* The progress proof takes the matcher to accept every offer within 4
-  cycles, and its start condition names the trigger unit's own admission
-  (every older accept admitted or expired). It has no twin in simulation,
-  because the testbenches stall the ports.
-* The link-RAM pipeline model (``make model``) does not include the
-  matcher's chase from the link RAM's read data one cycle after a walk
-  read. That read is checked by the ``rsp_link`` assertions of the bank
-  front end checker in simulation.
+  records, once each, short of S + 32 and short of g + RING_DEPTH, and the
+  matcher to read sealed crossings only. The progress proof takes the
+  matcher to accept every offer within 4 cycles, and its start condition
+  names the trigger unit's own admission.
+* Bank errors found past the first 48 words of a link's part show only in
+  the error trailer and, for a pointer, as filler words in place, because
+  the link word has left by then. The filler word is also a legal hit.
+* A double error in a bank's free list retires every free cell chained
+  behind it until the next drain or reset, and the bank then drops hits as
+  quota drops while the collector returns cells. Three or more flipped bits
+  in one word can be taken for a single error and miscorrected. Only the
+  bank RAMs are protected.
+* The link word waits for the cells of the first 48 words of its part. At
+  the first target's load this moves the readout's 99.9th percentile
+  from 206 to 223 cycles (median 98 to 103) in the 100,000-cycle run
+  (``make test-long``), and from 118 to 132 cycles in the shortened run. Two top-level tests with large fragments
+  (``test_relock_of_the_slowest_link_at_every_strobe_phase`` and
+  ``test_stalled_port_narrow_trigger_keeps_its_window``) needed more cycles
+  in their watchdog budgets to drain. The matcher holds 11,026
+  registers, over the 8,000 it was built to, because each list slot keeps
+  its error state.
+* An append takes a popped free-list cell two cycles after its pop, once
+  its checks are in. The walk and store rates with free-list pops under
+  load were measured only by the long runs.
+* The top-level bank-error tests arm an injection only where the write it
+  takes is fixed (while idle, or in a planned pause). Injections into a
+  splice write, the capture register's same-cycle cases and an arm in the
+  cycle of a write to its RAM have no top-level test. ``ECC_CAPTURE.CELL``
+  is not checked at the top, where the cell of a hit cannot be seen.
+* Mutant M39 is waived as equivalent (argued from the RTL, no tool proof):
+  it sets the bank's used flag at the block reset, which clears in the next
+  cycle before any injection can be pending.
 * Design-review rows 20 and 22 are tested in the directory unit testbench
   only, where the collector's commit and splices can be seen and timed. From
   the top-level ports neither case can be timed or told apart.
@@ -401,8 +464,4 @@ limits of the specification, none of them corrupts data or hangs the block.
 * Hits still queued when a disable drain ends are discarded and counted in no
   counter, as the specification states
   (``test_hits_queued_when_a_drain_ends_are_discarded`` checks it).
-* CI (``bash .ci/run``) took 18 minutes on eight cores. Its time on two
-  cores, where it should take about half an hour, has not been measured.
-  ``make test`` alone took 952 s on two jobs on a loaded machine.
-* Mutant M14 is waived: at the two-trigger size of its run the fault cannot
-  change a result (argued, not proved by a tool).
+* CI (``bash .ci/run``) took @CIDETAIL@
