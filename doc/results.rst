@@ -142,9 +142,11 @@ quantity gives its target where the block has one.
    * - Isolation: the same run with link 5 babbling at full rate with random
        crossings (target: others lose nothing, their 99.9th percentile rises
        at most 10 %)
-     - Other links lose nothing; 99.9th percentile 195 cycles without the
-       babbling link, 185 with it babbling on recent crossings and 197 with
-       random header bits (+1.0 %)
+     - Other links lose nothing; 99.9th percentile 198 cycles without the
+       babbling link, 197 with it babbling on recent crossings and 197 with
+       random header bits (-0.5 %), on the window hold of this release and
+       before error correction. The run on the final RTL did not finish
+       within the session
      - ``make test-long`` (isolation100k)
    * - The whole block past crossing 65,536, with no stall and after a
        stall of 65,600 crossings
@@ -179,15 +181,22 @@ quantity gives its target where the block has one.
        149 of 149 cover points hit, no exclusion
      - ``make coverage``
    * - Synthesis of the layout build (8 links, 128 crossings, 16 triggers)
-     - @PNRSYNTH@
+     - 240,114 cells (72 macros), 77,135 um2, 42,001 registers. Worst
+       slow-corner setup slack -157.6 ps in the timing report, +2 ps in
+       synthesis's layout estimate
      - ``make pnr-synth``
    * - Layout of the same build at 2,500 ps, slow (WC) and fast (BC) corners
        (target: every net routed, no router DRC violation, no negative setup
        or hold slack at either corner)
-     - @PNRLAYOUT@
+     - Met. All 290,312 signal nets routed, no router DRC violation. On
+       extracted wires the worst setup slack is +131.6 ps at WC and
+       +584.1 ps at BC, and the worst hold slack +47.4 ps at WC and +15.2 ps
+       at BC. 303,663 standard cells and 72 macros, 82,000 um2 at 36.9 %
+       utilization. Layout took 1,029 s on three cores
      - ``make pnr``
    * - Equivalence of the routed netlist with the RTL
-     - @PNREQ@
+     - Equivalent (registers not paired one to one, x in the RTL taken as
+       don't care, the 72 macros compared at their pins), 272 s
      - ``make pnr-eq``
    * - Register-file macro test: four ``fakeregfile_128x64`` macros placed
        off the M5 track grid, with the block's pin-strip blockage
@@ -204,13 +213,11 @@ quantity gives its target where the block has one.
      - ``make pnr-full-grt``
    * - Gate-level main-path test, 8 links, 128 crossings, synthesized
        netlist from unknown values
-     - Passed on the netlist of release 1.0 (33 fragments, each matching the
-       reference model, no hit lost). Not run on this release's netlist
+     - Passes: 33 fragments, each matching the reference model, no hit lost
      - ``make gls`` (gls-main)
    * - Reset from unknown values, synthesized netlist: ready and valid
        outputs, ``busy`` and AXI4-Lite handshakes
-     - Passed on the netlist of release 1.0 (low in reset and known in each
-       of the 64 cycles after it). Not run on this release's netlist
+     - Low in reset and known in each of the 64 cycles after it
      - ``make gls`` (gls-reset)
 
 Synthesis by unit
@@ -358,7 +365,6 @@ limits of the specification, none of them corrupts data or hangs the block.
   the trigger unit, and three on the matcher's link-word patch, were made
   in this release. The link lane's remaining paths are late nets of about
   20 loads (a weak carry cell of its successor sums and lock targets).
-* The layout figures of ``make pnr`` @PNRDETAIL@
 * The full-size build (``make pnr-full-grt``) was taken through global
   routing only, on the netlist before this release's timing and
   error-correction changes, where it gave +187.2 ps at WC on global-route

@@ -466,7 +466,8 @@ Features
        specification's lists of 5 and 100 hits, read by both ports);
        ``test_free_list_pointer_retires_cells`` (top, ecc4, index 0);
        ``test_early_pointer_example``, ``test_fragment_words_of_the_example``
-       (model)
+       (model); ``test_bank_errors`` (matcher unit, random errors with
+       banks refusing reads)
      - ``akt_banks_cover.c_ecc_pointer_uncorrectable``,
        ``akt_match_walker_checker.c_early_cut``,
        ``akt_match_output_checker.c_link_cut``,
@@ -475,7 +476,8 @@ Features
      - A late uncorrectable pointer replaces the rest of its list with filler
        words in place and leaves the link word unchanged
      - ``test_bank_errors_in_hits_and_list_pointers`` (top, cell 70 of 100);
-       ``test_late_pointer_example`` (model)
+       ``test_late_pointer_example`` (model); ``test_bank_errors`` (matcher
+       unit)
      - ``akt_match_walker_checker.c_late_cut``
    * - F53
      - An uncorrectable link of the last cell a fragment takes from its list is
@@ -526,7 +528,8 @@ Features
      - Bank counters count reads, a cell read by two triggers twice, are
        cleared by COUNTER_CLEAR and kept through a drain
      - ``test_bank_errors_in_hits_and_list_pointers`` (top, the early pointer
-       read by both ports); ``test_inject_register_rules`` (top)
+       read by both ports); ``test_inject_register_rules`` (top);
+       ``test_ecc_bank_counters_and_retired`` (regs unit)
      - ``akt_banks_cover.c_ecc_data_corrected``,
        ``akt_banks_cover.c_ecc_pointer_uncorrectable``
 
