@@ -177,7 +177,7 @@ quantity gives its target where the block has one.
    * - Coverage of the shipped RTL on Verilator, from random start values
        (target: 90 % of lines, 90 % of branches, every cover point of the
        test plan hit)
-     - 97.0 % of lines (1,297 of 1,337), 98.4 % of branches (907 of 922),
+     - 96.8 % of lines (1,211 of 1,251), 98.4 % of branches (807 of 820),
        149 of 149 cover points hit, no exclusion
      - ``make coverage``
    * - Synthesis of the layout build (8 links, 128 crossings, 16 triggers)
@@ -470,4 +470,10 @@ limits of the specification, none of them corrupts data or hangs the block.
 * Hits still queued when a disable drain ends are discarded and counted in no
   counter, as the specification states
   (``test_hits_queued_when_a_drain_ends_are_discarded`` checks it).
-* CI (``bash .ci/run``) took @CIDETAIL@
+* CI (``bash .ci/run``) passed in 31 min 25 s on six cores of an
+  eight-core machine (``taskset``), with other jobs running beside it. On
+  two cores (``taskset -c 0,1``) lint, test and elab took 30 minutes, and
+  coverage and formal had passed 49 minutes after the start. Its mutant
+  runs, which take each row's own test, were still running after 53
+  minutes, so the whole run on two cores is not measured. ``make test``
+  runs 334 test cases and four listed known failures.
