@@ -472,8 +472,6 @@ limits of the specification, none of them corrupts data or hangs the block.
   (``test_hits_queued_when_a_drain_ends_are_discarded`` checks it).
 * CI (``bash .ci/run``) passed in 31 min 25 s on six cores of an
   eight-core machine (``taskset``), with other jobs running beside it. On
-  two cores (``taskset -c 0,1``) lint, test and elab took 30 minutes, and
-  coverage and formal had passed 49 minutes after the start. Its mutant
-  runs, which take each row's own test, were still running after 53
-  minutes, so the whole run on two cores is not measured. ``make test``
-  runs 334 test cases and four listed known failures.
+  two cores (``taskset -c 0,1``) it passed in 3,395 s (57 minutes), of
+  which lint, test and elab took about 30 minutes. ``make test`` runs 334
+  test cases and four listed known failures.
