@@ -3,7 +3,7 @@
 // takes up to two segments a cycle, each an item word or one hit RAM row of a
 // list, into a short word queue. The packer sends two words a transfer, or
 // one when it ends the fragment, so every fragment starts on a fresh beat.
-// A link word waits until the cells of its part's first 64 words have been
+// A link word waits until the cells of its part's first 48 words have been
 // read, and leaves patched with the bank errors found there. Lists left out
 // after an early cut are fetched and dropped, and the fragment then ends with
 // as many filler words and the error trailer.
@@ -96,7 +96,7 @@ module akt_match_output
   logic head0_end;
   logic head1_end;
 
-  // Patch of the head item's link word, worked out a cycle ahead
+  // Patch of the head item's link word
   localparam int PadW = 16;
   localparam int LinkIdW = 4;
 

@@ -111,7 +111,6 @@ module akt_match_walker
   localparam int PauseCycles = 2;
   localparam int PauseW = $clog2(PauseCycles + 1);
 
-  logic [LIST_SLOTS-1:0][ListCountW-1:0] slot_place;
   logic [LIST_SLOTS-1:0][EarlyW-1:0] slot_early_room;
   logic [LIST_SLOTS-1:0][ListCountW-1:0] slot_index;
   logic [LIST_SLOTS-1:0][ListCountW-1:0] slot_last_index;
@@ -154,7 +153,6 @@ module akt_match_walker
   for (genvar slot = 0; slot < LIST_SLOTS; slot++) begin : g_slot
     logic [LinkW-1:0] bank;
     logic allocate;
-    logic pointer_bad;
     logic pointer_fixed;
     logic cut;
     logic cut_early;
@@ -178,12 +176,11 @@ module akt_match_walker
     // last cell the list gives is never followed, so its check changes
     // nothing.
     assign good_arrive[slot] = slot_arrive[slot] && !rsp_void[bank] && !slot_stopped[slot];
-    assign pointer_bad = good_arrive[slot] && rsp_next_status[bank] == ECC_UNCORRECTABLE &&
+    assign cut = good_arrive[slot] && rsp_next_status[bank] == ECC_UNCORRECTABLE &&
         slot_index[slot] != slot_last_index[slot];
     assign pointer_fixed = good_arrive[slot] && rsp_next_status[bank] == ECC_CORRECTED &&
         slot_index[slot] != slot_last_index[slot];
     assign hit_early = 32'(slot_index[slot]) < 32'(slot_early_room[slot]);
-    assign cut = pointer_bad;
     assign slot_cut[slot] = cut;
     assign slot_late_hit_error[slot] = good_arrive[slot] && rsp_hit_error[bank] && !hit_early;
     assign slot_last_pointer_error[slot] = good_arrive[slot] &&
@@ -301,7 +298,6 @@ module akt_match_walker
 
     always_ff @(posedge clk) begin
       if (allocate) begin
-        slot_place[slot] <= alloc_place;
         slot_early_room[slot] <= alloc_place < ListCountW'(EarlyHits) ?
             EarlyW'(ListCountW'(EarlyHits) - alloc_place) : '0;
         slot_last_index[slot] <= alloc_count - 1'b1;
@@ -321,9 +317,12 @@ module akt_match_walker
             index_next == slot_last_index[slot] + 1'b1) begin
           slot_settled[slot] <= 1'b1;
         end
+        // The list's first place is EarlyHits less its early room, which is
+        // not zero when a cut is early
         if (cut_early) begin
           slot_early_cut[slot] <= 1'b1;
-          slot_cut_place[slot] <= slot_place[slot] + slot_index[slot] + 1'b1;
+          slot_cut_place[slot] <= ListCountW'(EarlyHits) - ListCountW'(slot_early_room[slot]) +
+              slot_index[slot] + 1'b1;
         end
         if (good_arrive[slot] && rsp_hit_error[bank] && hit_early) begin
           slot_early_hit[slot] <= 1'b1;
