@@ -57,7 +57,8 @@ Units
      - Collector pointer, frees, admission
    * - Trigger unit
      - akt_trigger_unit
-     - Command stream, extension, expiry, pins, slots in flight, busy
+     - Command stream, two-beat commands, extension, expiry, pins, slots in
+       flight, busy
    * - Matcher
      - akt_matcher
      - Directory reads, list walks, physics and spy contexts, spy scheduler
@@ -353,6 +354,49 @@ both contexts have reads ready, spy gets the banks only while it had fewer
 than SPY_WEIGHT of the last 15 such cycles. The compare with SPY_WEIGHT is
 made a cycle ahead on the count the history will hold, so a write of
 SPY_WEIGHT takes effect a cycle later.
+
+Region-of-interest accepts
+--------------------------
+
+A region-of-interest accept names the links to read in a mask beat that
+follows its command word. We make it an ordinary trigger with a mask as early
+as we can, so that the pins, expiry, slots and hand-off see one kind of
+trigger, and apply the mask only where the matcher chooses the lists to walk.
+
+The trigger unit keeps the command word of a region-of-interest accept in a
+holding register (class, bcid and trigger id) with a pending flag, which only
+the block reset clears, so the word survives a drain. While the flag is set,
+the next beat taken is the mask beat. It completes the command, and the
+first stage of the extension takes its fields from the holding register
+instead of the stream. The mask check is an OR over bits 63 to NUM_LINKS of
+the mask beat and a zero test of the rest, made at the transfer and
+registered with the first stage. It joins the bcid check at the second stage
+as the command error, which makes the trigger expired. An accept enters the
+same pipeline with a mask of every link and the region-of-interest flag
+clear. The trigger record carries the flag and a 16-bit mask, 17 bits more
+per slot. Triggers only enter at a command's last beat, so the in-flight
+count cannot rise between the two beats and a mask beat never meets a full
+set of slots that its command word did not.
+
+The matcher's front end reads the window from the directory as before, one
+crossing a cycle with every link side by side, and builds the entry table
+and link words for every link. The mask is applied where the list masks and
+the hit total are made: a link outside the mask takes no list, so none of its
+lists is handed to a slot and its banks see no reads, and its stored count
+is left out of header word 3. The sequencer adds a header step for the mask
+word after header word 3. Instead of stepping through every link it keeps the
+masked links not yet sequenced in a register and goes to the lowest of them,
+so the last link of the fragment is the one that empties the register. An
+accept's register starts with every link, which gives the order of
+release 1.0. The output stage and the builder are unchanged, because they
+handle items and words, and the mask word is a header item with no lists.
+
+A fragment of m links and L lists takes 3 + m + L - (links with lists)
+sequencer steps, against 2 + NUM_LINKS + L - (links with lists) for an accept,
+and the output sends m link words. The directory pass costs the same for
+both, WINDOW + 1 cycles, and still overlaps the sequencing of the trigger
+before, so a stream of one-link accepts is bound by the directory pass rather
+than by the sequencer.
 
 Error correction on the banks
 -----------------------------

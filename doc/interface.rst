@@ -411,8 +411,9 @@ collection and storage resume in order.
 Commands
 --------
 
-A command is one 64-bit beat. ``cmd_tready`` is high while the block is
-enabled, out of reset, and fewer than MAX_TRIG triggers are in flight.
+A command is one or two 64-bit beats. ``cmd_tready`` is high while the block
+is enabled, out of reset, and fewer than MAX_TRIG triggers are in flight, and
+the same rule holds for every beat.
 
 .. list-table:: Command word
    :header-rows: 1
@@ -420,7 +421,7 @@ enabled, out of reset, and fewer than MAX_TRIG triggers are in flight.
    * - Bits
      - Field
    * - 63:60
-     - opcode, 1 = accept
+     - opcode, 1 = accept, 2 = region-of-interest accept
    * - 59
      - class, 0 = physics, 1 = spy
    * - 58:44
@@ -430,11 +431,45 @@ enabled, out of reset, and fewer than MAX_TRIG triggers are in flight.
    * - 31:0
      - trigger id
 
+An accept is one beat and reads every link. A region-of-interest accept is
+the command word followed by a mask beat, and reads only the links named in
+the mask. Bit l of the mask beat names link l. The mask beat is always taken
+as a mask, whatever it holds, and the mask is erroneous when it is zero or
+when any bit at NUM_LINKS or above (up to bit 63) is set. A command word sent
+where a mask beat belongs therefore makes the mask erroneous, because its
+opcode field is not zero.
+
 A command with another opcode is dropped and counted in ``CMD_UNKNOWN``. It
 takes no place in trigger order.
 
-An accept is counted in ``ACCEPTS`` and becomes a trigger, which is in flight
-from its transfer until its fragment's last beat. Its bcid is extended to t,
+A command is taken at the transfer of its last beat: the beat of an accept,
+or the mask beat of a region-of-interest accept. Everything below happens at
+that transfer, as if the command were one beat taken in that cycle. The
+command word of a region-of-interest accept is only kept until then, and is
+neither counted nor checked. So the crossing NOW, the stall count and the
+loaded counter that the extension and the expiry tests use are those of the
+mask beat's transfer.
+
+Between the two beats of a region-of-interest accept:
+
+* Only a command adds a trigger, so the number in flight cannot rise between
+  the beats, and ``cmd_tready`` is high for the mask beat whenever it was for
+  the command word, unless a disable or reset falls between them. A full set
+  of triggers in flight therefore holds the command word back, never the mask
+  beat.
+* A disable keeps the command word. ``cmd_tready`` is low from cycle B as for
+  any disable, and the drain runs as usual and does not discard it. The mask
+  beat taken after the next enable completes the command, which is then
+  taken in that cycle. Where the stream was held for ORBIT_LEN - LATENCY
+  strobes or more, it is expired by the stall rule below, and where the
+  counter is not yet loaded, it is expired too.
+* ``rst`` discards the command word, and the first beat taken after it is a
+  command word.
+
+Every accept, of either kind, is counted in ``ACCEPTS`` and becomes a
+trigger, which is in flight from its transfer until its fragment's last beat.
+A region-of-interest accept is also counted in ``ROI_ACCEPTS``, erroneous
+mask or not. Its bcid is extended to t,
 the latest crossing not after NOW whose bcid equals it. The orbit number of t
 is the current orbit, or the previous one if the bcid is above the current
 bcid. The window is the WINDOW crossings from t - OFFSET to
@@ -444,8 +479,8 @@ A trigger is expired, and its fragment carries the expired flag and no data,
 when any of these holds:
 
 * the counter was not loaded when it was taken
-* its bcid is not below ORBIT_LEN (it also carries the command-error flag and
-  counts in ``CMD_ERRORS``)
+* its bcid is not below ORBIT_LEN, or its mask is erroneous (it also carries
+  the command-error flag and counts once in ``CMD_ERRORS``)
 * it was taken after ``cmd_tready`` had been low for at least
   ORBIT_LEN - LATENCY strobes in a row, so its extension could pick a
   crossing of the next orbit. The count goes on while ENABLE is clear, and
@@ -475,7 +510,11 @@ that came at most WINDOW - OFFSET - 10 crossings after its own crossing t.
 
 Every expired trigger is counted in ``EXPIRED``.
 
-Two triggers may share crossings, and each gets every hit of its window. The
+Two triggers may share crossings, and each gets every hit of its window on
+the links it reads, whatever links the other reads. A region-of-interest
+trigger pins its whole window on every link, as any trigger does, and its
+expiry, its place in trigger order, busy and the spy share are as for an
+accept. The
 order in which their fragments are built is free across the two ports, and
 each port keeps its own order (see Fragments).
 
@@ -500,7 +539,24 @@ fragments in trigger order. A fragment is a sequence of 32-bit words. Four
 header words come first, and then for each link from 0 to NUM_LINKS - 1 one
 link word followed by that link's hits. A fragment with uncorrectable bank
 errors can end with filler words and an error trailer (see Bank errors). An
-expired fragment is the four header words only.
+expired fragment is the header words only.
+
+The fragment of a region-of-interest accept has a fifth header word, the
+mask word, and then holds the link words and hits of the links in its mask
+only, still in link order. Its mask word holds the mask's bits NUM_LINKS - 1
+to 0, with the bits above zero. When the mask is erroneous, the fragment is
+the five header words with the command-error and expired flags, and the mask
+word holds bits NUM_LINKS - 1 to 0 of the mask beat as taken, which can be
+zero. A region-of-interest accept whose mask names every link gives the same
+fragment as an accept, apart from the flag and the mask word.
+
+For example, on 16 links the beats 0x2000_00AB_0000_0007 and
+0x0000_0000_0000_0012 are a physics region-of-interest accept of bcid 0xAB,
+trigger id 7, for links 1 and 4. Its fragment is header words 0 to 3 with
+bit 23 of word 0 set, the mask word 0x00000012, the link word of link 1 and
+its hits, and the link word of link 4 and its hits. Had the mask beat been
+0x0000_0000_0001_0012, the mask would be erroneous and the fragment would be
+the five header words with the mask word 0x00000012.
 
 .. list-table:: Header word 0
    :header-rows: 1
@@ -509,8 +565,10 @@ expired fragment is the four header words only.
      - Field
    * - 31:28
      - 0xA
-   * - 27:23
+   * - 27:24
      - zero
+   * - 23
+     - region of interest (a mask word follows header word 3)
    * - 22
      - command error
    * - 21
@@ -526,8 +584,8 @@ expired fragment is the four header words only.
 
 Header word 1 is the trigger id. Header word 2 is the orbit number of t.
 Header word 3 holds the number of hit and filler words in the fragment in
-bits 15:0 and
-NUM_LINKS in bits 23:16, with bits 31:24 zero. The window, offset and bcid
+bits 15:0 and NUM_LINKS in bits 23:16, with bits 31:24 zero. In a
+region-of-interest fragment the hit count covers the links in the mask only. The window, offset and bcid
 are the values in force when the trigger was accepted. When the counter was
 not loaded, or the bcid is not below ORBIT_LEN, the bcid field carries the
 accept's bcid and the orbit word is zero.
@@ -1041,7 +1099,7 @@ the same cycle as the clear is lost, and the counter reads 0.
      - Counts
    * - 0
      - ACCEPTS
-     - Accept commands taken
+     - Accepts taken, of either kind
    * - 1
      - FRAGMENTS_PHYS
      - Physics fragments sent (last beat transferred)
@@ -1053,13 +1111,16 @@ the same cycle as the clear is lost, and the counter reads 0.
      - Expired triggers
    * - 4
      - CMD_ERRORS
-     - Accepts with bcid not below ORBIT_LEN
+     - Accepts with bcid not below ORBIT_LEN or an erroneous mask
    * - 5
      - CMD_UNKNOWN
      - Commands with an unknown opcode
    * - 6
      - ORBIT_ERRORS
      - BC0 not at the orbit wrap
+   * - 7
+     - ROI_ACCEPTS
+     - Region-of-interest accepts taken
 
 .. list-table:: Per-link counters (0x200 + 32l + 4k)
    :header-rows: 1
@@ -1190,6 +1251,9 @@ The rule for each of these cases is given in the section named.
      - Registers
    * - Fragments of the two ports
      - Commands and Fragments
+   * - A disable, reset or full set of triggers between the two beats of a
+       region-of-interest accept
+     - Commands
    * - An ECC_CAPTURE clear and a new error in one cycle
      - Error registers
    * - An injection armed or cancelled in the cycle of a write to its RAM
