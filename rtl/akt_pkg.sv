@@ -134,7 +134,8 @@ package akt_pkg;
   localparam int CmdBcidLsb = 32;
 
   typedef enum logic [3:0] {
-    CMD_ACCEPT = 4'h1
+    CMD_ACCEPT     = 4'h1,
+    CMD_ROI_ACCEPT = 4'h2
   } cmd_opcode_e;
 
   typedef enum logic {
@@ -156,6 +157,9 @@ package akt_pkg;
     trig_class_e trig_class;
     logic expired;
     logic cmd_error;
+    // Region-of-interest accept, and its links (every link for an accept)
+    logic roi;
+    logic [MaxLinks-1:0] links;
   } trig_rec_t;
 
   // Fragment words
@@ -163,7 +167,8 @@ package akt_pkg;
 
   typedef struct packed {
     logic [3:0] magic;
-    logic [4:0] reserved;
+    logic [3:0] reserved;
+    logic roi;
     logic cmd_error;
     logic expired;
     trig_class_e trig_class;
@@ -217,10 +222,11 @@ package akt_pkg;
     GLB_CNT_EXPIRED,
     GLB_CNT_CMD_ERROR,
     GLB_CNT_CMD_UNKNOWN,
-    GLB_CNT_ORBIT_ERROR
+    GLB_CNT_ORBIT_ERROR,
+    GLB_CNT_ROI_ACCEPT
   } global_counter_e;
 
-  localparam int NumGlobalCounters = 7;
+  localparam int NumGlobalCounters = 8;
 
   // Bank counters
   typedef enum logic [2:0] {

@@ -512,7 +512,9 @@ module akt_trigger_unit
             offset: cfg.offset,
             trig_class: trig_class_e'(class_index),
             expired: hand_expired,
-            cmd_error: slot_error[hand_slot]
+            cmd_error: slot_error[hand_slot],
+            roi: 1'b0,
+            links: '1
         };
       end
     end
@@ -656,12 +658,14 @@ module akt_trigger_unit
   always_ff @(posedge clk) begin
     if (rst) begin
       stat.accept <= 1'b0;
+      stat.roi_accept <= 1'b0;
       stat.cmd_unknown <= 1'b0;
       stat.cmd_error <= 1'b0;
       stat.expired <= 1'b0;
       busy <= 1'b0;
     end else begin
       stat.accept <= take_accept;
+      stat.roi_accept <= 1'b0;
       stat.cmd_unknown <= take_unknown;
       stat.cmd_error <= s2_valid && s2_error;
       stat.expired <= decide_expired;

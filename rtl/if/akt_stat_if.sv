@@ -23,6 +23,7 @@ interface akt_stat_if #(
 
   // Trigger unit
   logic accept;
+  logic roi_accept;
   logic expired;
   logic cmd_error;
   logic cmd_unknown;
@@ -53,6 +54,7 @@ interface akt_stat_if #(
 
   modport trigger(
       output accept,
+      output roi_accept,
       output expired,
       output cmd_error,
       output cmd_unknown,
@@ -75,6 +77,7 @@ interface akt_stat_if #(
       input quota_drop,
       input quota_drop_link,
       input accept,
+      input roi_accept,
       input expired,
       input cmd_error,
       input cmd_unknown,

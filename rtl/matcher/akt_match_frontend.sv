@@ -352,6 +352,7 @@ module akt_match_frontend
     seq_info = '{
         magic: FragMagic,
         reserved: '0,
+        roi: 1'b0,
         cmd_error: seq_meta.cmd_error,
         expired: seq_meta.expired,
         trig_class: seq_meta.trig_class,
@@ -536,6 +537,9 @@ module akt_match_frontend
   assign trig_end_valid = b_trig_end;
   assign trig_end_slot = b_trig_slot;
   assign trig_end_expired = b_expired;
+
+  logic unused_links;
+  assign unused_links = ^{seq_meta.roi, seq_meta.links};
 
   assign busy = fe_state != FE_IDLE || buffer_full != '0 || item_valid != '0 || b_trig_end;
 

@@ -45,6 +45,7 @@ module akt_regs_counters
     global_event[GLB_CNT_CMD_ERROR] = stat.cmd_error;
     global_event[GLB_CNT_CMD_UNKNOWN] = stat.cmd_unknown;
     global_event[GLB_CNT_ORBIT_ERROR] = stat.orbit_error;
+    global_event[GLB_CNT_ROI_ACCEPT] = stat.roi_accept;
   end
 
   // Per-link events, bank events counted by link
