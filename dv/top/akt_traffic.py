@@ -2,7 +2,7 @@
 
 import math
 
-from akt_regs import OPCODE_ACCEPT, PHYS, SPY, command_word
+from akt_regs import OPCODE_ACCEPT, OPCODE_ROI_ACCEPT, PHYS, SPY, command_word
 
 PERIOD = 10
 LINK_WORDS_PER_CYCLE = 0.4
@@ -212,6 +212,11 @@ class TriggerPlan:
 
     def accept(self, cycle, trigger_id, bcid, trigger_class=PHYS):
         self.add(cycle, command_word(trigger_id, bcid, trigger_class, OPCODE_ACCEPT))
+
+    def roi_accept(self, cycle, trigger_id, bcid, mask, trigger_class=PHYS):
+        """Command word and mask beat, presented back to back."""
+        self.add(cycle, command_word(trigger_id, bcid, trigger_class, OPCODE_ROI_ACCEPT))
+        self.add(cycle, mask & ((1 << 64) - 1))
 
     def sort(self):
         self.items.sort(key=lambda item: item[0])
