@@ -371,7 +371,17 @@ first stage of the extension takes its fields from the holding register
 instead of the stream. The mask check is an OR over bits 63 to NUM_LINKS of
 the mask beat and a zero test of the rest, made at the transfer and
 registered with the first stage. It joins the bcid check at the second stage
-as the command error, which makes the trigger expired. An accept enters the
+as the command error, which makes the trigger expired.
+
+The held word has a strobe count of its own. It is loaded with the stall
+count at the word's transfer and counts every strobe until the mask beat, and
+a held word also gets a stale bit in any cycle in which the block is not
+running. At the mask beat the stall test uses the held count instead of the
+stall count, and a stale word makes the trigger expired. Without the held
+count, a word held back by full slots would clear the stall count at its
+own transfer and its mask beat would pass the test, so the extension could
+pick a crossing of the next orbit. The pending flag is also
+``STATUS.CMD_HELD``. An accept enters the
 same pipeline with a mask of every link and the region-of-interest flag
 clear. The trigger record carries the flag and a 16-bit mask, 17 bits more
 per slot. Triggers only enter at a command's last beat, so the in-flight
@@ -386,7 +396,9 @@ lists is handed to a slot and its banks see no reads, and its stored count
 is left out of header word 3. The sequencer adds a header step for the mask
 word after header word 3. Instead of stepping through every link it keeps the
 masked links not yet sequenced in a register and goes to the lowest of them,
-so the last link of the fragment is the one that empties the register. An
+so the last link of the fragment is the one that empties the register. For an
+expired trigger the register starts empty and the fragment ends at its last
+header item. An
 accept's register starts with every link, which gives the order of
 release 1.0. The output stage and the builder are unchanged, because they
 handle items and words, and the mask word is a header item with no lists.
@@ -394,9 +406,11 @@ handle items and words, and the mask word is a header item with no lists.
 A fragment of m links and L lists takes 3 + m + L - (links with lists)
 sequencer steps, against 2 + NUM_LINKS + L - (links with lists) for an accept,
 and the output sends m link words. The directory pass costs the same for
-both, WINDOW + 1 cycles, and still overlaps the sequencing of the trigger
-before, so a stream of one-link accepts is bound by the directory pass rather
-than by the sequencer.
+both, WINDOW + 1 cycles, and overlaps the sequencing of the trigger before.
+A context's time per trigger is therefore the largest of the directory pass,
+the sequencer steps, and half the fragment's words. For one-link masks with a
+list in each of three crossings that is six cycles, set by the sequencer and
+the output, against about 60 for a full fragment at the first target's load.
 
 Error correction on the banks
 -----------------------------

@@ -435,9 +435,10 @@ An accept is one beat and reads every link. A region-of-interest accept is
 the command word followed by a mask beat, and reads only the links named in
 the mask. Bit l of the mask beat names link l. The mask beat is always taken
 as a mask, whatever it holds, and the mask is erroneous when it is zero or
-when any bit at NUM_LINKS or above (up to bit 63) is set. A command word sent
-where a mask beat belongs therefore makes the mask erroneous, because its
-opcode field is not zero.
+when any bit at NUM_LINKS or above (up to bit 63) is set. A command word with
+a non-zero opcode sent where a mask beat belongs therefore makes the mask
+erroneous. A sender must finish a command it has started, because the block
+keeps the command word until the mask beat comes.
 
 A command with another opcode is dropped and counted in ``CMD_UNKNOWN``. It
 takes no place in trigger order.
@@ -446,9 +447,10 @@ A command is taken at the transfer of its last beat: the beat of an accept,
 or the mask beat of a region-of-interest accept. Everything below happens at
 that transfer, as if the command were one beat taken in that cycle. The
 command word of a region-of-interest accept is only kept until then, and is
-neither counted nor checked. So the crossing NOW, the stall count and the
-loaded counter that the extension and the expiry tests use are those of the
-mask beat's transfer.
+neither counted nor checked, and ``STATUS.CMD_HELD`` is set while it is kept.
+So the crossing NOW and the loaded counter that the extension and the expiry
+tests use are those of the mask beat's transfer. The stall rule below also
+counts the time the command word waited, as given there.
 
 Between the two beats of a region-of-interest accept:
 
@@ -460,9 +462,8 @@ Between the two beats of a region-of-interest accept:
 * A disable keeps the command word. ``cmd_tready`` is low from cycle B as for
   any disable, and the drain runs as usual and does not discard it. The mask
   beat taken after the next enable completes the command, which is then
-  taken in that cycle. Where the stream was held for ORBIT_LEN - LATENCY
-  strobes or more, it is expired by the stall rule below, and where the
-  counter is not yet loaded, it is expired too.
+  taken in that cycle and is always expired, because a BC0 or an ORBIT_LEN
+  write while the block is disabled can move the bcid of every crossing.
 * ``rst`` discards the command word, and the first beat taken after it is a
   command word.
 
@@ -485,7 +486,12 @@ when any of these holds:
   ORBIT_LEN - LATENCY strobes in a row, so its extension could pick a
   crossing of the next orbit. The count goes on while ENABLE is clear, and
   only ``rst`` and a cycle with ``cmd_tready`` high clear it, so an accept
-  held across a disable and the next enable is caught too
+  held across a disable and the next enable is caught too. For a
+  region-of-interest accept the count is the one at the transfer of its
+  command word plus every strobe from then until the transfer of its mask
+  beat, whatever ``cmd_tready`` does in between
+* it is a region-of-interest accept whose command word was kept through any
+  cycle in which the block was disabled
 * its window's first crossing was collected, or is before e, at its
   transfer.
 
@@ -855,7 +861,7 @@ before or after the write.
      - STATUS
      - RO
      - 0x1
-     - 0 IDLE, 1 LOADED, 2 BUSY, 3 DRAINING
+     - 0 IDLE, 1 LOADED, 2 BUSY, 3 DRAINING, 4 CMD_HELD
    * - 0x014
      - LOCKED
      - RO
@@ -1090,6 +1096,12 @@ Counters
 Counters are 32 bits and saturate at 0xFFFFFFFF. A read shows the events up
 to two cycles before it. COUNTER_CLEAR sets every counter to 0. An event in
 the same cycle as the clear is lost, and the counter reads 0.
+
+The counts of one command are not made in one cycle. ACCEPTS, ROI_ACCEPTS
+and CMD_UNKNOWN count it at its transfer, CMD_ERRORS two cycles later, and
+EXPIRED when the trigger is found expired, which can be as late as its
+admission. A clear or a read between them sees some of a command's counts
+and not the others.
 
 .. list-table:: Global counters (0x100 + 4k)
    :header-rows: 1
