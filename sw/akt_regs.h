@@ -59,7 +59,8 @@
 #define AKT_CNT_CMD_ERROR 4u
 #define AKT_CNT_CMD_UNKNOWN 5u
 #define AKT_CNT_ORBIT_ERROR 6u
-#define AKT_NUM_GLOBAL_COUNTERS 7u
+#define AKT_CNT_ROI_ACCEPT 7u
+#define AKT_NUM_GLOBAL_COUNTERS 8u
 
 /* Per-link counter indices */
 #define AKT_LINK_CNT_STORED 0u

@@ -51,6 +51,7 @@ module akt_regs_tb
     input logic [         NUM_LINKS-1:0] stat_quota_drop,
     input logic [NUM_LINKS*LinkIdxW-1:0] stat_quota_drop_link,
     input logic                          stat_accept,
+    input logic                          stat_roi_accept,
     input logic                          stat_expired,
     input logic                          stat_cmd_error,
     input logic                          stat_cmd_unknown,
@@ -134,6 +135,7 @@ module akt_regs_tb
   assign stat.quota_drop = stat_quota_drop;
   assign stat.quota_drop_link = stat_quota_drop_link;
   assign stat.accept = stat_accept;
+  assign stat.roi_accept = stat_roi_accept;
   assign stat.expired = stat_expired;
   assign stat.cmd_error = stat_cmd_error;
   assign stat.cmd_unknown = stat_cmd_unknown;

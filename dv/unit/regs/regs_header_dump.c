@@ -33,7 +33,7 @@ int main(int argc, char **argv) {
       [AKT_CNT_ACCEPT] = "ACCEPT",           [AKT_CNT_FRAG_PHYS] = "FRAG_PHYS",
       [AKT_CNT_FRAG_SPY] = "FRAG_SPY",       [AKT_CNT_EXPIRED] = "EXPIRED",
       [AKT_CNT_CMD_ERROR] = "CMD_ERROR",     [AKT_CNT_CMD_UNKNOWN] = "CMD_UNKNOWN",
-      [AKT_CNT_ORBIT_ERROR] = "ORBIT_ERROR",
+      [AKT_CNT_ORBIT_ERROR] = "ORBIT_ERROR", [AKT_CNT_ROI_ACCEPT] = "ROI_ACCEPT",
   };
   static const char *const link_names[AKT_NUM_LINK_COUNTERS] = {
       [AKT_LINK_CNT_STORED] = "STORED",

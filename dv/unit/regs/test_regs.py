@@ -21,9 +21,9 @@ WORDS = 1024
 STAT_INPUTS = [
     "stat_late_hit", "stat_police_drop", "stat_unlocked_drop", "stat_link_error", "stat_locked",
     "stat_orbit_error", "stat_overflow_drop", "stat_stored", "stat_stored_link", "stat_quota_drop",
-    "stat_quota_drop_link", "stat_accept", "stat_expired", "stat_cmd_error", "stat_cmd_unknown",
-    "stat_in_flight", "stat_busy", "stat_fragment", "quota_used_cells", "xing_loaded", "xing_bcid",
-    "xing_orbit", "xing_now", "xing_horizon", "xing_sealed", "xing_collect", "ecc_inject_used",
+    "stat_quota_drop_link", "stat_accept", "stat_roi_accept", "stat_expired", "stat_cmd_error",
+    "stat_cmd_unknown", "stat_in_flight", "stat_busy", "stat_fragment", "quota_used_cells", "xing_loaded",
+    "xing_bcid", "xing_orbit", "xing_now", "xing_horizon", "xing_sealed", "xing_collect", "ecc_inject_used",
     "ecc_data_status", "ecc_data_cell", "ecc_data_syndrome", "ecc_pointer_status",
     "ecc_pointer_cell", "ecc_pointer_syndrome", "ecc_retired",
 ]
@@ -694,7 +694,7 @@ GLOBAL_EVENTS = {
     "CNT_ACCEPT": ("stat_accept", 0), "CNT_FRAG_PHYS": ("stat_fragment", 0),
     "CNT_FRAG_SPY": ("stat_fragment", 1), "CNT_EXPIRED": ("stat_expired", 0),
     "CNT_CMD_ERROR": ("stat_cmd_error", 0), "CNT_CMD_UNKNOWN": ("stat_cmd_unknown", 0),
-    "CNT_ORBIT_ERROR": ("stat_orbit_error", 0),
+    "CNT_ORBIT_ERROR": ("stat_orbit_error", 0), "CNT_ROI_ACCEPT": ("stat_roi_accept", 0),
 }
 
 
