@@ -1,5 +1,7 @@
 // Trigger unit. Accepts from the command stream are extended to a crossing
-// window in a short pipeline and take one of MAX_TRIG slots. A window whose
+// window in a short pipeline and take one of MAX_TRIG slots. The command word
+// of a region-of-interest accept waits in a holding register for its mask
+// beat, and the command enters the pipeline at the mask beat. A window whose
 // first crossing was already collected at the transfer is expired; any other
 // window holds the collector off its first crossing until it is pinned. In
 // trigger order, each trigger is admitted by the collector and pins its
@@ -9,10 +11,7 @@
 module akt_trigger_unit
   import akt_pkg::*;
 #(
-    // Unused here, kept so that every unit of the top takes the same set
-    /* verilator lint_off UNUSEDPARAM */
     parameter int NUM_LINKS  = 16,
-    /* verilator lint_on UNUSEDPARAM */
     parameter int RING_DEPTH = 512,
     parameter int MAX_TRIG   = 16
 ) (
@@ -59,16 +58,54 @@ module akt_trigger_unit
   logic [TrigCountW-1:0] in_flight;
   logic [3:0] opcode;
   logic take;
+  logic take_word;
+  logic take_mask;
   logic take_accept;
+  logic take_roi_word;
   logic take_unknown;
+  logic roi_pending;
 
   // rst is the data-path reset, a cycle behind block_rst. The port must be
   // shut in every cycle of the block reset, the first one included.
   assign cmd_tready = !block_rst && !rst && cfg.run && in_flight < TrigCountW'(MAX_TRIG);
   assign opcode = cmd_tdata[CmdOpcodeLsb+:4];
   assign take = cmd_tvalid && cmd_tready;
-  assign take_accept = take && opcode == CMD_ACCEPT;
-  assign take_unknown = take && opcode != CMD_ACCEPT;
+  assign take_word = take && !roi_pending;
+  assign take_mask = take && roi_pending;
+  assign take_roi_word = take_word && opcode == CMD_ROI_ACCEPT;
+  assign take_accept = (take_word && opcode == CMD_ACCEPT) || take_mask;
+  assign take_unknown = take_word && opcode != CMD_ACCEPT && opcode != CMD_ROI_ACCEPT;
+
+  // Command word of a region-of-interest accept, until its mask beat. Only
+  // the block reset clears it, so the word survives the drain of a disable.
+  logic [TrigIdW-1:0] hold_id;
+  trig_class_e hold_class;
+  bcid_t hold_bcid;
+
+  always_ff @(posedge clk) begin
+    if (block_rst) begin
+      roi_pending <= 1'b0;
+      hold_id <= '0;
+      hold_class <= CLASS_PHYS;
+      hold_bcid <= '0;
+    end else if (take_roi_word) begin
+      roi_pending <= 1'b1;
+      hold_id <= cmd_tdata[TrigIdW-1:0];
+      hold_class <= trig_class_e'(cmd_tdata[CmdClassBit]);
+      hold_bcid <= cmd_tdata[CmdBcidLsb+:BcidW];
+    end else if (take_mask) begin
+      roi_pending <= 1'b0;
+    end
+  end
+
+  // Mask check of the beat on the port, used only at a mask beat's transfer
+  localparam logic [MaxLinks-1:0] AllLinks = MaxLinks'((1 << NUM_LINKS) - 1);
+
+  logic [NUM_LINKS-1:0] mask_links;
+  logic mask_error;
+
+  assign mask_links = cmd_tdata[NUM_LINKS-1:0];
+  assign mask_error = |cmd_tdata[63:NUM_LINKS] || mask_links == '0;
 
   // Strobes while the command stream is held off. The count goes on through
   // a disable, where the data path sits in reset, so only block_rst clears it.
@@ -108,6 +145,9 @@ module akt_trigger_unit
   bcid_t s1_bcid;
   logic s1_expired;
   logic s1_unloaded;
+  logic s1_roi;
+  logic [MaxLinks-1:0] s1_links;
+  logic s1_mask_error;
   xing_t s1_now;
   bcid_t s1_bcid_now;
   orbit_t s1_orbit_now;
@@ -123,11 +163,14 @@ module akt_trigger_unit
   always_ff @(posedge clk) begin
     if (take_accept) begin
       s1_slot <= free_slot;
-      s1_id <= cmd_tdata[TrigIdW-1:0];
-      s1_class <= trig_class_e'(cmd_tdata[CmdClassBit]);
-      s1_bcid <= cmd_tdata[CmdBcidLsb+:BcidW];
+      s1_id <= roi_pending ? hold_id : cmd_tdata[TrigIdW-1:0];
+      s1_class <= roi_pending ? hold_class : trig_class_e'(cmd_tdata[CmdClassBit]);
+      s1_bcid <= roi_pending ? hold_bcid : cmd_tdata[CmdBcidLsb+:BcidW];
       s1_expired <= !xing.loaded || stale;
       s1_unloaded <= !xing.loaded;
+      s1_roi <= roi_pending;
+      s1_links <= roi_pending ? MaxLinks'(mask_links) : AllLinks;
+      s1_mask_error <= roi_pending && mask_error;
       s1_now <= xing.now;
       s1_bcid_now <= xing.bcid;
       s1_orbit_now <= xing.orbit;
@@ -142,7 +185,10 @@ module akt_trigger_unit
   bcid_t s2_bcid;
   logic s2_expired;
   logic s2_unloaded;
+  logic s2_bcid_error;
   logic s2_error;
+  logic s2_roi;
+  logic [MaxLinks-1:0] s2_links;
   logic s2_wrapped;
   bcid_t s2_back;
   xing_t s2_now_first;
@@ -175,7 +221,10 @@ module akt_trigger_unit
       s2_bcid <= s1_bcid;
       s2_expired <= s1_expired;
       s2_unloaded <= s1_unloaded;
-      s2_error <= s1_bcid >= cfg.orbit_len;
+      s2_bcid_error <= s1_bcid >= cfg.orbit_len;
+      s2_error <= s1_bcid >= cfg.orbit_len || s1_mask_error;
+      s2_roi <= s1_roi;
+      s2_links <= s1_links;
       s2_wrapped <= s1_wrapped;
       s2_back <= s1_wrapped ? s1_diff + cfg.orbit_len : s1_diff;
       s2_now_first <= s1_now - XingW'(cfg.offset);
@@ -193,6 +242,8 @@ module akt_trigger_unit
   bcid_t s3_bcid;
   logic s3_expired;
   logic s3_error;
+  logic s3_roi;
+  logic [MaxLinks-1:0] s3_links;
   xing_t s3_first;
   xing_t s3_last;
   xing_t s3_ahead;
@@ -214,10 +265,12 @@ module akt_trigger_unit
       s3_bcid <= s2_bcid;
       s3_expired <= s2_expired || s2_error;
       s3_error <= s2_error;
+      s3_roi <= s2_roi;
+      s3_links <= s2_links;
       s3_first <= s2_now_first - XingW'(s2_back);
       s3_last <= s2_now_last - XingW'(s2_back);
       s3_ahead <= s2_span - XingW'(s2_back);
-      s3_orbit <= s2_unloaded || s2_error ? '0 : s2_orbit_now - OrbitW'(s2_wrapped);
+      s3_orbit <= s2_unloaded || s2_bcid_error ? '0 : s2_orbit_now - OrbitW'(s2_wrapped);
     end
   end
 
@@ -236,6 +289,8 @@ module akt_trigger_unit
   xing_t slot_first[MAX_TRIG];
   xing_t slot_last[MAX_TRIG];
   logic [MAX_TRIG-1:0] slot_error;
+  logic [MAX_TRIG-1:0] slot_roi;
+  logic [MaxLinks-1:0] slot_links[MAX_TRIG];
   logic [MAX_TRIG-1:0] slot_expired;
   logic [MAX_TRIG-1:0] slot_decided;
   logic [MAX_TRIG-1:0] slot_pinned;
@@ -251,6 +306,8 @@ module akt_trigger_unit
       slot_first[s3_slot] <= s3_first;
       slot_last[s3_slot] <= s3_last;
       slot_error[s3_slot] <= s3_error;
+      slot_roi[s3_slot] <= s3_roi;
+      slot_links[s3_slot] <= s3_links;
     end
   end
 
@@ -513,8 +570,8 @@ module akt_trigger_unit
             trig_class: trig_class_e'(class_index),
             expired: hand_expired,
             cmd_error: slot_error[hand_slot],
-            roi: 1'b0,
-            links: '1
+            roi: slot_roi[hand_slot],
+            links: slot_links[hand_slot]
         };
       end
     end
@@ -665,7 +722,7 @@ module akt_trigger_unit
       busy <= 1'b0;
     end else begin
       stat.accept <= take_accept;
-      stat.roi_accept <= 1'b0;
+      stat.roi_accept <= take_mask;
       stat.cmd_unknown <= take_unknown;
       stat.cmd_error <= s2_valid && s2_error;
       stat.expired <= decide_expired;
@@ -679,7 +736,6 @@ module akt_trigger_unit
 
   logic unused;
   assign unused = ^{
-      cmd_tdata[CmdClassBit-1:CmdBcidLsb+BcidW],
       cfg.active,
       cfg.orbit_len_written,
       cfg.late_margin,

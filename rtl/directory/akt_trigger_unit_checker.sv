@@ -2,6 +2,7 @@
 module akt_trigger_unit_checker
   import akt_pkg::*;
 #(
+    parameter int NUM_LINKS = 16,
     parameter int RING_DEPTH = 512,
     parameter int MAX_TRIG = 16,
     localparam int SlotW = $clog2(RING_DEPTH),
@@ -18,11 +19,17 @@ module akt_trigger_unit_checker
     input logic cmd_tready,
     input logic [63:0] cmd_tdata,
     input logic take_accept,
+    input logic take_unknown,
+    input logic roi_pending,
+    input logic [TrigIdW-1:0] hold_id,
+    input logic hold_class,
+    input logic [BcidW-1:0] hold_bcid,
     input logic [IndexW-1:0] free_slot,
     input logic [TrigCountW-1:0] in_flight,
     input logic [TrigCountW-1:0] order_count,
     input logic [TrigCountW-1:0] unpin_count,
     input logic stat_accept,
+    input logic stat_roi_accept,
     input logic stat_cmd_unknown,
     input logic [NumClasses-1:0] trig_valid,
     input logic [NumClasses-1:0] trig_ready,
@@ -71,6 +78,65 @@ module akt_trigger_unit_checker
   assert property (@(posedge clk) disable iff (rst) stat_accept || stat_cmd_unknown |-> $past(
       cmd_tvalid && cmd_tready
   ));
+
+  // Two-beat commands. The beat after a region-of-interest command word is
+  // its mask, taken as an accept whatever it holds.
+  logic take;
+  logic [3:0] opcode;
+
+  assign take   = cmd_tvalid && cmd_tready;
+  assign opcode = cmd_tdata[CmdOpcodeLsb+:4];
+
+  a_mask_beat_completes :
+  assert property (@(posedge clk) disable iff (rst) take && roi_pending |-> take_accept);
+
+  a_mask_beat_not_decoded :
+  assert property (@(posedge clk) disable iff (rst) take_unknown |-> !roi_pending);
+
+  a_take_kind :
+  assert property (@(posedge clk) disable iff (rst) take && !roi_pending |->
+      take_accept == (opcode == CMD_ACCEPT) &&
+      take_unknown == (opcode != CMD_ACCEPT && opcode != CMD_ROI_ACCEPT));
+
+  logic [TrigIdW+BcidW:0] hold_word;
+  logic [TrigIdW+BcidW:0] port_word;
+
+  assign hold_word = {hold_class, hold_bcid, hold_id};
+  assign port_word = {cmd_tdata[CmdClassBit], cmd_tdata[CmdBcidLsb+:BcidW], cmd_tdata[TrigIdW-1:0]};
+
+  a_pending_after_word :
+  assert property (@(posedge clk) disable iff (block_rst)
+      take && !roi_pending && opcode == CMD_ROI_ACCEPT |=> roi_pending && hold_word == $past(
+      port_word
+  ));
+
+  a_pending_ends_at_mask :
+  assert property (@(posedge clk) disable iff (block_rst) take && roi_pending |=> !roi_pending);
+
+  // The data-path reset of a drain keeps the word
+  a_pending_holds :
+  assert property (@(posedge clk) disable iff (block_rst)
+      roi_pending && !take |=> roi_pending && $stable(
+      hold_word
+  ));
+
+  a_pending_idle :
+  assert property (@(posedge clk) disable iff (block_rst) !roi_pending && !(take && opcode == CMD_ROI_ACCEPT)
+      |=> !roi_pending);
+
+  a_block_reset_clears :
+  assert property (@(posedge clk) block_rst |=> !roi_pending);
+
+  // No trigger enters between the two beats, so a full set never holds a
+  // mask beat back
+  a_mask_never_full :
+  assert property (@(posedge clk) disable iff (rst) roi_pending |-> in_flight < TrigCountW'(MAX_TRIG));
+
+  a_roi_event :
+  assert property (@(posedge clk) disable iff (rst) stat_roi_accept == $past(take && roi_pending));
+
+  a_roi_counted_as_accept :
+  assert property (@(posedge clk) disable iff (rst) stat_roi_accept |-> stat_accept);
 
   a_source_holds :
   assert property (@(posedge clk) disable iff (rst || block_rst)
@@ -243,6 +309,24 @@ module akt_trigger_unit_checker
     assign rec_expired = trig_rec[class_index].expired;
     assign rec_first = trig_rec[class_index].first;
 
+    // Links of the record: every link for an accept, the mask as taken for
+    // a region-of-interest accept, and nothing above NUM_LINKS
+    localparam logic [MaxLinks-1:0] AllLinks = MaxLinks'((1 << NUM_LINKS) - 1);
+
+    logic rec_roi;
+    logic [MaxLinks-1:0] rec_links;
+
+    assign rec_roi   = trig_rec[class_index].roi;
+    assign rec_links = trig_rec[class_index].links;
+
+    a_rec_links :
+    assert property (@(posedge clk) disable iff (rst) trig_valid[class_index] |->
+        (rec_links & ~AllLinks) == '0 && (rec_roi || rec_links == AllLinks));
+
+    a_rec_empty_mask_error :
+    assert property (@(posedge clk) disable iff (rst) trig_valid[class_index] && rec_links == '0 |->
+        trig_rec[class_index].cmd_error && rec_expired);
+
     a_trig_stable :
     assert property (@(posedge clk) disable iff (rst)
         trig_valid[class_index] && !trig_ready[class_index] |=> trig_valid[class_index] &&
@@ -275,6 +359,7 @@ module akt_trigger_unit_checker
 endmodule
 
 bind akt_trigger_unit akt_trigger_unit_checker #(
+    .NUM_LINKS (NUM_LINKS),
     .RING_DEPTH(RING_DEPTH),
     .MAX_TRIG  (MAX_TRIG)
 ) u_checker (
@@ -289,11 +374,17 @@ bind akt_trigger_unit akt_trigger_unit_checker #(
     .cmd_tready(cmd_tready),
     .cmd_tdata(cmd_tdata),
     .take_accept(take_accept),
+    .take_unknown(take_unknown),
+    .roi_pending(roi_pending),
+    .hold_id(hold_id),
+    .hold_class(hold_class),
+    .hold_bcid(hold_bcid),
     .free_slot(free_slot),
     .in_flight(in_flight),
     .order_count(order_count),
     .unpin_count(unpin_count),
     .stat_accept(stat.accept),
+    .stat_roi_accept(stat.roi_accept),
     .stat_cmd_unknown(stat.cmd_unknown),
     .trig_valid(trig.valid),
     .trig_ready(trig.ready),

@@ -3,7 +3,8 @@
 module akt_trigger_unit_cover
   import akt_pkg::*;
 #(
-    parameter int MAX_TRIG = 16
+    parameter int NUM_LINKS = 16,
+    parameter int MAX_TRIG  = 16
 ) (
     input logic clk,
     input logic rst,
@@ -11,6 +12,7 @@ module akt_trigger_unit_cover
     input logic        cmd_tvalid,
     input logic        cmd_tready,
     input logic [63:0] cmd_tdata,
+    input logic        roi_pending,
 
     input logic                  run,
     input logic                  active,
@@ -31,6 +33,7 @@ module akt_trigger_unit_cover
     input logic [NumClasses-1:0] frag_done,
 
     input logic                  accept,
+    input logic                  roi_accept,
     input logic                  expired,
     input logic                  cmd_error,
     input logic                  cmd_unknown,
@@ -40,9 +43,34 @@ module akt_trigger_unit_cover
 
   logic take;
   logic take_accept;
+  logic take_roi_word;
+  logic take_mask;
 
   assign take = cmd_tvalid && cmd_tready;
-  assign take_accept = take && cmd_tdata[CmdOpcodeLsb+:4] == CMD_ACCEPT;
+  assign take_accept = take && !roi_pending && cmd_tdata[CmdOpcodeLsb+:4] == CMD_ACCEPT;
+  assign take_roi_word = take && !roi_pending && cmd_tdata[CmdOpcodeLsb+:4] == CMD_ROI_ACCEPT;
+  assign take_mask = take && roi_pending;
+
+  // Cycles the mask beat has waited, and a disable seen while it waited
+  localparam int WaitW = 3;
+  localparam int MaskWaitLong = 4;
+
+  logic [WaitW-1:0] mask_wait;
+  logic disabled_in_wait;
+
+  always_ff @(posedge clk) begin
+    if (!roi_pending || take) begin
+      mask_wait <= '0;
+      disabled_in_wait <= 1'b0;
+    end else begin
+      if (mask_wait != '1) begin
+        mask_wait <= mask_wait + 1'b1;
+      end
+      if (!run) begin
+        disabled_in_wait <= 1'b1;
+      end
+    end
+  end
 
   // Commands
   c_accept_physics :
@@ -69,6 +97,30 @@ module akt_trigger_unit_cover
 
   c_accept_in_last_enabled_cycle :
   cover property (@(posedge clk) disable iff (rst) take ##1 !run && active);
+
+  // Region-of-interest accepts
+  c_roi_accept :
+  cover property (@(posedge clk) disable iff (rst) take_mask && cmd_tdata[63:NUM_LINKS] == '0 &&
+      cmd_tdata[NUM_LINKS-1:0] != '0);
+
+  c_roi_accept_counted :
+  cover property (@(posedge clk) disable iff (rst) roi_accept);
+
+  c_roi_mask_empty :
+  cover property (@(posedge clk) disable iff (rst) take_mask && cmd_tdata[NUM_LINKS-1:0] == '0);
+
+  c_roi_mask_beyond_links :
+  cover property (@(posedge clk) disable iff (rst) take_mask && cmd_tdata[63:NUM_LINKS] != '0);
+
+  c_roi_mask_held_back :
+  cover property (@(posedge clk) disable iff (rst) take_mask && 32'(mask_wait) >= MaskWaitLong);
+
+  c_roi_disable_between_beats :
+  cover property (@(posedge clk) disable iff (rst) take_mask && disabled_in_wait);
+
+  c_roi_word_near_full :
+  cover property (@(posedge clk) disable iff (rst)
+      take_roi_word && in_flight == TrigCountW'(MAX_TRIG - 1));
 
   // Expiry and admission
   c_expired :
@@ -116,13 +168,15 @@ module akt_trigger_unit_cover
 endmodule
 
 bind akt_trigger_unit akt_trigger_unit_cover #(
-    .MAX_TRIG(MAX_TRIG)
+    .NUM_LINKS(NUM_LINKS),
+    .MAX_TRIG (MAX_TRIG)
 ) u_cover (
     .clk            (clk),
     .rst            (rst),
     .cmd_tvalid     (cmd_tvalid),
     .cmd_tready     (cmd_tready),
     .cmd_tdata      (cmd_tdata),
+    .roi_pending    (roi_pending),
     .run            (cfg.run),
     .active         (cfg.active),
     .trig_busy_level(cfg.trig_busy_level),
@@ -139,6 +193,7 @@ bind akt_trigger_unit akt_trigger_unit_cover #(
     .trig_ready     (trig.ready),
     .frag_done      (trig.frag_done),
     .accept         (stat.accept),
+    .roi_accept     (stat.roi_accept),
     .expired        (stat.expired),
     .cmd_error      (stat.cmd_error),
     .cmd_unknown    (stat.cmd_unknown),

@@ -79,6 +79,7 @@ module tb_directory
 
     // Events
     output logic                  stat_accept,
+    output logic                  stat_roi_accept,
     output logic                  stat_expired,
     output logic                  stat_cmd_error,
     output logic                  stat_cmd_unknown,
@@ -162,6 +163,7 @@ module tb_directory
   assign pin_held = pins.held;
 
   assign stat_accept = stat.accept;
+  assign stat_roi_accept = stat.roi_accept;
   assign stat_expired = stat.expired;
   assign stat_cmd_error = stat.cmd_error;
   assign stat_cmd_unknown = stat.cmd_unknown;

@@ -9,11 +9,13 @@ from cocotb.triggers import FallingEdge, ReadOnly
 MASK32 = (1 << 32) - 1
 SEAL_SPAN = 32
 ENTRY_W = 58
-REC_W = 123
+REC_W = 140
 CELL_W = 11
 COUNT_W = 12
 LINK_W = 4
 CMD_ACCEPT = 1
+CMD_ROI_ACCEPT = 2
+MASK64 = (1 << 64) - 1
 NUM_CLASSES = 2
 
 # Cycles the sealed frontier may take to follow the last close
@@ -85,10 +87,15 @@ class Trigger:
         self.want_expired = None
         self.hold_read_done = False
         self.hold_frag_done = False
+        self.word_cycle = None
         self.accept_cycle = None
         self.accept_expired = False
         self.stall = None
         self.error = False
+        self.roi = False
+        self.links = None
+        self.mask_error = False
+        self.cmd_error = False
         self.loaded = False
         self.first = None
         self.last = None
@@ -117,10 +124,13 @@ class Trigger:
 
 
 class Command:
-    def __init__(self, tdata, trigger=None, at_cycle=None):
+    """One beat. A beat with a gap waits that many cycles after the previous beat's transfer."""
+
+    def __init__(self, tdata, trigger=None, at_cycle=None, gap=0):
         self.tdata = tdata
         self.trigger = trigger
         self.at_cycle = at_cycle
+        self.gap = gap
         self.taken_cycle = None
 
 
@@ -169,6 +179,11 @@ class Bench:
         # Commands
         self.cmd_queue = collections.deque()
         self.cmd_current = None
+        self.last_take = 0
+        # Command word of a region-of-interest accept waiting for its mask beat
+        self.roi_word = None
+        self.take_events = (0, 0, 0)
+        self.prev_take_events = (0, 0, 0)
         self.stall = 0
         self.in_flight = 0
         self.next_ident = 0x5000
@@ -249,9 +264,22 @@ class Bench:
         return trigger
 
     def queue_unknown(self, opcode):
-        assert opcode != CMD_ACCEPT
+        assert opcode not in (CMD_ACCEPT, CMD_ROI_ACCEPT)
         tdata = opcode << 60 | self.rng.getrandbits(60)
         self.cmd_queue.append(Command(tdata))
+
+    def queue_roi_accept(self, bcid, mask, cls=0, gap=0, at_cycle=None, want_expired=None):
+        """Command word and mask beat, the mask beat gap cycles after the word's transfer."""
+        trigger = self.new_trigger(bcid, cls)
+        trigger.want_expired = want_expired
+        tdata = CMD_ROI_ACCEPT << 60 | cls << 59 | (bcid & 0xFFF) << 32 | trigger.ident
+        tdata |= self.rng.getrandbits(15) << 44
+        self.cmd_queue.append(Command(tdata, trigger, at_cycle))
+        self.cmd_queue.append(Command(mask & MASK64, gap=gap))
+        return trigger
+
+    def trigger_from(self, tdata):
+        return Trigger(tdata & MASK32, tdata >> 59 & 1, tdata >> 32 & 0xFFF)
 
     def cycle_of_now(self, crossing):
         """Cycle in which the time base will show this crossing."""
@@ -362,7 +390,10 @@ class Bench:
         # Command stream
         if self.cmd_current is None and self.cmd_queue:
             head = self.cmd_queue[0]
-            if head.at_cycle is None or head.at_cycle <= self.cycle:
+            due = head.at_cycle is None or head.at_cycle <= self.cycle
+            if due and head.gap and self.cycle <= self.last_take + head.gap:
+                due = False
+            if due:
                 if head.at_cycle is not None and head.at_cycle != self.cycle:
                     self.error(f"command meant for cycle {head.at_cycle} presented late")
                 self.cmd_current = self.cmd_queue.popleft()
@@ -438,9 +469,11 @@ class Bench:
                         or int(dut.xing_collect.value) != cfg.enable):
                     self.error("frontiers do not reset to the enable crossing")
             self.prev_busy_inputs = None
-            # Only the block reset clears the stall count
+            self.prev_take_events = (0, 0, 0)
+            # Only the block reset clears the stall count and a waiting command word
             if self.block_rst:
                 self.stall = 0
+                self.roi_word = None
             elif self.strobe:
                 self.stall = min(self.stall + 1, 4095)
             return
@@ -607,12 +640,10 @@ class Bench:
             command = self.cmd_current
             self.cmd_current = None
             command.taken_cycle = self.cycle
+            self.last_take = self.cycle
             if command.at_cycle is not None and command.at_cycle != self.cycle:
                 self.error(f"command meant for cycle {command.at_cycle} taken at {self.cycle}")
-            if command.trigger is None:
-                self.counts["unknown"] += 1
-            else:
-                self.accept(command.trigger)
+            self.take_beat(command)
         for trigger in self.frag_pulses:
             self.in_flight -= 1
             del self.live_slots[trigger.slot]
@@ -621,13 +652,45 @@ class Bench:
         elif self.strobe:
             self.stall = min(self.stall + 1, 4095)
 
-    def accept(self, trigger):
+    def take_beat(self, command):
+        """A beat that follows a region-of-interest command word is its mask, whatever it holds."""
+        tdata = command.tdata
+        self.take_events = (0, 0, 0)
+        if self.roi_word is not None:
+            word = self.roi_word
+            self.roi_word = None
+            self.accept(word.trigger, mask=tdata)
+            self.take_events = (1, 1, 0)
+            return
+        opcode = tdata >> 60
+        if opcode == CMD_ACCEPT:
+            self.accept(command.trigger or self.trigger_from(tdata))
+            self.take_events = (1, 0, 0)
+        elif opcode == CMD_ROI_ACCEPT:
+            if command.trigger is None:
+                command.trigger = self.trigger_from(tdata)
+            self.roi_word = command
+            command.trigger.word_cycle = self.cycle
+        else:
+            self.counts["unknown"] += 1
+            self.take_events = (0, 0, 1)
+
+    def accept(self, trigger, mask=None):
         cfg = self.cfg
+        all_links = (1 << cfg.banks) - 1
         trigger.accept_cycle = self.cycle
         trigger.loaded = self.loaded
         trigger.stall = self.stall
         trigger.error = trigger.bcid >= cfg.orbit_len
-        trigger.accept_expired = (not self.loaded or trigger.error
+        trigger.roi = mask is not None
+        if trigger.roi:
+            trigger.links = mask & all_links
+            trigger.mask_error = mask >> cfg.banks != 0 or trigger.links == 0
+            self.counts["roi_accepts"] += 1
+        else:
+            trigger.links = all_links
+        trigger.cmd_error = trigger.error or trigger.mask_error
+        trigger.accept_expired = (not self.loaded or trigger.cmd_error
                                   or self.stall >= cfg.stall_limit)
         if self.loaded and not trigger.error:
             back = (self.bcid - trigger.bcid) % cfg.orbit_len
@@ -637,7 +700,7 @@ class Bench:
             trigger.last = wrap(trigger.first + cfg.window - 1)
         self.in_flight += 1
         self.counts["accepts"] += 1
-        if trigger.error:
+        if trigger.cmd_error:
             self.counts["cmd_errors"] += 1
         self.triggers.append(trigger)
         self.waiting[trigger.cls].append(trigger)
@@ -654,19 +717,20 @@ class Bench:
                 continue
             rec = field(recs, REC_W * cls, REC_W)
             got = {
-                "cmd_error": field(rec, 0, 1), "expired": field(rec, 1, 1),
-                "class": field(rec, 2, 1), "offset": field(rec, 3, 4),
-                "window": field(rec, 7, 4), "first": field(rec, 11, 32),
-                "bcid": field(rec, 43, 12), "orbit": field(rec, 55, 32),
-                "id": field(rec, 87, 32), "slot": field(rec, 119, 4),
+                "links": field(rec, 0, 16), "roi": field(rec, 16, 1),
+                "cmd_error": field(rec, 17, 1), "expired": field(rec, 18, 1),
+                "class": field(rec, 19, 1), "offset": field(rec, 20, 4),
+                "window": field(rec, 24, 4), "first": field(rec, 28, 32),
+                "bcid": field(rec, 60, 12), "orbit": field(rec, 72, 32),
+                "id": field(rec, 104, 32), "slot": field(rec, 136, 4),
             }
             if not self.waiting[cls]:
                 self.error(f"class {cls} handoff of id {got['id']:#x} with nothing accepted")
                 continue
             trigger = self.waiting[cls].popleft()
             expect = {"id": trigger.ident, "class": cls, "bcid": trigger.bcid,
-                      "cmd_error": int(trigger.error), "window": cfg.window,
-                      "offset": cfg.offset}
+                      "cmd_error": int(trigger.cmd_error), "window": cfg.window,
+                      "offset": cfg.offset, "roi": int(trigger.roi), "links": trigger.links}
             if trigger.loaded and not trigger.error:
                 expect["first"] = trigger.first
                 expect["orbit"] = trigger.orbit
@@ -822,8 +886,16 @@ class Bench:
         dut = self.dut
         for name, signal in (("stat_accept", dut.stat_accept), ("stat_expired", dut.stat_expired),
                              ("stat_cmd_error", dut.stat_cmd_error),
-                             ("stat_cmd_unknown", dut.stat_cmd_unknown)):
+                             ("stat_cmd_unknown", dut.stat_cmd_unknown),
+                             ("stat_roi_accept", dut.stat_roi_accept)):
             self.counts[name] += int(signal.value)
+        # Command events a cycle after the transfer of the command's last beat
+        events = (int(dut.stat_accept.value), int(dut.stat_roi_accept.value),
+                  int(dut.stat_cmd_unknown.value))
+        if events != self.prev_take_events:
+            self.error(f"accept, roi_accept, cmd_unknown events {events}, expected {self.prev_take_events}")
+        self.prev_take_events = self.take_events
+        self.take_events = (0, 0, 0)
         in_flight = int(dut.stat_in_flight.value)
         held = int(dut.pin_held.value)
         busy = int(dut.stat_busy.value)
@@ -865,7 +937,8 @@ class Bench:
                 self.error(f"bank {bank} splices {list(self.splice_expect[bank])} or releases "
                            f"{list(self.release_expect[bank])} missing")
         checks = (("stat_accept", "accepts"), ("stat_cmd_unknown", "unknown"),
-                  ("stat_cmd_error", "cmd_errors"), ("stat_expired", "expired"))
+                  ("stat_cmd_error", "cmd_errors"), ("stat_expired", "expired"),
+                  ("stat_roi_accept", "roi_accepts"))
         for event, model in checks:
             if self.counts[event] != self.counts[model]:
                 self.error(f"{event} pulsed {self.counts[event]} times, model {self.counts[model]}")
@@ -929,26 +1002,53 @@ async def drain(bench, limit=40000):
         bench.error("sealed frontier does not match the closes")
 
 
-async def random_traffic(bench, crossings, rate=0.02):
+def random_mask(bench):
+    """Mostly a proper subset of the links, now and then an erroneous mask or another command's word."""
+    banks = bench.cfg.banks
+    rng = bench.rng
+    kind = rng.random()
+    if kind < 0.06:
+        return 0
+    if kind < 0.12:
+        return rng.getrandbits(64 - banks) << banks | rng.getrandbits(banks)
+    if kind < 0.16:
+        return 1 << rng.randrange(banks, 64) | 1 << rng.randrange(banks)
+    if kind < 0.20:
+        return rng.choice([CMD_ACCEPT, CMD_ROI_ACCEPT, 7]) << 60 | rng.getrandbits(60)
+    if kind < 0.30:
+        return (1 << banks) - 1
+    return rng.randrange(1, 1 << banks)
+
+
+async def random_traffic(bench, crossings, rate=0.02, roi=0.0):
+    """Random commands. A share roi of the accepts are region-of-interest accepts; with roi at 0 the draws are
+    those of the accept-only traffic."""
     cfg = bench.cfg
     rng = bench.rng
+
+    def queue(bcid, cls):
+        if roi and rng.random() < roi:
+            bench.queue_roi_accept(bcid, random_mask(bench), cls, gap=rng.choice([0, 0, 0, 1, 2, 7]))
+        else:
+            bench.queue_accept(bcid, cls)
+
     end = wrap(bench.now + crossings)
     while sdiff(end, bench.now) > 0:
         if not bench.cmd_queue and bench.cmd_current is None and rng.random() < rate:
             kind = rng.random()
             if kind < 0.05:
-                bench.queue_unknown(rng.choice([0, 2, 3, 7, 15]))
+                bench.queue_unknown(rng.choice([0, 4, 3, 7, 15]))
             elif kind < 0.15:
                 # Around the collector, where admission decides
                 crossing = wrap(bench.collect + cfg.offset + rng.randint(-4, 4))
-                bench.queue_accept(bench.bcid_of(crossing), rng.randint(0, 1))
+                queue(bench.bcid_of(crossing), rng.randint(0, 1))
             else:
                 base = wrap(bench.now - cfg.latency + rng.randint(-3, 3))
                 for step in range(rng.choice([1, 1, 2, 3])):
                     crossing = wrap(base + step)
                     if sdiff(crossing, bench.now) > 0:
                         break
-                    bench.queue_accept(bench.bcid_of(crossing), rng.randint(0, 1))
+                    queue(bench.bcid_of(crossing), rng.randint(0, 1))
         await bench.tick()
 
 
@@ -1433,4 +1533,302 @@ async def stall_through_datapath_reset(dut):
     for key in sorted(bench.counts):
         if key.startswith("stall_reset"):
             dut._log.info("%s: %d", key, bench.counts[key])
+    assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
+
+
+# Region-of-interest accepts
+
+async def room(bench):
+    """Waits until a command queued now is taken at once, so that its bcid still names a recent crossing."""
+    await bench.wait_commands()
+    await bench.wait_until(lambda: bench.in_flight < bench.cfg.max_trig and not bench.cmd_queue
+                           and bench.cmd_current is None, 20000, "a free trigger slot")
+
+
+def check_roi(bench, trigger, links, cmd_error, expired):
+    """The record handed off, against the values worked out for the case."""
+    if trigger.hand_cycle is None:
+        bench.error(f"{trigger}: never handed off")
+        return
+    if not trigger.roi or trigger.links != links:
+        bench.error(f"{trigger}: taken with roi {trigger.roi} links {trigger.links}, case has {links:#x}")
+    if trigger.cmd_error != cmd_error or bool(trigger.expired) != expired:
+        bench.error(f"{trigger}: cmd_error {trigger.cmd_error} expired {trigger.expired}, "
+                    f"case has {cmd_error} and {expired}")
+
+
+async def roi_cases(bench):
+    """Masks of every kind, each checked against the case's own links and flags."""
+    cfg = bench.cfg
+    banks = cfg.banks
+    all_links = (1 << banks) - 1
+    word = CMD_ACCEPT << 60 | 0x00AB_0000_0007
+    cases = [
+        # mask beat, links, command error
+        (1 << 1 | 1 << (banks - 1), 1 << 1 | 1 << (banks - 1), False),
+        (all_links, all_links, False),
+        (1, 1, False),
+        (1 << (banks - 1), 1 << (banks - 1), False),
+        (0, 0, True),
+        (1 << banks | 0x3, 0x3, True),
+        (1 << 63 | 0x1, 0x1, True),
+        (MASK64, all_links, True),
+        (word, word & all_links, True),
+        (15 << 60, 0, True),
+    ]
+    for index, (mask, links, error) in enumerate(cases):
+        await room(bench)
+        crossing = wrap(bench.now - cfg.latency + 2)
+        trigger = bench.queue_roi_accept(bench.bcid_of(crossing), mask, index % 2,
+                                         want_expired=error)
+        await bench.wait_until(lambda: trigger.hand_cycle is not None, 20000, "roi handoff")
+        check_roi(bench, trigger, links, error, error)
+        if not error and trigger.first != wrap(crossing - cfg.offset):
+            bench.error(f"{trigger}: first {trigger.first:#x}, planned {wrap(crossing - cfg.offset):#x}")
+
+    # A bcid out of the orbit with an erroneous mask is one command error
+    for mask, links in ((0, 0), (0x1, 0x1)):
+        await room(bench)
+        errors = bench.counts["stat_cmd_error"]
+        trigger = bench.queue_roi_accept(cfg.orbit_len + 3, mask, 1, want_expired=True)
+        await bench.wait_until(lambda: trigger.hand_cycle is not None, 20000, "roi handoff")
+        await bench.run(4)
+        check_roi(bench, trigger, links, True, True)
+        if bench.counts["stat_cmd_error"] != errors + 1:
+            bench.error(f"{trigger}: {bench.counts['stat_cmd_error'] - errors} command errors counted, 1 expected")
+
+    # Beats of both kinds back to back, each taken in its cycle
+    await room(bench)
+    await bench.wait_until(lambda: bench.in_flight == 0, 20000, "idle unit")
+    base = wrap(bench.now - cfg.latency)
+    burst = []
+    for step in range(min(3, cfg.max_trig)):
+        crossing = wrap(base + step)
+        if step % 2:
+            burst.append(bench.queue_accept(bench.bcid_of(crossing), step % 2, want_expired=False))
+        else:
+            burst.append(bench.queue_roi_accept(bench.bcid_of(crossing), 1 << step % banks, step % 2,
+                                                want_expired=False))
+    await bench.wait_commands()
+    taken = [t.accept_cycle for t in burst]
+    for index in range(1, len(burst)):
+        gap = taken[index] - taken[index - 1]
+        want = 2 if burst[index].roi else 1
+        if gap != want:
+            bench.error(f"{burst[index]} taken {gap} cycles after the one before, {want} expected")
+    await bench.wait_until(lambda: all(t.done for t in burst), 20000, "burst")
+
+
+async def roi_held_back(bench, extra):
+    """A mask beat held back past two strobes: NOW is that of the mask beat's transfer.
+
+    The trigger's crossing is two crossings after NOW at the word's transfer.
+    Extended against NOW at the word, it would fall an orbit back and be
+    expired; against NOW at the mask beat it is the crossing just reached.
+    """
+    cfg = bench.cfg
+    await room(bench)
+    await bench.wait_until(lambda: bench.strobe, 100, "strobe")
+    ahead = 2
+    crossing = wrap(bench.now + ahead)
+    gap = ahead * cfg.period + 1 + extra
+    trigger = bench.queue_roi_accept(bench.bcid_of(crossing), 0x1, 0, gap=gap, want_expired=False)
+    await bench.wait_until(lambda: trigger.accept_cycle is not None, 20000, "mask beat")
+    if trigger.accept_cycle - trigger.word_cycle != gap + 1:
+        bench.error(f"{trigger}: mask beat taken {trigger.accept_cycle - trigger.word_cycle} cycles "
+                    f"after the word, planned {gap + 1}")
+    await bench.wait_until(lambda: trigger.done, 20000, "held-back trigger")
+    if trigger.expired or trigger.first != wrap(crossing - cfg.offset):
+        bench.error(f"{trigger}: expired {trigger.expired}, first {trigger.first}, planned "
+                    f"{wrap(crossing - cfg.offset):#x} from NOW at the mask beat")
+    bench.counts["roi_held_back"] += 1
+
+
+async def roi_start(dut, seed):
+    cfg = Config(dut)
+    bench = await start(dut, cfg, seed)
+    bench.bc0_pending = True
+    await bench.wait_until(lambda: bench.loaded, 200, "BC0")
+    await random_traffic(bench, cfg.retention + 8)
+    return bench
+
+
+@cocotb.test()
+async def roi_accepts(dut):
+    """Region-of-interest accepts: links, mask errors, command errors counted once, mixed with accepts."""
+    bench = await roi_start(dut, cocotb.RANDOM_SEED + 400)
+    cfg = bench.cfg
+    # Into the second orbit, so that an orbit word of zero stands out
+    await bench.wait_until(lambda: bench.orbit >= 1 and bench.bcid >= cfg.latency + cfg.window,
+                           20 * cfg.period * cfg.orbit_len, "second orbit")
+    await roi_cases(bench)
+    await drain(bench)
+    bench.final_checks()
+    if bench.counts["roi_accepts"] < 13:
+        bench.error(f"only {bench.counts['roi_accepts']} region-of-interest accepts taken")
+    dut._log.info("roi accepts %d, cmd errors %d", bench.counts["roi_accepts"], bench.counts["cmd_errors"])
+    assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
+
+
+@cocotb.test()
+async def roi_mask_beat_held_back(dut):
+    """The mask beat comes 13 to 38 cycles after the command word, and NOW is sampled at its transfer."""
+    bench = await roi_start(dut, cocotb.RANDOM_SEED + 500)
+    for extra in (0, 5, 25):
+        await roi_held_back(bench, extra)
+    # A trigger that enters with the mask beat pins, expires and leaves like an accept
+    await room(bench)
+    trigger = bench.queue_roi_accept(bench.bcid_of(wrap(bench.collect - 2)), 0x1, 1, gap=4,
+                                     want_expired=True)
+    await bench.wait_until(lambda: trigger.done, 20000, "collected window")
+    await drain(bench)
+    bench.final_checks()
+    if bench.counts["roi_held_back"] != 3:
+        bench.error("not every held-back case ran")
+    assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
+
+
+@cocotb.test()
+async def roi_word_one_slot_left(dut):
+    """The command word taken with MAX_TRIG - 1 triggers in flight: its mask beat is never held back, the next
+    command is."""
+    bench = await roi_start(dut, cocotb.RANDOM_SEED + 600)
+    cfg = bench.cfg
+    await bench.wait_until(lambda: bench.in_flight == 0, 20000, "idle unit")
+    holders = []
+    for _ in range(cfg.max_trig - 1):
+        holder = bench.queue_accept(bench.bcid_of(wrap(bench.now - cfg.latency)), 0, want_expired=False)
+        holder.hold_frag_done = True
+        holders.append(holder)
+    await bench.wait_commands()
+    if bench.in_flight != cfg.max_trig - 1:
+        bench.error(f"{bench.in_flight} triggers in flight, {cfg.max_trig - 1} planned")
+    trigger = bench.queue_roi_accept(bench.bcid_of(wrap(bench.now - cfg.latency)), 0x2, 1, gap=5,
+                                     want_expired=False)
+    trigger.hold_frag_done = True
+    later = bench.queue_accept(bench.bcid_of(wrap(bench.now - cfg.latency)), 0)
+    await bench.wait_until(lambda: trigger.accept_cycle is not None, 200, "mask beat")
+    if trigger.accept_cycle - trigger.word_cycle != 6:
+        bench.error(f"mask beat taken {trigger.accept_cycle - trigger.word_cycle} cycles after the word, 6 planned")
+    await bench.run(50)
+    if later.accept_cycle is not None:
+        bench.error("command taken with MAX_TRIG triggers in flight")
+    if int(dut.cmd_tready.value):
+        bench.error("cmd_tready high with MAX_TRIG triggers in flight")
+    trigger.hold_frag_done = False
+    for holder in holders:
+        holder.hold_frag_done = False
+    await bench.wait_until(lambda: later.done and trigger.done, 20000, "triggers after the full set")
+    check_roi(bench, trigger, 0x2, False, False)
+    await drain(bench)
+    bench.final_checks()
+    assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
+
+
+@cocotb.test()
+async def roi_word_through_resets(dut):
+    """The command word is discarded by the block reset and kept through a disable and its data-path reset.
+
+    After the block reset the next beat is a command word. Held through the
+    disable for the stall limit, the command taken at the mask beat is
+    expired; held for a strobe less, it is not.
+    """
+    cfg = Config(dut)
+    bench = await start(dut, cfg, cocotb.RANDOM_SEED + 700)
+    bench.closes_on = False
+
+    # Block resets before the first BC0, so the accept that follows is
+    # expired as not loaded and needs no closes
+    for follower in ("accept", "unknown"):
+        dropped = bench.queue_roi_accept(3, 0x1, 0, gap=1000)
+        await bench.wait_until(lambda: bench.roi_word is not None, 200, "roi command word")
+        bench.cmd_queue.clear()
+        bench.block_rst = True
+        bench.rst = True
+        await bench.run(3)
+        bench.block_rst = False
+        await bench.run(1)
+        bench.rst = False
+        unknown = bench.counts["unknown"]
+        if follower == "accept":
+            after = bench.queue_accept(5, 1, want_expired=True)
+            await bench.wait_until(lambda: after.done, 2000, "accept after the block reset")
+            if after.roi:
+                bench.error("beat after the block reset taken as a mask")
+        else:
+            bench.queue_unknown(0)
+            await bench.wait_commands()
+            await bench.run(2)
+            if bench.counts["unknown"] != unknown + 1 or bench.counts["stat_cmd_unknown"] != unknown + 1:
+                bench.error("beat after the block reset not taken as an unknown command")
+        if dropped.accept_cycle is not None or dropped.hand_cycle is not None:
+            bench.error("command word taken across the block reset")
+
+    # A disable with its data-path reset between the two beats. Nothing is
+    # closed before the last mask beat, so that the resets leave the
+    # directory as the bench has it.
+    bench.bc0_pending = True
+    await bench.wait_until(lambda: bench.loaded, 200, "BC0")
+    await bench.run_crossings(cfg.offset + 4)
+    for strobes, want_expired in ((cfg.stall_limit, True), (cfg.stall_limit - 1, False)):
+        trigger = bench.queue_roi_accept(bench.bcid_of(bench.now), 0x3, 1, gap=1000000,
+                                         want_expired=want_expired)
+        await bench.wait_until(lambda: bench.roi_word is not None, 200, "roi command word")
+        bench.cmd_queue[0].gap = 0
+        bench.run_on = False
+        await bench.run(3)
+        bench.rst = True
+        await bench.wait_until(lambda: bench.stall >= strobes, 40 * strobes + 1000, "stall count")
+        if bench.roi_word is None or trigger.accept_cycle is not None:
+            bench.error("command word lost in the disable")
+        bench.rst = False
+        bench.run_on = True
+        await bench.wait_until(lambda: trigger.accept_cycle is not None, 20, "mask beat after the enable")
+        if trigger.stall != strobes:
+            bench.error(f"mask beat taken after {trigger.stall} strobes, meant {strobes}")
+        if not want_expired:
+            bench.closes_on = True
+        await bench.wait_until(lambda: trigger.done, 20000, "trigger across the disable")
+        check_roi(bench, trigger, 0x3, False, want_expired)
+        bench.counts[f"roi_disable_{strobes}"] = int(bool(trigger.expired))
+
+    await drain(bench)
+    bench.final_checks()
+    for key in sorted(bench.counts):
+        if key.startswith("roi_"):
+            dut._log.info("%s: %d", key, bench.counts[key])
+    assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
+
+
+@cocotb.test()
+async def roi_word_before_first_bc0(dut):
+    """Command word before the first BC0, mask beat after it: the command is taken as loaded."""
+    cfg = Config(dut)
+    bench = await start(dut, cfg, cocotb.RANDOM_SEED + 900)
+    links = 0x1 | 1 << (cfg.banks - 1)
+    # The window starts at the second crossing after the BC0, which NOW passes before the mask beat
+    bcid = cfg.offset + 2
+    early = bench.queue_roi_accept(bcid, links, 0, gap=(bcid + 4) * cfg.period, want_expired=False)
+    await bench.wait_until(lambda: bench.roi_word is not None, 200, "roi command word")
+    if bench.loaded:
+        bench.error("counter loaded before the command word")
+    bench.bc0_pending = True
+    await bench.wait_until(lambda: early.done, 40000, "trigger loaded at its mask beat")
+    if early.loaded is not True or early.first != wrap(bench.anchor + 2):
+        bench.error(f"{early}: loaded {early.loaded}, first {early.first}")
+    check_roi(bench, early, links, False, False)
+    await drain(bench)
+    bench.final_checks()
+    assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
+
+
+@cocotb.test()
+async def roi_random_traffic(dut):
+    """Random traffic with half the accepts region-of-interest ones, some with erroneous masks or held back."""
+    bench = await roi_start(dut, cocotb.RANDOM_SEED + 800)
+    await random_traffic(bench, 2 * bench.cfg.ring, rate=0.05, roi=0.5)
+    await drain(bench)
+    bench.final_checks()
+    dut._log.info("accepts %d, roi accepts %d, cmd errors %d, expired %d", bench.counts["accepts"],
+                  bench.counts["roi_accepts"], bench.counts["cmd_errors"], bench.counts["expired"])
     assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
