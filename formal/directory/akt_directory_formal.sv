@@ -243,6 +243,8 @@ module akt_directory_formal
   assign pins.hold = free_hold;
   assign trig.valid = '0;
 `else
+  logic cmd_tready;
+
   akt_trigger_unit #(
       .NUM_LINKS (NUM_BANKS),
       .RING_DEPTH(RING_DEPTH),
@@ -254,7 +256,7 @@ module akt_directory_formal
       .cfg(cfg),
       .xing(xing),
       .cmd_tvalid(cmd_tvalid),
-      .cmd_tready(),
+      .cmd_tready(cmd_tready),
       .cmd_tdata(cmd_tdata),
       .pins(pins),
       .quota(quota),
@@ -433,9 +435,32 @@ module akt_directory_formal
   logic [SeqW-1:0] slot_order[MAX_TRIG];
   logic [NumClasses-1:0] hand_right;
 
+  // A region-of-interest accept is taken at its mask beat with the class and
+  // id of its command word, which the ghost keeps from the port
+  logic cmd_take;
+  logic word_pending;
+  logic word_class;
+  logic [TrigIdW-1:0] word_id;
+  logic [TrigIdW-1:0] accept_id;
+
+  assign cmd_take = cmd_tvalid && cmd_tready;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      word_pending <= 1'b0;
+    end else if (cmd_take && !word_pending && cmd_tdata[CmdOpcodeLsb+:4] == CMD_ROI_ACCEPT) begin
+      word_pending <= 1'b1;
+      word_class <= cmd_tdata[CmdClassBit];
+      word_id <= cmd_tdata[TrigIdW-1:0];
+    end else if (cmd_take) begin
+      word_pending <= 1'b0;
+    end
+  end
+
   assign take_accept = u_trigger.take_accept;
   assign free_slot = u_trigger.free_slot;
-  assign accept_class = cmd_tdata[CmdClassBit];
+  assign accept_class = word_pending ? word_class : cmd_tdata[CmdClassBit];
+  assign accept_id = word_pending ? word_id : cmd_tdata[TrigIdW-1:0];
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -460,7 +485,7 @@ module akt_directory_formal
         given[free_slot] <= 1'b0;
         slot_class[free_slot] <= accept_class;
         slot_seq[free_slot] <= accepted[accept_class];
-        slot_id[free_slot] <= cmd_tdata[TrigIdW-1:0];
+        slot_id[free_slot] <= accept_id;
         slot_order[free_slot] <= accepted_all;
         accepted_all <= accepted_all + 1'b1;
       end
@@ -918,7 +943,7 @@ module akt_directory_formal
 `ifdef ORDER_GHOST
   // Order ghost: live slots are the busy ones, and each class queue holds its
   // slots in accept order, the handed ones first
-  logic [3:0] lemma_ghost;
+  logic [4:0] lemma_ghost;
   logic [NumClasses-1:0][3:0] lemma_seq;
   logic [MAX_TRIG-1:0] lemma_id;
 
@@ -929,6 +954,8 @@ module akt_directory_formal
       slot_class[u_trigger.s2_slot] == u_trigger.s2_class);
   assign lemma_ghost[3] = !u_trigger.s3_valid || (slot_id[u_trigger.s3_slot] == u_trigger.s3_id &&
       slot_class[u_trigger.s3_slot] == u_trigger.s3_class);
+  assign lemma_ghost[4] = word_pending == u_trigger.roi_pending && (!word_pending ||
+      (word_class == u_trigger.hold_class && word_id == u_trigger.hold_id));
 
   for (genvar i = 0; i < MAX_TRIG; i++) begin : g_lemma_id
     assign lemma_id[i] = !(busy[i] && !pipe_mask[i]) || u_trigger.slot_id[i] == slot_id[i];
