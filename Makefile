@@ -258,7 +258,9 @@ murphi-%: model/%.m
 # The network proof runs in steps, each assuming the ones before it. The bank
 # and queue proofs run on a package cut down to 4 cells and a 4-word queue.
 # The directory proof runs on narrow crossings, with g kept from lagging NOW
-# by half the crossing range in its pins task.
+# by half the crossing range in its pins task. The trigger proof takes any
+# command stream and any inputs, and its held task is left out while the
+# unit does not expire a command word held through a disable.
 # Each queue task proves one group of properties from all of them holding a
 # cycle before. Each reach task shows that the proof's assumptions still
 # allow the cases that matter. The long directory pins task and the long
@@ -269,11 +271,12 @@ FORMAL_FRAGMENT_TASKS := order reach
 FORMAL_QUEUE_TASKS := window banks behind sent sums reach
 FORMAL_DIRECTORY_TASKS := writes pins order progress reach
 FORMAL_SECDED_TASKS := codes
+FORMAL_TRIGGER_TASKS := framing reach
 FORMAL_TASKS := directory-pins $(addprefix queue-,$(FORMAL_QUEUE_TASKS)) \
   $(addprefix directory-,$(filter-out pins,$(FORMAL_DIRECTORY_TASKS))) \
   $(addprefix network-,$(FORMAL_NETWORK_TASKS)) \
   $(addprefix bank-,$(FORMAL_BANK_TASKS)) $(addprefix fragment-,$(FORMAL_FRAGMENT_TASKS)) \
-  $(addprefix secded-,$(FORMAL_SECDED_TASKS))
+  $(addprefix secded-,$(FORMAL_SECDED_TASKS)) $(addprefix trigger-,$(FORMAL_TRIGGER_TASKS))
 
 .PHONY: formal
 formal: $(addprefix formal-,$(FORMAL_TASKS))
