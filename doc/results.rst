@@ -78,6 +78,21 @@ quantity gives its target where the block has one.
        is complete and inside the ring. Proved unbounded (k-induction,
        depth 3)
      - ``make formal``
+   * - Trigger unit command framing, 4 links, 8-slot ring, 2 triggers,
+       package cut down to 12-bit crossings and 4-bit bcids and ids, every
+       input free
+     - For any command stream, each class hands off one trigger per command
+       of that class and in command order, with the class, bcid and id of its
+       command word and the links of its mask beat (every link for an
+       accept). An erroneous mask gives the command-error and expired flags
+       as a bcid not below ORBIT_LEN does, a mask beat is never counted as an
+       unknown command, and the accept, region-of-interest accept and unknown
+       command events follow the same framing. The held command word
+       survives the data-path reset and goes with the block reset, and a mask
+       beat finds ``cmd_tready`` high whenever its command word did, unless
+       the block was disabled in between. Proved unbounded (k-induction,
+       depth 4)
+     - ``make formal`` (trigger-framing)
    * - Formal proofs, wall time on 2 jobs (target about 5 minutes)
      - 6 min 21 s, all 19 tasks pass (on an eight-core machine shared with
        other jobs, load average about 15)
@@ -416,6 +431,13 @@ limits of the specification, none of them corrupts data or hangs the block.
   that limit and fails, but it has not been shown by a trace of the
   full-width design.
 * The network's delivery bound is proved for the 4x4 network only.
+* The trigger proof runs at 4 links, 2 triggers and an 8-slot ring, and
+  leaves the time base, the collector and the matcher free, so it proves
+  nothing about expiry beyond the command errors. Its held task proves that
+  a region-of-interest accept whose command word was held through a disable
+  is expired. It fails on the trigger unit as it stands, which does not
+  apply that rule, and is not part of ``make formal``. The stall rule's
+  count for a held command word is not proved.
 * The queue proof drives h, g and S as free inputs, takes the lane's closes
   to span at most 65,536 crossings each and the lane to run at most 2^23
   crossings ahead of the window's tail. The order of two hits of one

@@ -10,8 +10,10 @@ reaches cases the top level can only reach slowly or not at all. The
 assertions in the bound checker modules run in every test. The network's
 delivery bound is proved formally (``formal/network``), as are the pin rules,
 the hand-off order and the hand-off progress of the trigger unit
-(``formal/directory``). The crossing lifecycle and the link-RAM pipeline,
-with the matcher's pointer chase, are checked as Murphi models (``model/``).
+(``formal/directory``), and the trigger unit's framing of one- and
+two-beat commands for any command stream (``formal/trigger``). The crossing
+lifecycle and the link-RAM pipeline, with the matcher's pointer chase, are
+checked as Murphi models (``model/``).
 
 Where each set runs:
 
