@@ -86,8 +86,9 @@ quantity gives its target where the block has one.
        command word and the links of its mask beat (every link for an
        accept). An erroneous mask gives the command-error and expired flags
        as a bcid not below ORBIT_LEN does, a mask beat is never counted as an
-       unknown command, and the accept, region-of-interest accept and unknown
-       command events follow the same framing. The held command word
+       unknown command, and the accept, region-of-interest accept, unknown
+       command and command error events follow the same framing, the last
+       once per command. The held command word
        survives the data-path reset and goes with the block reset, and a mask
        beat finds ``cmd_tready`` high whenever its command word did, unless
        the block was disabled in between. Proved unbounded (k-induction,

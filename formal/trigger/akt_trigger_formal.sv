@@ -280,20 +280,25 @@ module akt_trigger_formal
     end
   end
 
-  // Counter events, a cycle after the beat
+  // Counter events, a cycle after the beat, and for a command error three
+  // cycles after it
   logic accept_q;
   logic roi_accept_q;
   logic unknown_q;
+  logic [2:0] error_q;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       accept_q <= 1'b0;
       roi_accept_q <= 1'b0;
       unknown_q <= 1'b0;
+      error_q <= '0;
     end else begin
       accept_q <= complete;
       roi_accept_q <= complete_roi;
       unknown_q <= unknown;
+      error_q <= {error_q[1:0],
+                  complete && (mask_error || command[CmdBcidLsb+:BcidW] >= cfg_orbit_len)};
     end
   end
 
@@ -326,7 +331,7 @@ module akt_trigger_formal
   assign held_right = !(tag_out && disabled_q) || out.expired;
 
   assign events_right = stat.accept == accept_q && stat.roi_accept == roi_accept_q &&
-      stat.cmd_unknown == unknown_q;
+      stat.cmd_unknown == unknown_q && stat.cmd_error == error_q[2];
 
   // A mask beat never waits on a full set of triggers
   assign mask_ready = !(pending_q && clean_q && cfg_run && !rst && !block_rst) || cmd_tready;
@@ -360,6 +365,7 @@ module akt_trigger_formal
   logic [TrigCountW-1:0] total;
   logic [MAX_TRIG-1:0] held_slots;
   logic [3:0] lemma_word;
+  logic [1:0] lemma_errors;
   logic [3:0] lemma_slot;
   logic [NumClasses-1:0][7:0] lemma_class;
   logic [5:0] lemma_track;
@@ -370,6 +376,9 @@ module akt_trigger_formal
       u_trigger.hold_bcid == word_q[CmdBcidLsb+:BcidW]);
   assign lemma_word[2] = !(pending_q && clean_q) || u_trigger.in_flight < TrigCountW'(MAX_TRIG);
   assign lemma_word[3] = !u_trigger.s3_valid || !u_trigger.s3_error || u_trigger.s3_expired;
+  assign lemma_errors[0] = error_q[0] ==
+      (u_trigger.s1_valid && (u_trigger.s1_mask_error || u_trigger.s1_bcid >= cfg_orbit_len));
+  assign lemma_errors[1] = error_q[1] == (u_trigger.s2_valid && u_trigger.s2_error);
 
   always_comb begin
     total = '0;
@@ -489,6 +498,7 @@ module akt_trigger_formal
     end
     if (started && !rst) begin
       a_lemma_track : assert (&lemma_track);
+      a_lemma_errors : assert (&lemma_errors);
     end
   end
 `endif
