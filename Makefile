@@ -259,8 +259,8 @@ murphi-%: model/%.m
 # and queue proofs run on a package cut down to 4 cells and a 4-word queue.
 # The directory proof runs on narrow crossings, with g kept from lagging NOW
 # by half the crossing range in its pins task. The trigger proof takes any
-# command stream and any inputs, and its held task is left out while the
-# unit does not expire a command word held through a disable.
+# command stream and any inputs. Its held task is left out while the unit
+# does not apply the stall and disable rules to a held command word.
 # Each queue task proves one group of properties from all of them holding a
 # cycle before. Each reach task shows that the proof's assumptions still
 # allow the cases that matter. The long directory pins task and the long

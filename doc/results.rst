@@ -434,11 +434,12 @@ limits of the specification, none of them corrupts data or hangs the block.
 * The network's delivery bound is proved for the 4x4 network only.
 * The trigger proof runs at 4 links, 2 triggers and an 8-slot ring, and
   leaves the time base, the collector and the matcher free, so it proves
-  nothing about expiry beyond the command errors. Its held task proves that
-  a region-of-interest accept whose command word was held through a disable
-  is expired. It fails on the trigger unit as it stands, which does not
-  apply that rule, and is not part of ``make formal``. The stall rule's
-  count for a held command word is not proved.
+  nothing about expiry beyond the command errors. Its held task adds the
+  stall rule, with the strobes that a held command word waited, and the
+  rule that a region-of-interest accept whose command word was held through
+  a disable is expired. The trigger unit as it stands applies neither rule
+  to a held word, so the task fails with a trace of each and is not part of
+  ``make formal``.
 * The queue proof drives h, g and S as free inputs, takes the lane's closes
   to span at most 65,536 crossings each and the lane to run at most 2^23
   crossings ahead of the window's tail. The order of two hits of one

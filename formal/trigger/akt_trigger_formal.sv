@@ -90,6 +90,12 @@ module akt_trigger_formal
     end
   end
 
+`ifdef HELD
+  always_comb begin
+    assume (cfg_latency < cfg_orbit_len);
+  end
+`endif
+
   // The data path is only reset while the block is disabled
   always_comb begin
     if (rst) begin
@@ -226,6 +232,31 @@ module akt_trigger_formal
     end
   end
 
+  // Stall rule. The stall count is of strobes while the port is shut, and a
+  // held command word adds every strobe until its mask beat. The strobes of
+  // the two transfer cycles are left out, so the rule checked here is the
+  // weakest reading of the specification.
+  bcid_t stall_q;
+  bcid_t held_stall_q;
+  bcid_t stall_limit;
+  logic stale;
+
+  assign stall_limit = cfg_orbit_len - BcidW'(cfg_latency);
+  assign stale = (pending_q ? held_stall_q : stall_q) >= stall_limit;
+
+  always_ff @(posedge clk) begin
+    if (block_rst || cmd_tready) begin
+      stall_q <= '0;
+    end else if (strobe && stall_q != '1) begin
+      stall_q <= stall_q + 1'b1;
+    end
+    if (beat && !pending_q) begin
+      held_stall_q <= stall_q;
+    end else if (strobe && held_stall_q != '1) begin
+      held_stall_q <= held_stall_q + 1'b1;
+    end
+  end
+
   // Commands taken and triggers handed off, a count per class
   logic [NumClasses-1:0][SeqW-1:0] taken;
   logic [NumClasses-1:0][SeqW-1:0] handed;
@@ -254,6 +285,7 @@ module akt_trigger_formal
   logic [NUM_LINKS-1:0] links_q;
   logic mask_error_q;
   logic disabled_q;
+  logic stale_q;
   logic tag;
   logic tag_out;
 
@@ -275,6 +307,7 @@ module akt_trigger_formal
       links_q <= mask[NUM_LINKS-1:0];
       mask_error_q <= mask_error;
       disabled_q <= pending_q && !clean_q;
+      stale_q <= stale;
     end else if (tag_out) begin
       live_q <= 1'b0;
     end
@@ -324,11 +357,11 @@ module akt_trigger_formal
       out.id == id_q && out.bcid == bcid_q && out.roi == roi_q &&
       out.links == MaxLinks'(links_q) && out.cmd_error == error && (!error || out.expired));
 
-  // A region-of-interest accept whose command word was held through a
-  // disable is expired
+  // A trigger taken past the stall limit is expired, and so is a
+  // region-of-interest accept whose command word was held through a disable
   logic held_right;
 
-  assign held_right = !(tag_out && disabled_q) || out.expired;
+  assign held_right = !(tag_out && (disabled_q || stale_q)) || out.expired;
 
   assign events_right = stat.accept == accept_q && stat.roi_accept == roi_accept_q &&
       stat.cmd_unknown == unknown_q && stat.cmd_error == error_q[2];

@@ -5,9 +5,10 @@
 # and id of its command word and the links of its mask beat, that an
 # erroneous mask is a command error and expired, that a mask beat is never an
 # unknown command, and that the held command word survives the data-path
-# reset but not the block reset. The held task adds the rule that a command
-# word held through a disable makes its trigger expired. The reach task shows
-# the cases that matter.
+# reset but not the block reset. The held task adds the expiry of a trigger
+# taken past the stall limit, counting the strobes a held command word
+# waited, and of one whose command word was held through a disable. The
+# reach task shows the cases that matter.
 [tasks]
 framing
 held
