@@ -271,7 +271,7 @@ FORMAL_FRAGMENT_TASKS := order reach
 FORMAL_QUEUE_TASKS := window banks behind sent sums reach
 FORMAL_DIRECTORY_TASKS := writes pins order progress reach
 FORMAL_SECDED_TASKS := codes
-FORMAL_TRIGGER_TASKS := framing reach
+FORMAL_TRIGGER_TASKS := framing links16 reach
 FORMAL_TASKS := directory-pins $(addprefix queue-,$(FORMAL_QUEUE_TASKS)) \
   $(addprefix directory-,$(filter-out pins,$(FORMAL_DIRECTORY_TASKS))) \
   $(addprefix network-,$(FORMAL_NETWORK_TASKS)) \
