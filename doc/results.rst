@@ -95,8 +95,8 @@ quantity gives its target where the block has one.
        depth 4)
      - ``make formal`` (trigger-framing, trigger-links16)
    * - Formal proofs, wall time on 2 jobs (target about 5 minutes)
-     - 6 min 21 s, all 19 tasks pass (on an eight-core machine shared with
-       other jobs, load average about 15)
+     - 4 min 36 s, all 23 tasks pass (on an eight-core machine shared with
+       other jobs, load average about 8)
      - ``make formal -j2``
    * - Network throughput, deskewed (cyclic-shift) traffic, 4 to 16 ports
      - 1.00 word per port per cycle, no blocking
