@@ -78,7 +78,7 @@ quantity gives its target where the block has one.
        is complete and inside the ring. Proved unbounded (k-induction,
        depth 3)
      - ``make formal``
-   * - Trigger unit command framing, 4 and 16 links, 8-slot ring, 2
+   * - Trigger unit command framing, 4 and 16 links, 8-slot ring, 4
        triggers, package cut down to 12-bit crossings and 4-bit bcids and
        ids, every input free
      - For any command stream, each class hands off one trigger per command
@@ -432,7 +432,7 @@ limits of the specification, none of them corrupts data or hangs the block.
   that limit and fails, but it has not been shown by a trace of the
   full-width design.
 * The network's delivery bound is proved for the 4x4 network only.
-* The trigger proof runs at 2 triggers and an 8-slot ring, and
+* The trigger proof runs at 4 triggers and an 8-slot ring, and
   leaves the time base, the collector and the matcher free, so it proves
   nothing about expiry beyond the command errors. Its held task adds the
   stall rule, with the strobes that a held command word waited, and the

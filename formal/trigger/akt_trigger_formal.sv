@@ -4,7 +4,7 @@ module akt_trigger_formal
 #(
     parameter int NUM_LINKS  = 4,
     parameter int RING_DEPTH = 8,
-    parameter int MAX_TRIG   = 2
+    parameter int MAX_TRIG   = 4
 ) (
     input logic clk,
     input logic rst,

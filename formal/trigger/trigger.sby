@@ -1,4 +1,4 @@
-# Trigger unit at 4 links (16 in the links16 task), an 8-slot ring and 2
+# Trigger unit at 4 links (16 in the links16 task), an 8-slot ring and 4
 # triggers, on a package with narrow crossings, bcids, orbits and ids, with
 # every input free. The framing and links16 tasks prove by k-induction, with
 # lemmas of the unit, that each class hands off one trigger per command of
