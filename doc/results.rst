@@ -438,8 +438,8 @@ limits of the specification, none of them corrupts data or hangs the block.
   stall rule, with the strobes that a held command word waited, and the
   rule that a region-of-interest accept whose command word was held through
   a disable is expired. The trigger unit as it stands applies neither rule
-  to a held word, so the task fails with a trace of each and is not part of
-  ``make formal``.
+  to a held word, so the task fails (a bounded run finds a trace breaking
+  each rule) and is not part of ``make formal``.
 * The queue proof drives h, g and S as free inputs, takes the lane's closes
   to span at most 65,536 crossings each and the lane to run at most 2^23
   crossings ahead of the window's tail. The order of two hits of one
