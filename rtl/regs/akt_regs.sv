@@ -3,8 +3,10 @@
 // holding registers until both its address and its data are in, is checked
 // and performed in one cycle, and raises BVALID at the same edge. The enable
 // crossing comes from NOW in the cycle the write was taken, which can be a
-// few cycles earlier. A read is answered from a registered mux one cycle
-// after its address is taken.
+// few cycles earlier. A read is answered two cycles after its address is
+// taken. The first cycle samples every source and registers one word per
+// group of sources (link counters, bank counters, the rest), and the second
+// merges the three words into RDATA.
 module akt_regs
   import akt_pkg::*;
 #(
@@ -104,6 +106,11 @@ module akt_regs
   // Read channel state
   logic ar_held_q;
   logic [WordW-1:0] ar_word_q;
+  logic read_stage_q;
+  logic [DataW-1:0] link_word_q;
+  logic [DataW-1:0] bank_word_q;
+  logic [DataW-1:0] other_word_q;
+  logic read_error_q;
   logic r_valid_q;
   logic [DataW-1:0] r_data_q;
   logic [1:0] r_resp_q;
@@ -460,14 +467,25 @@ module akt_regs
         || 32'(reserve_sum_q) > TotalCells);
   end
 
-  // Read decode and mux
+  // Read decode
   logic [RegAddrW-1:0] read_addr;
   logic [ArrayLsb-WordLsb-1:0] read_index;
   logic [LinkIdxW-1:0] read_link;
   logic [GlobalLsb-WordLsb-1:0] read_counter;
   logic [BankBlockLsb-BankLsb-1:0] read_bank;
   logic [BankLsb-WordLsb-1:0] read_bank_word;
-  logic [DataW-1:0] read_data;
+  logic read_link_block;
+  logic read_bank_block;
+  logic read_global_block;
+  logic read_reserve_block;
+  logic read_cap_block;
+  logic read_take;
+  logic read_move;
+  logic [DataW-1:0] link_word;
+  logic [DataW-1:0] bank_word;
+  logic [DataW-1:0] other_word;
+  logic [DataW-1:0] plain_word;
+  logic plain_hit;
   logic read_error;
   logic [DataW-1:0] status_word;
   logic [DataW-1:0] build_word;
@@ -478,6 +496,15 @@ module akt_regs
   assign read_counter = read_addr[GlobalLsb-1:WordLsb];
   assign read_bank = read_addr[BankBlockLsb-1:BankLsb];
   assign read_bank_word = read_addr[BankLsb-1:WordLsb];
+  assign read_link_block = read_addr[RegAddrW-1:LinkBlockLsb]
+      == RegLinkCounterBase[RegAddrW-1:LinkBlockLsb];
+  assign read_bank_block = read_addr[RegAddrW-1:BankBlockLsb]
+      == RegBankCounterBase[RegAddrW-1:BankBlockLsb];
+  assign read_global_block = read_addr[RegAddrW-1:GlobalLsb]
+      == RegGlobalCounterBase[RegAddrW-1:GlobalLsb];
+  assign read_reserve_block = read_addr[RegAddrW-1:ArrayLsb]
+      == RegLinkReserveBase[RegAddrW-1:ArrayLsb];
+  assign read_cap_block = read_addr[RegAddrW-1:ArrayLsb] == RegLinkCapBase[RegAddrW-1:ArrayLsb];
 
   always_comb begin
     status_word = '0;
@@ -490,93 +517,105 @@ module akt_regs
   assign build_word = (DataW'(RING_DEPTH) << BuildRingLsb) | (DataW'(MAX_TRIG) << BuildTrigLsb)
       | DataW'(NUM_LINKS);
 
+  // Link and bank counters. These are AND-OR trees on one-hot selects,
+  // because a priority chain through every counter missed the cycle.
   always_comb begin
-    read_data  = '0;
-    read_error = 1'b0;
-    if (read_addr[RegAddrW-1:LinkBlockLsb] == RegLinkCounterBase[RegAddrW-1:LinkBlockLsb]) begin
-      read_error = 32'(read_link) >= NUM_LINKS || 32'(read_counter) >= NumLinkCounters;
-      for (int link = 0; link < NUM_LINKS; link++) begin
-        for (int index = 0; index < NumLinkCounters; index++) begin
-          if (32'(read_link) == link && 32'(read_counter) == index) begin
-            read_data = link_count[link][index];
-          end
-        end
+    link_word = '0;
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      for (int index = 0; index < NumLinkCounters; index++) begin
+        link_word |= {DataW{read_link_block && 32'(read_link) == link && 32'(read_counter) == index}}
+            & link_count[link][index];
       end
-    end else if (read_addr[RegAddrW-1:BankBlockLsb] == RegBankCounterBase[RegAddrW-1:BankBlockLsb]) begin
-      read_error = 32'(read_bank) >= NUM_LINKS || 32'(read_bank_word) > BankRetiredWord;
-      for (int bank = 0; bank < NUM_LINKS; bank++) begin
-        if (32'(read_bank) == bank) begin
-          for (int index = 0; index < NumBankCounters; index++) begin
-            if (32'(read_bank_word) == index) begin
-              read_data = bank_count[bank][index];
-            end
-          end
-          if (32'(read_bank_word) == BankRetiredWord) begin
-            read_data = DataW'(retired[bank]);
-          end
-        end
-      end
-    end else if (read_addr[RegAddrW-1:GlobalLsb] == RegGlobalCounterBase[RegAddrW-1:GlobalLsb]) begin
-      read_error = 32'(read_counter) >= NumGlobalCounters;
-      for (int index = 0; index < NumGlobalCounters; index++) begin
-        if (32'(read_counter) == index) begin
-          read_data = global_count[index];
-        end
-      end
-    end else if (read_addr[RegAddrW-1:ArrayLsb] == RegLinkReserveBase[RegAddrW-1:ArrayLsb]) begin
-      read_error = 32'(read_index) >= NUM_LINKS;
-      for (int link = 0; link < NUM_LINKS; link++) begin
-        if (32'(read_index) == link) begin
-          read_data = DataW'(link_reserve_q[link]);
-        end
-      end
-    end else if (read_addr[RegAddrW-1:ArrayLsb] == RegLinkCapBase[RegAddrW-1:ArrayLsb]) begin
-      read_error = 32'(read_index) >= NUM_LINKS;
-      for (int link = 0; link < NUM_LINKS; link++) begin
-        if (32'(read_index) == link) begin
-          read_data = DataW'(link_cap_q[link]);
-        end
-      end
-    end else begin
-      case (read_addr)
-        RegId: read_data = BlockId;
-        RegBuild: read_data = build_word;
-        RegCtrl: read_data = DataW'(run_q) << CtrlEnableBit;
-        RegResync: read_data = '0;
-        RegStatus: read_data = status_word;
-        RegLocked: read_data = DataW'(stat.locked);
-        RegBcid: read_data = DataW'(xing.bcid);
-        RegOrbit: read_data = DataW'(xing.orbit);
-        RegNow: read_data = DataW'(xing.now);
-        RegHorizon: read_data = DataW'(xing.horizon);
-        RegSealed: read_data = DataW'(xing.sealed);
-        RegCollect: read_data = DataW'(xing.collect);
-        RegUsedCells: read_data = DataW'(quota.used_cells);
-        RegInFlight: read_data = DataW'(stat.in_flight);
-        RegEnableXing: read_data = DataW'(enable_xing_q);
-        RegOrbitLen: read_data = DataW'(orbit_len_q);
-        RegLatency: read_data = DataW'(latency_q);
-        RegWindow: read_data = DataW'(window_q) | (DataW'(offset_q) << OffsetLsb);
-        RegLateMargin: read_data = DataW'(late_margin_q);
-        RegSpyWeight: read_data = DataW'(spy_weight_q);
-        RegPoliceRate: read_data = DataW'(police_rate_q);
-        RegPoliceBurst: read_data = DataW'(police_burst_q);
-        RegTrigBusyLevel: read_data = DataW'(trig_busy_level_q);
-        RegBufBusyLevel: read_data = DataW'(buf_busy_level_q);
-        RegEccInject: read_data = ecc_inject_word;
-        RegEccCapture: read_data = ecc_capture_word;
-        default: read_error = 1'b1;
-      endcase
     end
   end
 
-  // Read channel
+  always_comb begin
+    bank_word = '0;
+    for (int bank = 0; bank < NUM_LINKS; bank++) begin
+      for (int index = 0; index < NumBankCounters; index++) begin
+        bank_word |= {DataW{read_bank_block && 32'(read_bank) == bank && 32'(read_bank_word) == index}}
+            & bank_count[bank][index];
+      end
+      bank_word |= {DataW{read_bank_block && 32'(read_bank) == bank
+          && 32'(read_bank_word) == BankRetiredWord}} & DataW'(retired[bank]);
+    end
+  end
+
+  // Global counters, the per-link arrays and the plain registers
+  always_comb begin
+    other_word = '0;
+    for (int index = 0; index < NumGlobalCounters; index++) begin
+      other_word |= {DataW{read_global_block && 32'(read_counter) == index}} & global_count[index];
+    end
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      other_word |= {DataW{read_reserve_block && 32'(read_index) == link}}
+          & DataW'(link_reserve_q[link]);
+      other_word |= {DataW{read_cap_block && 32'(read_index) == link}} & DataW'(link_cap_q[link]);
+    end
+    other_word |= plain_word;
+  end
+
+  always_comb begin
+    plain_word = '0;
+    plain_hit  = 1'b1;
+    case (read_addr)
+      RegId: plain_word = BlockId;
+      RegBuild: plain_word = build_word;
+      RegCtrl: plain_word = DataW'(run_q) << CtrlEnableBit;
+      RegResync: plain_word = '0;
+      RegStatus: plain_word = status_word;
+      RegLocked: plain_word = DataW'(stat.locked);
+      RegBcid: plain_word = DataW'(xing.bcid);
+      RegOrbit: plain_word = DataW'(xing.orbit);
+      RegNow: plain_word = DataW'(xing.now);
+      RegHorizon: plain_word = DataW'(xing.horizon);
+      RegSealed: plain_word = DataW'(xing.sealed);
+      RegCollect: plain_word = DataW'(xing.collect);
+      RegUsedCells: plain_word = DataW'(quota.used_cells);
+      RegInFlight: plain_word = DataW'(stat.in_flight);
+      RegEnableXing: plain_word = DataW'(enable_xing_q);
+      RegOrbitLen: plain_word = DataW'(orbit_len_q);
+      RegLatency: plain_word = DataW'(latency_q);
+      RegWindow: plain_word = DataW'(window_q) | (DataW'(offset_q) << OffsetLsb);
+      RegLateMargin: plain_word = DataW'(late_margin_q);
+      RegSpyWeight: plain_word = DataW'(spy_weight_q);
+      RegPoliceRate: plain_word = DataW'(police_rate_q);
+      RegPoliceBurst: plain_word = DataW'(police_burst_q);
+      RegTrigBusyLevel: plain_word = DataW'(trig_busy_level_q);
+      RegBufBusyLevel: plain_word = DataW'(buf_busy_level_q);
+      RegEccInject: plain_word = ecc_inject_word;
+      RegEccCapture: plain_word = ecc_capture_word;
+      default: plain_hit = 1'b0;
+    endcase
+  end
+
+  // SLVERR for an unmapped word, which also reads 0
+  always_comb begin
+    if (read_link_block) begin
+      read_error = 32'(read_link) >= NUM_LINKS || 32'(read_counter) >= NumLinkCounters;
+    end else if (read_bank_block) begin
+      read_error = 32'(read_bank) >= NUM_LINKS || 32'(read_bank_word) > BankRetiredWord;
+    end else if (read_global_block) begin
+      read_error = 32'(read_counter) >= NumGlobalCounters;
+    end else if (read_reserve_block || read_cap_block) begin
+      read_error = 32'(read_index) >= NUM_LINKS;
+    end else begin
+      read_error = !plain_hit;
+    end
+  end
+
+  // Read channel. The three words are zero outside their own blocks, so
+  // the second stage only ORs them.
+  assign read_take = ar_held_q && !read_stage_q;
+  assign read_move = read_stage_q && !r_valid_q;
+
   always_ff @(posedge clk) begin
     if (rst) begin
       ar_held_q <= 1'b0;
+      read_stage_q <= 1'b0;
       r_valid_q <= 1'b0;
-      r_resp_q  <= AxiRespOkay;
-      r_data_q  <= '0;
+      r_resp_q <= AxiRespOkay;
+      r_data_q <= '0;
     end else begin
       if (s_axil_arvalid && s_axil_arready) begin
         ar_held_q <= 1'b1;
@@ -584,12 +623,26 @@ module akt_regs
       if (s_axil_rvalid && s_axil_rready) begin
         r_valid_q <= 1'b0;
       end
-      if (ar_held_q && !r_valid_q) begin
+      if (read_take) begin
         ar_held_q <= 1'b0;
-        r_valid_q <= 1'b1;
-        r_data_q  <= read_data;
-        r_resp_q  <= read_error ? AxiRespSlvErr : AxiRespOkay;
+        read_stage_q <= 1'b1;
+      end else if (read_move) begin
+        read_stage_q <= 1'b0;
       end
+      if (read_move) begin
+        r_valid_q <= 1'b1;
+        r_data_q  <= link_word_q | bank_word_q | other_word_q;
+        r_resp_q  <= read_error_q ? AxiRespSlvErr : AxiRespOkay;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_take) begin
+      link_word_q  <= link_word;
+      bank_word_q  <= bank_word;
+      other_word_q <= other_word;
+      read_error_q <= read_error;
     end
   end
 

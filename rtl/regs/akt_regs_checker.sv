@@ -30,7 +30,8 @@ module akt_regs_checker
     input logic  [NumClasses-1:0] port_idle
 );
 
-  // A write answer can wait for the consistency check, a read answers at once
+  // A write answer can wait for the consistency check, a read waits for its
+  // two pipeline stages
   localparam int WriteWaitMax = 8;
   localparam int ReadWaitMax = 2;
   localparam int OpenW = 3;
@@ -133,14 +134,20 @@ module akt_regs_checker
   a_r_has_request :
   assert property (@(posedge clk) disable iff (rst) s_axil_rvalid |-> ar_open != '0);
 
+  // A read can be open in each of the address, stage and response registers
   a_open_bounded :
-  assert property (@(posedge clk) disable iff (rst) aw_open <= 2 && w_open <= 2 && ar_open <= 2);
+  assert property (@(posedge clk) disable iff (rst) aw_open <= 2 && w_open <= 2 && ar_open <= 3);
 
   a_write_answered :
   assert property (@(posedge clk) disable iff (rst) write_wait <= WaitW'(WriteWaitMax));
 
   a_read_answered :
   assert property (@(posedge clk) disable iff (rst) read_wait <= WaitW'(ReadWaitMax));
+
+  // A read taken with nothing else open is answered exactly two cycles later
+  a_read_latency :
+  assert property (@(posedge clk) disable iff (rst) ar_fire && ar_open == '0 |=>
+      !s_axil_rvalid [* 2] ##1 s_axil_rvalid);
 
   // Run control. The drain condition is registered, so it is checked two
   // cycles before active falls. A fall caused by reset is told apart by the

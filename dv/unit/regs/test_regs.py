@@ -992,10 +992,13 @@ async def reset_in_mid_access(dut):
     await RisingEdge(dut.clk)
     await ReadOnly()
     assert int(dut.s_axil_bvalid.value) and int(dut.s_axil_bresp.value) == OKAY
+    assert not int(dut.s_axil_rvalid.value)
+    await RisingEdge(dut.clk)
+    dut.s_axil_bready.value = 0
+    await ReadOnly()
     assert int(dut.s_axil_rvalid.value) and int(dut.s_axil_rresp.value) == OKAY
     assert int(dut.s_axil_rdata.value) == env.reg["ID"].reset
     await RisingEdge(dut.clk)
-    dut.s_axil_bready.value = 0
     dut.s_axil_rready.value = 0
     assert await raw.read(latency) == (91, OKAY)
 
@@ -1142,3 +1145,79 @@ async def back_to_back_accesses(dut):
         await answered(event)
         data = int.from_bytes(event.data.data, "little")
         assert data == expected_values[reg.offset], f"{reg.name}: {data:#x}"
+
+
+@cocotb.test()
+async def reads_in_a_row(dut):
+    """Reads with RREADY high answer two cycles after their address; held answers keep their order."""
+    env = Env(dut)
+    await env.start(master=False)
+    counters = dut.u_regs.u_counters
+    links = env.num_links
+    mapped = {reg.offset for reg in env.table}
+    unmapped = next(4 * word for word in range(WORDS) if 4 * word not in mapped)
+    assert unmapped < 0x100
+
+    # Distinct counter values, so that a wrong select shows (testbench deposit into the counter flops)
+    globals_count = env.h["AKT_NUM_GLOBAL_COUNTERS"]
+    per_link = env.h["AKT_NUM_LINK_COUNTERS"]
+    global_values = [0x1000_0000 + 17 * index for index in range(globals_count)]
+    link_values = [0x2000_0000 + 131 * index for index in range(per_link * links)]
+    counters.global_count.value = sum(value << (32 * index) for index, value in enumerate(global_values))
+    counters.link_count.value = sum(value << (32 * index) for index, value in enumerate(link_values))
+    await RisingEdge(dut.clk)
+
+    # The header lists the global counters in index order and the link counters link by link
+    expected = {}
+    global_rows = [reg for reg in env.table if reg.family == "GLOBAL_COUNTER"]
+    link_rows = [reg for reg in env.table if reg.family == "LINK_COUNTER"]
+    assert len(link_rows) == per_link * links
+    for reg, value in zip(global_rows, global_values):
+        expected[reg.offset] = (value, OKAY)
+    for reg, value in zip(link_rows, link_values):
+        expected[reg.offset] = (value, OKAY)
+    for reg in env.table:
+        if reg.family in ("BANK_COUNTER", "RETIRED_CELLS"):
+            expected[reg.offset] = (0, OKAY)
+        elif reg.access in ("RW", "IDLE") or reg.name in ("ID", "BUILD"):
+            expected[reg.offset] = (reg.reset, OKAY)
+    expected[unmapped] = (0, SLVERR)
+    rng = random.Random(41)
+    addresses = [rng.choice(sorted(expected)) for _ in range(40)] + [unmapped]
+
+    async def run(ready_pattern):
+        """Present the reads back to back and log each handshake's cycle."""
+        taken = []
+        answers = []
+        pending = list(addresses)
+        cycle = 0
+        dut.s_axil_arvalid.value = 1
+        dut.s_axil_araddr.value = pending[0]
+        dut.s_axil_rready.value = ready_pattern(0)
+        while len(answers) < len(addresses):
+            await ReadOnly()
+            if int(dut.s_axil_arvalid.value) and int(dut.s_axil_arready.value):
+                taken.append(cycle)
+                pending.pop(0)
+            if int(dut.s_axil_rvalid.value) and int(dut.s_axil_rready.value):
+                answers.append((cycle, int(dut.s_axil_rdata.value), int(dut.s_axil_rresp.value)))
+            await RisingEdge(dut.clk)
+            cycle += 1
+            assert cycle < 40 * len(addresses), "reads not answered"
+            dut.s_axil_arvalid.value = int(bool(pending))
+            if pending:
+                dut.s_axil_araddr.value = pending[0]
+            dut.s_axil_rready.value = ready_pattern(cycle)
+        for index, address in enumerate(addresses):
+            assert answers[index][1:] == expected[address], \
+                f"read {index} of {address:#05x}: {answers[index][1:]}, expected {expected[address]}"
+        return taken, answers
+
+    # RREADY always high: every answer exactly two cycles after its address
+    taken, answers = await run(lambda cycle: 1)
+    for index, (take, answer) in enumerate(zip(taken, answers)):
+        assert answer[0] == take + 3, f"read {index}: address in cycle {take}, answer in cycle {answer[0]}"
+
+    # RREADY low in stretches: answers wait and stay in order
+    stall = random.Random(43)
+    await run(lambda cycle: int(stall.random() < 0.4))
