@@ -824,8 +824,10 @@ address gets SLVERR, and a read returns 0 with it. Writes to read-only
 registers get SLVERR. Geometry registers can be written only while
 ``STATUS.IDLE`` is set, and a write at any other time gets SLVERR. A write
 that gets SLVERR changes nothing at all, so a refused CTRL write with
-COUNTER_CLEAR set clears no counter. Responses come in request order, a read
-one cycle after its address is taken. When a write and a read meet in one
+COUNTER_CLEAR set clears no counter. Responses come in request order. A read
+samples its register in the cycle after its address is taken and raises
+RVALID one cycle later, two cycles after the address, unless an earlier read
+response is still waiting for RREADY. When a write and a read meet in one
 cycle, the order between them is free, and the read sees the register either
 before or after the write.
 
@@ -1082,9 +1084,9 @@ ECC_CAPTURE takes the first error detected while VALID is clear, corrected
 or not, and holds it until software writes 1 to VALID. The clear sets every field
 to 0. When several are
 detected in one cycle, the lowest bank wins and, within a bank, the data RAM.
-A read shows the errors detected up to two cycles before it, like the
-counters. The clear takes effect at the clock edge that raises its BVALID,
-and an error that would be captured at that same edge is captured after the
+A read shows the errors detected up to two cycles before it samples the
+register, like the counters. The clear takes effect at the clock edge that
+raises its BVALID, and an error that would be captured at that same edge is captured after the
 clear, so VALID reads 1 with that error. An error detected while VALID is
 set is only counted. A write that sets any bit other than VALID gets SLVERR, and a write
 of 0 is accepted and changes nothing. Neither COUNTER_CLEAR nor a drain
@@ -1094,8 +1096,9 @@ Counters
 ~~~~~~~~
 
 Counters are 32 bits and saturate at 0xFFFFFFFF. A read shows the events up
-to two cycles before it. COUNTER_CLEAR sets every counter to 0. An event in
-the same cycle as the clear is lost, and the counter reads 0.
+to two cycles before it samples the counter, so an event in the cycle that
+takes the read's address is not shown. COUNTER_CLEAR sets every counter to
+0. An event in the same cycle as the clear is lost, and the counter reads 0.
 
 The counts of one command are not made in one cycle. ACCEPTS, ROI_ACCEPTS
 and CMD_UNKNOWN count it at its transfer, CMD_ERRORS two cycles later, and

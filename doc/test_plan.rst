@@ -381,16 +381,18 @@ Features
        ``writable_fields_round_trip``, ``status_fields`` (regs unit)
      - ``akt_regs_cover.c_write_error``, ``akt_regs_cover.c_read_error``
    * - F41
-     - Responses in request order, a read one cycle after its address
-     - ``back_to_back_accesses``, ``random_accesses`` (regs unit)
+     - Responses in request order, a read two cycles after its address
+     - ``back_to_back_accesses``, ``random_accesses``, ``reads_in_a_row``,
+       ``reset_in_mid_access`` (regs unit); ``akt_regs_checker.a_read_latency``
      - ``akt_regs_cover.c_write_response_held``,
        ``akt_regs_cover.c_read_response_held``,
        ``akt_regs_cover.c_data_before_address``
    * - F42
      - Counters, 32-bit and saturating, a read showing events up to two cycles
-       before it, and COUNTER_CLEAR
+       before it samples the counter, and COUNTER_CLEAR
      - ``test_register_map_rules`` (top); ``counters_follow_events``,
-       ``counters_saturate``, ``counter_clear_wins`` (regs unit)
+       ``counters_saturate``, ``counter_clear_wins``, ``counter_read_sample``
+       (regs unit)
      - ``akt_regs_cover.c_counter_clear``
    * - F43
      - Disable drain. Commands stop, triggers finish, ports stop after tlast,

@@ -2,7 +2,8 @@
 // the four check counters of every bank. The register block decodes the
 // address and hands us the checked write. The banks report their outcomes
 // registered, and we stage them once more, as the other counters do, so a
-// read reflects errors up to two cycles before it is answered.
+// read reflects errors up to two cycles before the register block samples
+// it.
 module akt_ecc_regs
   import akt_pkg::*;
 #(

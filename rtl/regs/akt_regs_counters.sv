@@ -1,6 +1,6 @@
 // Event counters, 32-bit saturating. We register the events first and add
 // them a cycle later, so a counter read reflects events up to two cycles
-// before it is answered. A clear drops the staged events too, so nothing
+// before the register block samples it. A clear drops the staged events too, so nothing
 // sampled at or before the clear edge survives it.
 module akt_regs_counters
   import akt_pkg::*;

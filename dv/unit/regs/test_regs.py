@@ -1221,3 +1221,36 @@ async def reads_in_a_row(dut):
     # RREADY low in stretches: answers wait and stay in order
     stall = random.Random(43)
     await run(lambda cycle: int(stall.random() < 0.4))
+
+
+@cocotb.test()
+async def counter_read_sample(dut):
+    """A counter read shows an accept two or more cycles before it samples, none later."""
+    env = Env(dut)
+    await env.start(master=False)
+    raw = RawMaster(dut)
+    address = env.offset("CNT_ACCEPT")
+    clear = env.h["AKT_CTRL_COUNTER_CLEAR_MASK"]
+
+    # The address is taken in cycle 0 and the read samples in cycle 1
+    for shift in range(-4, 3):
+        assert await raw.write(env.offset("CTRL"), clear) == OKAY
+        await ClockCycles(dut.clk, 4)
+        dut.s_axil_rready.value = 1
+        answer = None
+        for cycle in range(-4, 12):
+            dut.stat_accept.value = int(cycle == shift)
+            if cycle == 0:
+                raw.request_read(address)
+            await ReadOnly()
+            if cycle == 0:
+                assert int(dut.s_axil_arready.value), "address not taken in cycle 0"
+            if answer is None and int(dut.s_axil_rvalid.value):
+                answer = (int(dut.s_axil_rdata.value), int(dut.s_axil_rresp.value))
+            await RisingEdge(dut.clk)
+            if cycle == 0:
+                dut.s_axil_arvalid.value = 0
+        dut.stat_accept.value = 0
+        dut.s_axil_rready.value = 0
+        expected = 1 if shift <= -1 else 0
+        assert answer == (expected, OKAY), f"accept in cycle {shift}: read {answer}, expected {expected}"
