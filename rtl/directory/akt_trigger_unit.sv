@@ -76,6 +76,23 @@ module akt_trigger_unit
   assign take_accept = (take_word && opcode == CMD_ACCEPT) || take_mask;
   assign take_unknown = take_word && opcode != CMD_ACCEPT && opcode != CMD_ROI_ACCEPT;
 
+  // Strobes while the command stream is held off. The count goes on through
+  // a disable, where the data path sits in reset, so only block_rst clears it.
+  logic [BcidW-1:0] stall;
+  logic [BcidW-1:0] stall_limit;
+  logic stall_over;
+
+  assign stall_limit = cfg.orbit_len - BcidW'(cfg.latency);
+  assign stall_over  = stall >= stall_limit;
+
+  always_ff @(posedge clk) begin
+    if (block_rst || cmd_tready) begin
+      stall <= '0;
+    end else if (xing.strobe && stall != '1) begin
+      stall <= stall + 1'b1;
+    end
+  end
+
   // Command word of a region-of-interest accept, until its mask beat. Only
   // the block reset clears it, so the word survives the drain of a disable.
   logic [TrigIdW-1:0] hold_id;
@@ -98,6 +115,34 @@ module akt_trigger_unit
     end
   end
 
+  // Age of the held word. The count starts from the stall count at the
+  // word's transfer and takes every strobe until the mask beat, because a
+  // word held back by full slots clears the stall count when it goes in.
+  // The stale bit marks a word kept through a disable, where a BC0 or an
+  // ORBIT_LEN write can move every bcid.
+  logic [BcidW-1:0] hold_stall;
+  logic hold_stale;
+  logic hold_over;
+
+  assign hold_over = hold_stall >= stall_limit || hold_stale;
+
+  always_ff @(posedge clk) begin
+    if (block_rst) begin
+      hold_stall <= '0;
+      hold_stale <= 1'b0;
+    end else if (take_roi_word) begin
+      hold_stall <= stall;
+      hold_stale <= 1'b0;
+    end else if (roi_pending) begin
+      if (xing.strobe && hold_stall != '1) begin
+        hold_stall <= hold_stall + 1'b1;
+      end
+      if (!cfg.run) begin
+        hold_stale <= 1'b1;
+      end
+    end
+  end
+
   // Mask check of the beat on the port, used only at a mask beat's transfer
   localparam logic [MaxLinks-1:0] AllLinks = MaxLinks'((1 << NUM_LINKS) - 1);
 
@@ -106,23 +151,6 @@ module akt_trigger_unit
 
   assign mask_links = cmd_tdata[NUM_LINKS-1:0];
   assign mask_error = |cmd_tdata[63:NUM_LINKS] || mask_links == '0;
-
-  // Strobes while the command stream is held off. The count goes on through
-  // a disable, where the data path sits in reset, so only block_rst clears it.
-  logic [BcidW-1:0] stall;
-  logic [BcidW-1:0] stall_limit;
-  logic stale;
-
-  assign stall_limit = cfg.orbit_len - BcidW'(cfg.latency);
-  assign stale = stall >= stall_limit;
-
-  always_ff @(posedge clk) begin
-    if (block_rst || cmd_tready) begin
-      stall <= '0;
-    end else if (xing.strobe && stall != '1) begin
-      stall <= stall + 1'b1;
-    end
-  end
 
   // Slot allocation, lowest free slot first
   logic [MAX_TRIG-1:0] slot_busy;
@@ -166,7 +194,7 @@ module akt_trigger_unit
       s1_id <= roi_pending ? hold_id : cmd_tdata[TrigIdW-1:0];
       s1_class <= roi_pending ? hold_class : trig_class_e'(cmd_tdata[CmdClassBit]);
       s1_bcid <= roi_pending ? hold_bcid : cmd_tdata[CmdBcidLsb+:BcidW];
-      s1_expired <= !xing.loaded || stale;
+      s1_expired <= !xing.loaded || (roi_pending ? hold_over : stall_over);
       s1_unloaded <= !xing.loaded;
       s1_roi <= roi_pending;
       s1_links <= roi_pending ? MaxLinks'(mask_links) : AllLinks;
@@ -732,6 +760,7 @@ module akt_trigger_unit
   end
 
   assign stat.in_flight = in_flight;
+  assign stat.cmd_held = roi_pending;
   assign stat.busy = busy;
 
   logic unused;

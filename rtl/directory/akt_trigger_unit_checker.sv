@@ -24,6 +24,13 @@ module akt_trigger_unit_checker
     input logic [TrigIdW-1:0] hold_id,
     input logic hold_class,
     input logic [BcidW-1:0] hold_bcid,
+    input logic strobe,
+    input logic loaded,
+    input logic [BcidW-1:0] stall,
+    input logic [BcidW-1:0] stall_limit,
+    input logic [BcidW-1:0] hold_stall,
+    input logic hold_stale,
+    input logic s1_expired,
     input logic [IndexW-1:0] free_slot,
     input logic [TrigCountW-1:0] in_flight,
     input logic [TrigCountW-1:0] order_count,
@@ -126,6 +133,50 @@ module akt_trigger_unit_checker
 
   a_block_reset_clears :
   assert property (@(posedge clk) block_rst |=> !roi_pending);
+
+  // Age of the held word: the stall count at the word, then every strobe
+  // until the mask beat, and a stale bit for a disable in between
+  logic [BcidW-1:0] hold_stepped;
+  logic mask_over;
+  logic accept_over;
+
+  assign hold_stepped = strobe && hold_stall != '1 ? hold_stall + 1'b1 : hold_stall;
+  assign mask_over = !loaded || hold_stall >= stall_limit || hold_stale;
+  assign accept_over = !loaded || stall >= stall_limit;
+
+  a_hold_count_load :
+  assert property (@(posedge clk) disable iff (block_rst)
+      take && !roi_pending && opcode == CMD_ROI_ACCEPT |=> hold_stall == $past(
+      stall
+  ) && !hold_stale);
+
+  a_hold_count_step :
+  assert property (@(posedge clk) disable iff (block_rst)
+      roi_pending && !take |=> hold_stall == $past(
+      hold_stepped
+  ));
+
+  a_hold_stale_on_disable :
+  assert property (@(posedge clk) disable iff (block_rst) roi_pending && !take && !run |=> hold_stale);
+
+  a_hold_stale_cause :
+  assert property (@(posedge clk) disable iff (block_rst)
+      roi_pending && !hold_stale && run |=> !hold_stale);
+
+  a_hold_block_reset :
+  assert property (@(posedge clk) block_rst |=> hold_stall == '0 && !hold_stale);
+
+  // Stall test at the command's last beat
+  a_mask_stall_test :
+  assert property (@(posedge clk) disable iff (rst) take && roi_pending |=> s1_expired == $past(
+      mask_over
+  ));
+
+  a_accept_stall_test :
+  assert property (@(posedge clk) disable iff (rst)
+      take && !roi_pending && opcode == CMD_ACCEPT |=> s1_expired == $past(
+      accept_over
+  ));
 
   // No trigger enters between the two beats, so a full set never holds a
   // mask beat back
@@ -379,6 +430,13 @@ bind akt_trigger_unit akt_trigger_unit_checker #(
     .hold_id(hold_id),
     .hold_class(hold_class),
     .hold_bcid(hold_bcid),
+    .strobe(xing.strobe),
+    .loaded(xing.loaded),
+    .stall(stall),
+    .stall_limit(stall_limit),
+    .hold_stall(hold_stall),
+    .hold_stale(hold_stale),
+    .s1_expired(s1_expired),
     .free_slot(free_slot),
     .in_flight(in_flight),
     .order_count(order_count),

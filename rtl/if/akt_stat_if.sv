@@ -29,6 +29,7 @@ interface akt_stat_if #(
   logic cmd_unknown;
   logic [TrigCountW-1:0] in_flight;
   logic busy;
+  logic cmd_held;
 
   // Fragment builder
   logic [NumClasses-1:0] fragment;
@@ -45,12 +46,7 @@ interface akt_stat_if #(
 
   modport queues(output overflow_drop);
 
-  modport banks(
-      output stored,
-      output stored_link,
-      output quota_drop,
-      output quota_drop_link
-  );
+  modport banks(output stored, output stored_link, output quota_drop, output quota_drop_link);
 
   modport trigger(
       output accept,
@@ -59,7 +55,8 @@ interface akt_stat_if #(
       output cmd_error,
       output cmd_unknown,
       output in_flight,
-      output busy
+      output busy,
+      output cmd_held
   );
 
   modport builder(output fragment, output port_idle);
@@ -83,6 +80,7 @@ interface akt_stat_if #(
       input cmd_unknown,
       input in_flight,
       input busy,
+      input cmd_held,
       input fragment,
       input port_idle
   );

@@ -67,6 +67,7 @@ module akt_regs
   localparam int StatusLoadedBit = 1;
   localparam int StatusBusyBit = 2;
   localparam int StatusDrainingBit = 3;
+  localparam int StatusCmdHeldBit = 4;
   localparam int OffsetLsb = 8;
   localparam int BuildTrigLsb = 8;
   localparam int BuildRingLsb = 16;
@@ -512,6 +513,7 @@ module akt_regs
     status_word[StatusLoadedBit] = xing.loaded;
     status_word[StatusBusyBit] = stat.busy;
     status_word[StatusDrainingBit] = active_q && !run_q;
+    status_word[StatusCmdHeldBit] = stat.cmd_held;
   end
 
   assign build_word = (DataW'(RING_DEPTH) << BuildRingLsb) | (DataW'(MAX_TRIG) << BuildTrigLsb)

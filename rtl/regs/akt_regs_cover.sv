@@ -43,7 +43,8 @@ module akt_regs_cover
     input logic [NUM_LINKS-1:0] stored,
     input logic [NUM_LINKS-1:0] locked,
     input logic                 accept,
-    input logic                 busy
+    input logic                 busy,
+    input logic                 cmd_held
 );
 
   logic enable_refused;
@@ -127,6 +128,10 @@ module akt_regs_cover
   c_busy :
   cover property (@(posedge clk) disable iff (rst) busy);
 
+  // A command word kept through a drain
+  c_cmd_held_draining :
+  cover property (@(posedge clk) disable iff (rst) cmd_held && active && !run);
+
 endmodule
 
 bind akt_regs akt_regs_cover #(
@@ -166,5 +171,6 @@ bind akt_regs akt_regs_cover #(
     .stored        (stat.stored),
     .locked        (stat.locked),
     .accept        (stat.accept),
-    .busy          (stat.busy)
+    .busy          (stat.busy),
+    .cmd_held      (stat.cmd_held)
 );

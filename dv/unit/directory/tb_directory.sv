@@ -84,7 +84,8 @@ module tb_directory
     output logic                  stat_cmd_error,
     output logic                  stat_cmd_unknown,
     output logic [TrigCountW-1:0] stat_in_flight,
-    output logic                  stat_busy
+    output logic                  stat_busy,
+    output logic                  stat_cmd_held
 );
 
   akt_cfg_if #(.NUM_LINKS(NUM_BANKS)) cfg ();
@@ -169,6 +170,7 @@ module tb_directory
   assign stat_cmd_unknown = stat.cmd_unknown;
   assign stat_in_flight = stat.in_flight;
   assign stat_busy = stat.busy;
+  assign stat_cmd_held = stat.cmd_held;
 
   akt_crossing_directory #(
       .NUM_BANKS (NUM_BANKS),

@@ -91,6 +91,7 @@ class Trigger:
         self.accept_cycle = None
         self.accept_expired = False
         self.stall = None
+        self.stale = False
         self.error = False
         self.roi = False
         self.links = None
@@ -132,6 +133,9 @@ class Command:
         self.at_cycle = at_cycle
         self.gap = gap
         self.taken_cycle = None
+        # Age of a region-of-interest command word while it waits for its mask beat
+        self.hold_stall = 0
+        self.hold_stale = False
 
 
 class Bench:
@@ -470,12 +474,15 @@ class Bench:
                     self.error("frontiers do not reset to the enable crossing")
             self.prev_busy_inputs = None
             self.prev_take_events = (0, 0, 0)
+            self.check_cmd_held()
             # Only the block reset clears the stall count and a waiting command word
             if self.block_rst:
                 self.stall = 0
                 self.roi_word = None
-            elif self.strobe:
-                self.stall = min(self.stall + 1, 4095)
+            else:
+                if self.strobe:
+                    self.stall = min(self.stall + 1, 4095)
+                self.age_roi_word()
             return
 
         sealed = int(dut.xing_sealed.value)
@@ -498,6 +505,7 @@ class Bench:
 
         self.mark_ring_wait(collect)
         self.check_splices()
+        self.check_cmd_held()
         self.check_command(tready)
         self.check_handoffs(collect)
         self.check_reads(collect)
@@ -651,6 +659,29 @@ class Bench:
             self.stall = 0
         elif self.strobe:
             self.stall = min(self.stall + 1, 4095)
+        self.age_roi_word()
+
+    def check_cmd_held(self):
+        """cmd_held is set from the cycle after the command word's transfer until its mask beat's."""
+        if self.block_rst:
+            return
+        held = int(self.dut.stat_cmd_held.value)
+        if held != (self.roi_word is not None):
+            self.error(f"cmd_held {held} with {'a' if self.roi_word else 'no'} command word kept")
+        if held:
+            self.counts["cmd_held_cycles"] += 1
+            if not self.run_on:
+                self.counts["cmd_held_disabled"] += 1
+
+    def age_roi_word(self):
+        """Strobes and disabled cycles between the two beats, the cycle of the word's transfer left out."""
+        word = self.roi_word
+        if word is None or word.taken_cycle == self.cycle:
+            return
+        if self.strobe:
+            word.hold_stall = min(word.hold_stall + 1, 4095)
+        if not self.run_on:
+            word.hold_stale = True
 
     def take_beat(self, command):
         """A beat that follows a region-of-interest command word is its mask, whatever it holds."""
@@ -659,7 +690,7 @@ class Bench:
         if self.roi_word is not None:
             word = self.roi_word
             self.roi_word = None
-            self.accept(word.trigger, mask=tdata)
+            self.accept(word.trigger, mask=tdata, hold=word)
             self.take_events = (1, 1, 0)
             return
         opcode = tdata >> 60
@@ -670,17 +701,22 @@ class Bench:
             if command.trigger is None:
                 command.trigger = self.trigger_from(tdata)
             self.roi_word = command
+            command.hold_stall = self.stall
+            command.hold_stale = False
             command.trigger.word_cycle = self.cycle
         else:
             self.counts["unknown"] += 1
             self.take_events = (0, 0, 1)
 
-    def accept(self, trigger, mask=None):
+    def accept(self, trigger, mask=None, hold=None):
+        """A region-of-interest accept takes its stall count from its command word, and a word kept through a
+        disable makes it expired."""
         cfg = self.cfg
         all_links = (1 << cfg.banks) - 1
         trigger.accept_cycle = self.cycle
         trigger.loaded = self.loaded
-        trigger.stall = self.stall
+        trigger.stall = self.stall if hold is None else hold.hold_stall
+        trigger.stale = hold is not None and hold.hold_stale
         trigger.error = trigger.bcid >= cfg.orbit_len
         trigger.roi = mask is not None
         if trigger.roi:
@@ -690,8 +726,8 @@ class Bench:
         else:
             trigger.links = all_links
         trigger.cmd_error = trigger.error or trigger.mask_error
-        trigger.accept_expired = (not self.loaded or trigger.cmd_error
-                                  or self.stall >= cfg.stall_limit)
+        trigger.accept_expired = (not self.loaded or trigger.cmd_error or trigger.stale
+                                  or trigger.stall >= cfg.stall_limit)
         if self.loaded and not trigger.error:
             back = (self.bcid - trigger.bcid) % cfg.orbit_len
             t = wrap(self.now - back)
@@ -1729,9 +1765,10 @@ async def roi_word_one_slot_left(dut):
 async def roi_word_through_resets(dut):
     """The command word is discarded by the block reset and kept through a disable and its data-path reset.
 
-    After the block reset the next beat is a command word. Held through the
-    disable for the stall limit, the command taken at the mask beat is
-    expired; held for a strobe less, it is not.
+    After the block reset the next beat is a command word. A command whose
+    word was kept through a disable is expired, whether the disable lasted
+    the stall limit or a single strobe, and cmd_held stays set through the
+    drain.
     """
     cfg = Config(dut)
     bench = await start(dut, cfg, cocotb.RANDOM_SEED + 700)
@@ -1770,7 +1807,8 @@ async def roi_word_through_resets(dut):
     bench.bc0_pending = True
     await bench.wait_until(lambda: bench.loaded, 200, "BC0")
     await bench.run_crossings(cfg.offset + 4)
-    for strobes, want_expired in ((cfg.stall_limit, True), (cfg.stall_limit - 1, False)):
+    for strobes, want_expired in ((cfg.stall_limit, True), (1, True)):
+        held_disabled = bench.counts["cmd_held_disabled"]
         trigger = bench.queue_roi_accept(bench.bcid_of(bench.now), 0x3, 1, gap=1000000,
                                          want_expired=want_expired)
         await bench.wait_until(lambda: bench.roi_word is not None, 200, "roi command word")
@@ -1784,18 +1822,123 @@ async def roi_word_through_resets(dut):
         bench.rst = False
         bench.run_on = True
         await bench.wait_until(lambda: trigger.accept_cycle is not None, 20, "mask beat after the enable")
-        if trigger.stall != strobes:
-            bench.error(f"mask beat taken after {trigger.stall} strobes, meant {strobes}")
-        if not want_expired:
-            bench.closes_on = True
+        if trigger.stall != strobes or not trigger.stale:
+            bench.error(f"mask beat taken after {trigger.stall} strobes, stale {trigger.stale}, meant {strobes}")
+        if bench.counts["cmd_held_disabled"] == held_disabled:
+            bench.error("cmd_held not seen while disabled")
         await bench.wait_until(lambda: trigger.done, 20000, "trigger across the disable")
         check_roi(bench, trigger, 0x3, False, want_expired)
         bench.counts[f"roi_disable_{strobes}"] = int(bool(trigger.expired))
 
+    bench.closes_on = True
     await drain(bench)
     bench.final_checks()
     for key in sorted(bench.counts):
         if key.startswith("roi_"):
+            dut._log.info("%s: %d", key, bench.counts[key])
+    assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
+
+
+async def roi_behind_full_slots(bench, strobes, want_expired):
+    """A command word held back by a full set of triggers for the given number of strobes, with its mask beat in
+    the next cycle.
+
+    The word's transfer clears the stall count, so only the count the word
+    carries to its mask beat can expire the command. Its crossing is two
+    after NOW - LATENCY when the set fills, so that at the limit the
+    extension still names that crossing, and the holders' windows keep its
+    first crossing from the collector.
+    """
+    cfg = bench.cfg
+    await bench.wait_until(lambda: bench.in_flight == 0, 20000, "idle unit")
+    holders = []
+    for _ in range(cfg.max_trig):
+        holder = bench.queue_accept(bench.bcid_of(wrap(bench.now - cfg.latency)), 0, want_expired=False)
+        holder.hold_frag_done = True
+        holders.append(holder)
+    await bench.wait_commands()
+    crossing = wrap(bench.now - cfg.latency + 2)
+    mask = 1 << (cfg.banks - 1) | 1
+    trigger = bench.queue_roi_accept(bench.bcid_of(crossing), mask, 1, want_expired=want_expired)
+    await bench.wait_until(lambda: bench.stall >= strobes, 10 * cfg.period * strobes + 1000, "stall count")
+    if bench.stall != strobes or trigger.word_cycle is not None:
+        bench.error(f"{trigger}: stall count {bench.stall}, word taken at {trigger.word_cycle}")
+    first = holders[0]
+    if first.frag_due is None or first.frag_due > bench.cycle:
+        bench.error(f"{first}: fragment not ready after the stall")
+    first.hold_frag_done = False
+    await bench.wait_until(lambda: trigger.hand_cycle is not None, 20000, "handoff after the full set")
+    if trigger.accept_cycle - trigger.word_cycle != 1:
+        bench.error(f"{trigger}: mask beat {trigger.accept_cycle - trigger.word_cycle} cycles after the word")
+    if trigger.stall != strobes:
+        bench.error(f"{trigger}: held count {trigger.stall} at the mask beat, meant {strobes}")
+    if not want_expired and trigger.first != wrap(crossing - cfg.offset):
+        bench.error(f"{trigger}: first {trigger.first:#x}, planned {wrap(crossing - cfg.offset):#x}")
+    check_roi(bench, trigger, mask, False, want_expired)
+    for holder in holders:
+        holder.hold_frag_done = False
+    await bench.wait_until(lambda: trigger.done and all(h.done for h in holders), 20000, "triggers after the stall")
+    bench.counts[f"roi_full_{strobes}"] = int(bool(trigger.expired))
+
+
+@cocotb.test()
+async def roi_word_held_back_by_full_slots(dut):
+    """A command word held back by full slots for ORBIT_LEN - LATENCY strobes makes its command expired, and one
+    strobe fewer does not."""
+    bench = await roi_start(dut, cocotb.RANDOM_SEED + 1000)
+    cfg = bench.cfg
+    for strobes, want_expired in ((cfg.stall_limit, True), (cfg.stall_limit - 1, False)):
+        await roi_behind_full_slots(bench, strobes, want_expired)
+    await drain(bench)
+    bench.final_checks()
+    for key in sorted(bench.counts):
+        if key.startswith("roi_full"):
+            dut._log.info("%s: %d", key, bench.counts[key])
+    assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
+
+
+async def roi_gap(bench, strobes, want_expired):
+    """The mask beat comes after the given number of strobes, cmd_tready high throughout. A holder keeps the
+    window from the collector, so only the held count can expire the command. cmd_held is set from the cycle
+    after the word's transfer to the mask beat's, both included."""
+    cfg = bench.cfg
+    await bench.wait_until(lambda: bench.in_flight == 0, 20000, "idle unit")
+    holder = bench.queue_accept(bench.bcid_of(wrap(bench.now - cfg.latency)), 0, want_expired=False)
+    holder.hold_frag_done = True
+    await bench.wait_commands()
+    crossing = wrap(bench.now - cfg.latency + 2)
+    trigger = bench.queue_roi_accept(bench.bcid_of(crossing), 0x2, 0, gap=1000000, want_expired=want_expired)
+    await bench.wait_until(lambda: bench.roi_word is not None, 200, "roi command word")
+    held_before = bench.counts["cmd_held_cycles"]
+    word = bench.roi_word
+    await bench.wait_until(lambda: word.hold_stall >= strobes, 10 * cfg.period * strobes + 1000, "held count")
+    bench.cmd_queue[0].gap = 0
+    await bench.wait_until(lambda: trigger.hand_cycle is not None, 20000, "handoff after the gap")
+    if trigger.stall != strobes:
+        bench.error(f"{trigger}: held count {trigger.stall} at the mask beat, meant {strobes}")
+    if bench.stall != 0:
+        bench.error(f"stall count {bench.stall} with cmd_tready high")
+    held = bench.counts["cmd_held_cycles"] - held_before
+    if held != trigger.accept_cycle - trigger.word_cycle:
+        bench.error(f"cmd_held for {held} cycles, beats {trigger.accept_cycle - trigger.word_cycle} cycles apart")
+    check_roi(bench, trigger, 0x2, False, want_expired)
+    holder.hold_frag_done = False
+    await bench.wait_until(lambda: trigger.done and holder.done, 20000, "triggers after the gap")
+    bench.counts[f"roi_gap_{strobes}"] = int(bool(trigger.expired))
+
+
+@cocotb.test()
+async def roi_gap_at_stall_limit(dut):
+    """ORBIT_LEN - LATENCY strobes between the two beats with cmd_tready high make the command expired, one strobe
+    fewer does not."""
+    bench = await roi_start(dut, cocotb.RANDOM_SEED + 1100)
+    cfg = bench.cfg
+    for strobes, want_expired in ((cfg.stall_limit, True), (cfg.stall_limit - 1, False)):
+        await roi_gap(bench, strobes, want_expired)
+    await drain(bench)
+    bench.final_checks()
+    for key in sorted(bench.counts):
+        if key.startswith("roi_gap"):
             dut._log.info("%s: %d", key, bench.counts[key])
     assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
 

@@ -57,6 +57,7 @@ module akt_regs_tb
     input logic                          stat_cmd_unknown,
     input logic [        TrigCountW-1:0] stat_in_flight,
     input logic                          stat_busy,
+    input logic                          stat_cmd_held,
     input logic [        NumClasses-1:0] stat_fragment,
     input logic [        NumClasses-1:0] stat_port_idle,
     input logic [          UsedCellsW:0] quota_used_cells,
@@ -141,6 +142,7 @@ module akt_regs_tb
   assign stat.cmd_unknown = stat_cmd_unknown;
   assign stat.in_flight = stat_in_flight;
   assign stat.busy = stat_busy;
+  assign stat.cmd_held = stat_cmd_held;
   assign stat.fragment = stat_fragment;
   assign stat.port_idle = stat_port_idle;
 

@@ -22,9 +22,9 @@ STAT_INPUTS = [
     "stat_late_hit", "stat_police_drop", "stat_unlocked_drop", "stat_link_error", "stat_locked",
     "stat_orbit_error", "stat_overflow_drop", "stat_stored", "stat_stored_link", "stat_quota_drop",
     "stat_quota_drop_link", "stat_accept", "stat_roi_accept", "stat_expired", "stat_cmd_error",
-    "stat_cmd_unknown", "stat_in_flight", "stat_busy", "stat_fragment", "quota_used_cells", "xing_loaded",
-    "xing_bcid", "xing_orbit", "xing_now", "xing_horizon", "xing_sealed", "xing_collect", "ecc_inject_used",
-    "ecc_data_status", "ecc_data_cell", "ecc_data_syndrome", "ecc_pointer_status",
+    "stat_cmd_unknown", "stat_in_flight", "stat_busy", "stat_cmd_held", "stat_fragment", "quota_used_cells",
+    "xing_loaded", "xing_bcid", "xing_orbit", "xing_now", "xing_horizon", "xing_sealed", "xing_collect",
+    "ecc_inject_used", "ecc_data_status", "ecc_data_cell", "ecc_data_syndrome", "ecc_pointer_status",
     "ecc_pointer_cell", "ecc_pointer_syndrome", "ecc_retired",
 ]
 MASTER_INPUTS = [
@@ -208,10 +208,12 @@ async def status_fields(dut):
         }
         loaded = rng.getrandbits(1)
         busy = rng.getrandbits(1)
+        held = rng.getrandbits(1)
         for name, value in values.items():
             getattr(dut, name).value = value
         dut.xing_loaded.value = loaded
         dut.stat_busy.value = busy
+        dut.stat_cmd_held.value = held
         await RisingEdge(dut.clk)
         for name, register in [("xing_bcid", "BCID"), ("xing_orbit", "ORBIT"), ("xing_now", "NOW"),
                                ("xing_horizon", "HORIZON"), ("xing_sealed", "SEALED"),
@@ -223,7 +225,8 @@ async def status_fields(dut):
         assert field(status, env.h, "STATUS_LOADED") == loaded
         assert field(status, env.h, "STATUS_BUSY") == busy
         assert field(status, env.h, "STATUS_DRAINING") == 0
-        assert status & ~0xF == 0
+        assert field(status, env.h, "STATUS_CMD_HELD") == held
+        assert status & ~0x1F == 0
 
 
 @cocotb.test()
@@ -361,15 +364,17 @@ async def geometry_blocked_while_not_idle(dut):
         await env.write_ok(reg.offset, value)
         assert await env.read_ok(reg.offset) == value
 
-    # Drain held by a trigger in flight and a busy port
+    # Drain held by a trigger in flight and a busy port, with a command word kept through it
     dut.stat_in_flight.value = 3
     dut.stat_port_idle.value = 1
+    dut.stat_cmd_held.value = 1
     await env.write_ok(env.offset("CTRL"), 0)
     assert int(dut.cfg_run.value) == 0
     for _ in range(5):
         status = await env.status()
         assert field(status, env.h, "STATUS_DRAINING") == 1
         assert field(status, env.h, "STATUS_IDLE") == 0
+        assert field(status, env.h, "STATUS_CMD_HELD") == 1
     assert int(dut.cfg_active.value) == 1
     await refused()
     assert await env.enable() == SLVERR
@@ -392,6 +397,8 @@ async def geometry_blocked_while_not_idle(dut):
     status = await env.status()
     assert field(status, env.h, "STATUS_IDLE") == 1
     assert field(status, env.h, "STATUS_DRAINING") == 0
+    assert field(status, env.h, "STATUS_CMD_HELD") == 1
+    dut.stat_cmd_held.value = 0
     for reg in geometry:
         await env.write_ok(reg.offset, saved[reg.name])
 
@@ -1254,3 +1261,33 @@ async def counter_read_sample(dut):
         dut.s_axil_rready.value = 0
         expected = 1 if shift <= -1 else 0
         assert answer == (expected, OKAY), f"accept in cycle {shift}: read {answer}, expected {expected}"
+
+
+@cocotb.test()
+async def cmd_held_read_sample(dut):
+    """STATUS.CMD_HELD shows the trigger unit's flag in the cycle the read samples, the cycle after its address."""
+    env = Env(dut)
+    await env.start(master=False)
+    raw = RawMaster(dut)
+    address = env.offset("STATUS")
+    mask = env.h["AKT_STATUS_CMD_HELD_MASK"]
+    for shift in range(-2, 4):
+        dut.s_axil_rready.value = 1
+        answer = None
+        for cycle in range(-2, 8):
+            dut.stat_cmd_held.value = int(cycle == shift)
+            if cycle == 0:
+                raw.request_read(address)
+            await ReadOnly()
+            if cycle == 0:
+                assert int(dut.s_axil_arready.value), "address not taken in cycle 0"
+            if answer is None and int(dut.s_axil_rvalid.value):
+                answer = int(dut.s_axil_rdata.value)
+            await RisingEdge(dut.clk)
+            if cycle == 0:
+                dut.s_axil_arvalid.value = 0
+        dut.stat_cmd_held.value = 0
+        dut.s_axil_rready.value = 0
+        assert answer is not None, "no read answer"
+        expected = 1 if shift == 1 else 0
+        assert bool(answer & mask) == bool(expected), f"flag in cycle {shift}: read {answer:#x}"
