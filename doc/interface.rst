@@ -447,7 +447,8 @@ A command is taken at the transfer of its last beat: the beat of an accept,
 or the mask beat of a region-of-interest accept. Everything below happens at
 that transfer, as if the command were one beat taken in that cycle. The
 command word of a region-of-interest accept is only kept until then, and is
-neither counted nor checked, and ``STATUS.CMD_HELD`` is set while it is kept.
+neither counted nor checked. ``STATUS.CMD_HELD`` is set while it is kept,
+from the cycle after its transfer to the cycle of the mask beat's transfer.
 So the crossing NOW and the loaded counter that the extension and the expiry
 tests use are those of the mask beat's transfer. The stall rule below also
 counts the time the command word waited, as given there.
@@ -488,8 +489,8 @@ when any of these holds:
   only ``rst`` and a cycle with ``cmd_tready`` high clear it, so an accept
   held across a disable and the next enable is caught too. For a
   region-of-interest accept the count is the one at the transfer of its
-  command word plus every strobe from then until the transfer of its mask
-  beat, whatever ``cmd_tready`` does in between
+  command word plus every strobe in the cycles between that transfer and the
+  transfer of its mask beat, whatever ``cmd_tready`` does in between
 * it is a region-of-interest accept whose command word was kept through any
   cycle in which the block was disabled
 * its window's first crossing was collected, or is before e, at its

@@ -91,6 +91,7 @@ class Trigger:
         self.accept_cycle = None
         self.accept_expired = False
         self.stall = None
+        self.port_stall = None
         self.stale = False
         self.error = False
         self.roi = False
@@ -715,6 +716,7 @@ class Bench:
         all_links = (1 << cfg.banks) - 1
         trigger.accept_cycle = self.cycle
         trigger.loaded = self.loaded
+        trigger.port_stall = self.stall
         trigger.stall = self.stall if hold is None else hold.hold_stall
         trigger.stale = hold is not None and hold.hold_stale
         trigger.error = trigger.bcid >= cfg.orbit_len
@@ -1839,6 +1841,14 @@ async def roi_word_through_resets(dut):
     assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
 
 
+async def collector_caught_up(bench):
+    """The holders kept g for up to an orbit, and the collector works off that backlog at twice the crossing
+    rate or better."""
+    cfg = bench.cfg
+    await bench.wait_until(lambda: sdiff(bench.collect, wrap(bench.now - cfg.retention)) >= 0, 20 * cfg.ring,
+                           "collector back at its retention")
+
+
 async def roi_behind_full_slots(bench, strobes, want_expired):
     """A command word held back by a full set of triggers for the given number of strobes, with its mask beat in
     the next cycle.
@@ -1870,14 +1880,16 @@ async def roi_behind_full_slots(bench, strobes, want_expired):
     await bench.wait_until(lambda: trigger.hand_cycle is not None, 20000, "handoff after the full set")
     if trigger.accept_cycle - trigger.word_cycle != 1:
         bench.error(f"{trigger}: mask beat {trigger.accept_cycle - trigger.word_cycle} cycles after the word")
-    if trigger.stall != strobes:
-        bench.error(f"{trigger}: held count {trigger.stall} at the mask beat, meant {strobes}")
+    if trigger.stall != strobes or trigger.port_stall != 0:
+        bench.error(f"{trigger}: held count {trigger.stall} and stall count {trigger.port_stall} at the mask beat, "
+                    f"meant {strobes} and 0")
     if not want_expired and trigger.first != wrap(crossing - cfg.offset):
         bench.error(f"{trigger}: first {trigger.first:#x}, planned {wrap(crossing - cfg.offset):#x}")
     check_roi(bench, trigger, mask, False, want_expired)
     for holder in holders:
         holder.hold_frag_done = False
     await bench.wait_until(lambda: trigger.done and all(h.done for h in holders), 20000, "triggers after the stall")
+    await collector_caught_up(bench)
     bench.counts[f"roi_full_{strobes}"] = int(bool(trigger.expired))
 
 
@@ -1916,14 +1928,15 @@ async def roi_gap(bench, strobes, want_expired):
     await bench.wait_until(lambda: trigger.hand_cycle is not None, 20000, "handoff after the gap")
     if trigger.stall != strobes:
         bench.error(f"{trigger}: held count {trigger.stall} at the mask beat, meant {strobes}")
-    if bench.stall != 0:
-        bench.error(f"stall count {bench.stall} with cmd_tready high")
+    if trigger.port_stall != 0:
+        bench.error(f"{trigger}: stall count {trigger.port_stall} at the mask beat, cmd_tready was high")
     held = bench.counts["cmd_held_cycles"] - held_before
     if held != trigger.accept_cycle - trigger.word_cycle:
         bench.error(f"cmd_held for {held} cycles, beats {trigger.accept_cycle - trigger.word_cycle} cycles apart")
     check_roi(bench, trigger, 0x2, False, want_expired)
     holder.hold_frag_done = False
     await bench.wait_until(lambda: trigger.done and holder.done, 20000, "triggers after the gap")
+    await collector_caught_up(bench)
     bench.counts[f"roi_gap_{strobes}"] = int(bool(trigger.expired))
 
 
