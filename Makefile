@@ -259,8 +259,7 @@ murphi-%: model/%.m
 # and queue proofs run on a package cut down to 4 cells and a 4-word queue.
 # The directory proof runs on narrow crossings, with g kept from lagging NOW
 # by half the crossing range in its pins task. The trigger proof takes any
-# command stream and any inputs. Its held task is left out while the unit
-# does not apply the stall and disable rules to a held command word.
+# command stream and any inputs.
 # Each queue task proves one group of properties from all of them holding a
 # cycle before. Each reach task shows that the proof's assumptions still
 # allow the cases that matter. The long directory pins task and the long
@@ -271,7 +270,7 @@ FORMAL_FRAGMENT_TASKS := order reach
 FORMAL_QUEUE_TASKS := window banks behind sent sums reach
 FORMAL_DIRECTORY_TASKS := writes pins order progress reach
 FORMAL_SECDED_TASKS := codes
-FORMAL_TRIGGER_TASKS := framing links16 reach
+FORMAL_TRIGGER_TASKS := framing links16 held reach
 FORMAL_TASKS := directory-pins $(addprefix queue-,$(FORMAL_QUEUE_TASKS)) \
   $(addprefix directory-,$(filter-out pins,$(FORMAL_DIRECTORY_TASKS))) \
   $(addprefix network-,$(FORMAL_NETWORK_TASKS)) \

@@ -94,6 +94,13 @@ quantity gives its target where the block has one.
        the block was disabled in between. Proved unbounded (k-induction,
        depth 4)
      - ``make formal`` (trigger-framing, trigger-links16)
+   * - Trigger unit expiry of a held command word, 4 links, same build
+     - A trigger taken past the stall limit is expired, where a
+       region-of-interest accept counts the stall count at its command
+       word's transfer and the strobes between its two beats, and so is a
+       region-of-interest accept whose command word was held through a
+       disable. Proved unbounded (k-induction, depth 4)
+     - ``make formal`` (trigger-held)
    * - Formal proofs, wall time on 2 jobs (target about 5 minutes)
      - 4 min 36 s, all 23 tasks pass (on an eight-core machine shared with
        other jobs, load average about 8)
@@ -434,12 +441,10 @@ limits of the specification, none of them corrupts data or hangs the block.
 * The network's delivery bound is proved for the 4x4 network only.
 * The trigger proof runs at 4 triggers and an 8-slot ring, and
   leaves the time base, the collector and the matcher free, so it proves
-  nothing about expiry beyond the command errors. Its held task adds the
-  stall rule, with the strobes that a held command word waited, and the
-  rule that a region-of-interest accept whose command word was held through
-  a disable is expired. The trigger unit as it stands applies neither rule
-  to a held word, so the task fails (a bounded run finds a trace breaking
-  each rule) and is not part of ``make formal``.
+  nothing about expiry beyond the command errors, the stall rule and a
+  command word held through a disable. It proves that these expire a
+  trigger, not that a trigger is expired only for a reason the
+  specification gives.
 * The queue proof drives h, g and S as free inputs, takes the lane's closes
   to span at most 65,536 crossings each and the lane to run at most 2^23
   crossings ahead of the window's tail. The order of two hits of one

@@ -90,12 +90,6 @@ module akt_trigger_formal
     end
   end
 
-`ifdef HELD
-  always_comb begin
-    assume (cfg_latency < cfg_orbit_len);
-  end
-`endif
-
   // The data path is only reset while the block is disabled
   always_comb begin
     if (rst) begin
@@ -233,9 +227,8 @@ module akt_trigger_formal
   end
 
   // Stall rule. The stall count is of strobes while the port is shut, and a
-  // held command word adds every strobe until its mask beat. The strobes of
-  // the two transfer cycles are left out, so the rule checked here is the
-  // weakest reading of the specification.
+  // held command word adds the strobes of the cycles between its transfer
+  // and its mask beat's.
   bcid_t stall_q;
   bcid_t held_stall_q;
   bcid_t stall_limit;
@@ -397,11 +390,11 @@ module akt_trigger_formal
   logic [NumClasses-1:0][TrigCountW-1:0] waiting;
   logic [TrigCountW-1:0] total;
   logic [MAX_TRIG-1:0] held_slots;
-  logic [3:0] lemma_word;
+  logic [5:0] lemma_word;
   logic [1:0] lemma_errors;
   logic [3:0] lemma_slot;
   logic [NumClasses-1:0][7:0] lemma_class;
-  logic [5:0] lemma_track;
+  logic [6:0] lemma_track;
 
   assign lemma_word[0] = pending_q == u_trigger.roi_pending;
   assign lemma_word[1] = !pending_q || (u_trigger.hold_id == word_q[TrigIdW-1:0] &&
@@ -409,6 +402,9 @@ module akt_trigger_formal
       u_trigger.hold_bcid == word_q[CmdBcidLsb+:BcidW]);
   assign lemma_word[2] = !(pending_q && clean_q) || u_trigger.in_flight < TrigCountW'(MAX_TRIG);
   assign lemma_word[3] = !u_trigger.s3_valid || !u_trigger.s3_error || u_trigger.s3_expired;
+  assign lemma_word[4] = stall_q == u_trigger.stall;
+  assign lemma_word[5] = !pending_q ||
+      (u_trigger.hold_stall == held_stall_q && u_trigger.hold_stale == !clean_q);
   assign lemma_errors[0] = error_q[0] ==
       (u_trigger.s1_valid && (u_trigger.s1_mask_error || u_trigger.s1_bcid >= cfg_orbit_len));
   assign lemma_errors[1] = error_q[1] == (u_trigger.s2_valid && u_trigger.s2_error);
@@ -446,12 +442,14 @@ module akt_trigger_formal
     index_t head;
     index_t hand_slot;
     trig_rec_t rec;
+    logic hand_expired;
     logic waiting_errors_expired;
 
     assign state = u_trigger.g_class[c].hand_state;
     assign head = u_trigger.class_fifo[c][u_trigger.class_hand[c]];
     assign hand_slot = u_trigger.g_class[c].hand_slot;
     assign rec = u_trigger.trig_rec[c];
+    assign hand_expired = u_trigger.g_class[c].hand_expired;
 
     always_comb begin
       waiting_errors_expired = 1'b1;
@@ -522,6 +520,25 @@ module akt_trigger_formal
   assign lemma_track[5] = !(live_q && !in_queue && at_s1) || (u_trigger.s1_id == id_q &&
       u_trigger.s1_bcid == bcid_q && u_trigger.s1_roi == roi_q &&
       u_trigger.s1_links == MaxLinks'(links_q) && u_trigger.s1_mask_error == mask_error_q);
+
+  // A followed trigger that must be expired is marked so wherever it is
+  logic expired_there;
+
+  always_comb begin
+    if (in_queue) begin
+      expired_there = u_trigger.slot_expired[tracked_slot] && (place != '0 ||
+          (class_q ? g_lemma_class[1].state == 2'd0 || g_lemma_class[1].hand_expired :
+          g_lemma_class[0].state == 2'd0 || g_lemma_class[0].hand_expired));
+    end else if (at_s3) begin
+      expired_there = u_trigger.s3_expired;
+    end else if (at_s2) begin
+      expired_there = u_trigger.s2_expired;
+    end else begin
+      expired_there = u_trigger.s1_expired;
+    end
+  end
+
+  assign lemma_track[6] = !(live_q && (stale_q || disabled_q)) || expired_there;
 
   always_comb begin
     if (started) begin

@@ -21,7 +21,7 @@ framing: depth 4
 links16: mode prove
 links16: depth 4
 held: mode prove
-held: depth 16
+held: depth 4
 reach: mode cover
 reach: depth 16
 
