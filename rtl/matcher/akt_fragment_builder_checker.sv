@@ -29,7 +29,6 @@ module akt_fragment_builder_checker
     frag_info_t info;
     frag_size_t size;
     /* verilator lint_on UNUSEDSIGNAL */
-    int expected_words;
 
     assign fire = tvalid[port] && tready[port];
     assign info = tdata[port][HitW-1:0];
@@ -58,28 +57,46 @@ module akt_fragment_builder_checker
         fire && tlast[port]
     ) && fragment[port] == frag_done[port]);
 
-    // Fragment length from its own header: four words, then for a fragment
-    // that is not expired one word a link and the hits
+    // Fragment length from its own header: four words, the mask word of a
+    // region-of-interest fragment, then for a fragment that is not expired
+    // one word a link of the fragment and the hits. Until the words that give
+    // it have passed, the length is -1.
+    logic roi;
+    logic [15:0] roi_hits;
+    int expected_words;
+
     always_ff @(posedge clk) begin
       if (rst) begin
         beat  <= 0;
         words <= 4;
+        roi   <= 1'b0;
       end else if (fire) begin
         beat <= tlast[port] ? 0 : beat + 1;
         if (beat == 0) begin
-          words <= 4;
-        end
-        if (beat == 0 && !info.expired) begin
-          words <= -1;
+          roi   <= info.roi;
+          words <= info.expired ? (info.roi ? 5 : 4) : -1;
         end
         if (beat == 1 && words == -1) begin
-          words <= 4 + int'(size.num_links) + int'(size.hits);
+          roi_hits <= size.hits;
+          if (!roi) begin
+            words <= 4 + int'(size.num_links) + int'(size.hits);
+          end
+        end
+        if (beat == 2 && words == -1) begin
+          words <= 5 + $countones(tdata[port][HitW-1:0]) + int'(roi_hits);
         end
       end
     end
 
-    assign expected_words = (beat == 1 && words == -1) ?
-        4 + int'(size.num_links) + int'(size.hits) : words;
+    always_comb begin
+      expected_words = words;
+      if (beat == 1 && words == -1 && !roi) begin
+        expected_words = 4 + int'(size.num_links) + int'(size.hits);
+      end
+      if (beat == 2 && words == -1) begin
+        expected_words = 5 + $countones(tdata[port][HitW-1:0]) + int'(roi_hits);
+      end
+    end
 
     a_header_magic :
     assert property (@(posedge clk) disable iff (rst)
@@ -95,6 +112,7 @@ module akt_fragment_builder_checker
     a_length :
     assert property (@(posedge clk) disable iff (rst)
         fire && beat >= 1 |->
+        expected_words < 0 ? !tlast[port] :
         (tlast[port] ? last_words == expected_words ||
         (last_words == expected_words + 1 && last_magic == FragTrailerMagic) :
         2 * beat + 2 <= expected_words));

@@ -4,6 +4,8 @@
 // entry table, and the link words go into one more row once the window is
 // read. The sequencer turns a full buffer into items (header and link words,
 // each with the number of lists after it) and gives every list a walk slot.
+// A region-of-interest trigger adds the mask word to the header, and only the
+// links in its mask get link words, lists and a share of the hit total.
 module akt_match_frontend
   import akt_pkg::*;
 #(
@@ -80,6 +82,7 @@ module akt_match_frontend
   typedef enum logic [1:0] {
     SEQ_HEAD0,
     SEQ_HEAD1,
+    SEQ_MASK,
     SEQ_LINKS
   } seq_phase_e;
 
@@ -94,6 +97,7 @@ module akt_match_frontend
   logic write_buffer;
   logic read_buffer;
   trig_rec_t [1:0] meta;
+  logic [1:0][NUM_LINKS-1:0] frag_links;
   logic [1:0][TotalW-1:0] total_hits;
   logic [1:0][NUM_LINKS-1:0][WindowRows-1:0] list_mask;
 
@@ -101,6 +105,8 @@ module akt_match_frontend
   fe_state_e fe_state;
   xing_t window_first;
   logic [WindowW-1:0] window_size;
+  logic [NUM_LINKS-1:0] pass_links;
+  logic [NUM_LINKS-1:0] trig_links;
   logic [WindowW-1:0] issue_index;
   logic [WindowW-1:0] response_index;
   logic trig_fire;
@@ -132,6 +138,10 @@ module akt_match_frontend
   assign dir_req_xing = window_first + xing_t'(issue_index);
   assign list_write = list_valid && fe_state == FE_READ;
   assign last_response = response_index == window_size - 1'b1;
+
+  // Links of the fragment: the mask of a region-of-interest trigger, every
+  // link for an accept
+  assign trig_links = trig_rec.roi ? trig_rec.links[NUM_LINKS-1:0] : '1;
 
   // Truncation rule
   for (genvar link = 0; link < NUM_LINKS; link++) begin : g_link
@@ -211,14 +221,20 @@ module akt_match_frontend
     );
   end
 
-  // Partial sums of the delivered counts
+  // Partial sums of the delivered counts, links of the fragment only
+  logic [NUM_LINKS-1:0][ListCountW-1:0] total_count;
+
+  for (genvar link = 0; link < NUM_LINKS; link++) begin : g_total_count
+    assign total_count[link] = pass_links[link] ? acc_count[link] : '0;
+  end
+
   for (genvar group = 0; group < NumGroups; group++) begin : g_group
     always_ff @(posedge clk) begin
       if (fe_state == FE_TOTAL) begin
-        group_sum[group] <= GroupSumW'(acc_count[4*group]) +
-            GroupSumW'(4 * group + 1 < NUM_LINKS ? acc_count[4*group+1] : '0) +
-            GroupSumW'(4 * group + 2 < NUM_LINKS ? acc_count[4*group+2] : '0) +
-            GroupSumW'(4 * group + 3 < NUM_LINKS ? acc_count[4*group+3] : '0);
+        group_sum[group] <= GroupSumW'(total_count[4*group]) +
+            GroupSumW'(4 * group + 1 < NUM_LINKS ? total_count[4*group+1] : '0) +
+            GroupSumW'(4 * group + 2 < NUM_LINKS ? total_count[4*group+2] : '0) +
+            GroupSumW'(4 * group + 3 < NUM_LINKS ? total_count[4*group+3] : '0);
       end
     end
   end
@@ -278,14 +294,16 @@ module akt_match_frontend
   always_ff @(posedge clk) begin
     if (trig_fire) begin
       meta[write_buffer] <= trig_rec;
+      frag_links[write_buffer] <= trig_links;
       window_first <= trig_rec.first;
       window_size <= trig_rec.window;
+      pass_links <= trig_links;
       list_mask[write_buffer] <= '0;
       total_hits[write_buffer] <= '0;
     end
     if (list_write) begin
       for (int link = 0; link < NUM_LINKS; link++) begin
-        list_mask[write_buffer][link][response_index] <= list_take[link] != '0;
+        list_mask[write_buffer][link][response_index] <= pass_links[link] && list_take[link] != '0;
       end
     end
     if (fe_state == FE_STORE) begin
@@ -296,6 +314,8 @@ module akt_match_frontend
   // Sequencer
   seq_phase_e seq_phase;
   logic [LinkW-1:0] seq_link;
+  logic [NUM_LINKS-1:0] links_left;
+  logic last_link;
   logic link_started;
   logic [WindowRows-1:0] link_mask;
   logic [ItemCountW-1:0] item_reserved;
@@ -308,18 +328,19 @@ module akt_match_frontend
   frag_info_t seq_info;
   frag_size_t seq_size;
   link_word_t seq_word;
+  logic [HitW-1:0] seq_mask_word;
   logic room_two;
   logic room_one;
   logic slot_room;
   logic [WindowW-1:0] pick_index;
   logic [WindowRows-1:0] mask_rest;
   logic [WindowW:0] mask_lists;
-  logic last_link;
 
   logic step;
   logic link_done;
   logic pick;
   logic seq_trig_end;
+  logic next_link;
   logic [1:0] next_valid;
   logic [1:0] next_end;
   logic [1:0][WindowW-1:0] next_lists;
@@ -330,7 +351,6 @@ module akt_match_frontend
   assign room_one  = item_reserved <= ItemCountW'(ITEM_DEPTH - 1);
   assign slot_room = slot_reserved < (SlotW + 1)'(LIST_SLOTS);
   assign mask_rest = link_mask & (link_mask - 1'b1);
-  assign last_link = seq_link == LinkW'(NUM_LINKS - 1);
 
   always_comb begin
     pick_index = '0;
@@ -348,11 +368,41 @@ module akt_match_frontend
     end
   end
 
+  // Next link: the lowest of the links left. It is picked from registers
+  // only and goes straight into registers, so the link step itself sees
+  // only seq_link and last_link.
+  logic [NUM_LINKS-1:0] link_below;
+  logic [NUM_LINKS-1:0] link_pick;
+  logic [NUM_LINKS-1:0] links_after;
+  logic [LinkW-1:0] pick_link;
+  logic [WindowRows-1:0] pick_mask;
+
+  for (genvar link = 0; link < NUM_LINKS; link++) begin : g_below
+    if (link == 0) begin : g_first
+      assign link_below[link] = 1'b0;
+    end else begin : g_later
+      assign link_below[link] = links_left[link-1:0] != '0;
+    end
+  end
+
+  always_comb begin
+    link_pick   = links_left & ~link_below;
+    links_after = links_left & ~link_pick;
+    pick_link   = '0;
+    pick_mask   = '0;
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      if (link_pick[link]) begin
+        pick_link = pick_link | LinkW'(link);
+        pick_mask = pick_mask | list_mask[read_buffer][link];
+      end
+    end
+  end
+
   always_comb begin
     seq_info = '{
         magic: FragMagic,
         reserved: '0,
-        roi: 1'b0,
+        roi: seq_meta.roi,
         cmd_error: seq_meta.cmd_error,
         expired: seq_meta.expired,
         trig_class: seq_meta.trig_class,
@@ -361,16 +411,20 @@ module akt_match_frontend
         bcid: seq_meta.bcid
     };
     seq_size = '{reserved: '0, num_links: 8'(NUM_LINKS), hits: total_hits[read_buffer]};
+    seq_mask_word = HitW'(seq_meta.links[NUM_LINKS-1:0]);
     seq_word = link_word_t'({link_idx_t'(seq_link), seq_link_info[seq_link]});
   end
 
   // A link takes one step for its word and first list, then one a list. Its
   // word carries the number of lists, which the output fetches in slot order.
+  // In the mask step links_left still holds the whole mask, so last_link
+  // there means a fragment without links.
   always_comb begin
     step = 1'b0;
     link_done = 1'b0;
     pick = 1'b0;
     seq_trig_end = 1'b0;
+    next_link = 1'b0;
     next_valid = '0;
     next_end = '0;
     next_lists = '0;
@@ -389,8 +443,19 @@ module akt_match_frontend
           step = 1'b1;
           next_valid = 2'b11;
           next_data = {HitW'(seq_size), HitW'(seq_meta.orbit)};
-          next_end[1] = seq_meta.expired;
-          seq_trig_end = seq_meta.expired;
+          next_end[1] = seq_meta.expired && !seq_meta.roi;
+          seq_trig_end = seq_meta.expired && !seq_meta.roi;
+          next_link = !seq_meta.expired && !seq_meta.roi;
+        end
+      end
+      SEQ_MASK: begin
+        if (room_one) begin
+          step = 1'b1;
+          next_valid = 2'b01;
+          next_data[0] = seq_mask_word;
+          next_end[0] = seq_meta.expired || last_link;
+          seq_trig_end = seq_meta.expired || last_link;
+          next_link = !seq_trig_end;
         end
       end
       default: begin
@@ -410,6 +475,7 @@ module akt_match_frontend
           link_done = mask_rest == '0;
         end
         seq_trig_end = link_done && last_link;
+        next_link = link_done && !last_link;
       end
     endcase
   end
@@ -424,6 +490,8 @@ module akt_match_frontend
       seq_phase <= SEQ_HEAD0;
       read_buffer <= 1'b0;
       seq_link <= '0;
+      links_left <= '0;
+      last_link <= 1'b0;
       link_started <= 1'b0;
       link_mask <= '0;
       item_reserved <= '0;
@@ -441,19 +509,15 @@ module akt_match_frontend
 
       if (step) begin
         case (seq_phase)
-          SEQ_HEAD0: seq_phase <= SEQ_HEAD1;
-          SEQ_HEAD1: begin
-            seq_phase <= SEQ_LINKS;
-            seq_link <= '0;
-            link_started <= 1'b0;
-            link_mask <= list_mask[read_buffer][0];
+          SEQ_HEAD0: begin
+            seq_phase  <= SEQ_HEAD1;
+            links_left <= frag_links[read_buffer];
+            last_link  <= frag_links[read_buffer] == '0;
           end
+          SEQ_HEAD1: seq_phase <= seq_meta.roi ? SEQ_MASK : SEQ_LINKS;
+          SEQ_MASK:  seq_phase <= SEQ_LINKS;
           default: begin
-            if (link_done) begin
-              seq_link <= seq_link + 1'b1;
-              link_started <= 1'b0;
-              link_mask <= list_mask[read_buffer][LinkW'(seq_link+1'b1)];
-            end else begin
+            if (!link_done) begin
               link_started <= 1'b1;
               if (pick) begin
                 link_mask <= mask_rest;
@@ -461,6 +525,13 @@ module akt_match_frontend
             end
           end
         endcase
+        if (next_link) begin
+          seq_link <= pick_link;
+          links_left <= links_after;
+          last_link <= links_after == '0;
+          link_started <= 1'b0;
+          link_mask <= pick_mask;
+        end
         if (seq_trig_end) begin
           seq_phase   <= SEQ_HEAD0;
           read_buffer <= !read_buffer;
@@ -537,9 +608,6 @@ module akt_match_frontend
   assign trig_end_valid = b_trig_end;
   assign trig_end_slot = b_trig_slot;
   assign trig_end_expired = b_expired;
-
-  logic unused_links;
-  assign unused_links = ^{seq_meta.roi, seq_meta.links};
 
   assign busy = fe_state != FE_IDLE || buffer_full != '0 || item_valid != '0 || b_trig_end;
 
