@@ -10,6 +10,9 @@ ERROR = 0x4
 LOST = 0x8
 
 XING_MASK = (1 << 32) - 1
+MAX_LINKS = 16
+ALL_LINKS = (1 << MAX_LINKS) - 1
+ROI_BIT = 23
 
 # Bank errors: check outcomes, the words of the part a link word waits for,
 # and the words a fragment with errors adds
@@ -56,7 +59,7 @@ class Trigger:
     """A window-complete trigger as the trigger unit hands it over."""
 
     def __init__(self, trig_id, trig_class, first, window, offset=0, bcid=0, orbit=0,
-                 expired=False, cmd_error=False, slot=0):
+                 expired=False, cmd_error=False, slot=0, roi=False, links=ALL_LINKS):
         self.trig_id = trig_id
         self.trig_class = trig_class
         self.first = first & XING_MASK
@@ -67,10 +70,13 @@ class Trigger:
         self.expired = expired
         self.cmd_error = cmd_error
         self.slot = slot
+        # A region-of-interest trigger's mask as taken; every link for an accept
+        self.roi = roi
+        self.links = links if roi else ALL_LINKS
 
     def pack(self):
         # trig_rec_t: slot, id, orbit, bcid, first, window, offset, class,
-        # expired, cmd_error (MSB first)
+        # expired, cmd_error, roi, links (MSB first)
         value = self.slot & 0xF
         value = (value << 32) | (self.trig_id & XING_MASK)
         value = (value << 32) | (self.orbit & XING_MASK)
@@ -81,10 +87,16 @@ class Trigger:
         value = (value << 1) | (self.trig_class & 1)
         value = (value << 1) | int(self.expired)
         value = (value << 1) | int(self.cmd_error)
+        value = (value << 1) | int(self.roi)
+        value = (value << MAX_LINKS) | (self.links & ALL_LINKS)
         return value
 
+    def fragment_links(self, num_links):
+        """Links whose parts the fragment holds, in link order."""
+        return [link for link in range(num_links) if (self.links >> link) & 1]
 
-TRIG_REC_BITS = 4 + 32 + 32 + 12 + 32 + 4 + 4 + 3
+
+TRIG_REC_BITS = 4 + 32 + 32 + 12 + 32 + 4 + 4 + 4 + MAX_LINKS
 
 
 class BufferImage:
@@ -196,16 +208,18 @@ def link_part(image, trigger, link):
 
 
 def fragment_words(image, trigger):
-    info = (MAGIC << 28) | (int(trigger.cmd_error) << 22) | (int(trigger.expired) << 21) \
-        | (trigger.trig_class << 20) | ((trigger.offset & 0xF) << 16) \
-        | ((trigger.window & 0xF) << 12) | (trigger.bcid & 0xFFF)
+    info = (MAGIC << 28) | (int(trigger.roi) << ROI_BIT) | (int(trigger.cmd_error) << 22) \
+        | (int(trigger.expired) << 21) | (trigger.trig_class << 20) \
+        | ((trigger.offset & 0xF) << 16) | ((trigger.window & 0xF) << 12) | (trigger.bcid & 0xFFF)
     body = []
     total = 0
     reads = 0
     pad = 0
     mask = 0
+    if trigger.roi:
+        body.append(trigger.links & ((1 << image.num_links) - 1))
     if not trigger.expired:
-        for link in range(image.num_links):
+        for link in trigger.fragment_links(image.num_links):
             word, words, link_pad, error, link_reads = link_part(image, trigger, link)
             body.append(word)
             body += words

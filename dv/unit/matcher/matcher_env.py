@@ -132,6 +132,9 @@ class MatcherEnv:
         self.checked_beats = 0
         self.slot_age = [[], []]
         self.order_checks = 0
+        # Cells that the fragments in flight may read, by context
+        self.readable = [collections.Counter(), collections.Counter()]
+        self.outside_reads = 0
 
     def handle(self, name):
         found = self.handles.get(name)
@@ -225,6 +228,7 @@ class MatcherEnv:
         self.last_beats = [0, 0]
         self.presented = {}
         self.slot_age = [[], []]
+        self.readable = [collections.Counter(), collections.Counter()]
         self.put("rst", 0)
         self.reset_end = self.cycle
 
@@ -274,6 +278,8 @@ class MatcherEnv:
                 self.expected[trig_class].append(
                     [trigger, model.beats(words), 0, self.presented.pop(trigger)])
                 self.slot_owner[trigger.slot] = trigger
+                trigger.cells = self.fragment_cells(trigger)
+                self.readable[trig_class].update(trigger.cells)
                 self.hits_expected[trig_class] += total
                 trigger.reads_needed = self.hits_expected[trig_class]
                 trigger.read_done = trigger.expired
@@ -355,6 +361,10 @@ class MatcherEnv:
                 else:
                     hit, following = self.image.cells[bank][cell]
                     hit_bad, pointer = self.image.fault(bank, cell)
+                    if not self.readable[tag >> (TAG_BITS - 1)][(bank, cell)]:
+                        self.outside_reads += 1
+                        self.error(f"walk read of cell {cell} in bank {bank}, tag {tag}, outside "
+                                   f"the lists of the fragments in flight")
                     raw = following
                     if pointer == model.CORRECTED:
                         raw ^= 1 << self.rng.randrange(CELL_BITS)
@@ -408,6 +418,20 @@ class MatcherEnv:
             beat = (self.get(prefix + "_tdata"), keep, last)
             self.take_beat(trig_class, beat)
         self.put("control", control)
+
+    def fragment_cells(self, trigger):
+        """(bank, cell) of every list of the fragment's links in its window."""
+        cells = []
+        if trigger.expired:
+            return cells
+        for link in trigger.fragment_links(self.num_links):
+            for index in range(trigger.window):
+                xing = (trigger.first + index) & model.XING_MASK
+                bank = (xing + link) % self.num_links
+                entry = self.image.entries.get((xing, bank))
+                if entry is not None:
+                    cells += [(bank, cell) for cell in getattr(entry, "cells", [])]
+        return cells
 
     def void_read(self, bank, tag, source):
         """The bank's rule: a read chained from a pointer that was not clean, or
@@ -493,3 +517,4 @@ class MatcherEnv:
             self.done.append((trigger, presented, self.cycle, len(expected_beats)))
             self.free_slots.append(trigger.slot)
             del self.slot_owner[trigger.slot]
+            self.readable[trig_class].subtract(trigger.cells)

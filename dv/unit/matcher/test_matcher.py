@@ -541,3 +541,232 @@ async def test_bank_errors(dut):
     dut._log.info(f"{len(env.done)} fragments, {env.checked_beats} beats checked")
     check_clean(env)
     assert len(env.done) == len(triggers)
+
+
+def random_mask(rng, num_links):
+    """A mask of one link, of every link, or of a random set."""
+    every = (1 << num_links) - 1
+    kind = rng.random()
+    if kind < 0.3:
+        return 1 << rng.randrange(num_links)
+    if kind < 0.45:
+        return every
+    return rng.randrange(1, every + 1)
+
+
+def roi_trigger(rng, trig_id, base, span, num_links, max_window=6, expired_rate=0.1,
+                spy_rate=0.5):
+    """A region-of-interest trigger. An expired one may carry an erroneous mask:
+    zero, or with bits above NUM_LINKS."""
+    trigger = random_trigger(rng, trig_id, base, span, max_window, expired_rate, spy_rate)
+    trigger.roi = True
+    trigger.links = random_mask(rng, num_links)
+    if trigger.expired and rng.random() < 0.6:
+        trigger.cmd_error = True
+        if rng.random() < 0.5:
+            trigger.links = 0
+        elif num_links < model.MAX_LINKS:
+            trigger.links |= 1 << rng.randrange(num_links, model.MAX_LINKS)
+    return trigger
+
+
+def mixed_triggers(rng, count, first_id, base, span, num_links, roi_rate=0.5, **options):
+    triggers = []
+    for index in range(count):
+        if rng.random() < roi_rate:
+            triggers.append(roi_trigger(rng, first_id + index, base, span, num_links, **options))
+        else:
+            triggers.append(random_trigger(rng, first_id + index, base, span, **options))
+    return triggers
+
+
+def mask_kinds(triggers, num_links):
+    """Counts of the region-of-interest cases among the triggers."""
+    every = (1 << num_links) - 1
+    kinds = {"plain": 0, "one_link": 0, "every_link": 0, "some_links": 0, "expired": 0}
+    for trigger in triggers:
+        if not trigger.roi:
+            kinds["plain"] += 1
+        elif trigger.expired:
+            kinds["expired"] += 1
+        elif bin(trigger.links).count("1") == 1:
+            kinds["one_link"] += 1
+        elif trigger.links == every:
+            kinds["every_link"] += 1
+        else:
+            kinds["some_links"] += 1
+    return kinds
+
+
+@cocotb.test()
+async def test_roi_mixed(dut):
+    """Region-of-interest triggers mixed with accepts: random masks, masks of one link
+    and of every link, expired ones with erroneous masks, both classes, backpressure."""
+    rng = make_rng(20)
+    num_links, ring_depth = geometry(dut)
+    image = model.BufferImage(num_links, ring_depth)
+    builder = ImageBuilder(image, rng)
+    base = (1 << 32) - 30
+    span = 70
+    fill_random(builder, rng, base, span, mean_hits=2.0, flag_rate=0.06, stale_rate=0.02,
+                big_rate=0.03)
+    triggers = mixed_triggers(rng, 160, 2000, base, span, num_links, max_window=6)
+    kinds = mask_kinds(triggers, num_links)
+    dut._log.info(f"triggers: {kinds}")
+    for name, count in kinds.items():
+        assert count > 0, f"no {name} trigger"
+
+    env = MatcherEnv(dut, image, rng, dir_latency=3, dir_ready=0.7, bank_ready=0.6,
+                     port_ready=(0.7, 0.5), spy_weight=4)
+    await env.start()
+    release = 0
+    for trigger in triggers:
+        release += rng.choice([0, 0, 3, 20, 100])
+        env.add_trigger(trigger, release)
+    await env.run(200000)
+    dut._log.info(f"{len(env.done)} fragments, {env.checked_beats} beats checked, "
+                  f"{env.cycle} cycles")
+    check_clean(env)
+    assert len(env.done) == len(triggers)
+
+
+@cocotb.test()
+async def test_roi_masks(dut):
+    """Directed masks: each single link, every link, the first and last links, an
+    empty and an out-of-range mask on expired triggers, back to back with accepts."""
+    rng = make_rng(21)
+    num_links, ring_depth = geometry(dut)
+    every = (1 << num_links) - 1
+    image = model.BufferImage(num_links, ring_depth)
+    builder = ImageBuilder(image, rng)
+    base = 7000
+    fill_random(builder, rng, base, 12, mean_hits=3.0)
+    # Link 1 ends after a late list, so its link word carries the flags
+    builder.put_list(base + 1, 1, 3, flags=model.LATE)
+
+    def roi(trig_id, trig_class, links, **options):
+        return model.Trigger(trig_id, trig_class, base + 1, 3, offset=1, bcid=trig_id,
+                             orbit=9, roi=True, links=links, **options)
+
+    triggers = []
+    trig_id = 100
+    for link in range(num_links):
+        triggers.append(roi(trig_id, link % 2, 1 << link))
+        trig_id += 1
+    triggers += [
+        roi(trig_id, 0, every),
+        model.Trigger(trig_id + 1, 0, base + 1, 3, offset=1, bcid=trig_id, orbit=9),
+        roi(trig_id + 2, 1, 1 | (1 << (num_links - 1))),
+        roi(trig_id + 3, 0, 0, expired=True, cmd_error=True),
+        roi(trig_id + 4, 1, (1 << num_links) | 0x2, expired=True, cmd_error=True),
+        roi(trig_id + 5, 0, 0x6, expired=True),
+        roi(trig_id + 6, 1, every),
+    ]
+
+    # The model's own view: a mask of every link gives the accept's fragment
+    # with the flag and the mask word added, and an expired one is the header
+    plain, _ = model.fragment_words(image, triggers[num_links + 1])
+    full, _ = model.fragment_words(image, triggers[num_links])
+    assert full[0] == plain[0] | (1 << model.ROI_BIT) and full[4] == every
+    assert full[1] == trig_id and full[2:4] == plain[2:4] and full[5:] == plain[4:]
+    words, _ = model.fragment_words(image, triggers[num_links + 4])
+    assert len(words) == 5 and words[4] == 0x2
+    words, _ = model.fragment_words(image, triggers[1])
+    assert words[4] == 0x2 and words[5] >> 28 == 1 and len(words) == 6 + (words[5] & 0xFFF)
+
+    env = MatcherEnv(dut, image, rng, dir_latency=3, dir_ready=0.9, bank_ready=0.8,
+                     port_ready=(0.9, 0.8))
+    await env.start()
+    for trigger in triggers:
+        env.add_trigger(trigger)
+    await env.run(40000)
+    check_clean(env)
+    assert len(env.done) == len(triggers)
+
+
+@cocotb.test()
+async def test_roi_bank_errors(dut):
+    """Bank errors under region-of-interest triggers: cuts, filler and trailers on
+    masked links, and errors on links left out of the mask that must not show."""
+    rng = make_rng(22)
+    num_links, ring_depth = geometry(dut)
+    image = model.BufferImage(num_links, ring_depth)
+    builder = ImageBuilder(image, rng)
+    base = 9000
+    span = 20
+    fill_random(builder, rng, base, span, mean_hits=4.0, big_rate=0.1)
+    for link in range(0, num_links, 3):
+        builder.put_list(base + rng.randrange(span), link, rng.randrange(60, 130))
+    add_faults(image, rng, 0.05)
+
+    triggers = []
+    for trig_id in range(60):
+        trigger = roi_trigger(rng, 4000 + trig_id, base, span, num_links, max_window=4,
+                              expired_rate=0.05)
+        if trig_id % 4 == 3:
+            trigger = random_trigger(rng, 4000 + trig_id, base, span, max_window=4,
+                                     expired_rate=0.05)
+        triggers.append(trigger)
+
+    # Errors that act on a masked fragment, and errors that only the links
+    # left out would have seen
+    acted = hidden = 0
+    for trigger in triggers:
+        if not trigger.roi or trigger.expired:
+            continue
+        for link in range(num_links):
+            _, _, _, error, _ = model.link_part(image, trigger, link)
+            if error and (trigger.links >> link) & 1:
+                acted += 1
+            elif error:
+                hidden += 1
+    outcomes = error_outcomes(image, [trigger for trigger in triggers if not trigger.roi])
+    dut._log.info(f"errors on masked links {acted}, on links left out {hidden}; "
+                  f"accepts: {outcomes}")
+    assert acted > 0 and hidden > 0
+
+    env = MatcherEnv(dut, image, rng, dir_latency=3, dir_ready=0.8, bank_ready=0.7,
+                     port_ready=(0.8, 0.6), spy_weight=4)
+    await env.start()
+    release = 0
+    for trigger in triggers:
+        release += rng.choice([0, 10, 60])
+        env.add_trigger(trigger, release)
+    await env.run(200000)
+    dut._log.info(f"{len(env.done)} fragments, {env.checked_beats} beats checked")
+    check_clean(env)
+    assert len(env.done) == len(triggers)
+
+
+@cocotb.test()
+async def test_roi_one_link_rate(dut):
+    """A stream of one-link region-of-interest triggers, all waiting from the start,
+    against the same stream of accepts: fragments a cycle at the physics port."""
+    num_links, ring_depth = geometry(dut)
+    rates = {}
+    for kind in ("one link", "accept"):
+        rng = make_rng(23)
+        image = model.BufferImage(num_links, ring_depth)
+        builder = ImageBuilder(image, rng)
+        base = 11000
+        span = 60
+        fill_random(builder, rng, base, span, mean_hits=TYPICAL_LIST_HITS)
+        env = MatcherEnv(dut, image, rng, dir_latency=3, dir_ready=1.0, bank_ready=1.0,
+                         port_ready=(1.0, 1.0))
+        await env.start()
+        count = 60
+        for trig_id in range(count):
+            first = base + rng.randrange(0, span - 3)
+            trigger = model.Trigger(trig_id, 0, first, 3, offset=1)
+            if kind == "one link":
+                trigger.roi = True
+                trigger.links = 1 << rng.randrange(num_links)
+            env.add_trigger(trigger)
+        await env.run(40000)
+        check_clean(env)
+        assert len(env.done) == count
+        ends = sorted(end for _, _, end, _ in env.done)
+        rates[kind] = (len(ends) - 1) / (ends[-1] - ends[0])
+        dut._log.info(f"{kind}: {rates[kind]:.3f} fragments a cycle "
+                      f"({1 / rates[kind]:.1f} cycles a fragment), window 3")
+    assert rates["one link"] > rates["accept"], "one-link fragments no faster than accepts"
