@@ -134,7 +134,6 @@ class MatcherEnv:
         self.order_checks = 0
         # Cells that the fragments in flight may read, by context
         self.readable = [collections.Counter(), collections.Counter()]
-        self.outside_reads = 0
 
     def handle(self, name):
         found = self.handles.get(name)
@@ -362,7 +361,6 @@ class MatcherEnv:
                     hit, following = self.image.cells[bank][cell]
                     hit_bad, pointer = self.image.fault(bank, cell)
                     if not self.readable[tag >> (TAG_BITS - 1)][(bank, cell)]:
-                        self.outside_reads += 1
                         self.error(f"walk read of cell {cell} in bank {bank}, tag {tag}, outside "
                                    f"the lists of the fragments in flight")
                     raw = following
