@@ -770,3 +770,36 @@ async def test_roi_one_link_rate(dut):
         dut._log.info(f"{kind}: {rates[kind]:.3f} fragments a cycle "
                       f"({1 / rates[kind]:.1f} cycles a fragment), window 3")
     assert rates["one link"] > rates["accept"], "one-link fragments no faster than accepts"
+
+
+@cocotb.test()
+async def test_roi_reset_in_traffic(dut):
+    """Reset with region-of-interest fragments in flight, then a one-link trigger in
+    the first cycle after reset and a masked spy trigger behind it."""
+    rng = make_rng(24)
+    num_links, ring_depth = geometry(dut)
+    image = model.BufferImage(num_links, ring_depth)
+    builder = ImageBuilder(image, rng)
+    base = 600
+    span = 50
+    fill_random(builder, rng, base, span, mean_hits=3.0, flag_rate=0.05)
+
+    env = MatcherEnv(dut, image, rng, dir_latency=2, port_ready=(0.5, 0.5))
+    await env.start()
+    release = 0
+    for trigger in mixed_triggers(rng, 30, 0, base, span, num_links, roi_rate=0.7):
+        release += rng.choice([0, 10, 30])
+        env.add_trigger(trigger, release)
+    await env.run(rng.randrange(150, 300), until_idle=False)
+    assert env.outstanding() > 0, "reset should meet traffic in flight"
+    await env.reset(3)
+
+    first = model.Trigger(500, 0, base + 3, 3, offset=1, roi=True,
+                          links=1 << (num_links - 1))
+    second = model.Trigger(501, 1, base + 7, 4, offset=2, roi=True, links=0x5)
+    env.add_trigger(first)
+    env.add_trigger(second)
+    await env.run(5000)
+    check_clean(env)
+    assert [trigger.trig_id for trigger, _, _, _ in env.done[-2:]] in ([500, 501], [501, 500])
+    assert first.accepted == env.reset_end + 1, "trigger not taken in the first cycle"
