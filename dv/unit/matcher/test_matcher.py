@@ -662,6 +662,10 @@ async def test_roi_masks(dut):
         roi(trig_id + 5, 0, 0x6, expired=True),
         roi(trig_id + 6, 1, every),
     ]
+    # Windows with no hits at all: one link word, or every link word, and no list
+    for index, links in enumerate((0x4, every)):
+        triggers.append(model.Trigger(trig_id + 7 + index, index, base + 20, 3, offset=1,
+                                      roi=True, links=links))
 
     # The model's own view: a mask of every link gives the accept's fragment
     # with the flag and the mask word added, and an expired one is the header
