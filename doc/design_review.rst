@@ -11,7 +11,8 @@ pass over the changed walk, which chases a list from the link RAM's read data
 and chooses its offers a cycle ahead, found cases 27 and 28. The top-level
 stall tests of the 4-link build found case 29, and a relock on h found case
 30. A pass over the plan for error correction on the banks found cases 31 to
-40. Each row gives the failing case, its severity, the fix, and the test or
+40, and a pass over the plan for region-of-interest accepts found cases 41
+to 47. Each row gives the failing case, its severity, the fix, and the test or
 run that covers it.
 
 .. list-table::
@@ -404,3 +405,60 @@ run that covers it.
        trailer, and the bank gates a void read's data and status before any
        register or counter.
      - ``a_void_read_gated`` (bank front end checker)
+   * - 41
+     - A region-of-interest command word held back by full slots clears the
+       stall count at its own transfer, so its mask beat passes the stall
+       test and the extension picks a crossing of the next orbit. With
+       ORBIT_LEN 600, LATENCY 400 and the word held 250 strobes, the
+       fragment carries the next lap's data without the expired flag.
+     - high
+     - The held word has a strobe count of its own, loaded with the stall
+       count at the word's transfer and counting every strobe until the mask
+       beat, and the stall test at the mask beat uses it.
+     - ``roi_word_held_back_by_full_slots`` (directory unit);
+       ``test_roi_command_word_after_long_stall`` (top)
+   * - 42
+     - A command word held across a disable completes after the next enable
+       as a live trigger. A BC0 or an ORBIT_LEN write while disabled moves
+       the bcids, so the window is one no accept asked for.
+     - medium
+     - A word held in any cycle in which the block is not running is stale,
+       and its trigger is expired. ``STATUS.CMD_HELD`` shows a held word.
+     - ``roi_word_through_resets`` (directory unit);
+       ``test_roi_disable_between_beats`` (top)
+   * - 43
+     - A long gap between the two beats with ``cmd_tready`` high picks the
+       next lap, although the block knows when the command started.
+     - low
+     - The held count takes every strobe between the two transfers,
+       whatever ``cmd_tready`` does.
+     - ``roi_gap_at_stall_limit`` (directory unit);
+       ``test_roi_mask_beat_held_back`` (top)
+   * - 44
+     - The plan's claim that one-link accepts are bound by the directory
+       pass is wrong by its own step count: with three lists the sequencer
+       takes six steps against four cycles of the pass.
+     - low
+     - The time per trigger is the largest of the directory pass, the
+       sequencer steps and half the fragment's words.
+     - ``test_roi_one_link_rate`` (matcher unit)
+   * - 45
+     - A command word with opcode 0 sent as a mask beat is a legal mask, so
+       the rule "a command word there makes the mask erroneous" is wrong.
+     - low
+     - The rule names command words with a non-zero opcode.
+     - ``roi_accepts`` (directory unit); ``test_roi_erroneous_masks`` (top)
+   * - 46
+     - The sequencer's register of links is not defined for an expired
+       trigger, which must give the header words only.
+     - low
+     - For an expired trigger the register starts empty and the fragment
+       ends at the mask word.
+     - ``test_roi_masks`` (matcher unit); ``test_roi_expired`` (top)
+   * - 47
+     - A counter clear between the transfer and the command-error check
+       splits one command's counts.
+     - low
+     - The specification gives the cycle of each count (Counters). The
+       split is allowed, not removed.
+     - No test checks the split
