@@ -19,23 +19,23 @@ module akt_trigger_formal
     input logic [  UsedCellsW:0] cfg_buf_busy_level,
     input logic [  UsedCellsW:0] used_cells,
 
-    input logic              strobe,
-    input logic              loaded,
-    input logic [ BcidW-1:0] bcid,
-    input logic [OrbitW-1:0] orbit,
-    input xing_t             now,
-    input xing_t             sealed,
-    input xing_t             collect,
+    input logic               strobe,
+    input logic               loaded,
+    input logic  [ BcidW-1:0] bcid,
+    input logic  [OrbitW-1:0] orbit,
+    input xing_t              now,
+    input xing_t              sealed,
+    input xing_t              collect,
 
     input logic        cmd_tvalid,
     input logic [63:0] cmd_tdata,
 
-    input logic                  admit_expired,
-    input logic                  held,
-    input logic [NumClasses-1:0] trig_ready,
-    input logic                  read_done,
-    input trig_idx_t             read_done_slot,
-    input logic [NumClasses-1:0] frag_done,
+    input logic                       admit_expired,
+    input logic                       held,
+    input logic      [NumClasses-1:0] trig_ready,
+    input logic                       read_done,
+    input trig_idx_t                  read_done_slot,
+    input logic      [NumClasses-1:0] frag_done,
 
     // Command the proof follows, picked by the solver once per run
     input logic track
@@ -211,11 +211,11 @@ module akt_trigger_formal
   always_ff @(posedge clk) begin
     if (block_rst) begin
       pending_q <= 1'b0;
-      clean_q <= 1'b0;
+      clean_q   <= 1'b0;
     end else begin
       if (beat) begin
         pending_q <= !pending_q && opcode == CMD_ROI_ACCEPT;
-        clean_q <= 1'b1;
+        clean_q   <= 1'b1;
       end
       if (!cfg_run) begin
         clean_q <= 1'b0;
@@ -232,7 +232,7 @@ module akt_trigger_formal
   bcid_t stall_q;
   bcid_t held_stall_q;
   bcid_t stall_limit;
-  logic stale;
+  logic  stale;
 
   assign stall_limit = cfg_orbit_len - BcidW'(cfg_latency);
   assign stale = (pending_q ? held_stall_q : stall_q) >= stall_limit;
@@ -323,8 +323,9 @@ module akt_trigger_formal
       accept_q <= complete;
       roi_accept_q <= complete_roi;
       unknown_q <= unknown;
-      error_q <= {error_q[1:0],
-                  complete && (mask_error || command[CmdBcidLsb+:BcidW] >= cfg_orbit_len)};
+      error_q <= {
+        error_q[1:0], complete && (mask_error || command[CmdBcidLsb+:BcidW] >= cfg_orbit_len)
+      };
     end
   end
 
@@ -336,7 +337,7 @@ module akt_trigger_formal
   logic events_right;
   logic mask_ready;
 
-  assign out = trig.rec[class_q];
+  assign out   = trig.rec[class_q];
   assign error = mask_error_q || bcid_q >= cfg_orbit_len;
 
   for (genvar class_index = 0; class_index < NumClasses; class_index++) begin : g_class
