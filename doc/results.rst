@@ -102,8 +102,8 @@ quantity gives its target where the block has one.
        disable. Proved unbounded (k-induction, depth 4)
      - ``make formal`` (trigger-held)
    * - Formal proofs, wall time on 2 jobs (target about 5 minutes)
-     - 4 min 36 s, all 23 tasks pass (on an eight-core machine shared with
-       other jobs, load average about 8)
+     - 5 min 21 s, all 24 tasks pass (on an eight-core machine shared with
+       other jobs, load average about 7)
      - ``make formal -j2``
    * - Network throughput, deskewed (cyclic-shift) traffic, 4 to 16 ports
      - 1.00 word per port per cycle, no blocking
@@ -141,9 +141,10 @@ quantity gives its target where the block has one.
        read data (two slots walking closed lists in order)
      - 465,499 states, no error, all 11 cover points reached, 63 s
      - ``make model``
-   * - Mutants (deliberate one-line faults, 30 drawn across the units and
-       10 more on the lines of error correction)
-     - 40 rows: 39 killed, 1 waived as equivalent with its reason
+   * - Mutants (deliberate one-line faults, 30 drawn across the units, 10
+       more on the lines of error correction and 8 on those of
+       region-of-interest accepts)
+     - 48 rows: 46 killed, 2 waived as equivalent with their reasons
      - ``make mutants``
    * - Full-size synthesis (16 links, 512 crossings, 16 triggers) at
        2,500 ps (target: no negative setup slack at the slow corner)
@@ -489,6 +490,9 @@ limits of the specification, none of them corrupts data or hangs the block.
 * Mutant M39 is waived as equivalent (argued from the RTL, no tool proof):
   it sets the bank's used flag at the block reset, which clears in the next
   cycle before any injection can be pending.
+* Mutant M50 is waived as equivalent (argued from the RTL, no tool proof):
+  it changes the front end's group sum only for a link count of the form
+  4k + 2, and the block is built for 4, 8 and 16 links only.
 * Design-review rows 20 and 22 are tested in the directory unit testbench
   only, where the collector's commit and splices can be seen and timed. From
   the top-level ports neither case can be timed or told apart.
