@@ -6,20 +6,23 @@ import cocotb
 
 from akt_check import beats_to_words, split_fragment
 from akt_env import PHYS, SPY, TestFailure
-from akt_regs import link_counter_addr, split_link_word
+from akt_regs import OPCODE_ROI_ACCEPT, link_counter_addr, split_link_word
 from akt_scenario import Scenario
 from akt_top_tests import configured, knob, seed_of
-from akt_traffic import add_babbler, add_wild_babbler
+from akt_traffic import add_babbler, add_wild_babbler, poisson_triggers
 
 BABBLER = 5
 
 
-def lossless_scenario(links, cycles):
+def lossless_scenario(links, cycles, roi_fraction=0.0):
     """The lossless run: 75 % load, up to 8 crossings of skew, latency 400, window 3, accepts at 1 MHz."""
     scenario = Scenario(links, cycles + 9000, seed_of(13), orbit_len=3564, latency=400, bc0_xing=12)
     enable_cycle = scenario.bc0_cycle + 20
-    scenario.poisson(scenario.trigger_start(enable_cycle, margin=2), enable_cycle + cycles, mean_spacing=400,
-                     spy_fraction=0.25, spread=0)
+    scenario.next_id = poisson_triggers(scenario.triggers, scenario.timeline, scenario.rng,
+                                        scenario.trigger_start(enable_cycle, margin=2), enable_cycle + cycles,
+                                        mean_spacing=400, latency=scenario.latency, spy_fraction=0.25,
+                                        id_base=scenario.next_id, spread=0, roi_fraction=roi_fraction,
+                                        num_links=links)
     scenario.build(hits_until_cycle=enable_cycle + cycles + 600)
     return scenario, enable_cycle
 
@@ -144,6 +147,45 @@ async def test_lossless_and_isolation_shortened(dut):
     if unflagged:
         env.problems.append(f"link {BABBLER} lost hits with no flag in {len(unflagged)} fragments, first "
                             f"{unflagged[0]}")
+    env.raise_problems()
+
+
+@cocotb.test()
+async def test_roi_accepts_100k_cycles_readout_time(dut):
+    """The 100,000-cycle lossless run with half of the accepts region-of-interest accepts, each with a random
+    non-empty mask: no hit lost, every fragment as the model gives it, readout p99.9 under 600 cycles."""
+    await roi_accepts(dut, knob("AKT_LONG_CYCLES", 100000), "roi_accepts_100k_cycles_readout_time")
+
+
+@cocotb.test()
+async def test_roi_accepts_readout_time_shortened(dut):
+    """The masked lossless run shortened for CI, 20,000 cycles and about 25 fragments."""
+    await roi_accepts(dut, knob("AKT_ROI_SHORT_CYCLES", 20000), "roi_accepts_readout_time_shortened")
+
+
+async def roi_accepts(dut, cycles, name):
+    links = len(dut.link_valid)
+    scenario, enable_cycle = lossless_scenario(links, cycles, roi_fraction=0.5)
+    planned = sum(1 for _, word in scenario.triggers.items if word >> 60 == OPCODE_ROI_ACCEPT)
+    accepts = sum(1 for _, word in scenario.triggers.items if word >> 60 in (1, OPCODE_ROI_ACCEPT))
+    env = await configured(dut, name, scenario, enable_cycle)
+    await env.finish(expect_lossless=True, final=False)
+    readout = env.last_report["readout"]
+    lost = sum(env.last_report["hits_lost"].values())
+    taken = env.last_counters[0]["ROI_ACCEPTS"]
+    write_measure(env, f"region-of-interest accepts ({cycles} cycles): {env.last_report['fragments']} fragments, "
+                       f"{planned} of {accepts} accepts masked, ROI_ACCEPTS {taken}, hits lost {lost}, readout "
+                       f"p50 {readout.get('p50')} p99.9 {readout.get('p99.9')} max {readout.get('max')} cycles "
+                       f"(target under 600)")
+
+    # a draw of the masks that leaves a class of accept out measures nothing new
+    if not 0 < planned < accepts:
+        env.problems.append(f"{planned} of {accepts} accepts are region-of-interest accepts")
+    if taken != planned:
+        env.problems.append(f"ROI_ACCEPTS reads {taken}, {planned} region-of-interest accepts were sent")
+    if readout.get("count", 0) < cycles // 1000 or readout["p99.9"] >= 600:
+        env.problems.append(f"readout time p99.9 {readout.get('p99.9')} cycles over {readout.get('count')} "
+                            f"fragments, the target is under 600")
     env.raise_problems()
 
 

@@ -277,8 +277,12 @@ def add_wild_babbler(stimulus, timeline, link, rng, first_cycle, last_cycle, hea
 
 
 def poisson_triggers(plan, timeline, rng, first_cycle, last_cycle, mean_spacing, latency, spy_fraction=0.25,
-                     id_base=0x1000, spread=0):
-    """Triggers with exponential spacing, each for the crossing LATENCY before the one it is sent in."""
+                     id_base=0x1000, spread=0, roi_fraction=0.0, num_links=16):
+    """Triggers with exponential spacing, each for the crossing LATENCY before the one it is sent in.
+
+    Each accept is a region-of-interest accept with probability roi_fraction, its mask drawn uniformly from
+    the non-empty sets of the num_links links.
+    """
     cycle = first_cycle
     trigger_id = id_base
     while True:
@@ -287,7 +291,12 @@ def poisson_triggers(plan, timeline, rng, first_cycle, last_cycle, mean_spacing,
             break
         target = timeline.now_at(cycle) - latency - (rng.randint(0, spread) if spread else 0)
         trigger_class = SPY if rng.random() < spy_fraction else PHYS
-        plan.accept(cycle, trigger_id, timeline.bcid(target), trigger_class)
+        # no draw without masks, so the runs written before them keep their stimulus
+        if roi_fraction and rng.random() < roi_fraction:
+            mask = rng.randrange(1, 1 << num_links)
+            plan.roi_accept(cycle, trigger_id, timeline.bcid(target), mask, trigger_class)
+        else:
+            plan.accept(cycle, trigger_id, timeline.bcid(target), trigger_class)
         trigger_id += 1
     return trigger_id
 
