@@ -2,7 +2,7 @@
 
 from akt_ecc import FILLER, TRAILER_MAGIC
 from akt_regs import (BANK_COUNTERS, EXCUSING, FIELD_MAX, FRAG_MAGIC, GLOBAL_COUNTERS, LINK_COUNTERS, LINK_DROP_MAX,
-                      TRUNCATED, flag_names, split_header, split_link_word)
+                      ROI_BIT, TRUNCATED, flag_names, split_header, split_link_word)
 
 
 def beats_to_words(beats):
@@ -35,20 +35,31 @@ def words_to_beats(words):
     return beats
 
 
+def header_length(words):
+    return 5 if len(words) >= 1 and (words[0] >> ROI_BIT) & 1 else 4
+
+
 def split_fragment(words, num_links, tail=None):
-    """Split a fragment's words into its header and per-link (word, hits); None where it is malformed. The
-    filler words and the error trailer after the last link go into tail when it is given."""
-    if len(words) < 4:
+    """Split a fragment's words into its header and per-link (word, hits); None where it is malformed. A
+    region-of-interest fragment has its mask word in header["mask"] and parts for the links of that mask only.
+    The filler words and the error trailer after the last link go into tail when it is given."""
+    length = header_length(words)
+    if len(words) < length:
         return None, None, [f"fragment of {len(words)} words"]
     header = split_header(words)
+    header["mask"] = words[4] if length == 5 else None
     links = []
     errors = []
-    position = 4
+    position = length
     if header["expired"]:
-        if len(words) != 4:
+        if len(words) != length:
             errors.append(f"expired fragment has {len(words)} words")
         return header, links, errors
-    for link in range(num_links):
+    if header["mask"] is None:
+        order = range(num_links)
+    else:
+        order = [link for link in range(num_links) if (header["mask"] >> link) & 1]
+    for link in order:
         if position >= len(words):
             errors.append(f"fragment ends before link {link}")
             return header, None, errors
@@ -80,12 +91,18 @@ def check_fragment(expectation, words, num_links, decode=None):
         problems.append(f"header word 0 {words[0]:#010x} or word 3 {words[3]:#010x} has bad fixed bits")
     if header["num_links"] != num_links:
         problems.append(f"header NUM_LINKS {header['num_links']}, expected {num_links}")
+    if header["mask"] != expectation.mask_word:
+        # the parts of other links cannot be compared
+        seen = "none" if header["mask"] is None else f"{header['mask']:#010x}"
+        want = "none" if expectation.mask_word is None else f"{expectation.mask_word:#010x}"
+        problems.append(f"mask word {seen}, expected {want} (header word 0 {words[0]:#010x})")
+        return problems
 
     if header["expired"]:
         if not (expectation.must_expire or expectation.may_expire):
             problems.append(f"expired, but the model expects data ({'; '.join(trigger.notes) or 'in time'})")
         expected = expectation.expired_header
-        compare = [0, 1, 3] + ([2] if expectation.check_orbit else [])
+        compare = [0, 1, 3] + ([2] if expectation.check_orbit else []) + list(range(4, len(expected)))
         for index in compare:
             if words[index] != expected[index]:
                 problems.append(f"header word {index} {words[index]:#010x}, expected {expected[index]:#010x}")
@@ -94,7 +111,7 @@ def check_fragment(expectation, words, num_links, decode=None):
         problems.append(f"not expired, but the model expects it expired ({'; '.join(trigger.notes)})")
         return problems
 
-    for index in range(3):
+    for index in [0, 1, 2] + list(range(4, len(expectation.header))):
         if words[index] != expectation.header[index]:
             problems.append(f"header word {index} {words[index]:#010x}, expected {expectation.header[index]:#010x}")
     if links is None:
@@ -107,7 +124,8 @@ def check_fragment(expectation, words, num_links, decode=None):
     if expectation.header[3] is not None and words[3] != expectation.header[3]:
         problems.append(f"header word 3 {words[3]:#010x}, expected {expectation.header[3]:#010x}")
 
-    for link, ((word, hits), link_expectation) in enumerate(zip(links, expectation.links)):
+    for (word, hits), link_expectation in zip(links, expectation.links):
+        link = link_expectation.link
         problems += [f"link {link}: {line}" for line in check_link(link_expectation, word, hits)]
         if decode is not None:
             # filler words and hits delivered with an uncorrectable error carry no testbench encoding

@@ -6,7 +6,8 @@ from akt_ecc import (CAPTURE_VALID, CORRECTED, DATA, INJECT_ARM, POINTER, POINTE
                      inject_mask, inject_refused, link_part, split_inject)
 from akt_regs import (ADDR, BANK_COUNTERS, CTRL_COUNTER_CLEAR, CTRL_ENABLE, ERROR, FIELD_MAX, GLOBAL_COUNTERS, LATE,
                       LINK_CAP_BASE, LINK_COUNTERS, LINK_DROP_MAX, LINK_RESERVE_BASE, LOST, OKAY, OPCODE_ACCEPT,
-                      PHYS, SLVERR, SPY, TRUNCATED, header_word0, header_word3, link_word)
+                      OPCODE_ROI_ACCEPT, PHYS, SLVERR, SPY, TRUNCATED, header_word0, header_word3, link_word,
+                      mask_error, mask_word)
 
 BANK_CELLS = 2048
 ALL_FLAGS = TRUNCATED | LATE | ERROR | LOST
@@ -237,11 +238,37 @@ class Lane:
         return hit_list
 
 
+def frame_commands(transfers, num_links):
+    """Group command-stream transfers into commands. Each transfer is (cycle, word, ...); the result holds
+    (cycle, word, mask) per command at its last beat, with mask None for an accept or an unknown opcode.
+    A command word left without its mask beat is returned as well."""
+    commands = []
+    held = None
+    for transfer in transfers:
+        cycle, word = transfer[0], transfer[1]
+        if held is not None:
+            commands.append((cycle, held, word))
+            held = None
+        elif word >> 60 == OPCODE_ROI_ACCEPT:
+            held = word
+        else:
+            commands.append((cycle, word, None))
+    return commands, held
+
+
+def is_accept(word, mask):
+    return mask is not None or word >> 60 == OPCODE_ACCEPT
+
+
 class Trigger:
-    def __init__(self, index, cycle, word, low_strobes):
+    def __init__(self, index, cycle, word, low_strobes, mask=None, num_links=16):
         self.index = index
         self.cycle = cycle
         self.word = word
+        self.mask = mask
+        self.num_links = num_links
+        self.mask_error = mask is not None and mask_error(mask, num_links)
+        self.links = [link for link in range(num_links) if mask is None or (mask_word(mask, num_links) >> link) & 1]
         self.low_strobes = low_strobes
         self.trigger_id = word & 0xFFFFFFFF
         self.bcid = (word >> 32) & 0xFFF
@@ -264,6 +291,8 @@ class Trigger:
 
     def describe(self):
         kind = "spy" if self.trigger_class == SPY else "phys"
+        if self.mask is not None:
+            kind += f" mask {self.mask:#x}"
         window = f" window {self.first}..{self.last}" if self.first is not None else ""
         return f"trigger {self.index} (id {self.trigger_id:#x} {kind} bcid {self.bcid}{window}, accepted at cycle {self.cycle})"
 
@@ -325,6 +354,7 @@ class FragmentExpectation:
         self.header = None
         self.expired_header = None
         self.check_orbit = not trigger.cmd_error
+        self.mask_word = None if trigger.mask is None else mask_word(trigger.mask, trigger.num_links)
         self.may_expire = False
         self.must_expire = False
         self.links = []
@@ -419,6 +449,7 @@ class Model:
 
         self.lanes = [Lane(link) for link in range(num_links)]
         self.triggers = []
+        self.held_word = None
         self.active_triggers = []
         self.guard_floor = -(1 << 40)
         self.held = [[0] * num_links for _ in range(num_links)]
@@ -1388,18 +1419,37 @@ class Model:
                 hit_list.annotate("queue may be full")
 
     # Triggers
-    def command(self, cycle, word, low_strobes):
-        if word >> 60 != OPCODE_ACCEPT:
+    def command_beat(self, cycle, word, low_strobes):
+        """One beat taken on the command stream. A region-of-interest command word is kept until its mask beat,
+        which is always taken as the mask and completes the command in its own cycle."""
+        if self.held_word is not None:
+            first, self.held_word = self.held_word, None
+            return self.command(cycle, first, low_strobes, mask=word)
+        if word >> 60 == OPCODE_ROI_ACCEPT:
+            self.held_word = word
+            return None
+        return self.command(cycle, word, low_strobes)
+
+    def command(self, cycle, word, low_strobes, mask=None):
+        if mask is None and word >> 60 != OPCODE_ACCEPT:
             self.glb["CMD_UNKNOWN"].add()
             return None
         self.glb["ACCEPTS"].add()
-        trigger = Trigger(len(self.triggers), cycle, word, low_strobes)
+        if mask is not None:
+            self.glb["ROI_ACCEPTS"].add()
+        trigger = Trigger(len(self.triggers), cycle, word, low_strobes, mask, self.num_links)
         self.triggers.append(trigger)
         trigger.window = self.regs["WINDOW"]
         trigger.offset = self.regs["OFFSET"]
         trigger.lanes = self.lanes
         orbit_len = self.regs["ORBIT_LEN"]
-        if not self.loaded:
+        if trigger.mask_error:
+            # counted once, whatever else holds
+            trigger.expired = True
+            trigger.cmd_error = True
+            self.glb["CMD_ERRORS"].add()
+            trigger.notes.append("erroneous mask")
+        elif not self.loaded:
             trigger.expired = True
             trigger.notes.append("counter not loaded")
         elif trigger.bcid >= orbit_len:
@@ -1503,7 +1553,7 @@ class Model:
                     self.expect.errors.append(f"a command was taken in cycle {cycle}, while the block was "
                                               f"not enabled or in the cycle B of a CTRL write")
                     continue
-                trigger = self.command(cycle, word, low)
+                trigger = self.command_beat(cycle, word, low)
                 if trigger is not None:
                     cls = trigger.trigger_class
                     trigger.port_index = class_count[cls]
@@ -1609,19 +1659,21 @@ class Model:
 
     def fragment(self, trigger):
         fragment = FragmentExpectation(trigger)
+        roi = trigger.mask is not None
+        mask_header = [mask_word(trigger.mask, self.num_links)] if roi else []
         fragment.expired_header = [
             header_word0(trigger.bcid, trigger.window, trigger.offset, trigger.trigger_class, True,
-                         trigger.cmd_error),
+                         trigger.cmd_error, roi),
             trigger.trigger_id,
             trigger.orbit,
             header_word3(0, self.num_links),
-        ]
+        ] + mask_header
         if trigger.expired:
             fragment.must_expire = True
             return fragment
         fragment.may_expire = trigger.expired_either
         total = 0
-        for link in range(self.num_links):
+        for link in trigger.links:
             expectation = self.link_expectation(link, trigger)
             fragment.links.append(expectation)
             total = total + len(expectation.hits) if expectation.exact and total is not None else None
@@ -1633,11 +1685,11 @@ class Model:
         if total is not None:
             total += fragment.fillers
         fragment.header = [
-            header_word0(trigger.bcid, trigger.window, trigger.offset, trigger.trigger_class, False, False),
+            header_word0(trigger.bcid, trigger.window, trigger.offset, trigger.trigger_class, False, False, roi),
             trigger.trigger_id,
             trigger.orbit,
             header_word3(total, self.num_links) if total is not None else None,
-        ]
+        ] + mask_header
         return fragment
 
     def count_reads(self, trigger, reads, certain):

@@ -97,6 +97,7 @@ FRAG_MAGIC = 0xA
 FIELD_MAX = 4095
 LINK_DROP_MAX = 2047
 DATA_ERROR_BIT = 23
+ROI_BIT = 23
 
 
 def global_counter_addr(name):
@@ -119,9 +120,9 @@ def command_word(trigger_id, bcid, trigger_class, opcode=OPCODE_ACCEPT):
     return ((opcode & 0xF) << 60) | ((trigger_class & 1) << 59) | ((bcid & 0xFFF) << 32) | (trigger_id & 0xFFFFFFFF)
 
 
-def header_word0(bcid, window, offset, trigger_class, expired, cmd_error):
-    return ((FRAG_MAGIC << 28) | (int(cmd_error) << 22) | (int(expired) << 21) | (trigger_class << 20)
-            | ((offset & 0xF) << 16) | ((window & 0xF) << 12) | (bcid & 0xFFF))
+def header_word0(bcid, window, offset, trigger_class, expired, cmd_error, roi=False):
+    return ((FRAG_MAGIC << 28) | (int(roi) << ROI_BIT) | (int(cmd_error) << 22) | (int(expired) << 21)
+            | (trigger_class << 20) | ((offset & 0xF) << 16) | ((window & 0xF) << 12) | (bcid & 0xFFF))
 
 
 def header_word3(hit_words, num_links):
@@ -131,6 +132,14 @@ def header_word3(hit_words, num_links):
 def link_word(link, flags, dropped, count, data_error=False):
     return (((link & 0xF) << 28) | ((flags & 0xF) << 24) | (int(data_error) << DATA_ERROR_BIT)
             | ((min(dropped, LINK_DROP_MAX) & 0x7FF) << 12) | (count & 0xFFF))
+
+
+def mask_word(mask, num_links):
+    return mask & ((1 << num_links) - 1)
+
+
+def mask_error(mask, num_links):
+    return mask == 0 or mask >> num_links != 0
 
 
 def split_link_word(word):
@@ -147,7 +156,8 @@ def split_header(words):
     w0, w1, w2, w3 = words[:4]
     return {
         "magic": (w0 >> 28) & 0xF,
-        "zero0": (w0 >> 23) & 0x1F,
+        "zero0": (w0 >> 24) & 0xF,
+        "roi": (w0 >> ROI_BIT) & 1,
         "cmd_error": (w0 >> 22) & 1,
         "expired": (w0 >> 21) & 1,
         "class": (w0 >> 20) & 1,
