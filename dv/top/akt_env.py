@@ -15,7 +15,7 @@ from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamSink
 
 from akt_check import beats_to_words, check_bank_registers, check_counters, check_fragment
-from akt_model import Model, Record, readout_cycles
+from akt_model import Model, Record, frame_commands, is_accept, readout_cycles
 from akt_regs import (ADDR, BANK_COUNTERS, BLOCK_ID, GLOBAL_COUNTERS, LINK_COUNTERS, OKAY, PHYS, SLVERR, SPY,
                       STATUS_DRAINING, STATUS_IDLE, STATUS_LOADED, bank_counter_addr, global_counter_addr,
                       link_counter_addr, retired_cells_addr)
@@ -456,8 +456,14 @@ class TopEnv:
     def frames_seen(self, cls):
         return len(self.epoch.frames[cls]) + self.sinks[cls].count()
 
+    def accepts(self, epoch=None):
+        """Cycle and first word of each accept of either kind, at the transfer that completes it."""
+        epoch = epoch or self.epoch
+        commands, _ = frame_commands(epoch.transfers, self.num_links)
+        return [(cycle, word) for cycle, word, mask in commands if is_accept(word, mask)]
+
     def accepts_sent(self, cls):
-        return sum(1 for _, word in self.epoch.transfers if word >> 60 == 1 and (word >> 59) & 1 == cls)
+        return sum(1 for _, word in self.accepts() if (word >> 59) & 1 == cls)
 
     async def wait_fragments(self, all_commands=True):
         try:
@@ -516,7 +522,7 @@ class TopEnv:
         """busy must be high once the triggers in flight have stood at level or more for a few cycles."""
         self.collect_frames()
         epoch = self.epoch
-        starts = sorted(cycle for cycle, word in epoch.transfers if word >> 60 == 1)
+        starts = sorted(cycle for cycle, _ in self.accepts(epoch))
         ends = sorted(end for cls in (PHYS, SPY) for _, end in epoch.frames[cls] if end is not None)
         run = 0
         misses = []
@@ -602,15 +608,15 @@ class TopEnv:
                             problems.append(f"{label} fragment {index} link {link_expectation.link} is not "
                                             f"certain in the model: {link_expectation.note}")
 
-        # in-flight limit, from the transfers and last beats
+        # in-flight limit on every beat, from the accepts and last beats
         ends = sorted(end for cls in (PHYS, SPY) for _, end in epoch.frames[cls] if end is not None)
+        starts = [cycle for cycle, _ in self.accepts(epoch)]
         for cycle, word in epoch.transfers:
-            if word >> 60 != 1:
-                continue
-            before = sum(1 for other, other_word in epoch.transfers if other < cycle and other_word >> 60 == 1)
+            before = sum(1 for other in starts if other < cycle)
             done = sum(1 for end in ends if end < cycle)
             if before - done >= self.max_trig:
-                problems.append(f"accept taken in cycle {cycle} with {before - done} triggers in flight")
+                problems.append(f"command beat {word:#018x} taken in cycle {cycle} with {before - done} triggers "
+                                f"in flight")
 
         # counters and registers
         if counters is not None:
