@@ -1,0 +1,245 @@
+"""Region-of-interest accepts in the reference model, against the hand-worked cases."""
+
+import json
+import pathlib
+import sys
+
+import pytest
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+
+from akt_check import check_counters, check_fragment  # noqa: E402
+from akt_model import Model, frame_commands  # noqa: E402
+from akt_regs import (ADDR, OPCODE_ACCEPT, OPCODE_ROI_ACCEPT, PHYS, SPY, command_word,  # noqa: E402
+                      header_word0)
+from test_akt_model import CASES, build_record, decode_hit, number, small_record  # noqa: E402
+
+ROI = 1 << 23
+CMD_ERROR = 1 << 22
+EXPIRED = 1 << 21
+
+
+def roi_record(case, masks):
+    """The case's record with each accept sent as a region-of-interest accept: its command word one cycle
+    before and the mask beat in the accept's own cycle, so that the command is taken where the accept was.
+    A mask of None leaves that accept as it is."""
+    record = build_record(case)
+    commands = []
+    accepts = 0
+    for cycle, word, low in record.commands:
+        if word >> 60 != OPCODE_ACCEPT:
+            commands.append((cycle, word, low))
+            continue
+        mask = masks[accepts % len(masks)]
+        accepts += 1
+        if mask is None:
+            commands.append((cycle, word, low))
+            continue
+        roi_word = (word & ~(0xF << 60)) | (OPCODE_ROI_ACCEPT << 60)
+        commands += [(cycle - 1, roi_word, low), (cycle, mask, 0)]
+    record.commands = commands
+    return record
+
+
+def erroneous(mask, num_links):
+    return mask == 0 or mask >> num_links != 0
+
+
+def roi_words(words, mask, num_links):
+    """The fragment of a region-of-interest accept, worked from the hand-written fragment of the same accept."""
+    low_mask = mask & ((1 << num_links) - 1)
+    if erroneous(mask, num_links):
+        return [words[0] | ROI | CMD_ERROR | EXPIRED, words[1], words[2], num_links << 16, low_mask]
+    if words[0] & EXPIRED:
+        return [words[0] | ROI] + words[1:4] + [low_mask]
+    parts = []
+    position = 4
+    for link in range(num_links):
+        count = words[position] & 0xFFF
+        if (mask >> link) & 1:
+            parts.append(words[position:position + 1 + count])
+        position += 1 + count
+    hits = sum(len(part) - 1 for part in parts)
+    return ([words[0] | ROI, words[1], words[2], (words[3] & ~0xFFFF) | hits, low_mask]
+            + [word for part in parts for word in part])
+
+
+MASK_SETS = {
+    "one_link_each": lambda links: [1 << link for link in range(links)],
+    "every_link": lambda links: [(1 << links) - 1],
+    "mixed_with_accepts": lambda links: [0b0101, None, 0b1010, 0b0110, None, 0b1001],
+    "erroneous": lambda links: [0, 1 << links, 1 << 63, command_word(5, 3, PHYS), 0b0011],
+}
+
+
+def converted(case, masks):
+    """Each hand fragment turned into the one expected of the command sent in its place, per port."""
+    record = roi_record(case, masks)
+    order = []
+    accepts = 0
+    for cycle, opcode, trigger_class, bcid, trigger_id in case["commands"]:
+        if opcode != OPCODE_ACCEPT:
+            continue
+        order.append((trigger_class, masks[accepts % len(masks)]))
+        accepts += 1
+    wanted = {PHYS: [], SPY: []}
+    counts = {PHYS: 0, SPY: 0}
+    num_links = case["build"]["num_links"]
+    extra = {"ROI_ACCEPTS": 0, "CMD_ERRORS": 0, "EXPIRED": 0}
+    for trigger_class, mask in order:
+        key = "spy" if trigger_class == SPY else "phys"
+        words = [number(word) for word in case["expect"][key][counts[trigger_class]]]
+        counts[trigger_class] += 1
+        if mask is None:
+            wanted[trigger_class].append((words, False))
+            continue
+        extra["ROI_ACCEPTS"] += 1
+        if erroneous(mask, num_links):
+            extra["CMD_ERRORS"] += 0 if words[0] & CMD_ERROR else 1
+            extra["EXPIRED"] += 0 if words[0] & EXPIRED else 1
+        wanted[trigger_class].append((roi_words(words, mask, num_links), True))
+    return record, wanted, extra
+
+
+@pytest.mark.parametrize("masks", MASK_SETS, ids=list(MASK_SETS))
+@pytest.mark.parametrize("path", CASES, ids=[path.stem for path in CASES])
+def test_roi_fragments_from_hand_cases(path, masks):
+    case = json.loads(path.read_text())
+    num_links = case["build"]["num_links"]
+    mask_list = MASK_SETS[masks](num_links)
+    record, wanted, extra = converted(case, mask_list)
+    expect = Model(**case["build"]).run(record)
+
+    for cls in (PHYS, SPY):
+        fragments = expect.fragments[cls]
+        assert len(fragments) == len(wanted[cls])
+        for fragment, (words, roi) in zip(fragments, wanted[cls]):
+            assert check_fragment(fragment, words, num_links, decode_hit) == [], fragment.trigger.describe()
+            if not roi:
+                assert check_fragment(fragment, [words[0] | ROI] + words[1:4] + [0xF] + words[4:], num_links,
+                                      decode_hit)
+                continue
+            for name, altered in roi_mutations(words, num_links):
+                assert check_fragment(fragment, altered, num_links, decode_hit), (name, fragment.trigger.describe())
+
+    hand = case["expect"]
+    values = {name: number(value) for name, value in hand["global"].items()}
+    for name, more in extra.items():
+        values[name] = values.get(name, 0) + more
+    link_values = [{name: counts[link] for name, counts in hand["links"].items()} for link in range(num_links)]
+    assert check_counters(expect, values, link_values, num_links) == []
+    wrong = dict(values, ROI_ACCEPTS=values["ROI_ACCEPTS"] + 1)
+    assert check_counters(expect, wrong, link_values, num_links)
+
+
+def roi_mutations(words, num_links):
+    """Altered copies of a region-of-interest fragment, each of which the checker must refuse."""
+    yield "flag cleared", [words[0] & ~ROI] + words[1:]
+    yield "mask word changed", words[:4] + [words[4] ^ 1] + words[5:]
+    yield "mask word dropped", [words[0] & ~ROI] + words[:4][1:] + words[5:]
+    if words[0] & EXPIRED:
+        return
+    yield "hit count off", words[:3] + [words[3] + 1] + words[4:]
+    mask = words[4]
+    absent = [link for link in range(num_links) if not (mask >> link) & 1]
+    if absent:
+        # the part of a link outside the mask, placed in link order
+        link = absent[0]
+        extra = (link << 28) | 1
+        hit = (link << 28) | 0x5A5
+        position = 5
+        for other in range(link):
+            if (mask >> other) & 1:
+                position += 1 + (words[position] & 0xFFF)
+        yield "unmasked part", words[:position] + [extra, hit] + words[position:]
+
+
+def test_mask_word_example():
+    """The example of the specification: bcid 0xAB, id 7, links 1 and 4 of 16, and the same with bit 16 set."""
+    transfers = [(10, 0x2000_00AB_0000_0007), (11, 0x0000_0000_0000_0012),
+                 (20, 0x2000_00AB_0000_0007), (21, 0x0000_0000_0001_0012)]
+    commands, held = frame_commands(transfers, 16)
+    assert commands == [(11, 0x2000_00AB_0000_0007, 0x12), (21, 0x2000_00AB_0000_0007, 0x1_0012)]
+    assert held is None
+    model = Model(num_links=16)
+    model.enabled = True
+    good = model.command(11, commands[0][1], 0, mask=commands[0][2])
+    bad = model.command(21, commands[1][1], 0, mask=commands[1][2])
+    assert good.links == [1, 4] and not good.mask_error
+    assert bad.mask_error and bad.cmd_error and bad.expired
+    fragment = model.fragment(bad)
+    assert fragment.expired_header[4] == 0x12
+    assert fragment.expired_header[0] == header_word0(0xAB, 3, 1, PHYS, True, True, roi=True)
+    assert model.glb["ROI_ACCEPTS"].lo == 2 and model.glb["ACCEPTS"].lo == 2
+    assert model.glb["CMD_ERRORS"].lo == 1
+
+
+def test_framing_of_beats():
+    roi = command_word(1, 2, SPY, OPCODE_ROI_ACCEPT)
+    accept = command_word(2, 2, PHYS)
+    unknown = command_word(3, 2, PHYS, 3)
+    transfers = [(1, accept), (2, roi), (3, 0x3), (4, unknown), (5, roi), (6, accept), (7, roi), (8, roi),
+                 (9, roi)]
+    commands, held = frame_commands(transfers, 4)
+    # a command word where the mask belongs is the mask, and a command word may be left held
+    assert commands == [(1, accept, None), (3, roi, 0x3), (4, unknown, None), (6, roi, accept), (8, roi, roi)]
+    assert held == roi
+
+
+def enabled_model(num_links=4):
+    model = Model(num_links=num_links)
+    writes = [(1, ADDR["ORBIT_LEN"], 100, 0xF, 3), (2, ADDR["LATENCY"], 20, 0xF, 4),
+              (3, ADDR["LATE_MARGIN"], 4, 0xF, 5), (20, ADDR["CTRL"], 1, 0xF, 23)]
+    return model, writes
+
+
+def test_disable_between_beats_keeps_the_command_word():
+    """Command word in cycle 100, disable with B = 153, enable with B = 403, mask beat in cycle 410: one trigger,
+    taken in cycle 410 against the second enable's crossing."""
+    model, writes = enabled_model()
+    writes += [(150, ADDR["CTRL"], 0, 0xF, 153), (400, ADDR["CTRL"], 1, 0xF, 403)]
+    record = small_record(writes, [], strobes=range(5, 1200, 10))
+    record.commands = [(100, command_word(9, 30, PHYS, OPCODE_ROI_ACCEPT), 0), (410, 0b0110, 25)]
+    expect = model.run(record)
+    assert expect.errors == []
+    assert len(expect.triggers) == 1
+    trigger = expect.triggers[0]
+    assert (trigger.cycle, trigger.mask, trigger.links) == (410, 0b0110, [1, 2])
+    assert expect.enable_xings == [3, 41]
+    # the window of bcid 30 lies before the second enable crossing
+    assert trigger.expired
+    assert expect.global_counters["ACCEPTS"].lo == 1 and expect.global_counters["ROI_ACCEPTS"].lo == 1
+
+
+def test_stall_count_is_the_mask_beats():
+    """The stall rule reads the count at the mask beat: 80 strobes of cmd_tready low expire it at ORBIT_LEN 100 and
+    LATENCY 20, whatever the count was at the command word."""
+    for low_at_mask, low_at_word, expired in ((81, 0, True), (0, 81, False)):
+        model, writes = enabled_model()
+        record = small_record(writes, [], strobes=range(5, 2000, 10))
+        record.commands = [(1500, command_word(9, 130 % 100, PHYS, OPCODE_ROI_ACCEPT), low_at_word),
+                           (1501, 0b0001, low_at_mask)]
+        expect = model.run(record)
+        trigger = expect.triggers[0]
+        assert ("cmd_tready low too long" in trigger.notes) == expired, trigger.notes
+
+
+def test_reset_discards_the_command_word():
+    """A new model is a new reset period: a mask beat first in it is a command word of opcode 0, unknown."""
+    model, writes = enabled_model()
+    record = small_record(writes, [], strobes=range(5, 400, 10))
+    record.commands = [(100, 0b0011, 0), (101, command_word(4, 5, PHYS), 0)]
+    expect = model.run(record)
+    assert expect.global_counters["CMD_UNKNOWN"].lo == 1
+    assert expect.global_counters["ACCEPTS"].lo == 1 and expect.global_counters["ROI_ACCEPTS"].lo == 0
+
+
+def test_erroneous_mask_with_bad_bcid_counts_once():
+    model, writes = enabled_model()
+    record = small_record(writes, [], strobes=range(5, 400, 10))
+    record.commands = [(100, command_word(4, 200, SPY, OPCODE_ROI_ACCEPT), 0), (101, 0, 0)]
+    expect = model.run(record)
+    assert expect.global_counters["CMD_ERRORS"].lo == 1 and expect.global_counters["EXPIRED"].lo == 1
+    fragment = expect.fragments[SPY][0]
+    assert fragment.expired_header[0] & (ROI | CMD_ERROR | EXPIRED) == ROI | CMD_ERROR | EXPIRED
+    assert fragment.expired_header[4] == 0
