@@ -5,7 +5,8 @@ import random
 import cocotb
 
 from akt_check import beats_to_words, split_fragment
-from akt_env import PHYS, SPY, TestFailure
+from akt_env import PHYS, SPY, TestFailure, percentiles
+from akt_model import readout_cycles
 from akt_regs import OPCODE_ROI_ACCEPT, link_counter_addr, split_link_word
 from akt_scenario import Scenario
 from akt_top_tests import configured, knob, seed_of
@@ -173,14 +174,24 @@ async def roi_accepts(dut, cycles, name):
     readout = env.last_report["readout"]
     lost = sum(env.last_report["hits_lost"].values())
     taken = env.last_counters[0]["ROI_ACCEPTS"]
+    kinds = {}
+    for kind, masked in (("masked", True), ("plain", False)):
+        times = sorted(readout_cycles(trigger) for trigger in env.last_expect.triggers
+                       if (trigger.mask is not None) == masked and not trigger.expired
+                       and readout_cycles(trigger) is not None)
+        kinds[kind] = percentiles(times)
     write_measure(env, f"region-of-interest accepts ({cycles} cycles): {env.last_report['fragments']} fragments, "
                        f"{planned} of {accepts} accepts masked, ROI_ACCEPTS {taken}, hits lost {lost}, readout "
                        f"p50 {readout.get('p50')} p99.9 {readout.get('p99.9')} max {readout.get('max')} cycles "
-                       f"(target under 600)")
+                       f"(target under 600); masked p50 {kinds['masked'].get('p50')} max "
+                       f"{kinds['masked'].get('max')}, plain p50 {kinds['plain'].get('p50')} max "
+                       f"{kinds['plain'].get('max')}")
 
     # a draw of the masks that leaves a class of accept out measures nothing new
     if not 0 < planned < accepts:
         env.problems.append(f"{planned} of {accepts} accepts are region-of-interest accepts")
+    if env.last_report["expired"]:
+        env.problems.append(f"{env.last_report['expired']} triggers expired, every window of this run fits the ring")
     if taken != planned:
         env.problems.append(f"ROI_ACCEPTS reads {taken}, {planned} region-of-interest accepts were sent")
     if readout.get("count", 0) < cycles // 1000 or readout["p99.9"] >= 600:
