@@ -450,6 +450,9 @@ class Model:
         self.lanes = [Lane(link) for link in range(num_links)]
         self.triggers = []
         self.held_word = None
+        self.word_low = 0
+        self.word_strobes = []
+        self.word_stale = False
         self.active_triggers = []
         self.guard_floor = -(1 << 40)
         self.held = [[0] * num_links for _ in range(num_links)]
@@ -848,6 +851,8 @@ class Model:
         self.enabled = False
         self.draining = True
         self.disable_cycle = cycle
+        if self.held_word is not None:
+            self.word_stale = True
         if self.periods:
             self.periods[-1][1] = cycle
         # Hits still held in a queue when the drain ends are never stored, and the
@@ -890,6 +895,8 @@ class Model:
                 if bc0:
                     self.glb["ORBIT_ERRORS"].add()
         self.now += 1
+        if self.held_word is not None:
+            self.word_strobes.append(cycle)
         self.strobe_cycles.append(cycle)
         self.bcid_of.append(self.bcid if self.loaded else None)
         self.update_h(cycle + 1)
@@ -1424,20 +1431,30 @@ class Model:
         which is always taken as the mask and completes the command in its own cycle."""
         if self.held_word is not None:
             first, self.held_word = self.held_word, None
-            return self.command(cycle, first, low_strobes, mask=word)
+            # the held count takes the stall count at the word and every strobe since, and whether the strobe
+            # of the word's own cycle counts is left open, so we give a range
+            between = sum(1 for strobe in self.word_strobes if strobe < cycle)
+            inside = sum(1 for strobe in self.word_strobes if self.word_cycle < strobe < cycle)
+            stall = (self.word_low + inside, self.word_low + between + 1)
+            return self.command(cycle, first, low_strobes, mask=word, stall=stall, stale=self.word_stale)
         if word >> 60 == OPCODE_ROI_ACCEPT:
             self.held_word = word
+            self.word_cycle = cycle
+            self.word_low = low_strobes
+            self.word_strobes = []
+            self.word_stale = False
             return None
         return self.command(cycle, word, low_strobes)
 
-    def command(self, cycle, word, low_strobes, mask=None):
+    def command(self, cycle, word, low_strobes, mask=None, stall=None, stale=False):
         if mask is None and word >> 60 != OPCODE_ACCEPT:
             self.glb["CMD_UNKNOWN"].add()
             return None
         self.glb["ACCEPTS"].add()
         if mask is not None:
             self.glb["ROI_ACCEPTS"].add()
-        trigger = Trigger(len(self.triggers), cycle, word, low_strobes, mask, self.num_links)
+        least, most = stall if stall is not None else (low_strobes, low_strobes)
+        trigger = Trigger(len(self.triggers), cycle, word, least, mask, self.num_links)
         self.triggers.append(trigger)
         trigger.window = self.regs["WINDOW"]
         trigger.offset = self.regs["OFFSET"]
@@ -1465,10 +1482,13 @@ class Model:
             trigger.last = trigger.first + trigger.window - 1
             trigger.complete_xing = trigger.last + self.regs["LATE_MARGIN"] + 1
             limit = orbit_len - self.regs["LATENCY"]
-            if low_strobes > limit:
+            if least > limit:
                 trigger.expired = True
                 trigger.notes.append("cmd_tready low too long")
-            elif low_strobes >= limit - 1:
+            elif stale:
+                trigger.expired = True
+                trigger.notes.append("command word kept through a disable")
+            elif most >= limit - 1:
                 trigger.expired_either = True
                 trigger.notes.append("cmd_tready low near the limit")
             elif trigger.first < self.e:
@@ -1620,6 +1640,7 @@ class Model:
         self.expect.periods = self.periods
         self.expect.diverged = [lane.link for lane in self.lanes if lane.diverged_from is not None]
         self.expect.loaded = self.loaded
+        self.expect.held_word = self.held_word
         self.expect.now = self.now
         self.expect.bcid = self.bcid
         self.expect.orbit = self.orbit

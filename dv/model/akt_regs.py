@@ -73,6 +73,7 @@ STATUS_IDLE = 1 << 0
 STATUS_LOADED = 1 << 1
 STATUS_BUSY = 1 << 2
 STATUS_DRAINING = 1 << 3
+STATUS_CMD_HELD = 1 << 4
 
 # AXI responses
 OKAY = 0

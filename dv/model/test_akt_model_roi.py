@@ -195,33 +195,52 @@ def enabled_model(num_links=4):
 
 def test_disable_between_beats_keeps_the_command_word():
     """Command word in cycle 100, disable with B = 153, enable with B = 403, mask beat in cycle 410: one trigger,
-    taken in cycle 410 against the second enable's crossing."""
+    taken in cycle 410 and expired, because the word was kept through the disable."""
     model, writes = enabled_model()
     writes += [(150, ADDR["CTRL"], 0, 0xF, 153), (400, ADDR["CTRL"], 1, 0xF, 403)]
     record = small_record(writes, [], strobes=range(5, 1200, 10))
-    record.commands = [(100, command_word(9, 30, PHYS, OPCODE_ROI_ACCEPT), 0), (410, 0b0110, 25)]
+    record.commands = [(100, command_word(9, 40, PHYS, OPCODE_ROI_ACCEPT), 0), (410, 0b0110, 25)]
     expect = model.run(record)
     assert expect.errors == []
     assert len(expect.triggers) == 1
     trigger = expect.triggers[0]
     assert (trigger.cycle, trigger.mask, trigger.links) == (410, 0b0110, [1, 2])
     assert expect.enable_xings == [3, 41]
-    # the window of bcid 30 lies before the second enable crossing
-    assert trigger.expired
+    assert trigger.expired and "command word kept through a disable" in trigger.notes
     assert expect.global_counters["ACCEPTS"].lo == 1 and expect.global_counters["ROI_ACCEPTS"].lo == 1
+    assert expect.held_word is None
 
 
-def test_stall_count_is_the_mask_beats():
-    """The stall rule reads the count at the mask beat: 80 strobes of cmd_tready low expire it at ORBIT_LEN 100 and
-    LATENCY 20, whatever the count was at the command word."""
-    for low_at_mask, low_at_word, expired in ((81, 0, True), (0, 81, False)):
-        model, writes = enabled_model()
-        record = small_record(writes, [], strobes=range(5, 2000, 10))
-        record.commands = [(1500, command_word(9, 130 % 100, PHYS, OPCODE_ROI_ACCEPT), low_at_word),
-                           (1501, 0b0001, low_at_mask)]
-        expect = model.run(record)
-        trigger = expect.triggers[0]
-        assert ("cmd_tready low too long" in trigger.notes) == expired, trigger.notes
+def test_command_word_left_held_at_the_end():
+    model, writes = enabled_model()
+    record = small_record(writes, [], strobes=range(5, 400, 10))
+    word = command_word(9, 30, PHYS, OPCODE_ROI_ACCEPT)
+    record.commands = [(100, word, 0)]
+    expect = model.run(record)
+    assert expect.held_word == word and expect.triggers == []
+
+
+def stall_trigger(word_cycle, mask_cycle, low_at_word, low_at_mask=0):
+    """ORBIT_LEN 100 and LATENCY 20 make the limit 80 strobes, with a strobe every 10 cycles from cycle 5."""
+    model, writes = enabled_model()
+    record = small_record(writes, [], strobes=range(5, 3000, 10))
+    now = (mask_cycle + 5) // 10
+    record.commands = [(word_cycle, command_word(9, (now - 21) % 100, PHYS, OPCODE_ROI_ACCEPT), low_at_word),
+                       (mask_cycle, 0b0001, low_at_mask)]
+    return model.run(record).triggers[0]
+
+
+def test_stall_count_runs_from_the_command_word():
+    """The stall test uses the count at the command word plus every strobe until the mask beat."""
+    assert "cmd_tready low too long" in stall_trigger(1500, 1501, 81).notes
+    assert "cmd_tready low too long" in stall_trigger(1500, 1501, 90, low_at_mask=0).notes
+    # 85 strobes while the master held the mask beat back
+    assert "cmd_tready low too long" in stall_trigger(1500, 2352, 0).notes
+    quick = stall_trigger(1500, 1501, 0)
+    assert not quick.expired and not quick.expired_either, quick.notes
+    # 79 or 80 strobes, at the limit, may go either way
+    near = stall_trigger(1500, 2292, 0)
+    assert not near.expired and near.expired_either, near.notes
 
 
 def test_reset_discards_the_command_word():

@@ -17,8 +17,8 @@ from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamSink
 from akt_check import beats_to_words, check_bank_registers, check_counters, check_fragment
 from akt_model import Model, Record, frame_commands, is_accept, readout_cycles
 from akt_regs import (ADDR, BANK_COUNTERS, BLOCK_ID, GLOBAL_COUNTERS, LINK_COUNTERS, OKAY, PHYS, SLVERR, SPY,
-                      STATUS_DRAINING, STATUS_IDLE, STATUS_LOADED, bank_counter_addr, global_counter_addr,
-                      link_counter_addr, retired_cells_addr)
+                      STATUS_CMD_HELD, STATUS_DRAINING, STATUS_IDLE, STATUS_LOADED, bank_counter_addr,
+                      global_counter_addr, link_counter_addr, retired_cells_addr)
 from akt_traffic import Stimulus, decode_hit
 
 CLOCK_PS = 2500
@@ -646,6 +646,9 @@ class TopEnv:
                     problems.append(f"STATUS {status:#x} after the drain")
                 if bool(status & STATUS_LOADED) != expect.loaded:
                     problems.append(f"STATUS.LOADED {bool(status & STATUS_LOADED)}, the model gives {expect.loaded}")
+                if bool(status & STATUS_CMD_HELD) != (expect.held_word is not None):
+                    problems.append(f"STATUS.CMD_HELD {bool(status & STATUS_CMD_HELD)} after the drain, the model "
+                                    f"{'holds' if expect.held_word is not None else 'holds no'} command word")
                 for name in ("IN_FLIGHT", "USED_CELLS", "LOCKED"):
                     if registers[name]:
                         problems.append(f"{name} reads {registers[name]} after the drain")
