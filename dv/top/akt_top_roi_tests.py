@@ -4,7 +4,7 @@ import cocotb
 
 from akt_check import beats_to_words
 from akt_env import PHYS, SPY
-from akt_regs import OPCODE_ROI_ACCEPT, command_word
+from akt_regs import OPCODE_ROI_ACCEPT, STATUS_CMD_HELD, STATUS_IDLE, command_word
 from akt_scenario import Scenario
 from akt_top_tests import configured, knob, seed_of
 
@@ -260,19 +260,24 @@ async def disable_between_beats(env, scenario, mask, off_strobes, mask_first):
     env.add_commands([(word_cycle, roi_word(scenario, scenario.bcid(xing)))])
     await env.wait_for(lambda: len(env.epoch.transfers) > taken + 2, "the command word", poll=1)
     in_flight = env.accepts_sent(PHYS) + env.accepts_sent(SPY) - env.frames_seen(PHYS) - env.frames_seen(SPY)
-    await env.disable_and_drain()
+    status = await env.disable_and_drain()
+    if status != STATUS_IDLE | STATUS_CMD_HELD | (status & 0x2):
+        env.problems.append(f"STATUS {status:#x} after a drain with a command word held")
     env.add_commands([(mask_cycle, mask)])
     await env.wait_until_cycle(enable_cycle)
     await env.enable()
     await env.wait_for(lambda: len(env.epoch.transfers) > taken + 3, "the mask beat", poll=1)
+    status = await env.read("STATUS")
+    if status & STATUS_CMD_HELD:
+        env.problems.append(f"STATUS {status:#x} still shows CMD_HELD after the mask beat")
     return in_flight
 
 
 @cocotb.test()
 async def test_roi_disable_between_beats(dut):
-    """A disable after a command word: the drain runs with triggers in flight, and the mask beat after the next
-    enable completes the command. Held for ORBIT_LEN - LATENCY strobes or more, the command is expired by the
-    stall rule."""
+    """A disable after a command word: the drain runs with triggers in flight and STATUS.CMD_HELD set, and the mask
+    beat after the next enable completes the command, which is expired. The second one also passes the stall
+    limit. Commands after them are taken as usual."""
     links = len(dut.link_valid)
     scenario = Scenario(links, 9000, seed_of(108), orbit_len=300, latency=40)
     enable_cycle = scenario.bc0_cycle + 20
@@ -287,42 +292,58 @@ async def test_roi_disable_between_beats(dut):
         in_flight = await disable_between_beats(env, scenario, mask, off_strobes, mask_first)
         if not in_flight:
             env.problems.append("no trigger in flight at the disable, so the drain was not exercised")
+    cycle = env.cycle + 400
+    xing = scenario.xing_at(cycle) - scenario.latency
+    env.add_commands([(cycle, roi_word(scenario, scenario.bcid(xing), SPY)), (cycle, 0b1010),
+                      (cycle, command_word(scenario.next_id, scenario.bcid(xing), PHYS))])
     await env.finish(final=False)
     triggers = [trigger for trigger in env.last_expect.triggers if trigger.mask is not None]
-    if (len(triggers) != 2 or triggers[0].expired or triggers[0].expired_either
-            or "cmd_tready low too long" not in triggers[1].notes):
-        env.problems.append("the model does not have the short hold in time and the long one expired: "
+    outcome = [(trigger.expired, trigger.notes[:1]) for trigger in triggers]
+    if outcome != [(True, ["command word kept through a disable"]), (True, ["cmd_tready low too long"]),
+                   (False, [])]:
+        env.problems.append("the model does not see the planned outcome: "
                             + "; ".join(f"{trigger.describe()} {trigger.notes}" for trigger in triggers))
-    expect_counter(env, "ROI_ACCEPTS", 2)
+    expect_counter(env, "ROI_ACCEPTS", 3)
     env.raise_problems()
 
 
 @cocotb.test()
 async def test_roi_mask_beat_held_back(dut):
-    """The master holds the mask beat back for 500 cycles: the extension and the expiry are those of the mask
-    beat's transfer, so a bcid taken at the command word finds a collected window."""
+    """The master holds the mask beat back for 500 cycles: the extension and the collection test are those of the
+    mask beat's transfer, so a bcid taken at the command word finds a collected window. Held back for more than
+    ORBIT_LEN - LATENCY strobes, the command is expired by the stall rule."""
     links = len(dut.link_valid)
-    scenario = Scenario(links, 5000, seed_of(109), orbit_len=300, latency=40)
+    scenario = Scenario(links, 5200, seed_of(109), orbit_len=100, latency=20, late_margin=4, max_delay=3)
     enable_cycle = scenario.bc0_cycle + 20
     rng = scenario.rng
+    latency = scenario.latency
     start = scenario.trigger_start(enable_cycle)
     cycle = start
-    for _ in range(3):
+    for _ in range(2):
         late = cycle + 500
         # for the crossing LATENCY before the mask beat, and for the one LATENCY before the command word
-        scenario.triggers.add(cycle, roi_word(scenario, scenario.bcid(scenario.xing_at(late) - scenario.latency)))
+        scenario.triggers.add(cycle, roi_word(scenario, scenario.bcid(scenario.xing_at(late) - latency)))
         scenario.triggers.add(late, random_mask(rng, links))
-        scenario.triggers.add(late + 1, roi_word(scenario, scenario.bcid(scenario.xing_at(late + 1) - scenario.latency),
-                                                 SPY))
+        scenario.triggers.add(late + 1, roi_word(scenario, scenario.bcid(scenario.xing_at(late + 1) - latency), SPY))
         scenario.triggers.add(late + 501, random_mask(rng, links))
-        scenario.accept(late + 520, scenario.xing_at(late + 520) - scenario.latency, PHYS)
+        scenario.accept(late + 520, scenario.xing_at(late + 520) - latency, PHYS)
         cycle = late + 600
+    limit = scenario.orbit_len - latency
+    late = cycle + 10 * (limit + 10)
+    scenario.triggers.add(cycle, roi_word(scenario, scenario.bcid(scenario.xing_at(late) - latency)))
+    scenario.triggers.add(late, random_mask(rng, links))
+    scenario.accept(late + 20, scenario.xing_at(late + 20) - latency, SPY)
     scenario.backpressure(ready_probability=0.8)
-    scenario.build(hits_until_cycle=cycle + 500)
+    scenario.build(hits_until_cycle=late + 300)
     env = await configured(dut, "roi_mask_beat_held_back", scenario, enable_cycle)
+    await env.wait_for(lambda: env.epoch.transfers, "the first command word", poll=1)
+    status = await env.read("STATUS")
+    if not status & STATUS_CMD_HELD:
+        env.problems.append(f"STATUS {status:#x} without CMD_HELD while the mask beat is held back")
     await env.finish(expect_lossless=True, final=False)
     model = [trigger for trigger in env.last_expect.triggers if trigger.mask is not None]
-    if [trigger.expired for trigger in model] != [False, True] * 3:
+    outcome = [(trigger.expired, trigger.notes[:1]) for trigger in model]
+    if outcome != [(False, []), (True, ["window collected"])] * 2 + [(True, ["cmd_tready low too long"])]:
         env.problems.append("the model does not see the planned outcome: "
                             + "; ".join(f"{trigger.describe()} {trigger.notes}" for trigger in model))
     env.raise_problems()
@@ -367,7 +388,7 @@ async def test_roi_at_the_trigger_limit(dut):
 @cocotb.test()
 async def test_roi_command_word_after_long_stall(dut):
     """A command word waiting at a full set of triggers for ORBIT_LEN - LATENCY strobes and more, followed at
-    once by its mask beat, against an accept in the same place: the stall count is the mask beat's."""
+    once by its mask beat: the held word keeps its stall count, so the command is expired."""
     links = len(dut.link_valid)
     max_trig = knob("AKT_MAX_TRIG", 16)
     scenario = Scenario(links, 5000, seed_of(111), orbit_len=100, latency=20, late_margin=4, max_delay=3)
@@ -386,8 +407,8 @@ async def test_roi_command_word_after_long_stall(dut):
     env = await configured(dut, "roi_command_word_after_long_stall", scenario, enable_cycle)
     await env.finish(final=False)
     roi = [trigger for trigger in env.last_expect.triggers if trigger.mask is not None]
-    if len(roi) != 1 or roi[0].low_strobes != 0 or roi[0].expired or roi[0].expired_either:
-        env.problems.append("the model does not take the command in time with a stall count of 0: "
+    if len(roi) != 1 or roi[0].notes[:1] != ["cmd_tready low too long"]:
+        env.problems.append("the model does not expire the command by the stall rule: "
                             + "; ".join(f"{trigger.describe()} {trigger.low_strobes} {trigger.notes}"
                                         for trigger in roi))
     env.raise_problems()
