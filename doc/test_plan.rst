@@ -532,6 +532,32 @@ Features
        ``test_ecc_bank_counters_and_retired`` (regs unit)
      - ``akt_banks_cover.c_ecc_data_corrected``,
        ``akt_banks_cover.c_ecc_pointer_uncorrectable``
+   * - F60
+     - A region-of-interest accept is taken at its mask beat and reads the
+       masked links only: header bit 23, the mask word as the fifth header
+       word, the link parts of the mask in link order and header word 3's hit
+       count over them, with ACCEPTS and ROI_ACCEPTS counted
+     - ``test_roi_random_masks_mixed_with_accepts``,
+       ``test_roi_one_link_and_every_link``,
+       ``test_roi_overlapping_windows_different_masks`` (top, roi16, roi8 and
+       roi4, the fragment of a mask of every link also compared word by word
+       with an accept's); ``test_roi_fragments_from_hand_cases``,
+       ``test_mask_word_example`` (model)
+     - None
+   * - F61
+     - A region-of-interest accept expires as an accept does, with its mask
+       word: counter not loaded, window collected, and a window collected
+       while the master held the mask beat back
+     - ``test_roi_expired``, ``test_roi_mask_beat_held_back`` (top, roi16)
+     - None
+   * - F62
+     - The stall count of a region-of-interest accept is the count at its
+       command word plus every strobe up to its mask beat, and STATUS.CMD_HELD
+       is set while the word is kept
+     - ``test_roi_command_word_after_long_stall``,
+       ``test_roi_mask_beat_held_back`` (top, roi16);
+       ``test_stall_count_runs_from_the_command_word`` (model)
+     - None
 
 Error cases
 -----------
@@ -626,6 +652,15 @@ Error cases
        NUM_LINKS are unmapped, and the bank registers are read-only
      - ``test_inject_register_rules`` (top, ecc16 and ecc4)
      - ``akt_regs_cover.c_read_error``
+   * - E17
+     - An erroneous mask (zero, a bit at NUM_LINKS or above up to bit 63, or a
+       command word in the mask beat's place) gives the five header words
+       with the command-error and expired flags in trigger order, counted
+       once in CMD_ERRORS and in EXPIRED
+     - ``test_roi_erroneous_masks`` (top, roi16, roi8 and roi4);
+       ``test_erroneous_mask_with_bad_bcid_counts_once``,
+       ``test_framing_of_beats`` (model)
+     - None
 
 Corner cases
 ------------
@@ -730,6 +765,17 @@ specification of ``doc/interface.rst``.
      - Three flipped bits can be taken for a single error or none
      - ``test_triple_errors`` (secded unit, the decoder against the column
        tables); not at the top level
+     - None
+   * - C18
+     - A disable, reset or full set of triggers between the two beats of a
+       region-of-interest accept. The drain keeps the command word and the
+       mask beat after the next enable completes an expired command, reset
+       discards it, and the mask beat is taken with MAX_TRIG - 1 triggers in
+       flight, after which cmd_tready stays low
+     - ``test_roi_disable_between_beats``, ``test_roi_reset_between_beats``,
+       ``test_roi_at_the_trigger_limit`` (top, roi16);
+       ``test_disable_between_beats_keeps_the_command_word``,
+       ``test_reset_discards_the_command_word`` (model)
      - None
 
 Design review
