@@ -424,6 +424,14 @@ Features
      - ``test_isolation_babbling_link``, ``test_fair_sharing_pool_exhausted``
        (long)
      - None
+   * - F63
+     - Lossless matching and readout time at the load of F46 with half of the
+       accepts region-of-interest accepts, each mask drawn uniformly from the
+       non-empty sets of links
+     - ``test_roi_accepts_100k_cycles_readout_time`` (long, roi100k);
+       ``test_roi_accepts_readout_time_shortened`` (top, targets_roi, 20,000
+       cycles)
+     - None
    * - F48
      - SECDED on the bank RAMs: a single flipped bit in a hit or a pointer
        is corrected, two are flagged, and an injection flips the first write
