@@ -505,13 +505,13 @@ async def test_register_map_rules(dut):
             seen = await env.read(base + 4 * link)
             if seen != value:
                 env.problems.append(f"register {base + 4 * link:#05x} reads {seen} after reset, expected {value}")
-    for address in (0x100, 0x118, 0x200 + 32 * (links - 1) + 24, 0x400, 0x40C + 32 * (links - 1), 0x410,
+    for address in (0x100, 0x118, 0x11C, 0x200 + 32 * (links - 1) + 24, 0x400, 0x40C + 32 * (links - 1), 0x410,
                     0x410 + 32 * (links - 1)):
         seen = await env.read(address)
         if seen:
             env.problems.append(f"counter {address:#05x} reads {seen} after reset")
 
-    for address in (0x03C, 0x06C, 0x07C, 0x11C, 0x41C, 0x400 + 32 * links):
+    for address in (0x03C, 0x06C, 0x07C, 0x120, 0x41C, 0x400 + 32 * links):
         seen = await env.read(address, expect_resp=SLVERR)
         if seen:
             env.problems.append(f"unmapped {address:#05x} read returned {seen:#x} with SLVERR")
