@@ -164,6 +164,15 @@ quantity gives its target where the block has one.
      - No hit lost, every fragment matches the model. 99.9th percentile
        132 cycles (median 99)
      - ``make test`` (targets)
+   * - Lossless matching and readout time with region-of-interest accepts,
+       shortened for CI to 20,000 cycles at the same load, half of the
+       accepts masked with random non-empty masks (target under 600 cycles)
+     - 43 fragments, 23 of them masked. No hit lost, every fragment matches
+       the model. 99.9th percentile 122 cycles (median 91), the largest
+       being 120 (median 73) for masked fragments and 122 (median 102) for
+       the others. The unmasked shortened run gives 132 cycles (median 99)
+       on the same RTL. The run takes about 2 minutes
+     - ``make test`` (targets_roi)
    * - Isolation, shortened for CI to 10,000 cycles with link 5 babbling on
        recent crossings (the random-header epoch runs only in the long run)
      - Other links lose nothing, and every loss of link 5 is flagged.
