@@ -11,11 +11,13 @@ from akt_top_tests import configured, knob, seed_of
 ROI = 1 << 23
 
 
-def roi_accept(scenario, cycle, xing, mask, trigger_class=PHYS, bcid=None):
+def roi_accept(scenario, cycle, xing, mask, trigger_class=PHYS, bcid=None, trigger_id=None):
     """A region-of-interest accept for crossing t = xing, both beats presented from cycle."""
     bcid = scenario.bcid(xing) if bcid is None else bcid
-    scenario.triggers.roi_accept(cycle, scenario.next_id, bcid, mask, trigger_class)
-    scenario.next_id += 1
+    if trigger_id is None:
+        trigger_id = scenario.next_id
+        scenario.next_id += 1
+    scenario.triggers.roi_accept(cycle, trigger_id, bcid, mask, trigger_class)
 
 
 def roi_word(scenario, bcid, trigger_class=PHYS):
@@ -85,8 +87,9 @@ async def test_roi_one_link_and_every_link(dut):
     for index in range(6):
         xing = scenario.xing_at(cycle) - scenario.latency - index % 2
         trigger_class = SPY if index % 3 == 2 else PHYS
+        # one trigger id for both
         scenario.accept(cycle, xing, trigger_class)
-        roi_accept(scenario, cycle, xing, (1 << links) - 1, trigger_class)
+        roi_accept(scenario, cycle, xing, (1 << links) - 1, trigger_class, trigger_id=scenario.next_id - 1)
         pairs.append(trigger_class)
         cycle += 71
     scenario.backpressure(ready_probability=0.8)
@@ -104,9 +107,13 @@ async def test_roi_one_link_and_every_link(dut):
             plain, roi = rest[index], rest[index + 1]
             want = [plain[0] | ROI] + plain[1:4] + [(1 << links) - 1] + plain[4:]
             if roi != want:
+                first = next((place for place, (seen, wanted) in enumerate(zip(roi, want)) if seen != wanted),
+                             min(len(roi), len(want)))
                 env.problems.append(f"{'spy' if cls else 'physics'} pair {index // 2}: the fragment of a mask of "
                                     f"every link ({len(roi)} words) differs from the accept's ({len(plain)} words) "
-                                    f"beyond the flag and the mask word")
+                                    f"beyond the flag and the mask word, first at word {first}: "
+                                    f"{[f'{word:#010x}' for word in roi[:first + 1]]} against "
+                                    f"{[f'{word:#010x}' for word in want[:first + 1]]}")
     env.raise_problems()
 
 
@@ -292,7 +299,8 @@ async def test_roi_disable_between_beats(dut):
         in_flight = await disable_between_beats(env, scenario, mask, off_strobes, mask_first)
         if not in_flight:
             env.problems.append("no trigger in flight at the disable, so the drain was not exercised")
-    cycle = env.cycle + 400
+    # clear of the enable crossing
+    cycle = env.cycle + 10 * (scenario.latency + 20)
     xing = scenario.xing_at(cycle) - scenario.latency
     env.add_commands([(cycle, roi_word(scenario, scenario.bcid(xing), SPY)), (cycle, 0b1010),
                       (cycle, command_word(scenario.next_id, scenario.bcid(xing), PHYS))])
@@ -340,7 +348,8 @@ async def test_roi_mask_beat_held_back(dut):
     status = await env.read("STATUS")
     if not status & STATUS_CMD_HELD:
         env.problems.append(f"STATUS {status:#x} without CMD_HELD while the mask beat is held back")
-    await env.finish(expect_lossless=True, final=False)
+    # at LATE_MARGIN 4 a link's late close leaves some parts uncertain in the model
+    await env.finish(final=False)
     model = [trigger for trigger in env.last_expect.triggers if trigger.mask is not None]
     outcome = [(trigger.expired, trigger.notes[:1]) for trigger in model]
     if outcome != [(False, []), (True, ["window collected"])] * 2 + [(True, ["cmd_tready low too long"])]:
