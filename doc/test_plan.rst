@@ -548,14 +548,15 @@ Features
      - A region-of-interest accept expires as an accept does, with its mask
        word: counter not loaded, window collected, and a window collected
        while the master held the mask beat back
-     - ``test_roi_expired``, ``test_roi_mask_beat_held_back`` (top, roi16)
+     - ``test_roi_expired``, ``test_roi_mask_beat_held_back`` (top, roi16,
+       roi8 and roi4)
      - None
    * - F62
      - The stall count of a region-of-interest accept is the count at its
        command word plus every strobe up to its mask beat, and STATUS.CMD_HELD
        is set while the word is kept
      - ``test_roi_command_word_after_long_stall``,
-       ``test_roi_mask_beat_held_back`` (top, roi16);
+       ``test_roi_mask_beat_held_back`` (top, roi16, roi8 and roi4);
        ``test_stall_count_runs_from_the_command_word`` (model)
      - None
 
@@ -773,7 +774,7 @@ specification of ``doc/interface.rst``.
        discards it, and the mask beat is taken with MAX_TRIG - 1 triggers in
        flight, after which cmd_tready stays low
      - ``test_roi_disable_between_beats``, ``test_roi_reset_between_beats``,
-       ``test_roi_at_the_trigger_limit`` (top, roi16);
+       ``test_roi_at_the_trigger_limit`` (top, roi16, roi8 and roi4);
        ``test_disable_between_beats_keeps_the_command_word``,
        ``test_reset_discards_the_command_word`` (model)
      - None

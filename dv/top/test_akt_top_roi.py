@@ -1,4 +1,4 @@
-"""Region-of-interest accepts on the default build."""
+"""Region-of-interest accepts, run on the 16-, 8- and 4-link builds."""
 
 from akt_top_roi_tests import (  # noqa: F401
     test_roi_at_the_trigger_limit,
