@@ -361,7 +361,7 @@ async def test_roi_mask_beat_held_back(dut):
 @cocotb.test()
 async def test_roi_at_the_trigger_limit(dut):
     """The command word taken with MAX_TRIG - 1 triggers in flight: the mask beat is still taken, and then
-    cmd_tready stays low until a fragment leaves."""
+    cmd_tready stays low and busy is high until a fragment leaves."""
     links = len(dut.link_valid)
     max_trig = knob("AKT_MAX_TRIG", 16)
     scenario = Scenario(links, 4000, seed_of(110), orbit_len=300, latency=40)
@@ -379,8 +379,12 @@ async def test_roi_at_the_trigger_limit(dut):
     scenario.build(hits_until_cycle=stall_end + 600)
     env = await configured(dut, "roi_at_the_trigger_limit", scenario, enable_cycle)
     env.watch_ready = True
+    env.watch_busy = True
     await env.wait_until_cycle(stall_end - 10)
     env.watch_ready = False
+    env.watch_busy = False
+    # busy counts a region-of-interest trigger as any other
+    env.check_busy_for_triggers(max_trig)
     transfers = env.epoch.transfers
     if len(transfers) != max_trig + 1:
         env.problems.append(f"{len(transfers)} beats taken with both ports stalled, expected {max_trig - 1} "
