@@ -218,7 +218,8 @@ async def test_roi_erroneous_masks(dut):
 
 @cocotb.test()
 async def test_roi_reset_between_beats(dut):
-    """Reset after a command word: the word is discarded, and the next beat taken is a command word."""
+    """Reset after a command word: the word is discarded with STATUS.CMD_HELD, and the next beat taken is a
+    command word."""
     links = len(dut.link_valid)
     first = Scenario(links, 2000, seed_of(106), orbit_len=300, latency=40)
     enable_cycle = first.bc0_cycle + 20
@@ -228,6 +229,9 @@ async def test_roi_reset_between_beats(dut):
     env.add_commands([(held, roi_word(first, first.bcid(first.xing_at(held) - 40)))])
     await env.wait_for(lambda: env.epoch.transfers, "the command word", poll=1)
     await env.wait_cycles(30)
+    status = await env.read("STATUS")
+    if not status & STATUS_CMD_HELD:
+        env.problems.append(f"STATUS {status:#x} without CMD_HELD after a command word")
 
     second = Scenario(links, 3500, seed_of(107), orbit_len=300, latency=40)
     enable_cycle = second.bc0_cycle + 20
@@ -241,6 +245,9 @@ async def test_roi_reset_between_beats(dut):
     await env.reset(4, second)
     env.budget = second.cycles
     env.check_epoch(env.epochs[-1], None, None, drained=False, partial=True)
+    status = await env.read("STATUS")
+    if status & STATUS_CMD_HELD:
+        env.problems.append(f"STATUS {status:#x} shows CMD_HELD after reset")
     await env.configure(second.orbit_len, second.latency, second.window, second.offset, second.late_margin)
     await env.enable(at_cycle=enable_cycle)
     await env.finish(expect_lossless=True, final=False)
