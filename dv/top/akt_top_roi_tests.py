@@ -4,7 +4,7 @@ import cocotb
 
 from akt_check import beats_to_words
 from akt_env import PHYS, SPY
-from akt_regs import OPCODE_ROI_ACCEPT, STATUS_CMD_HELD, STATUS_IDLE, command_word
+from akt_regs import OPCODE_ROI_ACCEPT, STATUS_CMD_HELD, STATUS_IDLE, STATUS_LOADED, command_word
 from akt_scenario import Scenario
 from akt_top_tests import configured, knob, seed_of
 
@@ -275,7 +275,7 @@ async def disable_between_beats(env, scenario, mask, off_strobes, mask_first):
     await env.wait_for(lambda: len(env.epoch.transfers) > taken + 2, "the command word", poll=1)
     in_flight = env.accepts_sent(PHYS) + env.accepts_sent(SPY) - env.frames_seen(PHYS) - env.frames_seen(SPY)
     status = await env.disable_and_drain()
-    if status != STATUS_IDLE | STATUS_CMD_HELD | (status & 0x2):
+    if status & ~STATUS_LOADED != STATUS_IDLE | STATUS_CMD_HELD:
         env.problems.append(f"STATUS {status:#x} after a drain with a command word held")
     env.add_commands([(mask_cycle, mask)])
     await env.wait_until_cycle(enable_cycle)
