@@ -147,7 +147,7 @@ async def test_roi_overlapping_windows_different_masks(dut):
 @cocotb.test()
 async def test_roi_expired(dut):
     """Region-of-interest accepts taken before the counter is loaded, and for windows already collected, are
-    expired with their mask word."""
+    expired with their mask word. An erroneous mask before the counter is loaded is a command error too."""
     links = len(dut.link_valid)
     scenario = Scenario(links, 4000, seed_of(104), orbit_len=300, latency=40)
     retention = scenario.retention
@@ -157,6 +157,7 @@ async def test_roi_expired(dut):
     for index in range(3):
         cycle = enable_cycle + 20 + 9 * index
         roi_accept(scenario, cycle, 0, random_mask(rng, links), SPY if index == 1 else PHYS, bcid=5 + index)
+    roi_accept(scenario, enable_cycle + 45, 0, 0, PHYS, bcid=8)
     scenario.accept(enable_cycle + 50, 0, PHYS, bcid=9)
     cycle = scenario.trigger_start(scenario.bc0_cycle + 20) + 200
     for _ in range(4):
@@ -171,8 +172,9 @@ async def test_roi_expired(dut):
     env = await configured(dut, "roi_expired", scenario, enable_cycle)
     await env.finish(final=False)
     expired = sum(1 for trigger in env.last_expect.triggers if trigger.expired)
-    if expired < 12:
-        env.problems.append(f"only {expired} triggers are certainly expired in the model, the test aims at 12")
+    if expired < 13:
+        env.problems.append(f"only {expired} triggers are certainly expired in the model, the test aims at 13")
+    expect_counter(env, "CMD_ERRORS", 1)
     env.raise_problems()
 
 
