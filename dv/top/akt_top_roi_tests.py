@@ -4,18 +4,20 @@ import cocotb
 
 from akt_check import beats_to_words
 from akt_env import PHYS, SPY
-from akt_regs import OPCODE_ROI_ACCEPT, STATUS_CMD_HELD, STATUS_IDLE, command_word
+from akt_regs import OPCODE_ROI_ACCEPT, STATUS_CMD_HELD, STATUS_IDLE, STATUS_LOADED, command_word
 from akt_scenario import Scenario
 from akt_top_tests import configured, knob, seed_of
 
 ROI = 1 << 23
 
 
-def roi_accept(scenario, cycle, xing, mask, trigger_class=PHYS, bcid=None):
+def roi_accept(scenario, cycle, xing, mask, trigger_class=PHYS, bcid=None, trigger_id=None):
     """A region-of-interest accept for crossing t = xing, both beats presented from cycle."""
     bcid = scenario.bcid(xing) if bcid is None else bcid
-    scenario.triggers.roi_accept(cycle, scenario.next_id, bcid, mask, trigger_class)
-    scenario.next_id += 1
+    if trigger_id is None:
+        trigger_id = scenario.next_id
+        scenario.next_id += 1
+    scenario.triggers.roi_accept(cycle, trigger_id, bcid, mask, trigger_class)
 
 
 def roi_word(scenario, bcid, trigger_class=PHYS):
@@ -85,8 +87,9 @@ async def test_roi_one_link_and_every_link(dut):
     for index in range(6):
         xing = scenario.xing_at(cycle) - scenario.latency - index % 2
         trigger_class = SPY if index % 3 == 2 else PHYS
+        # one trigger id for both
         scenario.accept(cycle, xing, trigger_class)
-        roi_accept(scenario, cycle, xing, (1 << links) - 1, trigger_class)
+        roi_accept(scenario, cycle, xing, (1 << links) - 1, trigger_class, trigger_id=scenario.next_id - 1)
         pairs.append(trigger_class)
         cycle += 71
     scenario.backpressure(ready_probability=0.8)
@@ -104,9 +107,13 @@ async def test_roi_one_link_and_every_link(dut):
             plain, roi = rest[index], rest[index + 1]
             want = [plain[0] | ROI] + plain[1:4] + [(1 << links) - 1] + plain[4:]
             if roi != want:
+                first = next((place for place, (seen, wanted) in enumerate(zip(roi, want)) if seen != wanted),
+                             min(len(roi), len(want)))
                 env.problems.append(f"{'spy' if cls else 'physics'} pair {index // 2}: the fragment of a mask of "
                                     f"every link ({len(roi)} words) differs from the accept's ({len(plain)} words) "
-                                    f"beyond the flag and the mask word")
+                                    f"beyond the flag and the mask word, first at word {first}: "
+                                    f"{[f'{word:#010x}' for word in roi[:first + 1]]} against "
+                                    f"{[f'{word:#010x}' for word in want[:first + 1]]}")
     env.raise_problems()
 
 
@@ -140,7 +147,7 @@ async def test_roi_overlapping_windows_different_masks(dut):
 @cocotb.test()
 async def test_roi_expired(dut):
     """Region-of-interest accepts taken before the counter is loaded, and for windows already collected, are
-    expired with their mask word."""
+    expired with their mask word. An erroneous mask before the counter is loaded is a command error too."""
     links = len(dut.link_valid)
     scenario = Scenario(links, 4000, seed_of(104), orbit_len=300, latency=40)
     retention = scenario.retention
@@ -150,6 +157,7 @@ async def test_roi_expired(dut):
     for index in range(3):
         cycle = enable_cycle + 20 + 9 * index
         roi_accept(scenario, cycle, 0, random_mask(rng, links), SPY if index == 1 else PHYS, bcid=5 + index)
+    roi_accept(scenario, enable_cycle + 45, 0, 0, PHYS, bcid=8)
     scenario.accept(enable_cycle + 50, 0, PHYS, bcid=9)
     cycle = scenario.trigger_start(scenario.bc0_cycle + 20) + 200
     for _ in range(4):
@@ -164,8 +172,9 @@ async def test_roi_expired(dut):
     env = await configured(dut, "roi_expired", scenario, enable_cycle)
     await env.finish(final=False)
     expired = sum(1 for trigger in env.last_expect.triggers if trigger.expired)
-    if expired < 12:
-        env.problems.append(f"only {expired} triggers are certainly expired in the model, the test aims at 12")
+    if expired < 13:
+        env.problems.append(f"only {expired} triggers are certainly expired in the model, the test aims at 13")
+    expect_counter(env, "CMD_ERRORS", 1)
     env.raise_problems()
 
 
@@ -211,7 +220,8 @@ async def test_roi_erroneous_masks(dut):
 
 @cocotb.test()
 async def test_roi_reset_between_beats(dut):
-    """Reset after a command word: the word is discarded, and the next beat taken is a command word."""
+    """Reset after a command word: the word is discarded with STATUS.CMD_HELD, and the next beat taken is a
+    command word."""
     links = len(dut.link_valid)
     first = Scenario(links, 2000, seed_of(106), orbit_len=300, latency=40)
     enable_cycle = first.bc0_cycle + 20
@@ -221,6 +231,9 @@ async def test_roi_reset_between_beats(dut):
     env.add_commands([(held, roi_word(first, first.bcid(first.xing_at(held) - 40)))])
     await env.wait_for(lambda: env.epoch.transfers, "the command word", poll=1)
     await env.wait_cycles(30)
+    status = await env.read("STATUS")
+    if not status & STATUS_CMD_HELD:
+        env.problems.append(f"STATUS {status:#x} without CMD_HELD after a command word")
 
     second = Scenario(links, 3500, seed_of(107), orbit_len=300, latency=40)
     enable_cycle = second.bc0_cycle + 20
@@ -234,6 +247,9 @@ async def test_roi_reset_between_beats(dut):
     await env.reset(4, second)
     env.budget = second.cycles
     env.check_epoch(env.epochs[-1], None, None, drained=False, partial=True)
+    status = await env.read("STATUS")
+    if status & STATUS_CMD_HELD:
+        env.problems.append(f"STATUS {status:#x} shows CMD_HELD after reset")
     await env.configure(second.orbit_len, second.latency, second.window, second.offset, second.late_margin)
     await env.enable(at_cycle=enable_cycle)
     await env.finish(expect_lossless=True, final=False)
@@ -261,7 +277,7 @@ async def disable_between_beats(env, scenario, mask, off_strobes, mask_first):
     await env.wait_for(lambda: len(env.epoch.transfers) > taken + 2, "the command word", poll=1)
     in_flight = env.accepts_sent(PHYS) + env.accepts_sent(SPY) - env.frames_seen(PHYS) - env.frames_seen(SPY)
     status = await env.disable_and_drain()
-    if status != STATUS_IDLE | STATUS_CMD_HELD | (status & 0x2):
+    if status & ~STATUS_LOADED != STATUS_IDLE | STATUS_CMD_HELD:
         env.problems.append(f"STATUS {status:#x} after a drain with a command word held")
     env.add_commands([(mask_cycle, mask)])
     await env.wait_until_cycle(enable_cycle)
@@ -292,7 +308,8 @@ async def test_roi_disable_between_beats(dut):
         in_flight = await disable_between_beats(env, scenario, mask, off_strobes, mask_first)
         if not in_flight:
             env.problems.append("no trigger in flight at the disable, so the drain was not exercised")
-    cycle = env.cycle + 400
+    # clear of the enable crossing
+    cycle = env.cycle + 10 * (scenario.latency + 20)
     xing = scenario.xing_at(cycle) - scenario.latency
     env.add_commands([(cycle, roi_word(scenario, scenario.bcid(xing), SPY)), (cycle, 0b1010),
                       (cycle, command_word(scenario.next_id, scenario.bcid(xing), PHYS))])
@@ -340,7 +357,8 @@ async def test_roi_mask_beat_held_back(dut):
     status = await env.read("STATUS")
     if not status & STATUS_CMD_HELD:
         env.problems.append(f"STATUS {status:#x} without CMD_HELD while the mask beat is held back")
-    await env.finish(expect_lossless=True, final=False)
+    # at LATE_MARGIN 4 a link's late close leaves some parts uncertain in the model
+    await env.finish(final=False)
     model = [trigger for trigger in env.last_expect.triggers if trigger.mask is not None]
     outcome = [(trigger.expired, trigger.notes[:1]) for trigger in model]
     if outcome != [(False, []), (True, ["window collected"])] * 2 + [(True, ["cmd_tready low too long"])]:
@@ -352,7 +370,7 @@ async def test_roi_mask_beat_held_back(dut):
 @cocotb.test()
 async def test_roi_at_the_trigger_limit(dut):
     """The command word taken with MAX_TRIG - 1 triggers in flight: the mask beat is still taken, and then
-    cmd_tready stays low until a fragment leaves."""
+    cmd_tready stays low and busy is high until a fragment leaves."""
     links = len(dut.link_valid)
     max_trig = knob("AKT_MAX_TRIG", 16)
     scenario = Scenario(links, 4000, seed_of(110), orbit_len=300, latency=40)
@@ -370,8 +388,12 @@ async def test_roi_at_the_trigger_limit(dut):
     scenario.build(hits_until_cycle=stall_end + 600)
     env = await configured(dut, "roi_at_the_trigger_limit", scenario, enable_cycle)
     env.watch_ready = True
+    env.watch_busy = True
     await env.wait_until_cycle(stall_end - 10)
     env.watch_ready = False
+    env.watch_busy = False
+    # busy counts a region-of-interest trigger as any other
+    env.check_busy_for_triggers(max_trig)
     transfers = env.epoch.transfers
     if len(transfers) != max_trig + 1:
         env.problems.append(f"{len(transfers)} beats taken with both ports stalled, expected {max_trig - 1} "
