@@ -170,6 +170,9 @@ async def roi_accepts(dut, cycles, name):
     planned = sum(1 for _, word in scenario.triggers.items if word >> 60 == OPCODE_ROI_ACCEPT)
     accepts = sum(1 for _, word in scenario.triggers.items if word >> 60 in (1, OPCODE_ROI_ACCEPT))
     env = await configured(dut, name, scenario, enable_cycle)
+
+    # run the full span of traffic even when the last accept comes early
+    await env.wait_until_cycle(enable_cycle + cycles)
     await env.finish(expect_lossless=True, final=False)
     readout = env.last_report["readout"]
     lost = sum(env.last_report["hits_lost"].values())
