@@ -139,6 +139,16 @@ quantity gives its target where the block has one.
      - 223 cycles (median 103). 206 cycles (median 98) on the RTL before the
        link word's hold for bank errors
      - ``make test-long`` (lossless100k)
+   * - Lossless matching and readout time with region-of-interest accepts:
+       the same load over 100,000 cycles, half of the accepts masked with
+       masks drawn uniformly from the non-empty sets of the 16 links (target
+       under 600 cycles)
+     - 101,005 cycles, 228 fragments, 126 of them masked. No hit lost, every
+       fragment matches the model. 99.9th percentile 164 cycles, the largest
+       of the run (median 92). Masked fragments alone have median 74 and
+       largest 159, the others median 105 and largest 164. The run takes
+       about 15 minutes
+     - ``make test-long`` (roi100k)
    * - Isolation: the same run with link 5 babbling at full rate with random
        crossings (target: others lose nothing, their 99.9th percentile rises
        at most 10 %)
@@ -167,11 +177,12 @@ quantity gives its target where the block has one.
    * - Lossless matching and readout time with region-of-interest accepts,
        shortened for CI to 20,000 cycles at the same load, half of the
        accepts masked with random non-empty masks (target under 600 cycles)
-     - 43 fragments, 23 of them masked. No hit lost, every fragment matches
-       the model. 99.9th percentile 122 cycles (median 91), the largest
-       being 120 (median 73) for masked fragments and 122 (median 102) for
-       the others. The unmasked shortened run gives 132 cycles (median 99)
-       on the same RTL. The run takes about 2 minutes
+     - 43 fragments, 23 of them masked, over 21,005 cycles. No hit lost,
+       every fragment matches the model. 99.9th percentile 122 cycles, the
+       largest of the run (median 91). Masked fragments alone have median 73
+       and largest 120, the others median 102 and largest 122. The unmasked
+       shortened run gives 132 cycles (median 99) on the same RTL. The run
+       takes about 2 minutes
      - ``make test`` (targets_roi)
    * - Isolation, shortened for CI to 10,000 cycles with link 5 babbling on
        recent crossings (the random-header epoch runs only in the long run)
