@@ -22,9 +22,9 @@ STAT_INPUTS = [
     "stat_late_hit", "stat_police_drop", "stat_unlocked_drop", "stat_link_error", "stat_locked",
     "stat_orbit_error", "stat_overflow_drop", "stat_stored", "stat_stored_link", "stat_quota_drop",
     "stat_quota_drop_link", "stat_accept", "stat_roi_accept", "stat_expired", "stat_cmd_error",
-    "stat_cmd_unknown", "stat_in_flight", "stat_busy", "stat_fragment", "quota_used_cells", "xing_loaded",
-    "xing_bcid", "xing_orbit", "xing_now", "xing_horizon", "xing_sealed", "xing_collect", "ecc_inject_used",
-    "ecc_data_status", "ecc_data_cell", "ecc_data_syndrome", "ecc_pointer_status",
+    "stat_cmd_unknown", "stat_in_flight", "stat_busy", "stat_cmd_held", "stat_fragment", "quota_used_cells",
+    "xing_loaded", "xing_bcid", "xing_orbit", "xing_now", "xing_horizon", "xing_sealed", "xing_collect",
+    "ecc_inject_used", "ecc_data_status", "ecc_data_cell", "ecc_data_syndrome", "ecc_pointer_status",
     "ecc_pointer_cell", "ecc_pointer_syndrome", "ecc_retired",
 ]
 MASTER_INPUTS = [
@@ -208,10 +208,12 @@ async def status_fields(dut):
         }
         loaded = rng.getrandbits(1)
         busy = rng.getrandbits(1)
+        held = rng.getrandbits(1)
         for name, value in values.items():
             getattr(dut, name).value = value
         dut.xing_loaded.value = loaded
         dut.stat_busy.value = busy
+        dut.stat_cmd_held.value = held
         await RisingEdge(dut.clk)
         for name, register in [("xing_bcid", "BCID"), ("xing_orbit", "ORBIT"), ("xing_now", "NOW"),
                                ("xing_horizon", "HORIZON"), ("xing_sealed", "SEALED"),
@@ -223,7 +225,8 @@ async def status_fields(dut):
         assert field(status, env.h, "STATUS_LOADED") == loaded
         assert field(status, env.h, "STATUS_BUSY") == busy
         assert field(status, env.h, "STATUS_DRAINING") == 0
-        assert status & ~0xF == 0
+        assert field(status, env.h, "STATUS_CMD_HELD") == held
+        assert status & ~0x1F == 0
 
 
 @cocotb.test()
@@ -361,15 +364,17 @@ async def geometry_blocked_while_not_idle(dut):
         await env.write_ok(reg.offset, value)
         assert await env.read_ok(reg.offset) == value
 
-    # Drain held by a trigger in flight and a busy port
+    # Drain held by a trigger in flight and a busy port, with a command word kept through it
     dut.stat_in_flight.value = 3
     dut.stat_port_idle.value = 1
+    dut.stat_cmd_held.value = 1
     await env.write_ok(env.offset("CTRL"), 0)
     assert int(dut.cfg_run.value) == 0
     for _ in range(5):
         status = await env.status()
         assert field(status, env.h, "STATUS_DRAINING") == 1
         assert field(status, env.h, "STATUS_IDLE") == 0
+        assert field(status, env.h, "STATUS_CMD_HELD") == 1
     assert int(dut.cfg_active.value) == 1
     await refused()
     assert await env.enable() == SLVERR
@@ -392,6 +397,8 @@ async def geometry_blocked_while_not_idle(dut):
     status = await env.status()
     assert field(status, env.h, "STATUS_IDLE") == 1
     assert field(status, env.h, "STATUS_DRAINING") == 0
+    assert field(status, env.h, "STATUS_CMD_HELD") == 1
+    dut.stat_cmd_held.value = 0
     for reg in geometry:
         await env.write_ok(reg.offset, saved[reg.name])
 
@@ -992,10 +999,13 @@ async def reset_in_mid_access(dut):
     await RisingEdge(dut.clk)
     await ReadOnly()
     assert int(dut.s_axil_bvalid.value) and int(dut.s_axil_bresp.value) == OKAY
+    assert not int(dut.s_axil_rvalid.value)
+    await RisingEdge(dut.clk)
+    dut.s_axil_bready.value = 0
+    await ReadOnly()
     assert int(dut.s_axil_rvalid.value) and int(dut.s_axil_rresp.value) == OKAY
     assert int(dut.s_axil_rdata.value) == env.reg["ID"].reset
     await RisingEdge(dut.clk)
-    dut.s_axil_bready.value = 0
     dut.s_axil_rready.value = 0
     assert await raw.read(latency) == (91, OKAY)
 
@@ -1142,3 +1152,142 @@ async def back_to_back_accesses(dut):
         await answered(event)
         data = int.from_bytes(event.data.data, "little")
         assert data == expected_values[reg.offset], f"{reg.name}: {data:#x}"
+
+
+@cocotb.test()
+async def reads_in_a_row(dut):
+    """Reads with RREADY high answer two cycles after their address; held answers keep their order."""
+    env = Env(dut)
+    await env.start(master=False)
+    counters = dut.u_regs.u_counters
+    links = env.num_links
+    mapped = {reg.offset for reg in env.table}
+    unmapped = next(4 * word for word in range(WORDS) if 4 * word not in mapped)
+    assert unmapped < 0x100
+
+    # Distinct counter values, so that a wrong select shows (testbench deposit into the counter flops)
+    globals_count = env.h["AKT_NUM_GLOBAL_COUNTERS"]
+    per_link = env.h["AKT_NUM_LINK_COUNTERS"]
+    global_values = [0x1000_0000 + 17 * index for index in range(globals_count)]
+    link_values = [0x2000_0000 + 131 * index for index in range(per_link * links)]
+    counters.global_count.value = sum(value << (32 * index) for index, value in enumerate(global_values))
+    counters.link_count.value = sum(value << (32 * index) for index, value in enumerate(link_values))
+    await RisingEdge(dut.clk)
+
+    # The header lists the global counters in index order and the link counters link by link
+    expected = {}
+    global_rows = [reg for reg in env.table if reg.family == "GLOBAL_COUNTER"]
+    link_rows = [reg for reg in env.table if reg.family == "LINK_COUNTER"]
+    assert len(link_rows) == per_link * links
+    for reg, value in zip(global_rows, global_values):
+        expected[reg.offset] = (value, OKAY)
+    for reg, value in zip(link_rows, link_values):
+        expected[reg.offset] = (value, OKAY)
+    for reg in env.table:
+        if reg.family in ("BANK_COUNTER", "RETIRED_CELLS"):
+            expected[reg.offset] = (0, OKAY)
+        elif reg.access in ("RW", "IDLE") or reg.name in ("ID", "BUILD"):
+            expected[reg.offset] = (reg.reset, OKAY)
+    expected[unmapped] = (0, SLVERR)
+    rng = random.Random(41)
+    addresses = [rng.choice(sorted(expected)) for _ in range(40)] + [unmapped]
+
+    async def run(ready_pattern):
+        """Present the reads back to back and log each handshake's cycle."""
+        taken = []
+        answers = []
+        pending = list(addresses)
+        cycle = 0
+        dut.s_axil_arvalid.value = 1
+        dut.s_axil_araddr.value = pending[0]
+        dut.s_axil_rready.value = ready_pattern(0)
+        while len(answers) < len(addresses):
+            await ReadOnly()
+            if int(dut.s_axil_arvalid.value) and int(dut.s_axil_arready.value):
+                taken.append(cycle)
+                pending.pop(0)
+            if int(dut.s_axil_rvalid.value) and int(dut.s_axil_rready.value):
+                answers.append((cycle, int(dut.s_axil_rdata.value), int(dut.s_axil_rresp.value)))
+            await RisingEdge(dut.clk)
+            cycle += 1
+            assert cycle < 40 * len(addresses), "reads not answered"
+            dut.s_axil_arvalid.value = int(bool(pending))
+            if pending:
+                dut.s_axil_araddr.value = pending[0]
+            dut.s_axil_rready.value = ready_pattern(cycle)
+        for index, address in enumerate(addresses):
+            assert answers[index][1:] == expected[address], \
+                f"read {index} of {address:#05x}: {answers[index][1:]}, expected {expected[address]}"
+        return taken, answers
+
+    # RREADY always high: every answer exactly two cycles after its address
+    taken, answers = await run(lambda cycle: 1)
+    for index, (take, answer) in enumerate(zip(taken, answers)):
+        assert answer[0] == take + 3, f"read {index}: address in cycle {take}, answer in cycle {answer[0]}"
+
+    # RREADY low in stretches: answers wait and stay in order
+    stall = random.Random(43)
+    await run(lambda cycle: int(stall.random() < 0.4))
+
+
+@cocotb.test()
+async def counter_read_sample(dut):
+    """A counter read shows an accept two or more cycles before it samples, none later."""
+    env = Env(dut)
+    await env.start(master=False)
+    raw = RawMaster(dut)
+    address = env.offset("CNT_ACCEPT")
+    clear = env.h["AKT_CTRL_COUNTER_CLEAR_MASK"]
+
+    # The address is taken in cycle 0 and the read samples in cycle 1
+    for shift in range(-4, 3):
+        assert await raw.write(env.offset("CTRL"), clear) == OKAY
+        await ClockCycles(dut.clk, 4)
+        dut.s_axil_rready.value = 1
+        answer = None
+        for cycle in range(-4, 12):
+            dut.stat_accept.value = int(cycle == shift)
+            if cycle == 0:
+                raw.request_read(address)
+            await ReadOnly()
+            if cycle == 0:
+                assert int(dut.s_axil_arready.value), "address not taken in cycle 0"
+            if answer is None and int(dut.s_axil_rvalid.value):
+                answer = (int(dut.s_axil_rdata.value), int(dut.s_axil_rresp.value))
+            await RisingEdge(dut.clk)
+            if cycle == 0:
+                dut.s_axil_arvalid.value = 0
+        dut.stat_accept.value = 0
+        dut.s_axil_rready.value = 0
+        expected = 1 if shift <= -1 else 0
+        assert answer == (expected, OKAY), f"accept in cycle {shift}: read {answer}, expected {expected}"
+
+
+@cocotb.test()
+async def cmd_held_read_sample(dut):
+    """STATUS.CMD_HELD shows the trigger unit's flag in the cycle the read samples, the cycle after its address."""
+    env = Env(dut)
+    await env.start(master=False)
+    raw = RawMaster(dut)
+    address = env.offset("STATUS")
+    mask = env.h["AKT_STATUS_CMD_HELD_MASK"]
+    for shift in range(-2, 4):
+        dut.s_axil_rready.value = 1
+        answer = None
+        for cycle in range(-2, 8):
+            dut.stat_cmd_held.value = int(cycle == shift)
+            if cycle == 0:
+                raw.request_read(address)
+            await ReadOnly()
+            if cycle == 0:
+                assert int(dut.s_axil_arready.value), "address not taken in cycle 0"
+            if answer is None and int(dut.s_axil_rvalid.value):
+                answer = int(dut.s_axil_rdata.value)
+            await RisingEdge(dut.clk)
+            if cycle == 0:
+                dut.s_axil_arvalid.value = 0
+        dut.stat_cmd_held.value = 0
+        dut.s_axil_rready.value = 0
+        assert answer is not None, "no read answer"
+        expected = 1 if shift == 1 else 0
+        assert bool(answer & mask) == bool(expected), f"flag in cycle {shift}: read {answer:#x}"
