@@ -1431,11 +1431,9 @@ class Model:
         which is always taken as the mask and completes the command in its own cycle."""
         if self.held_word is not None:
             first, self.held_word = self.held_word, None
-            # the held count takes the stall count at the word and every strobe since, and whether the strobe
-            # of the word's own cycle counts is left open, so we give a range
-            between = sum(1 for strobe in self.word_strobes if strobe < cycle)
+            # the held count adds the strobes of the cycles strictly between the two transfers
             inside = sum(1 for strobe in self.word_strobes if self.word_cycle < strobe < cycle)
-            stall = (self.word_low + inside, self.word_low + between + 1)
+            stall = (self.word_low + inside, self.word_low + inside)
             return self.command(cycle, first, low_strobes, mask=word, stall=stall, stale=self.word_stale)
         if word >> 60 == OPCODE_ROI_ACCEPT:
             self.held_word = word

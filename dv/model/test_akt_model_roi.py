@@ -238,9 +238,13 @@ def test_stall_count_runs_from_the_command_word():
     assert "cmd_tready low too long" in stall_trigger(1500, 2352, 0).notes
     quick = stall_trigger(1500, 1501, 0)
     assert not quick.expired and not quick.expired_either, quick.notes
-    # 79 or 80 strobes, at the limit, may go either way
+    # 79 strobes, one short of the limit, may go either way as for an accept
     near = stall_trigger(1500, 2292, 0)
     assert not near.expired and near.expired_either, near.notes
+    assert near.low_strobes == 79
+    # the strobes of the two transfer cycles are not counted
+    edges = stall_trigger(1505, 2295, 0)
+    assert edges.low_strobes == 78 and not edges.expired_either, edges.notes
 
 
 def test_reset_discards_the_command_word():
