@@ -555,8 +555,8 @@ Features
      - None
    * - F62
      - The stall count of a region-of-interest accept is the count at its
-       command word plus every strobe up to its mask beat, and STATUS.CMD_HELD
-       is set while the word is kept
+       command word plus the strobes of the cycles between its two transfers,
+       and STATUS.CMD_HELD is set while the word is kept
      - ``test_roi_command_word_after_long_stall``,
        ``test_roi_mask_beat_held_back`` (top, roi16, roi8 and roi4);
        ``test_stall_count_runs_from_the_command_word`` (model)
