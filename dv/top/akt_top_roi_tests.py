@@ -328,9 +328,9 @@ async def test_roi_disable_between_beats(dut):
 async def test_roi_mask_beat_held_back(dut):
     """The master holds the mask beat back for 500 cycles: the extension and the collection test are those of the
     mask beat's transfer, so a bcid taken at the command word finds a collected window. Held back for more than
-    ORBIT_LEN - LATENCY strobes, the command is expired by the stall rule."""
+    ORBIT_LEN - LATENCY strobes, the command is expired by the stall rule, and for a few strobes fewer it is not."""
     links = len(dut.link_valid)
-    scenario = Scenario(links, 5200, seed_of(109), orbit_len=100, latency=20, late_margin=4, max_delay=3)
+    scenario = Scenario(links, 6200, seed_of(109), orbit_len=100, latency=20, late_margin=4, max_delay=3)
     enable_cycle = scenario.bc0_cycle + 20
     rng = scenario.rng
     latency = scenario.latency
@@ -345,13 +345,17 @@ async def test_roi_mask_beat_held_back(dut):
         scenario.triggers.add(late + 501, random_mask(rng, links))
         scenario.accept(late + 520, scenario.xing_at(late + 520) - latency, PHYS)
         cycle = late + 600
+    # a strobe every 10 cycles puts limit + 1 or limit + 2 strobes, and then limit - 3 or limit - 2, between
+    # the two transfers, clear of the model's band at the limit
     limit = scenario.orbit_len - latency
-    late = cycle + 10 * (limit + 10)
-    scenario.triggers.add(cycle, roi_word(scenario, scenario.bcid(scenario.xing_at(late) - latency)))
-    scenario.triggers.add(late, random_mask(rng, links))
-    scenario.accept(late + 20, scenario.xing_at(late + 20) - latency, SPY)
+    for strobes in (limit + 1, limit - 3):
+        late = cycle + 10 * strobes + 5
+        scenario.triggers.add(cycle, roi_word(scenario, scenario.bcid(scenario.xing_at(late) - latency)))
+        scenario.triggers.add(late, random_mask(rng, links))
+        scenario.accept(late + 20, scenario.xing_at(late + 20) - latency, SPY)
+        cycle = late + 100
     scenario.backpressure(ready_probability=0.8)
-    scenario.build(hits_until_cycle=late + 300)
+    scenario.build(hits_until_cycle=cycle + 300)
     env = await configured(dut, "roi_mask_beat_held_back", scenario, enable_cycle)
     await env.wait_for(lambda: env.epoch.transfers, "the first command word", poll=1)
     status = await env.read("STATUS")
@@ -361,7 +365,7 @@ async def test_roi_mask_beat_held_back(dut):
     await env.finish(final=False)
     model = [trigger for trigger in env.last_expect.triggers if trigger.mask is not None]
     outcome = [(trigger.expired, trigger.notes[:1]) for trigger in model]
-    if outcome != [(False, []), (True, ["window collected"])] * 2 + [(True, ["cmd_tready low too long"])]:
+    if outcome != [(False, []), (True, ["window collected"])] * 2 + [(True, ["cmd_tready low too long"]), (False, [])]:
         env.problems.append("the model does not see the planned outcome: "
                             + "; ".join(f"{trigger.describe()} {trigger.notes}" for trigger in model))
     env.raise_problems()
