@@ -7,7 +7,7 @@ import cocotb
 from akt_check import beats_to_words, split_fragment
 from akt_env import PHYS, SPY, TestFailure, percentiles
 from akt_model import readout_cycles
-from akt_regs import OPCODE_ROI_ACCEPT, link_counter_addr, split_link_word
+from akt_regs import OPCODE_ACCEPT, OPCODE_ROI_ACCEPT, link_counter_addr, split_link_word
 from akt_scenario import Scenario
 from akt_top_tests import configured, knob, seed_of
 from akt_traffic import add_babbler, add_wild_babbler, poisson_triggers
@@ -160,7 +160,7 @@ async def test_roi_accepts_100k_cycles_readout_time(dut):
 
 @cocotb.test()
 async def test_roi_accepts_readout_time_shortened(dut):
-    """The masked lossless run shortened for CI, 20,000 cycles and about 25 fragments."""
+    """The masked lossless run shortened for CI to 20,000 cycles, about 40 fragments."""
     await roi_accepts(dut, knob("AKT_ROI_SHORT_CYCLES", 20000), "roi_accepts_readout_time_shortened")
 
 
@@ -168,7 +168,7 @@ async def roi_accepts(dut, cycles, name):
     links = len(dut.link_valid)
     scenario, enable_cycle = lossless_scenario(links, cycles, roi_fraction=0.5)
     planned = sum(1 for _, word in scenario.triggers.items if word >> 60 == OPCODE_ROI_ACCEPT)
-    accepts = sum(1 for _, word in scenario.triggers.items if word >> 60 in (1, OPCODE_ROI_ACCEPT))
+    accepts = sum(1 for _, word in scenario.triggers.items if word >> 60 in (OPCODE_ACCEPT, OPCODE_ROI_ACCEPT))
     env = await configured(dut, name, scenario, enable_cycle)
 
     # run the full span of traffic even when the last accept comes early
