@@ -986,3 +986,45 @@ Row R1 maps case 1 of ``doc/design_review.rst``, R2 maps case 2, and so on.
      - ``a_void_read_gated`` (bank front end checker, every bank and
        top-level test)
      - ``akt_banks_cover.c_ecc_void_read``
+   * - R41
+     - A region-of-interest command word held back by full slots keeps its
+       stall count through its own transfer
+     - ``test_roi_command_word_after_long_stall`` (top, roi16, roi8 and
+       roi4); ``roi_word_held_back_by_full_slots`` (directory unit)
+     - None
+   * - R42
+     - A command word held across a disable gives an expired trigger, and
+       STATUS.CMD_HELD shows it
+     - ``test_roi_disable_between_beats``, ``test_roi_reset_between_beats``
+       (top, roi16, roi8 and roi4); ``roi_word_through_resets`` (directory
+       unit)
+     - None
+   * - R43
+     - A long gap between the two beats with cmd_tready high counts in the
+       stall test
+     - ``test_roi_mask_beat_held_back`` (top, roi16, roi8 and roi4, holds of
+       just over and just under the limit); ``roi_gap_at_stall_limit``
+       (directory unit); ``test_stall_count_runs_from_the_command_word``
+       (model)
+     - None
+   * - R44
+     - The time per trigger of one-link accepts is set by the sequencer
+     - ``test_roi_one_link_rate`` (matcher unit)
+     - None
+   * - R45
+     - Only a command word with a non-zero opcode in the mask beat's place
+       makes the mask erroneous
+     - ``test_roi_erroneous_masks`` (top, an accept's and a
+       region-of-interest command word as mask beats);
+       ``test_framing_of_beats`` (model); ``roi_accepts`` (directory unit)
+     - None
+   * - R46
+     - An expired region-of-interest trigger gives the five header words only
+     - ``test_roi_expired``, ``test_roi_erroneous_masks`` (top);
+       ``test_roi_masks`` (matcher unit)
+     - None
+   * - R47
+     - A counter clear between a command's transfer and its command-error
+       check splits its counts
+     - No test checks the split
+     - None
