@@ -544,23 +544,42 @@ Features
        ``test_roi_overlapping_windows_different_masks`` (top, roi16, roi8 and
        roi4, the fragment of a mask of every link also compared word by word
        with an accept's); ``test_roi_fragments_from_hand_cases``,
-       ``test_mask_word_example`` (model)
-     - None
+       ``test_mask_word_example`` (model); ``roi_accepts``,
+       ``roi_random_traffic`` (directory unit); ``test_roi_mixed``,
+       ``test_roi_masks``, ``test_roi_bank_errors``,
+       ``test_roi_reset_in_traffic`` (matcher unit, a walk read outside the
+       fragment's lists fails every matcher test)
+     - ``akt_trigger_unit_cover.c_roi_accept``,
+       ``akt_trigger_unit_cover.c_roi_accept_counted``,
+       ``akt_match_frontend_checker.c_roi_fragment``,
+       ``akt_match_frontend_checker.c_roi_one_link``,
+       ``akt_match_frontend_checker.c_roi_every_link``,
+       ``akt_match_frontend_checker.c_roi_lists_left_out``,
+       ``akt_match_frontend_checker.c_roi_last_link_alone``,
+       ``akt_match_frontend_checker.c_link_words_skip``
    * - F61
      - A region-of-interest accept expires as an accept does, with its mask
        word: counter not loaded, window collected, and a window collected
        while the master held the mask beat back
      - ``test_roi_expired``, ``test_roi_mask_beat_held_back`` (top, roi16,
-       roi8 and roi4)
-     - None
+       roi8 and roi4); ``roi_word_before_first_bc0``,
+       ``roi_mask_beat_held_back`` (directory unit); ``test_roi_masks``
+       (matcher unit)
+     - ``akt_trigger_unit_cover.c_roi_mask_held_back``,
+       ``akt_match_frontend_checker.c_roi_expired``
    * - F62
      - The stall count of a region-of-interest accept is the count at its
        command word plus the strobes of the cycles between its two transfers,
        and STATUS.CMD_HELD is set while the word is kept
      - ``test_roi_command_word_after_long_stall``,
        ``test_roi_mask_beat_held_back`` (top, roi16, roi8 and roi4);
-       ``test_stall_count_runs_from_the_command_word`` (model)
-     - None
+       ``test_stall_count_runs_from_the_command_word`` (model);
+       ``roi_word_held_back_by_full_slots``, ``roi_gap_at_stall_limit``
+       (directory unit); ``cmd_held_read_sample``, ``status_fields`` (regs
+       unit)
+     - ``akt_trigger_unit_cover.c_roi_word_after_long_stall``,
+       ``akt_trigger_unit_cover.c_roi_hold_count_at_limit``,
+       ``akt_trigger_unit_cover.c_roi_hold_count_below_limit``
 
 Error cases
 -----------
@@ -662,8 +681,9 @@ Error cases
        once in CMD_ERRORS and in EXPIRED
      - ``test_roi_erroneous_masks`` (top, roi16, roi8 and roi4);
        ``test_erroneous_mask_with_bad_bcid_counts_once``,
-       ``test_framing_of_beats`` (model)
-     - None
+       ``test_framing_of_beats`` (model); ``roi_accepts`` (directory unit)
+     - ``akt_trigger_unit_cover.c_roi_mask_empty``,
+       ``akt_trigger_unit_cover.c_roi_mask_beyond_links``
 
 Corner cases
 ------------
@@ -778,8 +798,14 @@ specification of ``doc/interface.rst``.
      - ``test_roi_disable_between_beats``, ``test_roi_reset_between_beats``,
        ``test_roi_at_the_trigger_limit`` (top, roi16, roi8 and roi4);
        ``test_disable_between_beats_keeps_the_command_word``,
-       ``test_reset_discards_the_command_word`` (model)
-     - None
+       ``test_reset_discards_the_command_word`` (model);
+       ``roi_word_one_slot_left``, ``roi_word_through_resets`` (directory
+       unit); ``geometry_blocked_while_not_idle`` (regs unit)
+     - ``akt_trigger_unit_cover.c_roi_disable_between_beats``,
+       ``akt_trigger_unit_cover.c_roi_word_near_full``,
+       ``akt_trigger_unit_cover.c_roi_stale_word``,
+       ``akt_trigger_unit_cover.c_roi_word_held_through_drain``,
+       ``akt_regs_cover.c_cmd_held_draining``
 
 Design review
 -------------
