@@ -143,7 +143,7 @@ quantity gives its target where the block has one.
        the same load over 100,000 cycles, half of the accepts masked with
        masks drawn uniformly from the non-empty sets of the 16 links (target
        under 600 cycles)
-     - 101,005 cycles, 228 fragments, 126 of them masked. No hit lost, every
+     - 101,214 cycles, 228 fragments, 126 of them masked. No hit lost, every
        fragment matches the model. 99.9th percentile 164 cycles, the largest
        of the run (median 92). Masked fragments alone have median 74 and
        largest 159, the others median 105 and largest 164. The run takes
