@@ -124,9 +124,9 @@ quantity gives its target where the block has one.
      - ``make mutants``
    * - Full-size synthesis (16 links, 512 crossings, 16 triggers) at
        2,500 ps (target: no negative setup slack at the slow corner)
-     - 471,318 cells (182 macros), 163,937 um2, 82,283 registers, of which
-       the matcher holds 11,026. Worst slow-corner setup slack -270.0 ps in
-       the timing report, +10 ps in synthesis's layout estimate. The table
+     - 471,373 cells (182 macros), 164,131 um2, 82,839 registers, of which
+       the matcher holds 11,032. Worst slow-corner setup slack -77.3 ps in
+       the timing report, +42 ps in synthesis's layout estimate. The table
        by unit is below
      - ``make synth``
    * - Lossless matching: 16 links at 75 % load, skew up to 8 crossings,
@@ -239,89 +239,89 @@ design-rule repair.
      - Area (um2)
      - Setup slack (ps)
    * - Link ingress
-     - 40,969
+     - 40,691
      - 0
      - 6,258
-     - 5,642.7
-     - -270.0
+     - 5,607.1
+     - -77.3
    * - Ingress queues
-     - 108,877
+     - 108,910
      - 16
      - 12,330
-     - 17,891.8
-     - 150.3
+     - 17,955.5
+     - 145.5
    * - Network
-     - 30,308
+     - 30,186
      - 0
      - 7,424
-     - 4,460.2
-     - 767.2
+     - 4,422.6
+     - 459.6
    * - Bank front ends (16)
-     - 38,994
+     - 39,353
      - 80
      - 5,897
-     - 76,676.2
-     - 415.4
+     - 76,703.9
+     - 284.6
    * - Cell allocators (16)
-     - 43,363
+     - 43,293
      - 0
      - 14,480
-     - 7,438.0
-     - 245.0
+     - 7,472.4
+     - 175.5
    * - Buffer manager
-     - 29,508
+     - 29,448
      - 0
      - 4,922
-     - 4,133.8
-     - 416.6
+     - 4,124.9
+     - 355.9
    * - Crossing directory
-     - 28,239
+     - 29,119
      - 64
      - 4,388
-     - 21,205.3
-     - 180.5
+     - 21,279.2
+     - 331.2
    * - Garbage collector
-     - 12,911
+     - 12,847
      - 0
-     - 3,874
-     - 2,008.8
-     - -25.4
+     - 3,875
+     - 2,013.1
+     - 229.8
    * - Trigger unit
-     - 16,535
+     - 18,024
      - 0
-     - 3,758
-     - 2,411.2
-     - 35.5
+     - 4,177
+     - 2,640.9
+     - 221.5
    * - Matcher
-     - 80,801
+     - 79,802
      - 22
-     - 11,026
-     - 16,703.8
-     - -129.6
+     - 11,032
+     - 16,603.3
+     - -45.5
    * - Fragment builder
-     - 997
+     - 899
      - 0
      - 272
-     - 143.6
-     - 583.1
+     - 138.2
+     - 693.9
    * - Registers and counters
-     - 39,632
+     - 38,617
      - 0
-     - 7,653
-     - 5,221.1
-     - -75.7
+     - 7,783
+     - 5,169.3
+     - 365.8
    * - Top level
      - 2
      - 0
      - 1
      - 0.4
-     - 1542.5
+     - 1552.4
    * - Block
-     - 471,136
+     - 471,191
      - 182
-     - 82,283
-     - 163,936.9
-     - -270.0
+     - 82,839
+     - 164,130.8
+     - -77.3
 
 How coverage is counted
 -----------------------
@@ -348,21 +348,23 @@ design as it stands are also listed in ``dv/known_failures.txt``, which
 limits of the specification, none of them corrupts data or hangs the block.
 
 * Full-size synthesis misses 400 MHz in its timing report (``make synth``),
-  by 270.0 ps on the final RTL of this
-  release, with 471,318 cells (182 macros), 163,937 um2 and 82,283
-  registers. Synthesis's own layout estimate meets the clock by 10 ps. The
-  failing units are the link ingress (-270.0 ps, the second stage of the
-  close horizon's minimum), the matcher (-129.6 ps, from the output stage's
-  fetch decision into a list slot's remaining count, a path that the link
-  word's hold for bank errors made longer), the register block (-75.7 ps,
-  the read multiplexer, which now also reads the bank counters) and the
-  garbage collector (-25.4 ps). The report times nets without the buffers that layout adds,
-  and the slack of a unit moves between synthesis runs by up to about
-  150 ps when only other units change. In runs of this release the link
-  ingress read between -26.8 ps and -294.6 ps, the ingress queues between
-  -32.1 ps and +111.9 ps and the trigger unit between -78.2 ps and
-  +127.4 ps. Two attempts on each of the link lane, the queue steering and
-  the trigger unit, and three on the matcher's link-word patch, were made
+  by 77.3 ps on the RTL with region-of-interest accepts, with 471,373 cells
+  (182 macros), 164,131 um2 and 82,839 registers. Synthesis's own layout
+  estimate meets the clock by 42 ps. The failing units are the link ingress
+  (-77.3 ps, the second stage of the close horizon's minimum) and the
+  matcher (-45.5 ps, into a list slot's remaining count in the walker). The
+  register block meets with +365.8 ps, at a counter's saturating add, since
+  its read answer was given a second pipeline stage. The report times nets
+  without the buffers that layout adds, and the slack of a unit moves
+  between synthesis runs by up to about 150 ps when only other units
+  change. In runs of this release the link ingress read between -26.8 ps
+  and -294.6 ps, the ingress queues between -32.1 ps and +111.9 ps and the
+  trigger unit between -78.2 ps and +127.4 ps. The three runs around the
+  region-of-interest work (before it, with the read pipeline alone, and
+  with the feature) gave the link ingress -161.8, -205.6 and -77.3 ps and
+  the matcher -138.7, -101.7 and -45.5 ps. Two attempts on each of the link
+  lane, the queue steering and the trigger unit, and three on the matcher's
+  link-word patch, were made
   in this release. The link lane's remaining paths are late nets of about
   20 loads (a weak carry cell of its successor sums and lock targets).
 * The full-size build (``make pnr-full-grt``) was taken through global
