@@ -558,7 +558,9 @@ Features
        ``roi_random_traffic`` (directory unit); ``test_roi_mixed``,
        ``test_roi_masks``, ``test_roi_bank_errors``,
        ``test_roi_reset_in_traffic`` (matcher unit, a walk read outside the
-       fragment's lists fails every matcher test)
+       fragment's lists fails every matcher test); ``trigger-framing``,
+       ``trigger-links16`` (formal, the trigger record and counts for any
+       command stream)
      - ``akt_trigger_unit_cover.c_roi_accept``,
        ``akt_trigger_unit_cover.c_roi_accept_counted``,
        ``akt_match_frontend_checker.c_roi_fragment``,
@@ -586,7 +588,7 @@ Features
        ``test_stall_count_runs_from_the_command_word`` (model);
        ``roi_word_held_back_by_full_slots``, ``roi_gap_at_stall_limit``
        (directory unit); ``cmd_held_read_sample``, ``status_fields`` (regs
-       unit)
+       unit); ``trigger-held`` (formal)
      - ``akt_trigger_unit_cover.c_roi_word_after_long_stall``,
        ``akt_trigger_unit_cover.c_roi_hold_count_at_limit``,
        ``akt_trigger_unit_cover.c_roi_hold_count_below_limit``
@@ -691,7 +693,8 @@ Error cases
        once in CMD_ERRORS and in EXPIRED
      - ``test_roi_erroneous_masks`` (top, roi16, roi8 and roi4);
        ``test_erroneous_mask_with_bad_bcid_counts_once``,
-       ``test_framing_of_beats`` (model); ``roi_accepts`` (directory unit)
+       ``test_framing_of_beats`` (model); ``roi_accepts`` (directory unit);
+       ``trigger-framing``, ``trigger-links16`` (formal, any mask beat)
      - ``akt_trigger_unit_cover.c_roi_mask_empty``,
        ``akt_trigger_unit_cover.c_roi_mask_beyond_links``
 
@@ -810,7 +813,8 @@ specification of ``doc/interface.rst``.
        ``test_disable_between_beats_keeps_the_command_word``,
        ``test_reset_discards_the_command_word`` (model);
        ``roi_word_one_slot_left``, ``roi_word_through_resets`` (directory
-       unit); ``geometry_blocked_while_not_idle`` (regs unit)
+       unit); ``geometry_blocked_while_not_idle`` (regs unit);
+       ``trigger-framing``, ``trigger-held`` (formal)
      - ``akt_trigger_unit_cover.c_roi_disable_between_beats``,
        ``akt_trigger_unit_cover.c_roi_word_near_full``,
        ``akt_trigger_unit_cover.c_roi_stale_word``,
@@ -1026,14 +1030,15 @@ Row R1 maps case 1 of ``doc/design_review.rst``, R2 maps case 2, and so on.
      - A region-of-interest command word held back by full slots keeps its
        stall count through its own transfer
      - ``test_roi_command_word_after_long_stall`` (top, roi16, roi8 and
-       roi4); ``roi_word_held_back_by_full_slots`` (directory unit)
+       roi4); ``roi_word_held_back_by_full_slots`` (directory unit);
+       ``trigger-held`` (formal)
      - None
    * - R42
      - A command word held across a disable gives an expired trigger, and
        STATUS.CMD_HELD shows it
      - ``test_roi_disable_between_beats``, ``test_roi_reset_between_beats``
        (top, roi16, roi8 and roi4); ``roi_word_through_resets`` (directory
-       unit)
+       unit); ``trigger-held`` (formal)
      - None
    * - R43
      - A long gap between the two beats with cmd_tready high counts in the
@@ -1041,7 +1046,7 @@ Row R1 maps case 1 of ``doc/design_review.rst``, R2 maps case 2, and so on.
      - ``test_roi_mask_beat_held_back`` (top, roi16, roi8 and roi4, holds of
        just over and just under the limit); ``roi_gap_at_stall_limit``
        (directory unit); ``test_stall_count_runs_from_the_command_word``
-       (model)
+       (model); ``trigger-held`` (formal)
      - None
    * - R44
      - The time per trigger of one-link accepts is set by the sequencer
@@ -1052,7 +1057,8 @@ Row R1 maps case 1 of ``doc/design_review.rst``, R2 maps case 2, and so on.
        makes the mask erroneous
      - ``test_roi_erroneous_masks`` (top, an accept's and a
        region-of-interest command word as mask beats);
-       ``test_framing_of_beats`` (model); ``roi_accepts`` (directory unit)
+       ``test_framing_of_beats`` (model); ``roi_accepts`` (directory unit);
+       ``trigger-framing`` (formal, any mask beat)
      - None
    * - R46
      - An expired region-of-interest trigger gives the five header words only
