@@ -88,7 +88,7 @@ quantity gives its target where the block has one.
        as a bcid not below ORBIT_LEN does, a mask beat is never counted as an
        unknown command, and the accept, region-of-interest accept, unknown
        command and command error events follow the same framing, the last
-       once per command. The held command word
+       once per command, as does the held flag for ``STATUS.CMD_HELD``. The held command word
        survives the data-path reset and goes with the block reset, and a mask
        beat finds ``cmd_tready`` high whenever its command word did, unless
        the block was disabled in between. Proved unbounded (k-induction,

@@ -358,7 +358,8 @@ module akt_trigger_formal
   assign held_right = !(tag_out && (disabled_q || stale_q)) || out.expired;
 
   assign events_right = stat.accept == accept_q && stat.roi_accept == roi_accept_q &&
-      stat.cmd_unknown == unknown_q && stat.cmd_error == error_q[2];
+      stat.cmd_unknown == unknown_q && stat.cmd_error == error_q[2] &&
+      stat.cmd_held == pending_q;
 
   // A mask beat never waits on a full set of triggers
   assign mask_ready = !(pending_q && clean_q && cfg_run && !rst && !block_rst) || cmd_tready;
