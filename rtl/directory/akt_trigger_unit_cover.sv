@@ -9,14 +9,10 @@ module akt_trigger_unit_cover
     input logic clk,
     input logic rst,
 
-    input logic             cmd_tvalid,
-    input logic             cmd_tready,
-    input logic [     63:0] cmd_tdata,
-    input logic             roi_pending,
-    input logic [BcidW-1:0] stall,
-    input logic [BcidW-1:0] stall_limit,
-    input logic [BcidW-1:0] hold_stall,
-    input logic             hold_stale,
+    input logic        cmd_tvalid,
+    input logic        cmd_tready,
+    input logic [63:0] cmd_tdata,
+    input logic        roi_pending,
 
     input logic                  run,
     input logic                  active,
@@ -126,20 +122,6 @@ module akt_trigger_unit_cover
   cover property (@(posedge clk) disable iff (rst)
       take_roi_word && in_flight == TrigCountW'(MAX_TRIG - 1));
 
-  c_roi_word_after_long_stall :
-  cover property (@(posedge clk) disable iff (rst) take_roi_word && stall >= stall_limit);
-
-  c_roi_hold_count_at_limit :
-  cover property (@(posedge clk) disable iff (rst)
-      take_mask && hold_stall == stall_limit && !hold_stale);
-
-  c_roi_hold_count_below_limit :
-  cover property (@(posedge clk) disable iff (rst)
-      take_mask && hold_stall == stall_limit - 1'b1 && !hold_stale);
-
-  c_roi_stale_word :
-  cover property (@(posedge clk) disable iff (rst) take_mask && hold_stale);
-
   c_roi_word_held_through_drain :
   cover property (@(posedge clk) disable iff (rst) roi_pending && active && !run);
 
@@ -198,10 +180,6 @@ bind akt_trigger_unit akt_trigger_unit_cover #(
     .cmd_tready     (cmd_tready),
     .cmd_tdata      (cmd_tdata),
     .roi_pending    (roi_pending),
-    .stall          (stall),
-    .stall_limit    (stall_limit),
-    .hold_stall     (hold_stall),
-    .hold_stale     (hold_stale),
     .run            (cfg.run),
     .active         (cfg.active),
     .trig_busy_level(cfg.trig_busy_level),
