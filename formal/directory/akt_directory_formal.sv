@@ -590,12 +590,12 @@ module akt_directory_formal
   assign hand_expired[1] = u_trigger.g_class[1].hand_expired;
   assign hand_last[0] = u_trigger.g_class[0].hand_last;
   assign hand_last[1] = u_trigger.g_class[1].hand_last;
-  assign pipe_count = 3'(u_trigger.s1_valid) + 3'(u_trigger.s2_valid) + 3'(u_trigger.s3_valid);
+  assign pipe_count = 3'(u_trigger.u_intake.s1_valid) + 3'(u_trigger.u_intake.s2_valid) + 3'(u_trigger.s3_valid);
 
   always_comb begin
     pipe_mask = '0;
-    if (u_trigger.s1_valid) pipe_mask[u_trigger.s1_slot] = 1'b1;
-    if (u_trigger.s2_valid) pipe_mask[u_trigger.s2_slot] = 1'b1;
+    if (u_trigger.u_intake.s1_valid) pipe_mask[u_trigger.u_intake.s1_slot] = 1'b1;
+    if (u_trigger.u_intake.s2_valid) pipe_mask[u_trigger.u_intake.s2_slot] = 1'b1;
     if (u_trigger.s3_valid) pipe_mask[u_trigger.s3_slot] = 1'b1;
     pinning = '0;
     if (run) pinning[u_trigger.pin_slot] = 1'b1;
@@ -629,17 +629,17 @@ module akt_directory_formal
   logic [1:0] lemma_stage;
 
   always_ff @(posedge clk) begin
-    if (u_trigger.s1_valid) begin
-      s2_now <= u_trigger.s1_now;
+    if (u_trigger.u_intake.s1_valid) begin
+      s2_now <= u_trigger.u_intake.s1_now;
     end
-    if (u_trigger.s2_valid) begin
+    if (u_trigger.u_intake.s2_valid) begin
       s3_now <= s2_now;
     end
   end
 
-  assign lemma_stage[0] = !u_trigger.s2_valid ||
-      (u_trigger.s2_now_first == s2_now - XingW'(offset) &&
-      u_trigger.s2_now_last == u_trigger.s2_now_first + XingW'(width) - 1'b1);
+  assign lemma_stage[0] = !u_trigger.u_intake.s2_valid ||
+      (u_trigger.u_intake.s2_now_first == s2_now - XingW'(offset) &&
+      u_trigger.u_intake.s2_now_last == u_trigger.u_intake.s2_now_first + XingW'(width) - 1'b1);
   assign lemma_stage[1] = !u_trigger.s3_valid ||
       (s3_now - XingW'(offset) - u_trigger.s3_first < XingW'(1 << BcidW) &&
       u_trigger.s3_last == u_trigger.s3_first + XingW'(width) - 1'b1);
@@ -687,8 +687,8 @@ module akt_directory_formal
       lag
   ) >= 0 && $signed(
       lag
-  ) < LagLimit) && (!u_trigger.s1_valid || now - u_trigger.s1_now <= XingW'(1)) &&
-      (!u_trigger.s2_valid || now - s2_now <= XingW'(2)) &&
+  ) < LagLimit) && (!u_trigger.u_intake.s1_valid || now - u_trigger.u_intake.s1_now <= XingW'(1)) &&
+      (!u_trigger.u_intake.s2_valid || now - s2_now <= XingW'(2)) &&
       (!u_trigger.s3_valid || now - s3_now <= XingW'(3));
   assign lemma_lag[1] = !u_trigger.s3_valid || $signed(
       u_trigger.s3_first - collect
@@ -842,8 +842,8 @@ module akt_directory_formal
   logic [5:0] lemma_accept;
   logic [MAX_TRIG-1:0][3:0] lemma_guard;
 
-  assign lemma_accept[0] = (!u_trigger.s1_valid || accept_now[u_trigger.s1_slot] == u_trigger.s1_now) &&
-      (!u_trigger.s2_valid || accept_now[u_trigger.s2_slot] == s2_now) &&
+  assign lemma_accept[0] = (!u_trigger.u_intake.s1_valid || accept_now[u_trigger.u_intake.s1_slot] == u_trigger.u_intake.s1_now) &&
+      (!u_trigger.u_intake.s2_valid || accept_now[u_trigger.u_intake.s2_slot] == s2_now) &&
       (!u_trigger.s3_valid || accept_now[u_trigger.s3_slot] == s3_now);
   assign lemma_accept[1] = (guarded & ~order_mask) == '0 &&
       (order_mask & (guarded ^ ~u_trigger.slot_expired)) == '0;
@@ -948,14 +948,14 @@ module akt_directory_formal
   logic [MAX_TRIG-1:0] lemma_id;
 
   assign lemma_ghost[0] = live == busy && ((given ^ handed) & busy) == '0;
-  assign lemma_ghost[1] = !u_trigger.s1_valid || (slot_id[u_trigger.s1_slot] == u_trigger.s1_id &&
-      slot_class[u_trigger.s1_slot] == u_trigger.s1_class);
-  assign lemma_ghost[2] = !u_trigger.s2_valid || (slot_id[u_trigger.s2_slot] == u_trigger.s2_id &&
-      slot_class[u_trigger.s2_slot] == u_trigger.s2_class);
+  assign lemma_ghost[1] = !u_trigger.u_intake.s1_valid || (slot_id[u_trigger.u_intake.s1_slot] == u_trigger.u_intake.s1_id &&
+      slot_class[u_trigger.u_intake.s1_slot] == u_trigger.u_intake.s1_class);
+  assign lemma_ghost[2] = !u_trigger.u_intake.s2_valid || (slot_id[u_trigger.u_intake.s2_slot] == u_trigger.u_intake.s2_id &&
+      slot_class[u_trigger.u_intake.s2_slot] == u_trigger.u_intake.s2_class);
   assign lemma_ghost[3] = !u_trigger.s3_valid || (slot_id[u_trigger.s3_slot] == u_trigger.s3_id &&
       slot_class[u_trigger.s3_slot] == u_trigger.s3_class);
   assign lemma_ghost[4] = word_pending == u_trigger.roi_pending && (!word_pending ||
-      (word_class == u_trigger.hold_class && word_id == u_trigger.hold_id));
+      (word_class == u_trigger.u_intake.hold_class && word_id == u_trigger.u_intake.hold_id));
 
   for (genvar i = 0; i < MAX_TRIG; i++) begin : g_lemma_id
     assign lemma_id[i] = !(busy[i] && !pipe_mask[i]) || u_trigger.slot_id[i] == slot_id[i];
@@ -971,16 +971,16 @@ module akt_directory_formal
     assign base = passed[c] - SeqW'(outstanding[c]);
     assign next = base + SeqW'(occupied[c]);
     assign in3 = u_trigger.s3_valid && u_trigger.s3_class == 1'(c);
-    assign in2 = u_trigger.s2_valid && u_trigger.s2_class == 1'(c);
-    assign in1 = u_trigger.s1_valid && u_trigger.s1_class == 1'(c);
+    assign in2 = u_trigger.u_intake.s2_valid && u_trigger.u_intake.s2_class == 1'(c);
+    assign in1 = u_trigger.u_intake.s1_valid && u_trigger.u_intake.s1_class == 1'(c);
 
     assign lemma_seq[c][0] = occupied[c] == '0 || (slot_class[g_lemma_class[c].entry[0]] == 1'(c) &&
         slot_seq[g_lemma_class[c].entry[0]] == base);
     assign lemma_seq[c][1] = occupied[c] < 2 || (slot_class[g_lemma_class[c].entry[1]] == 1'(c) &&
         slot_seq[g_lemma_class[c].entry[1]] == base + 1'b1);
     assign lemma_seq[c][2] = (!in3 || slot_seq[u_trigger.s3_slot] == next) &&
-        (!in2 || slot_seq[u_trigger.s2_slot] == next + SeqW'(in3)) &&
-        (!in1 || slot_seq[u_trigger.s1_slot] == next + SeqW'(in3) + SeqW'(in2));
+        (!in2 || slot_seq[u_trigger.u_intake.s2_slot] == next + SeqW'(in3)) &&
+        (!in1 || slot_seq[u_trigger.u_intake.s1_slot] == next + SeqW'(in3) + SeqW'(in2));
     assign lemma_seq[c][3] = accepted[c] == next + SeqW'(in3) + SeqW'(in2) + SeqW'(in1);
   end
 
@@ -994,10 +994,10 @@ module akt_directory_formal
       slot_order[head] == order_next - SeqW'(u_trigger.order_count);
   assign lemma_order[1] = !second_valid || slot_order[second] == order_next - 1'b1;
   assign lemma_order[2] = (!u_trigger.s3_valid || slot_order[u_trigger.s3_slot] == order_next) &&
-      (!u_trigger.s2_valid || slot_order[u_trigger.s2_slot] ==
+      (!u_trigger.u_intake.s2_valid || slot_order[u_trigger.u_intake.s2_slot] ==
       order_next + SeqW'(u_trigger.s3_valid)) &&
-      (!u_trigger.s1_valid || slot_order[u_trigger.s1_slot] ==
-      order_next + SeqW'(u_trigger.s3_valid) + SeqW'(u_trigger.s2_valid));
+      (!u_trigger.u_intake.s1_valid || slot_order[u_trigger.u_intake.s1_slot] ==
+      order_next + SeqW'(u_trigger.s3_valid) + SeqW'(u_trigger.u_intake.s2_valid));
 
   always_comb begin
     if (started && !rst) begin

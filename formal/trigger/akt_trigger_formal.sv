@@ -398,28 +398,28 @@ module akt_trigger_formal
   logic [6:0] lemma_track;
 
   assign lemma_word[0] = pending_q == u_trigger.roi_pending;
-  assign lemma_word[1] = !pending_q || (u_trigger.hold_id == word_q[TrigIdW-1:0] &&
-      u_trigger.hold_class == trig_class_e'(word_q[CmdClassBit]) &&
-      u_trigger.hold_bcid == word_q[CmdBcidLsb+:BcidW]);
+  assign lemma_word[1] = !pending_q || (u_trigger.u_intake.hold_id == word_q[TrigIdW-1:0] &&
+      u_trigger.u_intake.hold_class == trig_class_e'(word_q[CmdClassBit]) &&
+      u_trigger.u_intake.hold_bcid == word_q[CmdBcidLsb+:BcidW]);
   assign lemma_word[2] = !(pending_q && clean_q) || u_trigger.in_flight < TrigCountW'(MAX_TRIG);
   assign lemma_word[3] = !u_trigger.s3_valid || !u_trigger.s3_error || u_trigger.s3_expired;
-  assign lemma_word[4] = stall_q == u_trigger.stall;
+  assign lemma_word[4] = stall_q == u_trigger.u_intake.stall;
   assign lemma_word[5] = !pending_q ||
-      (u_trigger.hold_stall == held_stall_q && u_trigger.hold_stale == !clean_q);
+      (u_trigger.u_intake.hold_stall == held_stall_q && u_trigger.u_intake.hold_stale == !clean_q);
   assign lemma_errors[0] = error_q[0] ==
-      (u_trigger.s1_valid && (u_trigger.s1_mask_error || u_trigger.s1_bcid >= cfg_orbit_len));
-  assign lemma_errors[1] = error_q[1] == (u_trigger.s2_valid && u_trigger.s2_error);
+      (u_trigger.u_intake.s1_valid && (u_trigger.u_intake.s1_mask_error || u_trigger.u_intake.s1_bcid >= cfg_orbit_len));
+  assign lemma_errors[1] = error_q[1] == (u_trigger.u_intake.s2_valid && u_trigger.u_intake.s2_error);
 
   always_comb begin
     total = '0;
     held_slots = '0;
-    if (u_trigger.s1_valid) held_slots |= MAX_TRIG'(1) << u_trigger.s1_slot;
-    if (u_trigger.s2_valid) held_slots |= MAX_TRIG'(1) << u_trigger.s2_slot;
+    if (u_trigger.u_intake.s1_valid) held_slots |= MAX_TRIG'(1) << u_trigger.u_intake.s1_slot;
+    if (u_trigger.u_intake.s2_valid) held_slots |= MAX_TRIG'(1) << u_trigger.u_intake.s2_slot;
     if (u_trigger.s3_valid) held_slots |= MAX_TRIG'(1) << u_trigger.s3_slot;
     for (int class_index = 0; class_index < NumClasses; class_index++) begin
       in_pipe[class_index] =
-          3'(u_trigger.s1_valid && u_trigger.s1_class == trig_class_e'(class_index)) +
-          3'(u_trigger.s2_valid && u_trigger.s2_class == trig_class_e'(class_index)) +
+          3'(u_trigger.u_intake.s1_valid && u_trigger.u_intake.s1_class == trig_class_e'(class_index)) +
+          3'(u_trigger.u_intake.s2_valid && u_trigger.u_intake.s2_class == trig_class_e'(class_index)) +
           3'(u_trigger.s3_valid && u_trigger.s3_class == trig_class_e'(class_index));
       waiting[class_index] = u_trigger.class_waiting[class_index];
       total += TrigCountW'(in_pipe[class_index]) + waiting[class_index] + outstanding[class_index];
@@ -498,9 +498,9 @@ module akt_trigger_formal
   assign stage_place = place - SeqW'(waiting[class_q]);
   assign at_s3 = u_trigger.s3_valid && u_trigger.s3_class == trig_class_e'(class_q) &&
       stage_place == '0;
-  assign at_s2 = u_trigger.s2_valid && u_trigger.s2_class == trig_class_e'(class_q) &&
+  assign at_s2 = u_trigger.u_intake.s2_valid && u_trigger.u_intake.s2_class == trig_class_e'(class_q) &&
       stage_place == SeqW'(u_trigger.s3_valid && u_trigger.s3_class == trig_class_e'(class_q));
-  assign at_s1 = u_trigger.s1_valid && u_trigger.s1_class == trig_class_e'(class_q) &&
+  assign at_s1 = u_trigger.u_intake.s1_valid && u_trigger.u_intake.s1_class == trig_class_e'(class_q) &&
       stage_place == SeqW'(in_pipe[class_q]) - 1'b1;
   assign at_stage = {at_s1, at_s2, at_s3};
   assign tracked_slot = u_trigger.class_fifo[class_q][
@@ -515,12 +515,12 @@ module akt_trigger_formal
   assign lemma_track[3] = !(live_q && !in_queue && at_s3) || (u_trigger.s3_id == id_q &&
       u_trigger.s3_bcid == bcid_q && u_trigger.s3_roi == roi_q &&
       u_trigger.s3_links == MaxLinks'(links_q) && u_trigger.s3_error == error);
-  assign lemma_track[4] = !(live_q && !in_queue && at_s2) || (u_trigger.s2_id == id_q &&
-      u_trigger.s2_bcid == bcid_q && u_trigger.s2_roi == roi_q &&
-      u_trigger.s2_links == MaxLinks'(links_q) && u_trigger.s2_error == error);
-  assign lemma_track[5] = !(live_q && !in_queue && at_s1) || (u_trigger.s1_id == id_q &&
-      u_trigger.s1_bcid == bcid_q && u_trigger.s1_roi == roi_q &&
-      u_trigger.s1_links == MaxLinks'(links_q) && u_trigger.s1_mask_error == mask_error_q);
+  assign lemma_track[4] = !(live_q && !in_queue && at_s2) || (u_trigger.u_intake.s2_id == id_q &&
+      u_trigger.u_intake.s2_bcid == bcid_q && u_trigger.u_intake.s2_roi == roi_q &&
+      u_trigger.u_intake.s2_links == MaxLinks'(links_q) && u_trigger.u_intake.s2_error == error);
+  assign lemma_track[5] = !(live_q && !in_queue && at_s1) || (u_trigger.u_intake.s1_id == id_q &&
+      u_trigger.u_intake.s1_bcid == bcid_q && u_trigger.u_intake.s1_roi == roi_q &&
+      u_trigger.u_intake.s1_links == MaxLinks'(links_q) && u_trigger.u_intake.s1_mask_error == mask_error_q);
 
   // A followed trigger that must be expired is marked so wherever it is
   logic expired_there;
@@ -533,9 +533,9 @@ module akt_trigger_formal
     end else if (at_s3) begin
       expired_there = u_trigger.s3_expired;
     end else if (at_s2) begin
-      expired_there = u_trigger.s2_expired;
+      expired_there = u_trigger.u_intake.s2_expired;
     end else begin
-      expired_there = u_trigger.s1_expired;
+      expired_there = u_trigger.u_intake.s1_expired;
     end
   end
 

@@ -31,10 +31,10 @@ smtbmc yices
 [script]
 !sed -e 's/XingW = 32;/XingW = 12;/' -e 's/XingLowW = 16;/XingLowW = 10;/' -e 's/OrbitW = 32;/OrbitW = 2;/' -e 's/TrigIdW = 32;/TrigIdW = 4;/' -e 's/BcidW = 12;/BcidW = 4;/' -e 's/LatencyW = 12;/LatencyW = 4;/' akt_pkg.sv > akt_pkg_narrow.sv
 !grep -c -E ' (XingW = 12|XingLowW = 10|OrbitW = 2|TrigIdW = 4|BcidW = 4|LatencyW = 4);' akt_pkg_narrow.sv | grep -qx 6
-framing: read_slang -D LEMMAS akt_pkg_narrow.sv akt_cfg_if.sv akt_xing_if.sv akt_pin_if.sv akt_quota_if.sv akt_trig_if.sv akt_stat_if.sv akt_trigger_unit.sv akt_trigger_formal.sv --top akt_trigger_formal
-links16: read_slang -G NUM_LINKS=16 -D LEMMAS akt_pkg_narrow.sv akt_cfg_if.sv akt_xing_if.sv akt_pin_if.sv akt_quota_if.sv akt_trig_if.sv akt_stat_if.sv akt_trigger_unit.sv akt_trigger_formal.sv --top akt_trigger_formal
-held: read_slang -D LEMMAS -D HELD akt_pkg_narrow.sv akt_cfg_if.sv akt_xing_if.sv akt_pin_if.sv akt_quota_if.sv akt_trig_if.sv akt_stat_if.sv akt_trigger_unit.sv akt_trigger_formal.sv --top akt_trigger_formal
-reach: read_slang akt_pkg_narrow.sv akt_cfg_if.sv akt_xing_if.sv akt_pin_if.sv akt_quota_if.sv akt_trig_if.sv akt_stat_if.sv akt_trigger_unit.sv akt_trigger_formal.sv --top akt_trigger_formal
+framing: read_slang -D LEMMAS akt_pkg_narrow.sv akt_cfg_if.sv akt_xing_if.sv akt_pin_if.sv akt_quota_if.sv akt_trig_if.sv akt_stat_if.sv akt_trigger_intake.sv akt_trigger_unit.sv akt_trigger_formal.sv --top akt_trigger_formal
+links16: read_slang -G NUM_LINKS=16 -D LEMMAS akt_pkg_narrow.sv akt_cfg_if.sv akt_xing_if.sv akt_pin_if.sv akt_quota_if.sv akt_trig_if.sv akt_stat_if.sv akt_trigger_intake.sv akt_trigger_unit.sv akt_trigger_formal.sv --top akt_trigger_formal
+held: read_slang -D LEMMAS -D HELD akt_pkg_narrow.sv akt_cfg_if.sv akt_xing_if.sv akt_pin_if.sv akt_quota_if.sv akt_trig_if.sv akt_stat_if.sv akt_trigger_intake.sv akt_trigger_unit.sv akt_trigger_formal.sv --top akt_trigger_formal
+reach: read_slang akt_pkg_narrow.sv akt_cfg_if.sv akt_xing_if.sv akt_pin_if.sv akt_quota_if.sv akt_trig_if.sv akt_stat_if.sv akt_trigger_intake.sv akt_trigger_unit.sv akt_trigger_formal.sv --top akt_trigger_formal
 prep -top akt_trigger_formal
 memory_map
 opt_clean
@@ -47,5 +47,6 @@ opt_clean
 ../../rtl/if/akt_quota_if.sv
 ../../rtl/if/akt_trig_if.sv
 ../../rtl/if/akt_stat_if.sv
+../../rtl/directory/akt_trigger_intake.sv
 ../../rtl/directory/akt_trigger_unit.sv
 akt_trigger_formal.sv
