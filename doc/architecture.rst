@@ -56,7 +56,7 @@ Units
      - akt_garbage_collector
      - Collector pointer, frees, admission
    * - Trigger unit
-     - akt_trigger_unit
+     - akt_trigger_unit, akt_trigger_intake
      - Command stream, two-beat commands, extension, expiry, pins, slots in
        flight, busy
    * - Matcher
@@ -224,6 +224,12 @@ Commands in ``doc/interface.rst``) make sure that a trigger never pins a
 crossing that is being freed. The matcher reads the window's directory
 entries, then walks the lists in fragment order, and the builder packs the
 words into beats for each port.
+
+The trigger unit has an intake (akt_trigger_intake), which decodes the
+command stream, keeps the word of a region-of-interest accept and runs the
+three stages that extend an accept to its window. The stage-3 record goes to
+the rest of the unit, which makes the expiry test and holds the slots, the
+pins and the hand-off to the matcher.
 
 A trigger is in flight until its fragment's last beat has left the port, and
 its window stays pinned until then. The builder's frag_done frees the
