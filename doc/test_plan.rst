@@ -589,9 +589,9 @@ Features
        ``roi_word_held_back_by_full_slots``, ``roi_gap_at_stall_limit``
        (directory unit); ``cmd_held_read_sample``, ``status_fields`` (regs
        unit); ``trigger-held`` (formal)
-     - ``akt_trigger_unit_cover.c_roi_word_after_long_stall``,
-       ``akt_trigger_unit_cover.c_roi_hold_count_at_limit``,
-       ``akt_trigger_unit_cover.c_roi_hold_count_below_limit``
+     - ``akt_trigger_intake_cover.c_roi_word_after_long_stall``,
+       ``akt_trigger_intake_cover.c_roi_hold_count_at_limit``,
+       ``akt_trigger_intake_cover.c_roi_hold_count_below_limit``
 
 Error cases
 -----------
@@ -817,7 +817,7 @@ specification of ``doc/interface.rst``.
        ``trigger-framing``, ``trigger-held`` (formal)
      - ``akt_trigger_unit_cover.c_roi_disable_between_beats``,
        ``akt_trigger_unit_cover.c_roi_word_near_full``,
-       ``akt_trigger_unit_cover.c_roi_stale_word``,
+       ``akt_trigger_intake_cover.c_roi_stale_word``,
        ``akt_trigger_unit_cover.c_roi_word_held_through_drain``,
        ``akt_regs_cover.c_cmd_held_draining``
 
