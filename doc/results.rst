@@ -102,8 +102,8 @@ quantity gives its target where the block has one.
        disable. Proved unbounded (k-induction, depth 4)
      - ``make formal`` (trigger-held)
    * - Formal proofs, wall time on 2 jobs (target about 5 minutes)
-     - 5 min 50 s, all 24 tasks pass (on an eight-core machine shared with
-       other jobs, load average about 7)
+     - 5 min 7 s, all 24 tasks pass (on an eight-core machine shared with
+       other jobs, load average about 5)
      - ``make formal -j2``
    * - Network throughput, deskewed (cyclic-shift) traffic, 4 to 16 ports
      - 1.00 word per port per cycle, no blocking
