@@ -77,6 +77,21 @@ def link_words(words, num_links):
     return found
 
 
+async def run_error_triggers(dut, image, rng, triggers):
+    """Triggers over banks with errors, under backpressure on every side."""
+    env = MatcherEnv(dut, image, rng, dir_latency=3, dir_ready=0.8, bank_ready=0.7,
+                     port_ready=(0.8, 0.6), spy_weight=4)
+    await env.start()
+    release = 0
+    for trigger in triggers:
+        release += rng.choice([0, 10, 60])
+        env.add_trigger(trigger, release)
+    await env.run(200000)
+    dut._log.info(f"{len(env.done)} fragments, {env.checked_beats} beats checked")
+    check_clean(env)
+    assert len(env.done) == len(triggers)
+
+
 def check_clean(env):
     assert not env.errors, f"{len(env.errors)} errors, first: {env.errors[0]}"
     assert env.outstanding() == 0, "fragments still missing at the end"
@@ -530,17 +545,7 @@ async def test_bank_errors(dut):
     for name, count in outcomes.items():
         assert count > 0, f"no {name} among the triggers"
 
-    env = MatcherEnv(dut, image, rng, dir_latency=3, dir_ready=0.8, bank_ready=0.7,
-                     port_ready=(0.8, 0.6), spy_weight=4)
-    await env.start()
-    release = 0
-    for trigger in triggers:
-        release += rng.choice([0, 10, 60])
-        env.add_trigger(trigger, release)
-    await env.run(200000)
-    dut._log.info(f"{len(env.done)} fragments, {env.checked_beats} beats checked")
-    check_clean(env)
-    assert len(env.done) == len(triggers)
+    await run_error_triggers(dut, image, rng, triggers)
 
 
 def random_mask(rng, num_links):
@@ -729,17 +734,7 @@ async def test_roi_bank_errors(dut):
                   f"accepts: {outcomes}")
     assert acted > 0 and hidden > 0
 
-    env = MatcherEnv(dut, image, rng, dir_latency=3, dir_ready=0.8, bank_ready=0.7,
-                     port_ready=(0.8, 0.6), spy_weight=4)
-    await env.start()
-    release = 0
-    for trigger in triggers:
-        release += rng.choice([0, 10, 60])
-        env.add_trigger(trigger, release)
-    await env.run(200000)
-    dut._log.info(f"{len(env.done)} fragments, {env.checked_beats} beats checked")
-    check_clean(env)
-    assert len(env.done) == len(triggers)
+    await run_error_triggers(dut, image, rng, triggers)
 
 
 @cocotb.test()
