@@ -116,22 +116,51 @@ module akt_close_horizon
   end
 
   // Second stage: up to four groups. Missing groups repeat group 0, which
-  // leaves the minimum unchanged.
+  // leaves the minimum unchanged. As in the first stage, every pair is
+  // compared straight from the registers and the standings pick the winner,
+  // so only one 32-bit compare lies between group_min and lanes_min.
   xing_t [GroupSize-1:0] group_pick;
-  xing_t [1:0] half_min;
+  logic [GroupSize-1:0][GroupSize-1:0] group_ahead;
+  logic [GroupSize-1:0] group_wins;
+  xing_t lanes_earliest;
   xing_t lanes_min;
   xing_t floor_second;
 
-  always_comb begin
-    for (int group = 0; group < GroupSize; group++) begin
-      group_pick[group] = group_min[group%NumGroups];
+  for (genvar group = 0; group < GroupSize; group++) begin : g_pick
+    assign group_pick[group] = group_min[group%NumGroups];
+  end
+
+  // group_ahead[j][i]: group j is strictly earlier than group i, for j above
+  // i. Ties go to the lower index.
+  for (genvar i = 0; i < GroupSize; i++) begin : g_group_row
+    for (genvar j = 0; j < GroupSize; j++) begin : g_group_column
+      if (j > i) begin : g_compare
+        assign group_ahead[j][i] = precedes(group_pick[j], group_pick[i]);
+      end else begin : g_none
+        assign group_ahead[j][i] = 1'b0;
+      end
     end
-    half_min[0] = earliest(group_pick[0], group_pick[1]);
-    half_min[1] = earliest(group_pick[2], group_pick[3]);
+  end
+
+  always_comb begin
+    for (int i = 0; i < GroupSize; i++) begin
+      group_wins[i] = 1'b1;
+      for (int j = 0; j < GroupSize; j++) begin
+        if (j > i) begin
+          group_wins[i] = group_wins[i] && !group_ahead[j][i];
+        end else if (j < i) begin
+          group_wins[i] = group_wins[i] && group_ahead[i][j];
+        end
+      end
+    end
+    lanes_earliest = '0;
+    for (int i = 0; i < GroupSize; i++) begin
+      lanes_earliest = lanes_earliest | (group_wins[i] ? group_pick[i] : '0);
+    end
   end
 
   always_ff @(posedge clk) begin
-    lanes_min <= earliest(half_min[0], half_min[1]);
+    lanes_min <= lanes_earliest;
     floor_second <= floor_first;
   end
 
