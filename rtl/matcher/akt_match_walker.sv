@@ -89,6 +89,7 @@ module akt_match_walker
   localparam int DoneCountW = $clog2(DONE_DEPTH + 1);
   localparam int SeqW = SlotW + 2;
   localparam int SlotsPerGroup = LIST_SLOTS / SlotGroups;
+  localparam int FetchSteps = 4;
 
   // Ring pointers wrap by their width, and a group's slots fill its RAM
   if ((LIST_SLOTS & (LIST_SLOTS - 1)) != 0 || (HIT_DEPTH & (HIT_DEPTH - 1)) != 0 ||
@@ -216,8 +217,29 @@ module akt_match_walker
       slot_room_two[slot]  <= allocate || held_next <= (HitPtrW + 2)'(HIT_DEPTH - 2);
     end
 
-    assign retire[slot] = slot_fetch[slot] != '0 &&
-        slot_remaining[slot] == ListCountW'(slot_fetch[slot]);
+    // Counts after each fetch step, worked out from registers ahead of the
+    // output's late decision, which then only picks one. The answer's cut and
+    // arrival pick among them too, since they come late from the bank.
+    logic [1:0] fill_gain;
+    logic [FetchSteps-1:0][ListCountW-1:0] remaining_after;
+    logic [FetchSteps-1:0][ListCountW-1:0] cut_after;
+    logic [FetchSteps-1:0][FetchSteps-1:0][HitPtrW:0] fill_after;
+    logic [FetchSteps-1:0] remaining_ends;
+
+    assign fill_gain = 2'(good_arrive[slot]) + 2'(filler_write[slot]);
+
+    for (genvar step = 0; step < FetchSteps; step++) begin : g_step
+      assign remaining_after[step] = slot_remaining[slot] - ListCountW'(step);
+      assign cut_after[step] = cut_remaining - ListCountW'(step);
+      assign remaining_ends[step] = step != 0 && slot_remaining[slot] == ListCountW'(step);
+
+      for (genvar gain = 0; gain < FetchSteps; gain++) begin : g_gain
+        assign fill_after[gain][step] = slot_fill[slot] + (HitPtrW + 1)'(gain) -
+            (HitPtrW + 1)'(step);
+      end
+    end
+
+    assign retire[slot] = remaining_ends[slot_fetch[slot]];
 
     always_ff @(posedge clk) begin
       if (rst) begin
@@ -259,13 +281,10 @@ module akt_match_walker
           slot_row[slot] <= slot_row[slot] + 1'b1;
         end
 
-        // An early cut ends the list after this hit. The cut count comes
-        // from registers alone, so only the fetch's small step follows the
-        // output's decision.
-        slot_remaining[slot] <= (cut_early ? cut_remaining : slot_remaining[slot]) -
-            ListCountW'(slot_fetch[slot]);
-        slot_fill[slot] <= slot_fill[slot] + (HitPtrW + 1)'(good_arrive[slot]) +
-            (HitPtrW + 1)'(filler_write[slot]) - (HitPtrW + 1)'(slot_fetch[slot]);
+        // An early cut ends the list after this hit
+        slot_remaining[slot] <= cut_early ? cut_after[slot_fetch[slot]] :
+            remaining_after[slot_fetch[slot]];
+        slot_fill[slot] <= fill_after[fill_gain][slot_fetch[slot]];
       end
     end
 
