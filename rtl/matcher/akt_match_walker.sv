@@ -239,6 +239,27 @@ module akt_match_walker
       end
     end
 
+    // The picks are AND-OR terms rather than multiplexers, because synthesis
+    // folds a multiplexer of these subtracts back into one subtract after the
+    // fetch decision.
+    logic [ListCountW-1:0] remaining_picked;
+    logic [HitPtrW:0] fill_picked;
+
+    always_comb begin
+      remaining_picked = '0;
+      fill_picked = '0;
+      for (int step = 0; step < FetchSteps; step++) begin
+        remaining_picked = remaining_picked |
+            ({ListCountW{slot_fetch[slot] == 2'(step) && cut_early}} & cut_after[step]) |
+            ({ListCountW{slot_fetch[slot] == 2'(step) && !cut_early}} & remaining_after[step]);
+        for (int gain = 0; gain < FetchSteps; gain++) begin
+          fill_picked = fill_picked |
+              ({(HitPtrW + 1){slot_fetch[slot] == 2'(step) && fill_gain == 2'(gain)}} &
+              fill_after[gain][step]);
+        end
+      end
+    end
+
     assign retire[slot] = remaining_ends[slot_fetch[slot]];
 
     always_ff @(posedge clk) begin
@@ -282,9 +303,8 @@ module akt_match_walker
         end
 
         // An early cut ends the list after this hit
-        slot_remaining[slot] <= cut_early ? cut_after[slot_fetch[slot]] :
-            remaining_after[slot_fetch[slot]];
-        slot_fill[slot] <= fill_after[fill_gain][slot_fetch[slot]];
+        slot_remaining[slot] <= remaining_picked;
+        slot_fill[slot] <= fill_picked;
       end
     end
 
