@@ -411,6 +411,12 @@ limits of the specification, none of them corrupts data or hangs the block.
   link-word patch, were made
   in this release. The link lane's remaining paths are late nets of about
   20 loads (a weak carry cell of its successor sums and lock targets).
+  The walker now works out a slot's remaining and held counts for every
+  fetch step ahead of the output stage's fetch decision, which only picks
+  one. A later ``make synth`` run of that change gave the matcher -14.6 ps
+  with one failing endpoint, against -45.5 ps and six before. Its worst path
+  now starts at the sum of the oldest slot and the lists left, which picks
+  the head item's patch, and in the same run the link ingress read -98.0 ps.
 * The full-size build (``make pnr-full-grt``) was taken through global
   routing only, on the netlist before this release's timing and
   error-correction changes, where it gave +187.2 ps at WC on global-route
