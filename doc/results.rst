@@ -148,9 +148,9 @@ quantity gives its target where the block has one.
      - ``make mutants``
    * - Full-size synthesis (16 links, 512 crossings, 16 triggers) at
        2,500 ps (target: no negative setup slack at the slow corner)
-     - 471,373 cells (182 macros), 164,131 um2, 82,839 registers, of which
-       the matcher holds 11,032. Worst slow-corner setup slack -77.3 ps in
-       the timing report, +42 ps in synthesis's layout estimate. The table
+     - 476,001 cells (182 macros), 164,578 um2, 82,839 registers, of which
+       the matcher holds 11,032. Worst slow-corner setup slack -194.2 ps in
+       the timing report, +4 ps in synthesis's layout estimate. The table
        by unit is below
      - ``make synth``
    * - Lossless matching: 16 links at 75 % load, skew up to 8 crossings,
@@ -283,89 +283,89 @@ design-rule repair.
      - Area (um2)
      - Setup slack (ps)
    * - Link ingress
-     - 40,691
+     - 40,680
      - 0
      - 6,258
-     - 5,607.1
-     - -77.3
+     - 5,602.8
+     - -194.2
    * - Ingress queues
-     - 108,910
+     - 109,068
      - 16
      - 12,330
-     - 17,955.5
-     - 145.5
+     - 17,960.5
+     - 161.5
    * - Network
-     - 30,186
+     - 30,281
      - 0
      - 7,424
-     - 4,422.6
-     - 459.6
+     - 4,443.4
+     - 544.3
    * - Bank front ends (16)
-     - 39,353
+     - 39,041
      - 80
      - 5,897
-     - 76,703.9
-     - 284.6
+     - 76,703.0
+     - 301.3
    * - Cell allocators (16)
-     - 43,293
+     - 43,703
      - 0
      - 14,480
-     - 7,472.4
-     - 175.5
+     - 7,460.7
+     - 238.1
    * - Buffer manager
-     - 29,448
+     - 29,455
      - 0
      - 4,922
-     - 4,124.9
-     - 355.9
+     - 4,113.9
+     - 260.3
    * - Crossing directory
-     - 29,119
+     - 29,026
      - 64
      - 4,388
-     - 21,279.2
-     - 331.2
+     - 21,261.4
+     - 143.7
    * - Garbage collector
-     - 12,847
+     - 12,821
      - 0
      - 3,875
-     - 2,013.1
-     - 229.8
+     - 2,008.1
+     - -41.0
    * - Trigger unit
-     - 18,024
+     - 18,100
      - 0
      - 4,177
-     - 2,640.9
-     - 221.5
+     - 2,649.9
+     - -27.5
    * - Matcher
-     - 79,802
+     - 84,558
      - 22
      - 11,032
-     - 16,603.3
-     - -45.5
+     - 17,090.5
+     - -108.4
    * - Fragment builder
-     - 899
+     - 954
      - 0
      - 272
-     - 138.2
-     - 693.9
+     - 141.4
+     - 684.5
    * - Registers and counters
-     - 38,617
+     - 38,130
      - 0
      - 7,783
-     - 5,169.3
-     - 365.8
+     - 5,141.8
+     - 413.4
    * - Top level
      - 2
      - 0
      - 1
      - 0.4
-     - 1552.4
+     - 1534.7
    * - Block
-     - 471,191
+     - 475,819
      - 182
      - 82,839
-     - 164,130.8
-     - -77.3
+     - 164,577.8
+     - -194.2
 
 How coverage is counted
 -----------------------
@@ -392,31 +392,32 @@ design as it stands are also listed in ``dv/known_failures.txt``, which
 limits of the specification, none of them corrupts data or hangs the block.
 
 * Full-size synthesis misses 400 MHz in its timing report (``make synth``),
-  by 77.3 ps on the RTL with region-of-interest accepts, with 471,373 cells
-  (182 macros), 164,131 um2 and 82,839 registers. Synthesis's own layout
-  estimate meets the clock by 42 ps. The failing units are the link ingress
-  (-77.3 ps, the second stage of the close horizon's minimum) and the
-  matcher (-45.5 ps, into a list slot's remaining count in the walker). The
-  register block meets with +365.8 ps, at a counter's saturating add, since
-  its read answer was given a second pipeline stage. The report times nets
-  without the buffers that layout adds, and the slack of a unit moves
-  between synthesis runs by up to about 150 ps when only other units
-  change. In runs of this release the link ingress read between -26.8 ps
-  and -294.6 ps, the ingress queues between -32.1 ps and +111.9 ps and the
-  trigger unit between -78.2 ps and +127.4 ps. The three runs around the
-  region-of-interest work (before it, with the read pipeline alone, and
-  with the feature) gave the link ingress -161.8, -205.6 and -77.3 ps and
-  the matcher -138.7, -101.7 and -45.5 ps. Two attempts on each of the link
-  lane, the queue steering and the trigger unit, and three on the matcher's
-  link-word patch, were made
-  in this release. The link lane's remaining paths are late nets of about
+  by 194.2 ps on the final RTL, with 476,001 cells (182 macros), 164,578 um2
+  and 82,839 registers. Synthesis's own layout estimate meets the clock by
+  4 ps. The failing units in that run are the link ingress (-194.2 ps, a
+  lane's lock alias check from the crossing counter's bcid), the matcher
+  (-108.4 ps, the front end's dropped-count sums from the directory's
+  answer), the garbage collector (-41.0 ps) and the trigger unit
+  (-27.5 ps, the ring-space distance). The register block meets with
+  +413.4 ps since its read answer was given a second pipeline stage. The
+  report times nets without the buffers that layout adds, and the slack of
+  a unit moves between synthesis runs when only other units change, and the
+  failing path of a unit changes with it. The garbage collector, which this
+  release did not change, read +229.8 ps and -41.0 ps in two runs, and the
+  trigger unit +221.5 ps and -27.5 ps before and after a split that was
+  checked equivalent. In runs of
+  this release the link ingress read between -26.8 ps and -294.6 ps and
+  the matcher between -14.6 ps and -302.9 ps. Two changes in this release
+  took a path out of the failing set in the runs that followed them: the
+  close horizon's second stage now picks the lane minimum from side-by-side
+  compares (the link ingress had failed there at -77.3 ps), and the walker
+  works out a slot's next counts before the fetch decision and picks them
+  with AND-OR terms (the matcher had failed there at -45.5 ps, then -14.6 ps
+  at the output stage's base slot adder, which drives 156 loads). Two
+  attempts on each of the link lane, the queue steering and the trigger
+  unit, and three on the matcher's link-word patch, were made in the
+  release before. The link lane's remaining paths are late nets of about
   20 loads (a weak carry cell of its successor sums and lock targets).
-  The walker now works out a slot's remaining and held counts for every
-  fetch step ahead of the output stage's fetch decision, which only picks
-  one. A later ``make synth`` run of that change gave the matcher -14.6 ps
-  with one failing endpoint, against -45.5 ps and six before. Its worst path
-  now starts at the sum of the oldest slot and the lists left, which picks
-  the head item's patch, and in the same run the link ingress read -98.0 ps.
 * The full-size build (``make pnr-full-grt``) was taken through global
   routing only, on the netlist before this release's timing and
   error-correction changes, where it gave +187.2 ps at WC on global-route
@@ -521,6 +522,27 @@ limits of the specification, none of them corrupts data or hangs the block.
 * Mutant M50 is waived as equivalent (argued from the RTL, no tool proof):
   it changes the front end's group sum only for a link count of the form
   4k + 2, and the block is built for 4, 8 and 16 links only.
+* Region-of-interest accepts: the masked long and shortened runs draw masks
+  uniformly from the non-empty sets of links, so masks average eight links
+  and one-link masks are rare there (they are tested directly at 16, 8 and
+  4 links). No test reads the counters between the counts of one command,
+  which the specification allows to split (design-review row 47). The
+  mutant draw has no fault for a conditional operator, so the record's
+  selects from the held word have no mutant row. The reference model gives
+  no command-error flag for a bcid not below ORBIT_LEN taken before the
+  counter is loaded, as the specification asks, and no test covers that
+  case. The model does not check header word 2 of a fragment with an
+  erroneous mask.
+* The trigger unit's split into the unit and its command intake was checked
+  equivalent through a synthesized netlist (old RTL against the netlist of
+  the new, and the new against the same netlist), not RTL to RTL, and with
+  registers left free rather than paired. The walker's change for timing
+  was checked equivalent to the walker before it at 16 links only, with
+  the RAM wrapper as a black box.
+* The register block's read answer now comes two cycles after the address
+  (one before), and up to three reads can be open.
+* ``akt_regs.sv`` (607 lines of logic) and ``akt_match_output.sv`` (633)
+  are a little past the 600 lines at which a module is split.
 * Design-review rows 20 and 22 are tested in the directory unit testbench
   only, where the collector's commit and splices can be seen and timed. From
   the top-level ports neither case can be timed or told apart.
