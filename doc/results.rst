@@ -176,11 +176,11 @@ quantity gives its target where the block has one.
    * - Isolation: the same run with link 5 babbling at full rate with random
        crossings (target: others lose nothing, their 99.9th percentile rises
        at most 10 %)
-     - Other links lose nothing; 99.9th percentile 198 cycles without the
-       babbling link, 197 with it babbling on recent crossings and 197 with
-       random header bits (-0.5 %), on the window hold of this release and
-       before error correction. The run on the final RTL did not finish
-       within the session
+     - Other links lose nothing; 99.9th percentile 220 cycles without the
+       babbling link, 201 with it babbling on recent crossings (-8.6 %) and
+       215 with random header bits (-2.3 %), 227 fragments in each epoch, on
+       the RTL with error correction and region-of-interest accepts, before
+       the last changes to the close horizon and the walker for timing
      - ``make test-long`` (isolation100k)
    * - The whole block past crossing 65,536, with no stall and after a
        stall of 65,600 crossings
