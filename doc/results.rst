@@ -221,8 +221,8 @@ quantity gives its target where the block has one.
    * - Coverage of the shipped RTL on Verilator, from random start values
        (target: 90 % of lines, 90 % of branches, every cover point of the
        test plan hit)
-     - 96.8 % of lines (1,211 of 1,251), 98.4 % of branches (807 of 820),
-       149 of 149 cover points hit, no exclusion
+     - 96.8 % of lines (1,268 of 1,310), 98.2 % of branches (825 of 840),
+       169 of 169 cover points hit, no exclusion
      - ``make coverage``
    * - Synthesis of the layout build (8 links, 128 crossings, 16 triggers)
      - 240,114 cells (72 macros), 77,135 um2, 42,001 registers. Worst
