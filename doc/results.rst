@@ -553,8 +553,9 @@ limits of the specification, none of them corrupts data or hangs the block.
 * Hits still queued when a disable drain ends are discarded and counted in no
   counter, as the specification states
   (``test_hits_queued_when_a_drain_ends_are_discarded`` checks it).
-* CI (``bash .ci/run``) passed in 31 min 25 s on six cores of an
-  eight-core machine (``taskset``), with other jobs running beside it. On
-  two cores (``taskset -c 0,1``) it passed in 3,395 s (57 minutes), of
-  which lint, test and elab took about 30 minutes. ``make test`` runs 334
-  test cases and four listed known failures.
+* CI (``bash .ci/run``) passed on the final tree in 1,953 s (33 minutes)
+  on six cores of an eight-core machine (``taskset -c 2-7``), with other
+  jobs running beside it. On two cores (``taskset -c 0,1``) it passed in
+  4,109 s (68 minutes), on the tree before the last changes to the close
+  horizon and the walker for timing, which add no tests. ``make test`` runs
+  431 test cases and four listed known failures.
