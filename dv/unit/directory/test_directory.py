@@ -1682,6 +1682,16 @@ async def roi_held_back(bench, extra):
     bench.counts["roi_held_back"] += 1
 
 
+async def roi_finish(dut, bench, prefix):
+    """Drain, run the final checks and log the counts whose names start with prefix."""
+    await drain(bench)
+    bench.final_checks()
+    for key in sorted(bench.counts):
+        if key.startswith(prefix):
+            dut._log.info("%s: %d", key, bench.counts[key])
+    assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
+
+
 async def roi_start(dut, seed):
     cfg = Config(dut)
     bench = await start(dut, cfg, seed)
@@ -1833,12 +1843,7 @@ async def roi_word_through_resets(dut):
         bench.counts[f"roi_disable_{strobes}"] = int(bool(trigger.expired))
 
     bench.closes_on = True
-    await drain(bench)
-    bench.final_checks()
-    for key in sorted(bench.counts):
-        if key.startswith("roi_"):
-            dut._log.info("%s: %d", key, bench.counts[key])
-    assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
+    await roi_finish(dut, bench, "roi_")
 
 
 async def collector_caught_up(bench):
@@ -1901,12 +1906,7 @@ async def roi_word_held_back_by_full_slots(dut):
     cfg = bench.cfg
     for strobes, want_expired in ((cfg.stall_limit, True), (cfg.stall_limit - 1, False)):
         await roi_behind_full_slots(bench, strobes, want_expired)
-    await drain(bench)
-    bench.final_checks()
-    for key in sorted(bench.counts):
-        if key.startswith("roi_full"):
-            dut._log.info("%s: %d", key, bench.counts[key])
-    assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
+    await roi_finish(dut, bench, "roi_full")
 
 
 async def roi_gap(bench, strobes, want_expired):
@@ -1948,12 +1948,7 @@ async def roi_gap_at_stall_limit(dut):
     cfg = bench.cfg
     for strobes, want_expired in ((cfg.stall_limit, True), (cfg.stall_limit - 1, False)):
         await roi_gap(bench, strobes, want_expired)
-    await drain(bench)
-    bench.final_checks()
-    for key in sorted(bench.counts):
-        if key.startswith("roi_gap"):
-            dut._log.info("%s: %d", key, bench.counts[key])
-    assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
+    await roi_finish(dut, bench, "roi_gap")
 
 
 @cocotb.test()
