@@ -303,21 +303,26 @@ passed it, also closes no crossing. That list stays open, keeps the hits
 stored before the unlock and the error flag that the unlock set, and takes
 the carried count like any other list of L.
 
-A link carries the count only once it has closed a crossing since the
-enable, by a header, by h or by the run of a relock. Until then, a lock that
-closes no crossing clears the count, and those hits are counted in
-``UNLOCKED_DROPS`` alone. We clear them because the hits a link drops before
-its first lock after the enable belong to crossings before e, which are
-never stored. A link that is in the middle of a crossing at the enable thus
-drops the rest of that crossing's hits, locks on e with its first header and
-still gets a clean list of e. The rule also clears the count when a link
-that has locked on e unlocks and relocks on e before the list of e is
-closed. The list of e then keeps the error flag of the unlock, and its
-dropped count holds only its own drops.
+A link carries the count once it has locked or closed a crossing since the
+enable. Before that, a lock that closes no crossing clears the count, and
+those hits are counted in ``UNLOCKED_DROPS`` alone. We clear them because the
+hits a link drops before its first lock after the enable belong to crossings
+before e, which are never stored. A link that is in the middle of a crossing
+at the enable thus drops the rest of that crossing's hits, locks on e with its
+first header and still gets a clean list of e.
+
+Only that first lock clears. A link that has locked on e, unlocks and relocks
+on e before the list of e is closed carries the hits dropped since the unlock
+to the list of e, which keeps the error flag of the unlock, gets the
+truncated flag and takes the carried count with its own drops. For example,
+a link locks on e with its first header, stores three hits, takes a
+link_error word, drops two hits while unlocked and relocks with a header of
+e before h reaches e. The list of e then holds the three stored hits, any
+hits stored after the relock, both flags, and a dropped count of 2.
 
 Every hit dropped while the link is unlocked is counted in ``UNLOCKED_DROPS``
 whether or not it is carried, and so is every refused header, which goes to
-no list. Once the link has closed a crossing since the enable, each hit
+no list. Once the link has locked or closed a crossing since the enable, each hit
 dropped while unlocked is thus in the dropped count of exactly one list that
 the link closes from the unlock on, whether or not the relock closes a
 crossing. Summed over those lists, the dropped counts equal the hits dropped
