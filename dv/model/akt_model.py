@@ -211,7 +211,7 @@ class Lane:
         self.last_close = NO_CLOSE
         self.carry = []
         self.carry_unsure = False
-        self.closed_any = False
+        self.locked_or_closed = False
         self.resync_until = -1
         self.diverged_from = None
         self.last_block_cycle = None
@@ -969,7 +969,7 @@ class Model:
             late_list = lane.lists[lane.cur]
             late_list.flags |= LATE
             late_list.closed = True
-            lane.closed_any = True
+            lane.locked_or_closed = True
             self.take_carry(lane, late_list)
             self.close_write(late_list, cycle)
             if lane.last_hit_cycle >= cycle - 1:
@@ -994,7 +994,7 @@ class Model:
                 hit_list = lane.get_list(xing)
             hit_list.flags |= ERROR
             hit_list.closed = True
-            lane.closed_any = True
+            lane.locked_or_closed = True
             self.close_write(hit_list, cycle)
             hit_list.share = DropShare(lane.drop_log, lane.last_close, close)
             self.take_carry(lane, hit_list)
@@ -1053,9 +1053,9 @@ class Model:
             if cycle + WRITE_LAG >= lane.late_until:
                 self.diverge(lane, f"resync at cycle {cycle} near a late close")
         if lane.locked:
-            hit_list = lane.lists[lane.cur]
+            # Words up to resync_until may land on either side of the resync, and link_word and header mark
+            # those as they come, so the open list stays exact without them.
             self.unlock(lane, cycle, "resync")
-            hit_list.uncertain_hits("resync")
 
     # Drops
     def police(self, lane, hit_list, cycle):
@@ -1262,7 +1262,7 @@ class Model:
                 return
             closing = lane.lists[lane.cur]
             closing.closed = True
-            lane.closed_any = True
+            lane.locked_or_closed = True
             self.take_carry(lane, closing)
             self.close_write(closing, cycle)
             lane.prev_list = closing
@@ -1347,27 +1347,20 @@ class Model:
             else:
                 hit_list.dropped_exact = hit_list.hits_exact and not recent
             hit_list.closed = True
-            lane.closed_any = True
+            lane.locked_or_closed = True
             if first:
                 self.take_carry(lane, hit_list)
             self.close_write(hit_list, cycle)
             first = False
-        if target == lane.closed_upto and lane.closed_any:
+        if target == lane.closed_upto and lane.locked_or_closed:
             # a relock that closes no crossing carries the drops since the last close to the link's next close
             lane.carry.append(DropShare(lane.drop_log, lane.last_close, (cycle, cycle)))
             lane.carry_unsure = lane.carry_unsure or bool(recent)
-        # A lock before the link's first close since the enable clears the count instead, because those drops
-        # belong to crossings before e.
-        if lane.open_unlocked is not None and lane.open_unlocked.xing == target:
-            # the specification gives no flags for a relock on the open crossing
-            reopened = lane.open_unlocked
-            reopened.flags &= ~ERROR
-            reopened.flags_opt |= ERROR | TRUNCATED
-            reopened.dropped_exact = False
-            reopened.annotate("relocked on the crossing it was in")
-            self.expect.notes.append(f"link {lane.link} relocked at cycle {cycle} on the crossing it was in "
-                                     f"when it unlocked")
+        # The first lock since the enable, when it closes no crossing, clears the count instead, because those
+        # drops belong to crossings before e. A relock on the crossing the link was in when it unlocked keeps
+        # that list open with its stored hits and the error flag of the unlock, and it takes the carry.
         lane.open_unlocked = None
+        lane.locked_or_closed = True
         lane.prev_list = None
         lane.locked = True
         lane.cur = target

@@ -424,6 +424,80 @@ def test_first_lock_after_closes_by_h_carries_the_drops():
     assert all(lists[xing].exact and lists[xing].closed for xing in range(2, 9))
 
 
+def relock_on_e_record(unlock, pre_drops=0, drops=2):
+    """Link 0 locks on e (3, bcid 2) with its first header in cycle 28, stores three hits, unlocks in cycle 36 (35
+    for a RESYNC write), drops hits from cycle 46, after the span in which a resync may land, relocks on e in cycle
+    50 while h is still at e, stores one more hit and moves on to crossing 6 in cycle 56. h would pass 3 only at the
+    strobe of cycle 75."""
+    writes = [(1, ADDR["ORBIT_LEN"], 100, 0xF, 3), (2, ADDR["LATENCY"], 20, 0xF, 4),
+              (3, ADDR["LATE_MARGIN"], 4, 0xF, 5), (20, ADDR["CTRL"], 1, 0xF, 23)]
+    words = [(24 + index, 0, 0, 0, hit_word(0, 2, index)) for index in range(pre_drops)]
+    words += [(28, 0, 1, 0, 2)] + [(30 + 2 * index, 0, 0, 0, hit_word(0, 3, index)) for index in range(3)]
+    if unlock == "error":
+        words.append((36, 0, 0, 1, 0))
+    elif unlock == "order":
+        # the successor of 3 with low bits 9 is crossing 10, after NOW
+        words.append((36, 0, 1, 0, 9))
+    else:
+        writes.append((35, ADDR["RESYNC"], 1, 0xF, 37))
+    words += [(46 + 2 * index, 0, 0, 0, hit_word(0, 3, 5 + index)) for index in range(drops)]
+    words += [(50, 0, 1, 0, 2), (52, 0, 0, 0, hit_word(0, 3, 10)), (56, 0, 1, 0, 5)]
+    words += [(10 * xing - 3, 0, 1, 0, xing - 1) for xing in range(7, 30)]
+    return small_record(writes, words)
+
+
+@pytest.mark.parametrize("unlock", ["error", "order", "resync"])
+def test_relock_on_e_carries_the_drops_since_the_unlock(unlock):
+    """The example of the specification: a link that locks on e with its first header, stores three hits, unlocks,
+    drops two hits and relocks on e before h reaches it. The list of e keeps its three hits and the one stored after
+    the relock, and gets both flags and a dropped count of 2. The skipped crossings 4 and 5 close clean."""
+    model = Model(num_links=4)
+    expect = model.run(relock_on_e_record(unlock))
+    lists = model.lanes[0].lists
+    assert expect.enable_xings == [3]
+    assert expect.link_counters[0]["UNLOCKED_DROPS"].lo == 2
+    assert expect.link_counters[0]["ERRORS"].lo == (0 if unlock == "resync" else 1)
+    assert lists[3].stored == [hit_word(0, 3, index) for index in (0, 1, 2, 10)]
+    assert lists[3].flags == ERROR | TRUNCATED
+    assert lists[3].dropped_options() == [2]
+    assert [lists[xing].flags for xing in (4, 5, 6)] == [0, 0, 0]
+    assert [lists[xing].dropped_options() for xing in (4, 5, 6)] == [[0], [0], [0]]
+    assert all(lists[xing].exact and lists[xing].closed for xing in (3, 4, 5, 6))
+
+    trigger = Trigger(0, 0, command_word(1, 3, PHYS), 0)
+    trigger.first, trigger.last = 3, 5
+    trigger.lanes = model.lanes
+    expectation = model.link_expectation(0, trigger)
+    assert expectation.exact
+    assert split_link_word(expectation.word) == {"link": 0, "data_error": 0, "flags": ERROR | TRUNCATED,
+                                                "dropped": 2, "count": 4}
+
+
+def test_first_lock_clears_and_relock_on_e_carries():
+    """The same relock with two hits dropped before the first lock: those are counted in UNLOCKED_DROPS and go to
+    no list, and the list of e takes only the two dropped after the unlock."""
+    model = Model(num_links=4)
+    expect = model.run(relock_on_e_record("error", pre_drops=2))
+    lists = model.lanes[0].lists
+    assert expect.link_counters[0]["UNLOCKED_DROPS"].lo == 4
+    assert lists[3].flags == ERROR | TRUNCATED
+    assert lists[3].dropped_options() == [2]
+    assert lists[3].exact
+
+
+def test_relock_on_e_with_nothing_dropped_keeps_the_error_flag():
+    """A relock on e with no hit dropped since the unlock carries nothing, so the list of e keeps the error flag of
+    the unlock and gets no truncated flag."""
+    model = Model(num_links=4)
+    expect = model.run(relock_on_e_record("error", drops=0))
+    lists = model.lanes[0].lists
+    assert expect.link_counters[0]["UNLOCKED_DROPS"].lo == 0
+    assert lists[3].flags == ERROR
+    assert lists[3].dropped_options() == [0]
+    assert lists[3].stored == [hit_word(0, 3, index) for index in (0, 1, 2, 10)]
+    assert lists[3].exact
+
+
 def test_command_in_cycle_b_is_an_error():
     model = Model(num_links=4)
     record = small_record([(20, ADDR["CTRL"], 1, 0xF, 23)], [])
