@@ -102,8 +102,7 @@ def check_fragment(expectation, words, num_links, decode=None):
         if not (expectation.must_expire or expectation.may_expire):
             problems.append(f"expired, but the model expects data ({'; '.join(trigger.notes) or 'in time'})")
         expected = expectation.expired_header
-        compare = [0, 1, 3] + ([2] if expectation.check_orbit else []) + list(range(4, len(expected)))
-        for index in compare:
+        for index in range(len(expected)):
             if words[index] != expected[index]:
                 problems.append(f"header word {index} {words[index]:#010x}, expected {expected[index]:#010x}")
         return problems

@@ -353,7 +353,6 @@ class FragmentExpectation:
         self.trigger_class = trigger.trigger_class
         self.header = None
         self.expired_header = None
-        self.check_orbit = not trigger.cmd_error
         self.mask_word = None if trigger.mask is None else mask_word(trigger.mask, trigger.num_links)
         self.may_expire = False
         self.must_expire = False
@@ -1451,24 +1450,21 @@ class Model:
         trigger.offset = self.regs["OFFSET"]
         trigger.lanes = self.lanes
         orbit_len = self.regs["ORBIT_LEN"]
-        if trigger.mask_error:
-            # counted once, whatever else holds
+        if self.loaded and trigger.bcid < orbit_len:
+            # header word 2 carries the orbit of t whenever t exists, an erroneous mask included
+            trigger.orbit = (self.orbit - (1 if trigger.bcid > self.bcid else 0)) & 0xFFFFFFFF
+        if trigger.mask_error or trigger.bcid >= orbit_len:
+            # counted once, whatever else holds, and whether the counter is loaded or not
             trigger.expired = True
             trigger.cmd_error = True
             self.glb["CMD_ERRORS"].add()
-            trigger.notes.append("erroneous mask")
+            trigger.notes.append("erroneous mask" if trigger.mask_error else "command error")
         elif not self.loaded:
             trigger.expired = True
             trigger.notes.append("counter not loaded")
-        elif trigger.bcid >= orbit_len:
-            trigger.expired = True
-            trigger.cmd_error = True
-            self.glb["CMD_ERRORS"].add()
-            trigger.notes.append("command error")
         else:
             back = (self.bcid - trigger.bcid) % orbit_len
             trigger.t = self.now - back
-            trigger.orbit = (self.orbit - (1 if trigger.bcid > self.bcid else 0)) & 0xFFFFFFFF
             trigger.first = trigger.t - trigger.offset
             trigger.last = trigger.first + trigger.window - 1
             trigger.complete_xing = trigger.last + self.regs["LATE_MARGIN"] + 1

@@ -266,3 +266,58 @@ def test_erroneous_mask_with_bad_bcid_counts_once():
     fragment = expect.fragments[SPY][0]
     assert fragment.expired_header[0] & (ROI | CMD_ERROR | EXPIRED) == ROI | CMD_ERROR | EXPIRED
     assert fragment.expired_header[4] == 0
+
+
+def unloaded_record(commands):
+    """Strobes every 10 cycles from cycle 5 with the only BC0 in cycle 305, so that the counter is not loaded
+    before it. Crossing n then has bcid (n - 31) mod 100, and NOW 240 (cycle 2395 on) is bcid 9 of orbit 2."""
+    _, writes = enabled_model()
+    record = small_record(writes, [], strobes=range(5, 2500, 10))
+    record.strobes = [(cycle, int(cycle == 305)) for cycle, _ in record.strobes]
+    record.commands = commands
+    return record
+
+
+def test_command_errors_before_the_counter_loads():
+    """A bcid not below ORBIT_LEN is a command error whether the counter is loaded or not, and an accept with a
+    bad bcid and an erroneous mask counts once. A good bcid before the load is only expired."""
+    commands = [(100, command_word(1, 100, PHYS), 0), (110, command_word(2, 4095, SPY), 0),
+                (120, command_word(3, 40, PHYS), 0),
+                (129, command_word(4, 120, PHYS, OPCODE_ROI_ACCEPT), 0), (130, 0b0011, 0),
+                (139, command_word(5, 7, SPY, OPCODE_ROI_ACCEPT), 0), (140, 0, 0),
+                (149, command_word(6, 200, PHYS, OPCODE_ROI_ACCEPT), 0), (150, 0, 0),
+                (2420, command_word(7, 100, PHYS), 0)]
+    model = Model(num_links=4)
+    expect = model.run(unloaded_record(commands))
+    assert expect.errors == []
+    counters = expect.global_counters
+    assert (counters["CMD_ERRORS"].lo, counters["CMD_ERRORS"].hi) == (6, 6)
+    assert (counters["EXPIRED"].lo, counters["EXPIRED"].hi) == (7, 7)
+    assert counters["ACCEPTS"].lo == 7 and counters["ROI_ACCEPTS"].lo == 3
+    assert [trigger.cmd_error for trigger in expect.triggers] == [True, True, False, True, True, True, True]
+    assert all(trigger.expired for trigger in expect.triggers)
+    # the bcid field keeps the accept's bcid and the orbit word is zero
+    words = {fragment.trigger.trigger_id: fragment.expired_header
+             for cls in (PHYS, SPY) for fragment in expect.fragments[cls]}
+    assert words[1][:4] == [header_word0(100, 3, 1, PHYS, True, True), 1, 0, 4 << 16]
+    assert words[2][:4] == [header_word0(4095, 3, 1, SPY, True, True), 2, 0, 4 << 16]
+    assert words[3][:4] == [header_word0(40, 3, 1, PHYS, True, False), 3, 0, 4 << 16]
+    assert words[4] == [header_word0(120, 3, 1, PHYS, True, True, roi=True), 4, 0, 4 << 16, 0b0011]
+    assert words[7][:4] == [header_word0(100, 3, 1, PHYS, True, True), 7, 0, 4 << 16]
+
+
+def test_erroneous_mask_carries_the_orbit_of_t():
+    """Header word 2 of an erroneous mask is the orbit of t: bcid 5 at bcid 9 of orbit 2 is in orbit 2, and bcid 50
+    at bcid 10 in orbit 1. The checker compares it."""
+    commands = [(2402, command_word(8, 5, PHYS, OPCODE_ROI_ACCEPT), 0), (2403, 0, 0),
+                (2412, command_word(9, 50, SPY, OPCODE_ROI_ACCEPT), 0), (2413, 1 << 4, 0)]
+    model = Model(num_links=4)
+    expect = model.run(unloaded_record(commands))
+    assert expect.errors == []
+    phys, spy = expect.fragments[PHYS][0], expect.fragments[SPY][0]
+    assert phys.expired_header == [header_word0(5, 3, 1, PHYS, True, True, roi=True), 8, 2, 4 << 16, 0]
+    assert spy.expired_header == [header_word0(50, 3, 1, SPY, True, True, roi=True), 9, 1, 4 << 16, 0]
+    assert check_fragment(phys, list(phys.expired_header), 4) == []
+    wrong = list(phys.expired_header)
+    wrong[2] = 0
+    assert check_fragment(phys, wrong, 4) == ["header word 2 0x00000000, expected 0x00000002"]
