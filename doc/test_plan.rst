@@ -188,9 +188,16 @@ Features
      - Relock close. The run below the locking crossing closes with error and
        truncated, and the first list carries the dropped count. A lock that
        closes no crossing carries the count to the list of the locking
-       crossing, unless the link has closed nothing since the enable
+       crossing, unless the link has neither locked nor closed a crossing
+       since the enable. A relock on e before the list of e is closed carries
+       the hits dropped since the unlock to that list
      - ``test_relock_after_link_error_carries_dropped_count``,
-       ``test_clean_start_with_skew_keeps_first_lists_clean`` (top);
+       ``test_clean_start_with_skew_keeps_first_lists_clean``,
+       ``test_relock_on_e_carries_the_drops_since_the_unlock`` (top,
+       links16b, links8, links4 and small4_links, a listed known failure
+       until the ingress follows the rule);
+       ``test_relock_on_e_carries_the_drops_since_the_unlock``,
+       ``test_first_lock_clears_and_relock_on_e_carries`` (model);
        ``test_link_error_relock``, ``test_relock_on_horizon_carries_drops``,
        ``test_carry_needs_a_close_since_enable``,
        ``test_lock_at_enable_with_skew`` (ingress unit)

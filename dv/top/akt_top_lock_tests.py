@@ -4,7 +4,8 @@ import cocotb
 
 from akt_check import beats_to_words, split_fragment
 from akt_env import OKAY, PHYS, SPY, STATUS_LOADED, TopEnv
-from akt_regs import ADDR, ERROR, TRUNCATED, link_counter_addr, split_link_word
+from akt_model import WRITE_LAG
+from akt_regs import ADDR, ERROR, TRUNCATED, flag_names, link_counter_addr, split_link_word
 from akt_scenario import Scenario
 from akt_top_tests import configured, knob, latency_for, seed_of
 from akt_traffic import hit_word
@@ -641,4 +642,143 @@ async def test_clean_start_with_skew_keeps_first_lists_clean(dut):
                                         f"crossing {trigger.first})")
     if seen != len(tiles):
         env.problems.append(f"{seen} tile fragments with data, {len(tiles)} accepts were sent")
+    env.raise_problems()
+
+
+def relock_on_e_words(scenario, link, enable_xing, case):
+    """One link's words from the enable crossing e on. The link drops pre hits before its first header, which
+    locks on e, stores stored hits, unlocks (by a link_error word, an order error or a RESYNC write that the test
+    makes in cycle unlock - 1), drops hits while unlocked, relocks on e with a header sent four crossings later and
+    stores two more hits. In the "clear" case it stores its hits and never unlocks. Every link then moves on to
+    e + 4 before h can pass e. Returns the unlock cycle."""
+    unlock, stored, pre, drops = case
+    plan = scenario.plans[link]
+    plan.delay = 0
+    plan.silence(enable_xing - 6, enable_xing + 4)
+    start = scenario.cycle_of(enable_xing)
+    bits = scenario.bcid(enable_xing) & 0xFF
+    words = [(start + 2 + 2 * index, 0, 0, hit_word(link, enable_xing - 1, index)) for index in range(pre)]
+    words.append((start + 6, 1, 0, bits))
+    words += [(start + 8 + 2 * index, 0, 0, hit_word(link, enable_xing, index)) for index in range(stored)]
+    unlock_cycle = start + 14
+    if unlock != "clear":
+        if unlock == "error":
+            words.append((unlock_cycle, 0, 1, 0))
+        elif unlock == "order":
+            # the successor of e with these bits is 40 crossings on, after NOW
+            words.append((unlock_cycle, 1, 0, scenario.bcid(enable_xing + 40) & 0xFF))
+        # a resync may land up to about ten cycles after its write, so the drops start well after that
+        words += [(unlock_cycle + 16 + 2 * index, 0, 0, hit_word(link, enable_xing, 5 + index))
+                  for index in range(drops)]
+        relock = start + 40
+        words += [(relock, 1, 0, bits), (relock + 2, 0, 0, hit_word(link, enable_xing, 10)),
+                  (relock + 4, 0, 0, hit_word(link, enable_xing, 11))]
+    words.append((start + 48, 1, 0, scenario.bcid(enable_xing + 4) & 0xFF))
+    plan.extra += words
+    return unlock_cycle
+
+
+@cocotb.test()
+async def test_relock_on_e_carries_the_drops_since_the_unlock(dut):
+    """Links lock on e with their first header, some after dropping hits, store hits, unlock by a link_error word, an
+    order error or RESYNC, drop hits and relock on e before h passes it. Each list of e keeps its hits, gets the
+    error and truncated flags and takes the hits dropped since the unlock, while the drops before the first lock go
+    to no list. One link locks the same way and never unlocks, and its list of e stays clean. UNLOCKED_DROPS counts
+    every drop. Windows tiling e to e + 15 read every list."""
+    links = len(dut.link_valid)
+    ring_depth = knob("AKT_RING_DEPTH", 512)
+    window = 4
+    scenario = Scenario(links, 1800, seed_of(36), orbit_len=300, latency=latency_for(ring_depth, window=window),
+                        window=window, offset=1)
+    enable_cycle = scenario.bc0_cycle + 2 * scenario.timeline.period + 1
+    enable_xing = scenario.xing_at(enable_cycle) + 1
+    # (unlock, hits stored before it, hits dropped before the first lock, hits dropped while unlocked)
+    cases = [("error", 3, 0, 2), ("order", 0, 0, 3), ("resync", 2, 0, 4), ("clear", 3, 2, 0)]
+    if links >= 8:
+        cases += [("error", 0, 2, 3), ("order", 3, 2, 2), ("resync", 0, 0, 3)]
+    placed = []
+    for index, case in enumerate(cases):
+        link = (1 + index * links // len(cases)) % links
+        placed.append((link, case, relock_on_e_words(scenario, link, enable_xing, case)))
+    resync_mask = sum(1 << link for link, case, _ in placed if case[0] == "resync")
+    unlock_cycle = placed[0][2]
+
+    tiles = {}
+    for first in range(enable_xing, enable_xing + 16, window):
+        t = first + scenario.offset
+        tiles[scenario.next_id] = first
+        scenario.accept(scenario.cycle_of(t + scenario.latency) + 3, t, PHYS if len(tiles) % 2 else SPY)
+    scenario.backpressure(ready_probability=0.9)
+    scenario.build(hits_until_cycle=1500)
+    env = await configured(dut, "relock_on_e_carries_the_drops_since_the_unlock", scenario, enable_cycle)
+    watched = [link for link, _, _ in placed]
+
+    await env.wait_until_cycle(unlock_cycle - 1)
+    await env.write("RESYNC", resync_mask, expect=OKAY)
+    await env.wait_until_cycle(unlock_cycle + 10)
+    unlocked = await env.read("LOCKED")
+    await env.wait_until_cycle(scenario.cycle_of(enable_xing) + 43)
+    relocked = await env.read("LOCKED")
+    await env.finish(expect_lossless=[other for other in range(links) if other not in watched], final=False)
+
+    # the stimulus must hit its aim: e as planned, and only the planned words before each first lock
+    e = env.epoch.enable_xings[-1] if env.epoch.enable_xings else None
+    if e != enable_xing:
+        env.problems.append(f"the enable crossing is {e}, the test planned {enable_xing}")
+    b_cycle = next(write[4] for write in env.epoch.record.writes if write[1] == ADDR["CTRL"] and write[2] == 1)
+    resync_cycle = next(write[0] for write in env.epoch.record.writes if write[1] == ADDR["RESYNC"])
+    words = scenario.stimulus.records()
+    if resync_cycle + 1 + WRITE_LAG >= unlock_cycle + 16:
+        env.problems.append(f"the RESYNC write was taken in cycle {resync_cycle}, too late for the drops from cycle "
+                            f"{unlock_cycle + 16}")
+    for link, (unlock, _, pre, _), _ in placed:
+        before = words_before_first_lock(words, link, b_cycle, scenario.bcid(enable_xing) & 0xFF)
+        if before != pre:
+            env.problems.append(f"link {link} ({unlock}) sends {before} words between B ({b_cycle}) and its first "
+                                f"header of e, the test planned {pre}")
+
+    # the tile over e, by link
+    firsts = {}
+    for cls in (PHYS, SPY):
+        for (beats, _), fragment in zip(env.epoch.frames[cls], env.last_expect.fragments[cls]):
+            trigger = fragment.trigger
+            if trigger.trigger_id not in tiles:
+                continue
+            header, link_parts, _ = split_fragment(beats_to_words(beats)[0], links)
+            if header is None or header["expired"] or not link_parts:
+                env.problems.append(f"the tile fragment of {trigger.describe()} carries no data")
+            elif trigger.first == enable_xing:
+                firsts = {link: (trigger, link_parts[link][0]) for link in range(links)}
+    if not firsts:
+        env.problems.append(f"no tile fragment with data covers e ({enable_xing})")
+
+    counters = env.last_counters[1]
+    for link, (unlock, stored, pre, drops), _ in placed:
+        label = f"link {link} ({unlock}, {stored} stored, {pre} dropped before the lock, {drops} while unlocked)"
+        relock = unlock != "clear"
+        want_flags = ERROR | TRUNCATED if relock else 0
+        want_stored = stored + 2 if relock else stored
+        if counters[link]["UNLOCKED_DROPS"] != pre + drops:
+            env.problems.append(f"{label}: UNLOCKED_DROPS reads {counters[link]['UNLOCKED_DROPS']}, the link "
+                                f"dropped {pre + drops}")
+        if (unlocked >> link & 1) == relock:
+            env.problems.append(f"{label}: LOCKED {unlocked:#x} after the unlock")
+        if not relocked >> link & 1:
+            env.problems.append(f"{label}: LOCKED {relocked:#x} after the relock on e")
+        if link not in firsts:
+            continue
+        trigger, word = firsts[link]
+        hit_list = trigger.lanes[link].lists.get(enable_xing)
+        if (hit_list is None or not hit_list.exact or hit_list.flags != want_flags
+                or hit_list.dropped_options() != [drops] or len(hit_list.stored) != want_stored):
+            env.problems.append(f"{label}: the model gives the list of e flags "
+                                f"{None if hit_list is None else flag_names(hit_list.flags)}, dropped "
+                                f"{None if hit_list is None else hit_list.dropped_options()} and "
+                                f"{None if hit_list is None else len(hit_list.stored)} stored hits, the "
+                                f"specification {flag_names(want_flags)}, {drops} and {want_stored}")
+        fields = split_link_word(word)
+        if fields["flags"] != want_flags or fields["dropped"] != drops or fields["count"] != want_stored:
+            env.problems.append(f"{label}: link word of {trigger.describe()} has {flag_names(fields['flags'])}, "
+                                f"dropped {fields['dropped']}, count {fields['count']}, expected "
+                                f"{flag_names(want_flags)}, dropped {drops}, count {want_stored}")
     env.raise_problems()
