@@ -311,8 +311,10 @@ Features
      - ``akt_trigger_unit_cover.c_accept_unloaded``
    * - F30
      - Expiry and command error for a bcid not below ORBIT_LEN, counted in
-       CMD_ERRORS
-     - ``smoke`` (directory unit). No top-level test
+       CMD_ERRORS, whether the counter is loaded or not
+     - ``test_bcid_past_the_orbit_before_the_counter_loads`` (top, roi16, roi8 and roi4);
+       ``test_command_errors_before_the_counter_loads`` (model); ``smoke``
+       (directory unit)
      - ``akt_trigger_unit_cover.c_cmd_error``
    * - F31
      - Expiry after cmd_tready was low for ORBIT_LEN - LATENCY strobes,
@@ -697,9 +699,11 @@ Error cases
      - An erroneous mask (zero, a bit at NUM_LINKS or above up to bit 63, or a
        command word in the mask beat's place) gives the five header words
        with the command-error and expired flags in trigger order, counted
-       once in CMD_ERRORS and in EXPIRED
+       once in CMD_ERRORS and in EXPIRED. Header word 2 is the orbit of t
      - ``test_roi_erroneous_masks`` (top, roi16, roi8 and roi4);
+       ``test_bcid_past_the_orbit_before_the_counter_loads`` (top, roi16, roi8 and roi4);
        ``test_erroneous_mask_with_bad_bcid_counts_once``,
+       ``test_erroneous_mask_carries_the_orbit_of_t``,
        ``test_framing_of_beats`` (model); ``roi_accepts`` (directory unit);
        ``trigger-framing``, ``trigger-links16`` (formal, any mask beat)
      - ``akt_trigger_unit_cover.c_roi_mask_empty``,

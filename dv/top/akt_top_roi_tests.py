@@ -1,4 +1,4 @@
-"""Top-level tests of region-of-interest accepts, each checked against the reference model."""
+"""Top-level tests of region-of-interest accepts and command errors, each checked against the reference model."""
 
 import cocotb
 
@@ -175,6 +175,79 @@ async def test_roi_expired(dut):
     if expired < 13:
         env.problems.append(f"only {expired} triggers are certainly expired in the model, the test aims at 13")
     expect_counter(env, "CMD_ERRORS", 1)
+    env.raise_problems()
+
+
+@cocotb.test()
+async def test_bcid_past_the_orbit_before_the_counter_loads(dut):
+    """Accepts and region-of-interest accepts with a bcid of ORBIT_LEN or more, taken before the first BC0 loads the
+    counter, are command errors as they are once it is loaded, and an erroneous mask with such a bcid counts once.
+    Erroneous masks after the load carry the orbit of t in header word 2."""
+    links = len(dut.link_valid)
+    scenario = Scenario(links, 3600, seed_of(112), orbit_len=100, latency=20, late_margin=4, max_delay=3)
+    enable_cycle = scenario.bc0_cycle - 60
+    orbit_len = scenario.orbit_len
+    bad_mask = 1 << links
+    # (cycle, bcid, class, mask or None, command error)
+    commands = [(enable_cycle + 20, orbit_len, PHYS, None, True),
+                (enable_cycle + 25, 4095, SPY, None, True),
+                (enable_cycle + 30, 40, PHYS, None, False),
+                (enable_cycle + 35, orbit_len + 50, SPY, 0b0011, True),
+                (enable_cycle + 40, 7, PHYS, 0, True),
+                (enable_cycle + 45, 2 * orbit_len, SPY, bad_mask, True)]
+    # after the load, in the second and third orbits
+    for cycle in (1500, 2300):
+        now = scenario.xing_at(cycle)
+        commands += [(cycle, orbit_len, PHYS, None, True),
+                     (cycle + 10, scenario.bcid(now - scenario.latency), SPY, 0, True),
+                     (cycle + 20, scenario.bcid(now - 10), PHYS, 1 << 63, True)]
+    special = {}
+    for cycle, bcid, trigger_class, mask, error in commands:
+        special[scenario.next_id] = (cycle, bcid, mask, error)
+        if mask is None:
+            scenario.accept(cycle, 0, trigger_class, bcid=bcid)
+        else:
+            roi_accept(scenario, cycle, 0, mask, trigger_class, bcid=bcid)
+    scenario.poisson(scenario.cycle_of(12 + scenario.latency + 8), 2300, mean_spacing=250)
+    scenario.backpressure(ready_probability=0.9)
+    scenario.build(hits_until_cycle=2500)
+    env = await configured(dut, "bcid_past_the_orbit_before_the_counter_loads", scenario, enable_cycle)
+    await env.wait_until_cycle(scenario.bc0_cycle - 2)
+    if len(env.epoch.transfers) != 9:
+        env.problems.append(f"{len(env.epoch.transfers)} beats taken before the first BC0, the test sends 9")
+    await env.finish(final=False)
+
+    expect = env.last_expect
+    frames = {}
+    for cls in (PHYS, SPY):
+        for (beats, _), fragment in zip(env.epoch.frames[cls], expect.fragments[cls]):
+            frames[fragment.trigger.trigger_id] = (beats_to_words(beats)[0], fragment)
+    for trigger_id, (cycle, bcid, mask, error) in special.items():
+        label = f"the accept of bcid {bcid}{'' if mask is None else f' mask {mask:#x}'} sent in cycle {cycle}"
+        if trigger_id not in frames:
+            env.problems.append(f"{label}: no fragment")
+            continue
+        words, fragment = frames[trigger_id]
+        trigger = fragment.trigger
+        loaded = cycle > scenario.bc0_cycle
+        if not trigger.expired or trigger.cmd_error != error:
+            env.problems.append(f"{label}: the model gives expired {trigger.expired}, command error "
+                                f"{trigger.cmd_error} ({'; '.join(trigger.notes)})")
+        if loaded and bcid < orbit_len and not trigger.orbit:
+            env.problems.append(f"{label}: the model gives orbit 0 after the load, so header word 2 tells nothing")
+        flags = (words[0] >> 21) & 0x3
+        if flags != (0x3 if error else 0x1):
+            env.problems.append(f"{label}: header word 0 {words[0]:#010x} has command error and expired "
+                                f"{flags:#04b}, expected {0x3 if error else 0x1:#04b}")
+        if words[2] != (trigger.orbit if loaded and bcid < orbit_len else 0):
+            env.problems.append(f"{label}: header word 2 is {words[2]}, the model gives {trigger.orbit}")
+    values, _ = env.last_counters
+    errors = sum(1 for _, _, _, error in special.values() if error)
+    if values["CMD_ERRORS"] != errors:
+        env.problems.append(f"CMD_ERRORS reads {values['CMD_ERRORS']}, the test sent {errors} command errors")
+    if values["EXPIRED"] not in expect.global_counters["EXPIRED"] or values["EXPIRED"] < len(special):
+        env.problems.append(f"EXPIRED reads {values['EXPIRED']}, the model gives "
+                            f"{expect.global_counters['EXPIRED']} and the test sent {len(special)} expired accepts")
     env.raise_problems()
 
 

@@ -1,6 +1,7 @@
-"""Region-of-interest accepts, run on the 16-, 8- and 4-link builds."""
+"""Region-of-interest accepts and command errors, run on the 16-, 8- and 4-link builds."""
 
 from akt_top_roi_tests import (  # noqa: F401
+    test_bcid_past_the_orbit_before_the_counter_loads,
     test_roi_at_the_trigger_limit,
     test_roi_command_word_after_long_stall,
     test_roi_disable_between_beats,
