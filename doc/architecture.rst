@@ -3,19 +3,19 @@ akeley-tm architecture
 
 We keep the hits of every link for the last RING_DEPTH crossings in 16 banks
 and read each accepted window out as one fragment. Hits enter on the link
-ports, get their full crossing number in the link ingress, wait in a queue per
-link until every link has reached the same crossing, and cross a banyan to
-their bank. The bank of a link turns with the crossing (see Buffer quota in
+ports, get their full crossing number in the link ingress, are merged into
+clusters on the links that ask for it, wait in a queue per link until every
+link has reached the same crossing, and cross a banyan to their bank. The bank of a link turns with the crossing (see Buffer quota in
 ``doc/interface.rst``), so the N lists of one crossing sit in N different
 banks and one crossing can be read in a single pass.
 
 .. code-block:: text
 
-    link ports -> link ingress -> ingress queues -> network -> banks (x N)
-                  extend, lock,   deskew, markers,   omega,     data and link RAMs,
-                  police, close   steering           priority   allocator, quota
-                                                                     |
-    command -----> trigger unit --> matcher <-- walk reads ----------+
+    link ports -> link ingress -> cluster finders -> ingress queues -> network -> banks (x N)
+                  extend, lock,   open clusters,     deskew, markers,   omega,     data and link RAMs,
+                  police, close   drain ring         steering           priority   allocator, quota
+                                                                                        |
+    command -----> trigger unit --> matcher <-- walk reads -----------------------------+
                    expiry, pins       |  <-- directory reads -- crossing directory
                                       v                          garbage collector
                                fragment builder --> physics and spy streams
@@ -34,6 +34,10 @@ Units
      - akt_link_ingress
      - Crossing counter, per-link extension, lock, order check, policer,
        late check, closes, close horizon
+   * - Cluster finders
+     - akt_cluster_finders, akt_cluster_finder
+     - Held clusters of the open crossing and the records waiting to leave,
+       per link
    * - Ingress queues
      - akt_ingress_queues
      - Queue per link, head window, deskew, markers, ring guard,
@@ -822,6 +826,292 @@ changes. Widths are from ``akt_pkg``.
 ``list_flags_t``, the directory entry and the marker do not change. The bank
 top ``akt_banks`` and ``akt_top`` gain the ``akt_ecc_if`` connection to
 ``akt_regs``.
+
+Clustering
+----------
+
+A clustered link sends clusters of touching pixels instead of single hits
+(see Clustering in ``doc/interface.rst`` for the rule and the words). We put
+one cluster finder per link (``akt_cluster_finder``, under
+``akt_cluster_finders`` in ``rtl/cluster``) on the lane stream between the
+link ingress and the ingress queues. It takes the lane's entries, which the
+lane has already decided, and passes on entries of the same two kinds on a
+second ``akt_lane_if``. A cluster word is a ``LANE_HIT`` entry with the
+crossing of its list, and a close is the lane's close entry, unchanged. The
+lock, the order check, the policer and the late check therefore act on hits,
+and the queues, markers, directory and collector see the stream they see
+today, in the same crossing order.
+
+A link that is not clustered bypasses its finder through a multiplexer with
+no register. The entry comes from the lane's entry register and goes into the
+queue's input register, so the bypass adds a select to that path and the
+link keeps its timing. ``CLUSTER_ENABLE`` reaches the finders, queues, banks
+and matcher as a level on ``akt_cfg_if``. It changes only while the block is
+idle, when the data path is held in reset, so no unit has to handle a change
+in mid-stream. The finder's checker asserts that the level is stable while
+the data path is out of reset.
+
+The ring
+~~~~~~~~
+
+Each finder keeps its clusters in a ring of ten slots (``ClusterSlots``,
+twice ``OpenClusters`` plus two). A slot holds a cluster record or a close
+record, and in ring order the slots are:
+
+* records waiting to be sent, from the head: clusters of closed crossings,
+  clusters that left early, and closes
+* the held clusters of the open crossing, at most four, oldest first
+* free slots, up to the tail
+
+The held part is the open table and the part in front of it is the drain
+table. Because both live in one ring, a close only moves the boundary between
+them to the tail, and the next crossing's first hit opens its cluster in a
+free slot in the same cycle. Nothing is copied. A cluster that leaves early
+is always the oldest held one, which sits right at the boundary, so it also
+leaves by a move of the boundary. This is why the rule keeps a full cluster
+among the held ones until it is the oldest: clusters then leave in ring
+order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - Fields
+     - Bits
+   * - Cluster
+     - chip, lowest and highest column, lowest and highest row, pixel count,
+       ToT sum, flags, split, full, low 16 bits of the crossing
+     - 4 + 18 + 20 + 6 + 8 + 5 + 1 + 1 + 16 = 79
+   * - Close
+     - the close entry: last crossing of the run and ``close_info_t``
+     - 32 + 17 = 49
+
+A slot is 80 bits with its kind, so the ring is 800 flops a link. A one-pixel
+cluster's hit word is rebuilt from its record (lowest column and row, ToT sum
+and flags), so the record does not keep the hit.
+
+Matching a hit
+~~~~~~~~~~~~~~
+
+Each hit is compared with every slot at once. A slot matches when it is held,
+open and of the hit's chip, and its grown box contains the hit. We form
+column + 1, column - 1, row + 1 and row - 1 once per hit, one bit wider than
+the fields, so that columns 0 and 511 and rows 0 and 1023 need no special
+case. Each slot then makes four magnitude compares (lowest column at most
+column + 1, highest column at least column - 1, and the same for rows) and
+four equality compares that tell which edge of the box the hit moves. A hit
+inside the grown box moves an edge by one pixel at most, so the equality
+compares are all the update needs. The oldest match is the first matching
+slot from the boundary, a ten-bit rotating priority pick.
+
+The compare, the pick and the update of the chosen slot form a one-cycle
+loop, because the next hit, a cycle later, can join the cluster this one has
+just changed. The loop is a 10-bit compare, an AND of the slot's terms, the
+pick and the select into the slot's register. We expect it to fit in the
+2,500 ps cycle with room, since a 32-bit add takes about 1,100 ps. The full
+flags are registered, so the first open slot behind the boundary is known
+before the hit arrives, and a boundary move needs no search in the loop.
+
+A close writes its record at the tail and moves the boundary behind it. A hit
+that opens a cluster while four are held moves the boundary past the oldest
+held cluster, and past every full one behind it, in the same cycle that
+writes the new cluster at the tail.
+
+Order and rate
+~~~~~~~~~~~~~~
+
+The head slot is sent one word a cycle into the finder's output register. A
+close or a one-pixel cluster takes one cycle. A larger cluster's origin word
+goes in one cycle and its size word in the next, so the two are always
+adjacent. The split counts are made at the split and ``CLUSTERS_SENT`` at the
+cluster's first word.
+
+The finder takes at most one entry a cycle and sends at most one word a
+cycle, and we can charge every word it sends to a different entry it took: a
+close to its close entry, a one-pixel cluster to its hit, and a larger
+cluster's two words to its first two hits. Let P be the words waiting in the
+ring to be sent and D the words the held clusters will send (one for a
+one-pixel cluster, two for a larger one), and let F = P + D. An entry raises F
+by one at most (a close, a hit that opens a cluster, or a hit that brings a
+cluster to two pixels), a cycle that starts with P > 0 sends a word and
+lowers F by one, and a cluster that moves from held to waiting changes
+neither. So F can only grow in a cycle that starts with P = 0, where
+F = D <= 2 x 4 = 8, and F never exceeds 9.
+
+Every used slot holds at least one word of F, because a waiting record has a
+word not yet sent and a held cluster will send at least one. So at most 9
+slots are in use and the ring of 10 never fills. The tenth slot keeps the
+tail off the head, so the slot freed by a send is never written in the same
+cycle. The finder's checker asserts the bound of 9.
+
+For example, a crossing whose hits form clusters of 3, 3, 1 and 1 pixels has
+F = 6 when its header arrives. The close makes P = 7 (four clusters and the
+close), and the queue takes the close 8 cycles after it would have without
+the finder.
+
+Latency
+~~~~~~~
+
+A cluster's words wait in the ring until its crossing closes, which is at the
+link's next header at the nominal rate. After that, the close entered in cycle
+t is written into the ring at the end of t with at most P <= 9 words ahead of
+it and including it. The output register takes one word a cycle from t + 1
+on, so the close is in it at the end of t + P and in the queue's input
+register at the end of t + P + 1. Without the finder the queue would have
+taken it at the end of t, so the finder adds at most P + 1 = 10 cycles to a
+close, and a crossing's clusters are ahead of it.
+
+The worst case this adds to readout is the same 10 cycles, and only where the
+window completes after the accept. In every shipped configuration LATENCY is
+above LATE_MARGIN + WINDOW, so the readout time runs from the accept and the
+finder adds nothing to it. A clustered link's lists are shorter, which makes
+the walk and the output faster.
+
+Downstream units
+~~~~~~~~~~~~~~~~
+
+The rule that a cluster's two words stay together reaches every place where
+the block drops or cuts words.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Unit
+     - Change
+   * - Ingress queue
+     - A registered flag says that the queue has room for two more words,
+       worked out like ``full`` with the pop last. An origin word of a
+       clustered lane is written only with that flag set, and a pair flag
+       writes its size word in the next cycle. Both are dropped otherwise,
+       and the sticky truncation drops the size word without a new rule. The
+       pending close and its merge do not change, because a close never comes
+       between the two words.
+   * - Network
+     - None. The head window's same-bank rule keeps a link's words for one
+       bank in stream order, and the two words go to the same bank.
+   * - Bank front end and allocator
+     - The decide stage takes an origin word of a clustered link as a pair.
+       It asks for two cells, needs two confirmed cells in the prefetch queue
+       (waiting, as a hit does today, while fewer are confirmed and more are
+       coming), appends the origin word and keeps the second cell in the
+       link's pair register (11 bits and a valid bit, 16 a bank). The size
+       word goes into that cell with no grant and no pop. When the bank
+       cannot give two cells, both words are dropped and the list is
+       truncated. The allocator gives two cells in one cycle from its
+       four-entry prefetch queue. A cell in a pair register is in flight in
+       the cell invariant, and retiring never reaches it, because it has left
+       the free list.
+   * - Buffer manager
+     - A pair grant applies the quota test to the first cell and, side by
+       side, to the second with the count and pool after the first. Both must
+       pass, and the count is written back plus two.
+   * - Matcher front end
+     - On a clustered link a list that would take the part past 4095 words is
+       not taken at all (count taken 0 and the part ended), instead of being
+       cut to the room left.
+   * - Matcher walker
+     - A slot learns from each answer whether the word is an origin word of a
+       clustered link. The hold of a slot whose word at place 47 is an origin
+       word waits for place 48 as well. An uncorrectable pointer in an origin
+       word's cell cuts before that word when it is early. When it is late,
+       the slot writes a filler word instead of the origin word at that same
+       answer, so the output stage never fetches it.
+   * - Matcher output stage
+     - The patch counts an origin word left out by an early cut in the
+       dropped count and the pad count.
+   * - Registers
+     - ``CLUSTER_ENABLE`` (geometry) and three counters a link, fed by
+       one-cycle events from the finders on ``akt_stat_if``.
+   * - Directory, collector, trigger unit, fragment builder
+     - None. The closes arrive in the same order, and a region-of-interest
+       mask picks whole links.
+
+The matcher's read-ahead credit counts words and does not change. A pair can
+straddle two hit RAM rows or the 64-word credit, because a slot delivers its
+words in order. The hold can now end 15 words short of the credit instead of
+16, which still lets a long list alone in its bank be read while its link
+word waits. The link word already counts words, so the stored and dropped
+counts need no new hardware.
+
+Cost
+~~~~
+
+Estimated before synthesis, to be measured by ``make synth``: per link the
+ring is 800 flops, the compares and updates of the ten slots about 3,500
+cells, the head select about 600 and the control about 300, so 4,000 to 5,500
+cells a link and 65,000 to 90,000 over 16 links. The banks' pair registers are
+3,072 flops over 16 banks, and the 48 counters about 3,000 cells with their
+incrementers. The queue, buffer manager and matcher changes are a few hundred
+cells each. Together this is about 75,000 to 100,000 cells on the 404,722 of
+the full build, with no new macro. The slot count follows ``OpenClusters``,
+so the finder's cost grows with the number of open clusters.
+
+Verification hooks
+~~~~~~~~~~~~~~~~~~
+
+``akt_cluster_finder`` takes ``OPEN_CLUSTERS`` and ``PIXELS_MAX`` as
+parameters, with the package values as defaults, so that the proof of pixel
+conservation and of the close order can run with two open clusters and a
+size limit of three pixels. The checker asserts the ring bound, the stable
+enable, the adjacency of a cluster's two words, and that every crossing's
+clusters leave before its close.
+
+Interfaces
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 34 16 32
+
+   * - Where
+     - Name
+     - Width or type
+     - Meaning
+   * - akt_pkg
+     - ``OpenClusters``, ``ClusterSlots``
+     - 4, 10
+     - Held clusters per link, ring slots
+   * - akt_pkg
+     - ``ClusterSizeW``, ``ClusterPixelsMax``, ``ClusterTotW``
+     - 6, 63, 8
+     - Size word fields and the size limit
+   * - akt_pkg
+     - ``ClusterCodeW``, ``ClusterCode``, ``ClusterLoneTot``
+     - 9, 9'h1FF, 14
+     - Code in bits 8:0 of an origin word, and the ToT a lone hit with the
+       code is sent with
+   * - akt_pkg
+     - ``cluster_origin_t``, ``cluster_size_t``, ``cluster_origin``
+     - 32 bits, 32 bits, function
+     - The two words, and the test of a word's code
+   * - akt_pkg
+     - ``RegClusterEnable``, ``RegClusterCounterBase``,
+       ``ClusterCounterStride``, ``cluster_counter_e``,
+       ``NumClusterCounters``
+     - 0x06C, 0x600, 32, 2 bits, 3
+     - Register map
+   * - akt_lane_if
+     - the lane stream, in two instances: link ingress to finders, and
+       finders to queues
+     - ``lane_entry_t``
+     - Unchanged
+   * - akt_cfg_if
+     - ``cluster_enable`` (regs out)
+     - NUM_LINKS
+     - ``CLUSTER_ENABLE``, a level
+   * - akt_stat_if
+     - ``cluster_sent``, ``split_full``, ``split_size`` (finders out)
+     - NUM_LINKS each
+     - One-cycle events for the cluster counters
+   * - akt_quota_if
+     - ``acquire_pair`` (bank out)
+     - 1 per bank
+     - With ``acquire_valid``: the grant is for two cells
+   * - akt_alloc_if
+     - ``free_valid_pair`` (allocator out), ``append_pair`` (front end out)
+     - 1, 1
+     - Two confirmed cells are ready, and both are taken
 
 Protocol models
 ---------------

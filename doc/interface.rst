@@ -155,7 +155,8 @@ with no flow control. A header word (``link_header`` = 1) starts a crossing.
 Its bits 7:0 are the low eight bits of the crossing's bcid, and bits 31:8 are
 ignored. The hits that follow belong to that crossing, until the next header.
 A hit is 32 bits and is stored and delivered unchanged, unless a bank finds
-an uncorrectable error in it (see Bank errors).
+an uncorrectable error in it (see Bank errors) or the link is clustered, in
+which case its lists hold cluster words instead (see Clustering).
 
 .. list-table:: Hit word
    :header-rows: 1
@@ -381,7 +382,9 @@ Queue overflow
    full is dropped and counted in ``OVERFLOW_DROPS``. The queue fills only
    when the buffer is blocked (see Buffer retention) or under sustained
    overload. Closes are never lost. When several closes meet a full queue they
-   are merged, and the merged lists carry the lost flag.
+   are merged, and the merged lists carry the lost flag. On a clustered link
+   the two words of a cluster are taken or dropped together (see
+   Clustering).
 
 Buffer quota
    Each bank of 2048 cells gives each link a reserve of LINK_RESERVE /
@@ -390,7 +393,176 @@ Buffer quota
    bank than its reserve, or fewer than its cap while the bank's shared pool
    (2048 less the sum of the reserves in that bank) has a free cell.
    Otherwise it is dropped and counted in ``QUOTA_DROPS``. A hit of link l at
-   crossing c lives in bank (c + l) mod NUM_LINKS.
+   crossing c lives in bank (c + l) mod NUM_LINKS. On a clustered link the
+   two words of a cluster are stored or dropped together (see Clustering).
+
+Clustering
+~~~~~~~~~~
+
+A link whose bit is set in ``CLUSTER_ENABLE`` is clustered. Its hits, once
+they have passed the lock, the order check, the policer and the late check,
+go through a cluster finder that merges the touching hits of one crossing and
+one chip into clusters. The link's lists then hold cluster words instead of
+hits, and everything after the finder acts on those words: queue overflow,
+the buffer quota, truncation, bank errors, region-of-interest masks and the
+link word. A link that is not clustered sends its hits unchanged and with the
+same timing, so with ``CLUSTER_ENABLE`` at its reset value of 0 the block
+behaves as it did before clustering was added.
+
+``CLUSTER_ENABLE`` is a geometry register, so the set of clustered links can
+only change while the block is idle, and it holds from an enable to the end
+of the next drain.
+
+Each clustered link holds at most four clusters of its open crossing, in the
+order they were opened. A cluster has a chip, a box (its lowest and highest
+column and row), a pixel count, a ToT sum and the OR of its hits' flags. It
+is open while it has fewer than 63 pixels and full once it has 63. The hits
+of a crossing are taken in arrival order, and each one either joins a
+cluster or opens one:
+
+Join
+   When an open cluster of the hit's chip has a box that, grown by one pixel
+   on each side, contains the hit (column from lowest - 1 to highest + 1,
+   row from lowest - 1 to highest + 1), the hit joins the oldest such
+   cluster. The box grows to take the hit in, the count goes up by one, the
+   hit's ToT is added to the sum, which saturates at 255, and its flags are
+   ORed in. A cluster that reaches 63 pixels is full. It gets the split flag
+   and counts in ``SPLITS_SIZE``.
+
+Open
+   Otherwise the hit opens a new cluster with a box of its own pixel, a count
+   of 1, and its ToT and flags. When four clusters are held already, the
+   oldest of them leaves first. If that cluster was open, it gets the split
+   flag and counts in ``SPLITS_FULL``. A one-pixel cluster that leaves this
+   way is still sent as its hit word, which has no split flag, so only the
+   counter shows its split.
+
+After either step, while the oldest held cluster is full, it leaves. A close
+of the link's list of the crossing (any of the closes in Closes, late hits
+and list flags) makes every held cluster leave, oldest first, and the close
+follows them.
+
+So clusters leave in the order they were opened, all the clusters of a
+crossing leave before its close, and hits of different crossings never share
+a cluster. A hit joins one cluster at most. A hit that would bridge two open
+clusters joins the older, and the two stay apart. Boxes of held clusters can
+overlap, and a hit on a pixel that a cluster already has joins it and counts
+again. Note that a full cluster still counts among the four held until it
+leaves, so it can make a new cluster push out the oldest one. The pixel
+counts of the clusters a link sends for a crossing add up to the hits of
+that crossing that reached the finder.
+
+For example, a crossing brings four hits of chip 2 at (column, row) (10, 20),
+(11, 21), (13, 20) and (12, 20). The first opens cluster A with columns 10 to
+10 and rows 20 to 20. The second lies in A's grown box (columns 9 to 11, rows
+19 to 21) and joins it, so A spans columns 10 to 11 and rows 20 to 21. The
+third lies outside A's grown box and opens B. The fourth lies in both grown
+boxes and joins A, the older, which now spans columns 10 to 12 with three
+pixels. At the close, A leaves as two words (origin column 10 and row 20,
+width 3, height 2, count 3), then B as the hit (13, 20), and then the close.
+
+Cluster words
+   A cluster of one pixel leaves as its hit word, unchanged. A cluster of two
+   or more pixels leaves as two words, its origin word and then its size
+   word, which are adjacent in the link's stream. A link therefore never
+   sends more words than it took hits.
+
+.. list-table:: Origin word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 31:28
+     - chip
+   * - 27:19
+     - lowest column of the box
+   * - 18:9
+     - lowest row of the box
+   * - 8:0
+     - cluster code, 0x1FF
+
+.. list-table:: Size word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 31:26
+     - width, highest column - lowest column + 1 (1 to 63)
+   * - 25:20
+     - height, highest row - lowest row + 1 (1 to 63)
+   * - 19:14
+     - pixel count (2 to 63)
+   * - 13:6
+     - ToT sum, saturating at 255
+   * - 5
+     - split
+   * - 4:0
+     - OR of the hits' flags
+
+On a clustered link, a word whose bits 8:0 are all ones is an origin word,
+and the word after it is its size word. A hit with ToT 15 and all five flags
+set has the same bits 8:0. When such a hit leaves alone, as a one-pixel
+cluster, it is sent with ToT 14. That is all a hit loses, because inside a
+larger cluster its ToT counts as 15 in the sum and its flags are kept. Note
+that the filler word of Bank errors also carries the cluster code, so a
+reader must take the filler words from the error trailer before it looks for
+clusters.
+
+The words of a cluster downstream
+   The two words of a cluster are queued, stored, dropped and delivered
+   together:
+
+   * An origin word is taken into the link's queue only when the queue has
+     room for both words. Otherwise both are dropped and counted in
+     ``OVERFLOW_DROPS``.
+   * An origin word is stored only when its bank would grant it a cell and
+     then grant its size word another under the rule of Buffer quota, and the
+     bank has two free cells for them. Otherwise both are dropped and counted
+     in ``QUOTA_DROPS``.
+   * A size word is taken and stored exactly when its origin word was.
+   * Truncation stays sticky, so the stored words of a list are a prefix of
+     the words the finder sent for its crossing, and a cluster is stored
+     whole or not at all.
+   * A link's part of a fragment is cut only between clusters (see Fragments
+     and Fragments with bank errors).
+
+Counts
+   On a clustered link the buffer and the fragments count words, and a
+   dropped cluster counts its one or two words. This holds for the stored and
+   dropped counts of a list, the link word's counts, header word 3,
+   ``HITS_STORED``, ``QUOTA_DROPS`` and ``OVERFLOW_DROPS``. The lock, the
+   policer and the late check act on hits before the finder, so
+   ``UNLOCKED_DROPS``, ``POLICE_DROPS``, ``LATE_HITS`` and ``ERRORS`` still
+   count hits, and a hit that the policer drops adds one to its list's
+   dropped count. When a list has no late, error or lost flag, its stored
+   count plus its dropped count equals the words the finder sent for the
+   crossing plus the hits the policer dropped in it. ``CLUSTERS_SENT`` counts
+   every cluster, of one pixel or more, as it leaves the finder.
+
+The finder sees only the hits and closes that the link ingress passes on, so
+a change of the link's state acts on clusters through the closes alone:
+
+* An unlock (a link error word, an order error or a resync) ends no cluster.
+  The held clusters wait for the close of their crossing, which every list
+  gets.
+* A relock that closes a run of crossings closes the crossing that holds the
+  clusters, and they leave before that close.
+* A relock on the crossing the link was in when it unlocked closes nothing.
+  The hits after it are taken by the rule as if they had followed the hits
+  before the unlock, and they can join the held clusters.
+* Late hits and hits dropped while the link is unlocked never reach the
+  finder.
+* A disable closes every list in its drain, and the clusters leave with
+  those closes. Clusters and words still in the finder when the data path
+  returns to reset at the end of the drain are discarded and counted in no
+  counter, like the words still held in the queues.
+* A reset discards them as well.
+
+The finder takes one word a cycle per link, at any load, with no
+backpressure on the link and without dropping anything. A clustered link's
+close reaches the link's queue at most 10 cycles later than it would on a
+link that is not clustered, and the crossing's clusters reach the queue
+before it.
 
 Buffer retention and collection
 -------------------------------
@@ -536,7 +708,8 @@ Window-complete and readout time
 A trigger's window is complete when its last crossing is sealed. In port
 terms, this is no later than the first strobe at which NOW - LATE_MARGIN
 passes the window's last crossing, plus the time for the link queues to
-deliver their closes. For measurement, the readout time of a trigger is the
+deliver their closes, which a clustered link extends by up to 10 cycles (see
+Clustering). For measurement, the readout time of a trigger is the
 number of cycles from the later of its accept's transfer and that strobe to
 the transfer of its fragment's last beat. With LATENCY above LATE_MARGIN +
 WINDOW, which every consistent configuration of the shipped tests has, the
@@ -622,14 +795,19 @@ accept's bcid and the orbit word is zero.
    * - 22:12
      - dropped count
    * - 11:0
-     - stored count, the number of hit words that follow
+     - stored count, the number of words that follow
 
 The hits of a link are its lists' stored hits in window order (first crossing
 first) and, within a crossing, in arrival order. So that they are always a
 prefix of what the link sent in the window, a link's part ends after the
 first of its lists that carries any flag. The stored counts of the lists
 after it are added to the dropped count. A link's part also ends at 4095
-hits, with the rest added to the dropped count. The link word's dropped
+hits, with the rest added to the dropped count. On a clustered link the
+counts count words (see Clustering), and the part ends instead after the last
+list whose words all fit in 4095, with the later lists added to the dropped
+count. We cut at a list there because the matcher knows only the lists'
+counts when it makes the link word, and a cut inside a list could separate a
+cluster's two words. The link word's dropped
 count is the sum of its lists' dropped counts and these additions, saturating
 at 2047. Its flags are the OR of its lists' flags, and truncated is also set
 when anything was added this way.
@@ -739,6 +917,19 @@ hit words and does not count the trailer. An expired fragment has no
 trailer. Without uncorrectable errors a fragment is exactly as given by
 Fragments.
 
+On a clustered link a cluster's two words are early or late together, by
+the place of the origin word, and a pointer error never separates them:
+
+* An early uncorrectable pointer in the cell of an origin word ends the part
+  before that word. The origin word is left out with the rest.
+* A late uncorrectable pointer in the cell of an origin word makes that word
+  a filler word in place as well.
+* An error in the cell of a size word acts as in any other cell, and the
+  part keeps the whole cluster.
+
+The matcher tells an origin word by the cluster code of the word as
+corrected, or as read when the word is uncorrectable.
+
 So a late error shows only in the trailer and, for a pointer, in the filler
 words. The link word has left by the time a late error can be found, and
 the block does not hold a part longer than its first 48 words. Note that the
@@ -762,7 +953,8 @@ list's hits 71 to 99 would be 29 filler words in place, and the trailer
 would follow the last link's part.
 
 A link word leaves the block only after the cells of its first 48 words
-(all of them, when the part is shorter) have been read, or the part has
+(all of them, when the part is shorter, and 49 on a clustered link when the
+48th is an origin word) have been read, or the part has
 stopped at an early pointer error. Without errors this is the only change
 seen at the ports, and it delays a link's part by at most the time the
 banks take to read those cells.
@@ -975,6 +1167,11 @@ before or after the write.
      - RO, W1C (VALID)
      - 0
      - See Error registers
+   * - 0x06C
+     - CLUSTER_ENABLE
+     - geometry
+     - 0
+     - Bits NUM_LINKS - 1 to 0. Bit l clusters link l (see Clustering)
    * - 0x080 + 4l
      - LINK_RESERVE[l]
      - geometry
@@ -1005,6 +1202,11 @@ before or after the write.
      - RO
      - 0
      - 0 to 2048, cells retired in bank b (see Free cells and retired cells)
+   * - 0x600 + 32l + 4k
+     - link l cluster counter k, k = 0 to 2
+     - RO
+     - 0
+     - See below
 
 LATE_MARGIN is limited to 24 because a lane at full rate must hold
 LATE_MARGIN + 1 crossings of hits in its queue (see Queue overflow) while a
@@ -1190,6 +1392,26 @@ and not the others.
      - POINTER_UNCORRECTABLE
      - Pointers read with an uncorrectable error
 
+.. list-table:: Cluster counters (0x600 + 32l + 4k)
+   :header-rows: 1
+
+   * - k
+     - Name
+     - Counts
+   * - 0
+     - CLUSTERS_SENT
+     - Clusters of one pixel or more that left the cluster finder
+   * - 1
+     - SPLITS_FULL
+     - Open clusters pushed out by a new cluster while four were held
+   * - 2
+     - SPLITS_SIZE
+     - Clusters that reached 63 pixels
+
+The cluster counters of link l are at 0x600 + 32l to 0x608 + 32l. The words
+0x60C + 32l to 0x61C + 32l, and the blocks of links at or above NUM_LINKS,
+are unmapped. A link that is not clustered counts nothing here.
+
 The bank counters count reads, not cells, so a cell read by two triggers
 counts twice. A read made from a pointer that had just failed its check is
 not counted, and a free-list pointer is read once, when its cell is taken.
@@ -1287,6 +1509,8 @@ The rule for each of these cases is given in the section named.
      - Fragments with bank errors
    * - A second arm in the two cycles after the injected write
      - Error injection (either outcome)
+   * - A relock, resync, unlock, disable or reset while clusters are held
+     - Clustering
 
 Limits of the specification
 ---------------------------
@@ -1304,3 +1528,8 @@ Limits of the specification
   or reset, and the bank then drops hits as quota drops while the collector
   returns cells. Three or more flipped bits in one word can be taken for a
   single error and wrongly corrected, or for no error.
+* On a clustered link a lone hit with ToT 15 and all five flags set is sent
+  with ToT 14, a cluster's ToT sum saturates at 255, and a cluster of more
+  than 63 pixels leaves as several clusters with the split flag.
+* On a clustered link a part that reaches 4095 words loses the whole list
+  that would cross that count, not only the words past it.
