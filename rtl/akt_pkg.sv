@@ -48,6 +48,16 @@ package akt_pkg;
   localparam int EarlyHits = 48;
   localparam int LinkDropW = 11;
 
+  // Clustering. The finder's ring holds the held clusters and the records
+  // waiting to leave, at most 2 * OpenClusters + 1 of them, and one slot more
+  // keeps the tail off the head.
+  localparam int OpenClusters = 4;
+  localparam int ClusterSlots = 2 * OpenClusters + 2;
+  localparam int ClusterSizeW = 6;
+  localparam int ClusterPixelsMax = (1 << ClusterSizeW) - 1;
+  localparam int ClusterTotW = 8;
+  localparam int ClusterCodeW = 9;
+
   // Link word
   typedef logic [HitW-1:0] hit_word_t;
 
@@ -58,6 +68,33 @@ package akt_pkg;
     logic [3:0] tot;
     logic [4:0] flags;
   } hit_t;
+
+  // Cluster words. An origin word carries the code where a hit has its time
+  // over threshold and flags, so a lone hit with all those bits set leaves
+  // with ClusterLoneTot instead.
+  localparam logic [ClusterCodeW-1:0] ClusterCode = '1;
+  localparam logic [3:0] ClusterLoneTot = 4'd14;
+
+  typedef struct packed {
+    logic [3:0] chip;
+    logic [8:0] column;
+    logic [9:0] row;
+    logic [ClusterCodeW-1:0] code;
+  } cluster_origin_t;
+
+  typedef struct packed {
+    logic [ClusterSizeW-1:0] width;
+    logic [ClusterSizeW-1:0] height;
+    logic [ClusterSizeW-1:0] pixels;
+    logic [ClusterTotW-1:0] tot;
+    logic split;
+    logic [4:0] flags;
+  } cluster_size_t;
+
+  // Takes bits 8:0 of a word of a clustered link
+  function automatic logic cluster_origin(input logic [ClusterCodeW-1:0] low_bits);
+    return low_bits == ClusterCode;
+  endfunction
 
   typedef logic [XingW-1:0] xing_t;
   typedef logic [XingLowW-1:0] xing_low_t;
@@ -238,6 +275,15 @@ package akt_pkg;
 
   localparam int NumBankCounters = 4;
 
+  // Cluster counters
+  typedef enum logic [1:0] {
+    CLU_CNT_SENT,
+    CLU_CNT_SPLIT_FULL,
+    CLU_CNT_SPLIT_SIZE
+  } cluster_counter_e;
+
+  localparam int NumClusterCounters = 3;
+
   // Register map, byte addresses
   localparam int RegAddrW = 12;
   localparam logic [RegAddrW-1:0] RegId = 12'h000;
@@ -273,6 +319,9 @@ package akt_pkg;
   localparam logic [RegAddrW-1:0] RegEccCapture = 12'h068;
   localparam logic [RegAddrW-1:0] RegBankCounterBase = 12'h400;
   localparam int BankCounterStride = 32;
+  localparam logic [RegAddrW-1:0] RegClusterEnable = 12'h06C;
+  localparam logic [RegAddrW-1:0] RegClusterCounterBase = 12'h600;
+  localparam int ClusterCounterStride = 32;
 
   localparam logic [31:0] BlockId = 32'h414B_5401;
 
@@ -293,6 +342,7 @@ package akt_pkg;
   localparam int SpyWeightReset = 2;
   localparam int PoliceRateReset = 256;
   localparam int PoliceBurstReset = 64;
+  localparam logic [MaxLinks-1:0] ClusterEnableReset = '0;
 
   // AXI response codes
   localparam logic [1:0] AxiRespOkay = 2'b00;
