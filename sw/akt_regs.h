@@ -28,7 +28,6 @@
 #define AKT_LATE_MARGIN_OFFSET 0x04Cu
 #define AKT_LINK_RESERVE_OFFSET(n) (0x080u + 4u * (unsigned)(n))
 #define AKT_LINK_CAP_OFFSET(n) (0x0C0u + 4u * (unsigned)(n))
-#define AKT_CLUSTER_ENABLE_OFFSET 0x06Cu
 
 /* Written at any time */
 #define AKT_SPY_WEIGHT_OFFSET 0x050u
@@ -51,9 +50,6 @@
 
 /* Cells retired in a bank after an uncorrectable free-list pointer */
 #define AKT_RETIRED_CELLS_OFFSET(bank) (0x410u + 32u * (unsigned)(bank))
-
-#define AKT_CLUSTER_COUNTER_OFFSET(link, k) \
-  (0x600u + 32u * (unsigned)(link) + 4u * (unsigned)(k))
 
 /* Global counter indices */
 #define AKT_CNT_ACCEPT 0u
@@ -82,12 +78,6 @@
 #define AKT_BANK_CNT_POINTER_CORRECTED 2u
 #define AKT_BANK_CNT_POINTER_UNCORRECTABLE 3u
 #define AKT_NUM_BANK_COUNTERS 4u
-
-/* Cluster counter indices */
-#define AKT_CLU_CNT_SENT 0u
-#define AKT_CLU_CNT_SPLIT_FULL 1u
-#define AKT_CLU_CNT_SPLIT_SIZE 2u
-#define AKT_NUM_CLUSTER_COUNTERS 3u
 
 /* Fields */
 #define AKT_BUILD_NUM_LINKS_SHIFT 0u
@@ -155,30 +145,6 @@
 #define AKT_LINK_WORD_DATA_ERROR_SHIFT 23u
 #define AKT_LINK_WORD_DATA_ERROR_MASK 0x00800000u
 
-/* Cluster words of a clustered link. A word whose code field is all ones
- * is an origin word, and the word after it is its size word. */
-#define AKT_CLUSTER_CODE 0x1FFu
-#define AKT_CLUSTER_CODE_SHIFT 0u
-#define AKT_CLUSTER_CODE_MASK 0x000001FFu
-#define AKT_CLUSTER_ORIGIN_CHIP_SHIFT 28u
-#define AKT_CLUSTER_ORIGIN_CHIP_MASK 0xF0000000u
-#define AKT_CLUSTER_ORIGIN_COLUMN_SHIFT 19u
-#define AKT_CLUSTER_ORIGIN_COLUMN_MASK 0x0FF80000u
-#define AKT_CLUSTER_ORIGIN_ROW_SHIFT 9u
-#define AKT_CLUSTER_ORIGIN_ROW_MASK 0x0007FE00u
-#define AKT_CLUSTER_SIZE_WIDTH_SHIFT 26u
-#define AKT_CLUSTER_SIZE_WIDTH_MASK 0xFC000000u
-#define AKT_CLUSTER_SIZE_HEIGHT_SHIFT 20u
-#define AKT_CLUSTER_SIZE_HEIGHT_MASK 0x03F00000u
-#define AKT_CLUSTER_SIZE_PIXELS_SHIFT 14u
-#define AKT_CLUSTER_SIZE_PIXELS_MASK 0x000FC000u
-#define AKT_CLUSTER_SIZE_TOT_SHIFT 6u
-#define AKT_CLUSTER_SIZE_TOT_MASK 0x00003FC0u
-#define AKT_CLUSTER_SIZE_SPLIT_SHIFT 5u
-#define AKT_CLUSTER_SIZE_SPLIT_MASK 0x00000020u
-#define AKT_CLUSTER_SIZE_FLAGS_SHIFT 0u
-#define AKT_CLUSTER_SIZE_FLAGS_MASK 0x0000001Fu
-
 /* Value ranges */
 #define AKT_ORBIT_LEN_MIN 1u
 #define AKT_ORBIT_LEN_MAX 4095u
@@ -193,9 +159,6 @@
 #define AKT_POLICE_RATE_MAX 256u
 #define AKT_POLICE_BURST_MIN 1u
 #define AKT_POLICE_BURST_MAX 4095u
-#define AKT_CLUSTER_PIXELS_MAX 63u
-#define AKT_CLUSTER_TOT_MAX 255u
-#define AKT_CLUSTER_LONE_TOT 14u
 #define AKT_TRIG_BUSY_LEVEL_MAX(max_trig) ((unsigned)(max_trig))
 #define AKT_BUF_BUSY_LEVEL_MAX(num_links) AKT_TOTAL_CELLS(num_links)
 
@@ -205,7 +168,6 @@
 #define AKT_RING_GUARD 8u
 #define AKT_ECC_DATA_BITS 39u
 #define AKT_ECC_POINTER_BITS 16u
-#define AKT_OPEN_CLUSTERS 4u
 
 /* Values after reset */
 #define AKT_ID_VALUE 0x414B5401u
@@ -235,6 +197,5 @@
 #define AKT_ECC_INJECT_RESET 0u
 #define AKT_ECC_CAPTURE_RESET 0u
 #define AKT_RETIRED_CELLS_RESET 0u
-#define AKT_CLUSTER_ENABLE_RESET 0u
 
 #endif /* AKT_REGS_H */

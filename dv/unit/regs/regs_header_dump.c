@@ -50,11 +50,6 @@ int main(int argc, char **argv) {
       [AKT_BANK_CNT_POINTER_CORRECTED] = "POINTER_CORRECTED",
       [AKT_BANK_CNT_POINTER_UNCORRECTABLE] = "POINTER_UNCORRECTABLE",
   };
-  static const char *const cluster_names[AKT_NUM_CLUSTER_COUNTERS] = {
-      [AKT_CLU_CNT_SENT] = "SENT",
-      [AKT_CLU_CNT_SPLIT_FULL] = "SPLIT_FULL",
-      [AKT_CLU_CNT_SPLIT_SIZE] = "SPLIT_SIZE",
-  };
   char name[64];
   unsigned num_links;
   unsigned max_trig;
@@ -101,9 +96,6 @@ int main(int argc, char **argv) {
         AKT_LINK_QUOTA_MAX);
   }
 
-  plain("CLUSTER_ENABLE", AKT_CLUSTER_ENABLE_OFFSET, "IDLE", AKT_CLUSTER_ENABLE_RESET, 0,
-        (1L << num_links) - 1);
-
   plain("SPY_WEIGHT", AKT_SPY_WEIGHT_OFFSET, "RW", AKT_SPY_WEIGHT_RESET, 0, AKT_SPY_WEIGHT_MAX);
   plain("POLICE_RATE", AKT_POLICE_RATE_OFFSET, "RW", AKT_POLICE_RATE_RESET, 0,
         AKT_POLICE_RATE_MAX);
@@ -138,13 +130,6 @@ int main(int argc, char **argv) {
     snprintf(name, sizeof name, "RETIRED_CELLS%u", bank);
     row("RETIRED_CELLS", name, AKT_RETIRED_CELLS_OFFSET(bank), "RO", AKT_RETIRED_CELLS_RESET, NONE,
         NONE);
-  }
-  for (unsigned link = 0; link < num_links; link++) {
-    for (unsigned index = 0; index < AKT_NUM_CLUSTER_COUNTERS; index++) {
-      snprintf(name, sizeof name, "LINK%u_CNT_CLUSTER_%s", link, cluster_names[index]);
-      row("CLUSTER_COUNTER", name, AKT_CLUSTER_COUNTER_OFFSET(link, index), "RO",
-          AKT_COUNTER_RESET, NONE, NONE);
-    }
   }
   return 0;
 }
