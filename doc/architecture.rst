@@ -5,7 +5,8 @@ We keep the hits of every link for the last RING_DEPTH crossings in 16 banks
 and read each accepted window out as one fragment. Hits enter on the link
 ports, get their full crossing number in the link ingress, are merged into
 clusters on the links that ask for it, wait in a queue per link until every
-link has reached the same crossing, and cross a banyan to their bank. The bank of a link turns with the crossing (see Buffer quota in
+link has reached the same crossing, and cross a banyan to their bank. The
+bank of a link turns with the crossing (see Buffer quota in
 ``doc/interface.rst``), so the N lists of one crossing sit in N different
 banks and one crossing can be read in a single pass.
 
@@ -836,20 +837,115 @@ one cluster finder per link (``akt_cluster_finder``, under
 ``akt_cluster_finders`` in ``rtl/cluster``) on the lane stream between the
 link ingress and the ingress queues. It takes the lane's entries, which the
 lane has already decided, and passes on entries of the same two kinds on a
-second ``akt_lane_if``. A cluster word is a ``LANE_HIT`` entry with the
-crossing of its list, and a close is the lane's close entry, unchanged. The
-lock, the order check, the policer and the late check therefore act on hits,
-and the queues, markers, directory and collector see the stream they see
-today, in the same crossing order.
+second ``akt_lane_if``. A close is the lane's close entry, unchanged. A
+cluster word is a ``LANE_HIT`` entry whose crossing field holds the low 16
+bits of its list's crossing, with the upper bits zero, because the queue
+keeps only those 16 bits of a hit's crossing. The lock, the order check, the
+policer and the late check therefore act on hits, and the queues, markers,
+directory and collector see the stream they see today, in the same crossing
+order.
+
+The finders are built, with a checker, a unit testbench and a proof, but
+they are not yet wired into ``akt_top`` or listed in ``rtl/akt.f``, and the
+register block does not yet have ``CLUSTER_ENABLE`` or the cluster counters,
+because the queue, bank, quota and matcher changes that keep a cluster's two
+words together come later.
 
 A link that is not clustered bypasses its finder through a multiplexer with
 no register. The entry comes from the lane's entry register and goes into the
 queue's input register, so the bypass adds a select to that path and the
-link keeps its timing. ``CLUSTER_ENABLE`` reaches the finders, queues, banks
-and matcher as a level on ``akt_cfg_if``. It changes only while the block is
-idle, when the data path is held in reset, so no unit has to handle a change
-in mid-stream. The finder's checker asserts that the level is stable while
-the data path is out of reset.
+link keeps its timing. ``CLUSTER_ENABLE`` will reach the finders, queues,
+banks and matcher as a level on ``akt_cfg_if``. It changes only while the
+block is idle, when the data path is held in reset, so no unit has to handle
+a change in mid-stream. The finders' checker asserts that the level is
+stable while the data path is out of reset.
+
+Ports
+~~~~~
+
+Until the finders are wired into the top level, ``akt_cluster_finders``
+takes the enable and gives the counter events as plain vectors. They move to
+``akt_cfg_if`` and ``akt_stat_if`` with the wiring.
+
+.. list-table:: akt_cluster_finder (one link)
+   :header-rows: 1
+   :widths: 22 8 20 50
+
+   * - Port or parameter
+     - Dir
+     - Type
+     - Meaning
+   * - OPEN_CLUSTERS
+     - param
+     - int, default ``OpenClusters`` (4)
+     - Held clusters. The ring has 2 x OPEN_CLUSTERS + 2 slots
+   * - PIXELS_MAX
+     - param
+     - int, 2 to 63, default ``ClusterPixelsMax`` (63)
+     - Size limit. A cluster with this many pixels is full
+   * - clk, rst
+     - in
+     - 1, 1
+     - Clock and the data path's synchronous reset
+   * - in_valid, in_entry
+     - in
+     - 1, ``lane_entry_t``
+     - Lane entry from the link ingress, at most one a cycle
+   * - out_valid, out_entry
+     - out
+     - 1, ``lane_entry_t``
+     - Entry to the queue, registered, at most one a cycle
+   * - cluster_sent
+     - out
+     - 1
+     - Registered pulse with the first word of every cluster on ``out_*``
+   * - split_full
+     - out
+     - 1
+     - Registered pulse in the cycle after a hit whose open pushes out an
+       open cluster
+   * - split_size
+     - out
+     - 1
+     - Registered pulse in the cycle after a hit that makes its cluster full
+
+.. list-table:: akt_cluster_finders (every link)
+   :header-rows: 1
+   :widths: 22 8 20 50
+
+   * - Port or parameter
+     - Dir
+     - Type
+     - Meaning
+   * - NUM_LINKS, OPEN_CLUSTERS, PIXELS_MAX
+     - param
+     - int
+     - Links, and the finders' parameters
+   * - clk, rst
+     - in
+     - 1, 1
+     - Clock and the data path's reset
+   * - cluster_enable
+     - in
+     - NUM_LINKS
+     - ``CLUSTER_ENABLE``, a level
+   * - lane_in
+     - 
+     - ``akt_lane_if.sink``
+     - Lanes from the link ingress
+   * - lane_out
+     - 
+     - ``akt_lane_if.source``
+     - Lanes to the ingress queues. A link whose enable bit is clear gets
+       ``lane_in`` in the same cycle
+   * - cluster_sent, split_full, split_size
+     - out
+     - NUM_LINKS each
+     - The finders' events, zero for a link whose enable bit is clear
+
+The finder relies on the lane's order: every hit between two closes has the
+same crossing, and a close's last crossing is not before the crossing of the
+hits ahead of it. The checker asserts both.
 
 The ring
 ~~~~~~~~
@@ -865,12 +961,12 @@ record, and in ring order the slots are:
 
 The held part is the open table and the part in front of it is the drain
 table. Because both live in one ring, a close only moves the boundary between
-them to the tail, and the next crossing's first hit opens its cluster in a
-free slot in the same cycle. Nothing is copied. A cluster that leaves early
-is always the oldest held one, which sits right at the boundary, so it also
-leaves by a move of the boundary. This is why the rule keeps a full cluster
-among the held ones until it is the oldest: clusters then leave in ring
-order.
+them past its own record at the tail, and the next crossing's first hit, a
+cycle later, opens its cluster in a free slot. Nothing is copied. A cluster
+that leaves early is always the oldest held one, which sits right at the
+boundary, so it also leaves by a move of the boundary. This is why the rule
+keeps a full cluster among the held ones until it is the oldest: clusters
+then leave in ring order.
 
 .. list-table::
    :header-rows: 1
@@ -883,8 +979,8 @@ order.
        ToT sum, flags, split, full, low 16 bits of the crossing
      - 4 + 18 + 20 + 6 + 8 + 5 + 1 + 1 + 16 = 79
    * - Close
-     - the close entry: last crossing of the run and ``close_info_t``
-     - 32 + 17 = 49
+     - the close entry, its last crossing and its whole data word
+     - 32 + 32 = 64
 
 A slot is 80 bits with its kind, so the ring is 800 flops a link. A one-pixel
 cluster's hit word is rebuilt from its record (lowest column and row, ToT sum
@@ -895,27 +991,36 @@ Matching a hit
 
 Each hit is compared with every slot at once. A slot matches when it is held,
 open and of the hit's chip, and its grown box contains the hit. We form
-column + 1, column - 1, row + 1 and row - 1 once per hit, one bit wider than
-the fields, so that columns 0 and 511 and rows 0 and 1023 need no special
-case. Each slot then makes four magnitude compares (lowest column at most
-column + 1, highest column at least column - 1, and the same for rows) and
-four equality compares that tell which edge of the box the hit moves. A hit
-inside the grown box moves an edge by one pixel at most, so the equality
-compares are all the update needs. The oldest match is the first matching
-slot from the boundary, a ten-bit rotating priority pick.
+column + 1 and row + 1 once per hit, and highest column + 1 and highest
+row + 1 in each slot, one bit wider than the fields. The four compares are
+then lowest column <= column + 1, highest column + 1 >= column, and the same
+for rows, and none of them needs a signed value. For example, a cluster
+holding (0, 5) takes a hit at (0, 6), because its columns pass 0 <= 0 + 1
+and 0 + 1 >= 0, where a compare of highest column >= column - 1 would have
+to form 0 - 1. A cluster holding (511, 1023) takes a hit at (510, 1022) in
+the same way, with 511 + 1 and 1023 + 1 in the wider values. A hit inside the grown box moves each edge of the box by one
+pixel at most. The oldest match is the first matching slot from the
+boundary, a ten-bit rotating priority pick. Each slot works out its own
+updated record from the hit beside the compares, and the pick only enables
+the write.
 
 The compare, the pick and the update of the chosen slot form a one-cycle
 loop, because the next hit, a cycle later, can join the cluster this one has
 just changed. The loop is a 10-bit compare, an AND of the slot's terms, the
 pick and the select into the slot's register. We expect it to fit in the
 2,500 ps cycle with room, since a 32-bit add takes about 1,100 ps. The full
-flags are registered, so the first open slot behind the boundary is known
+flags are registered, so the run of full clusters at the boundary is known
 before the hit arrives, and a boundary move needs no search in the loop.
 
 A close writes its record at the tail and moves the boundary behind it. A hit
 that opens a cluster while four are held moves the boundary past the oldest
-held cluster, and past every full one behind it, in the same cycle that
-writes the new cluster at the tail.
+held cluster, and past the run of full clusters directly behind it, in the
+same cycle that writes the new cluster at the tail. A hit that joins the
+oldest held cluster and makes it full moves the boundary in the next cycle,
+once the cluster's full flag is registered, past that cluster and the run of
+full clusters behind it. The next hit still sees the held clusters that the
+rule gives, because a full cluster never matches, and pushing out a full
+cluster has the same effect as its having left a cycle earlier.
 
 Order and rate
 ~~~~~~~~~~~~~~
@@ -959,19 +1064,30 @@ it and including it. The output register takes one word a cycle from t + 1
 on, so the close is in it at the end of t + P and in the queue's input
 register at the end of t + P + 1. Without the finder the queue would have
 taken it at the end of t, so the finder adds at most P + 1 = 10 cycles to a
-close, and a crossing's clusters are ahead of it.
+close, and a crossing's clusters are ahead of it. At the finder's ports, a
+close taken in cycle t is on ``out_entry`` in cycle t + 10 at the latest.
 
-The worst case this adds to readout is the same 10 cycles, and only where the
-window completes after the accept. In every shipped configuration LATENCY is
-above LATE_MARGIN + WINDOW, so the readout time runs from the accept and the
-finder adds nothing to it. A clustered link's lists are shorter, which makes
-the walk and the output faster.
+The finder adds up to 10 cycles to readout, and only where the window
+completes after the accept. A window completes at the strobe at which
+NOW - LATE_MARGIN passes its last crossing, plus up to 8 cycles of horizon
+lag, the queue's delivery and the finder's 10 cycles. At the nominal strobe
+period of 10 cycles the accept leads that strobe by at least
+10 x (LATENCY - LATE_MARGIN - WINDOW + OFFSET) cycles, so with
+LATENCY >= LATE_MARGIN + WINDOW - OFFSET + 3 the lead is 30 cycles or more,
+the window completes before the accept and the finder adds nothing. The
+shipped reset values (LATENCY 400) are far inside this. With LATENCY 20,
+WINDOW 3, OFFSET 0 and LATE_MARGIN 16 the lead is only 10 cycles, and the
+finder's delay shows in the readout time. A clustered link's lists are
+shorter, which makes the walk and the output faster.
 
 Downstream units
 ~~~~~~~~~~~~~~~~
 
 The rule that a cluster's two words stay together reaches every place where
-the block drops or cuts words.
+the block drops or cuts words. Every unit after the finder takes a cluster's
+second word as its size word by its place after the origin word, and tests
+the cluster code only on a word that is not in that place. The size word
+never carries the code, so the two tests agree on words read without errors.
 
 .. list-table::
    :header-rows: 1
@@ -983,10 +1099,11 @@ the block drops or cuts words.
      - A registered flag says that the queue has room for two more words,
        worked out like ``full`` with the pop last. An origin word of a
        clustered lane is written only with that flag set, and a pair flag
-       writes its size word in the next cycle. Both are dropped otherwise,
-       and the sticky truncation drops the size word without a new rule. The
-       pending close and its merge do not change, because a close never comes
-       between the two words.
+       writes its size word in the next cycle. The pair flag, not the code,
+       marks the size word. Both are dropped otherwise, and the sticky
+       truncation drops the size word without a new rule. The pending close
+       and its merge do not change, because a close never comes between the
+       two words.
    * - Network
      - None. The head window's same-bank rule keeps a link's words for one
        bank in stream order, and the two words go to the same bank.
@@ -995,28 +1112,37 @@ the block drops or cuts words.
        It asks for two cells, needs two confirmed cells in the prefetch queue
        (waiting, as a hit does today, while fewer are confirmed and more are
        coming), appends the origin word and keeps the second cell in the
-       link's pair register (11 bits and a valid bit, 16 a bank). The size
-       word goes into that cell with no grant and no pop. When the bank
-       cannot give two cells, both words are dropped and the list is
-       truncated. The allocator gives two cells in one cycle from its
-       four-entry prefetch queue. A cell in a pair register is in flight in
-       the cell invariant, and retiring never reaches it, because it has left
-       the free list.
+       link's pair register (11 bits and a valid bit, 16 a bank). The next
+       word of that link is the size word, whatever its code, and goes into
+       that cell with no grant and no pop. When the bank cannot give two
+       cells, both words are dropped and the list is truncated. The
+       allocator gives two cells in one cycle from its four-entry prefetch
+       queue. A cell in a pair register is in flight in the cell invariant,
+       and retiring never reaches it, because it has left the free list.
    * - Buffer manager
      - A pair grant applies the quota test to the first cell and, side by
-       side, to the second with the count and pool after the first. Both must
-       pass, and the count is written back plus two.
+       side, to the second with the count and pool after the first. Both
+       must pass. The link's count is written back plus two, the pool count
+       moves by the cells the pool gave (0, 1 or 2), and the block's used
+       total (``USED_CELLS`` and busy) moves by two. The write-back bypass
+       carries the +2 to a grant of the same link in the next cycle. The
+       release of a list counts cells, so its two cells come back as two.
+       For example, in the case of Banks a link holding 6 cells that is
+       granted a cell in cycle 10 and a pair in cycle 11, with a release of
+       4 cells applied in cycle 11, holds 5 cells from cycle 12 on.
    * - Matcher front end
-     - On a clustered link a list that would take the part past 4095 words is
-       not taken at all (count taken 0 and the part ended), instead of being
-       cut to the room left.
+     - On a clustered link a list that would take the part past 4095 words
+       is not taken at all (count taken 0 and the part ended), instead of
+       being cut to the room left. The sequencer adds a header step for the
+       cluster mask word after header word 3 and the mask word.
    * - Matcher walker
-     - A slot learns from each answer whether the word is an origin word of a
-       clustered link. The hold of a slot whose word at place 47 is an origin
-       word waits for place 48 as well. An uncorrectable pointer in an origin
-       word's cell cuts before that word when it is early. When it is late,
-       the slot writes a filler word instead of the origin word at that same
-       answer, so the output stage never fetches it.
+     - A slot frames its list from the first word, so it knows of each
+       answer whether the word is an origin word of a clustered link. The
+       hold of a slot whose word at place 47 is an origin word waits for
+       place 48 as well. An uncorrectable pointer in an origin word's cell
+       cuts before that word when it is early. When it is late, the slot
+       writes a filler word instead of the origin word at that same answer,
+       so the output stage never fetches it.
    * - Matcher output stage
      - The patch counts an origin word left out by an early cut in the
        dropped count and the pad count.
@@ -1037,15 +1163,15 @@ counts need no new hardware.
 Cost
 ~~~~
 
-Estimated before synthesis, to be measured by ``make synth``: per link the
-ring is 800 flops, the compares and updates of the ten slots about 3,500
-cells, the head select about 600 and the control about 300, so 4,000 to 5,500
-cells a link and 65,000 to 90,000 over 16 links. The banks' pair registers are
-3,072 flops over 16 banks, and the 48 counters about 3,000 cells with their
-incrementers. The queue, buffer manager and matcher changes are a few hundred
-cells each. Together this is about 75,000 to 100,000 cells on the 404,722 of
-the full build, with no new macro. The slot count follows ``OpenClusters``,
-so the finder's cost grows with the number of open clusters.
+Estimated before synthesis: per link the ring is 800 flops, the compares and
+updates of the ten slots about 3,500 cells, the head select about 600 and
+the control about 300, so 4,000 to 5,500 cells a link and 65,000 to 90,000
+over 16 links. The banks' pair registers are 3,072 flops over 16 banks, and
+the 48 counters about 3,000 cells with their incrementers. The queue, buffer
+manager and matcher changes are a few hundred cells each. Together this is
+about 75,000 to 100,000 cells on the 404,722 of the full build, with no new
+macro. The slot count follows ``OpenClusters``, so the finder's cost grows
+with the number of open clusters.
 
 Verification hooks
 ~~~~~~~~~~~~~~~~~~
@@ -1054,8 +1180,9 @@ Verification hooks
 parameters, with the package values as defaults, so that the proof of pixel
 conservation and of the close order can run with two open clusters and a
 size limit of three pixels. The checker asserts the ring bound, the stable
-enable, the adjacency of a cluster's two words, and that every crossing's
-clusters leave before its close.
+enable, the adjacency of a cluster's two words, that every crossing's
+clusters leave before its close, and that the pixels a crossing's clusters
+carry add up to its hits.
 
 Interfaces
 ~~~~~~~~~~
@@ -1097,11 +1224,12 @@ Interfaces
      - ``lane_entry_t``
      - Unchanged
    * - akt_cfg_if
-     - ``cluster_enable`` (regs out)
+     - ``cluster_enable`` (regs out), with the wiring
      - NUM_LINKS
      - ``CLUSTER_ENABLE``, a level
    * - akt_stat_if
-     - ``cluster_sent``, ``split_full``, ``split_size`` (finders out)
+     - ``cluster_sent``, ``split_full``, ``split_size`` (finders out), with
+       the wiring
      - NUM_LINKS each
      - One-cycle events for the cluster counters
    * - akt_quota_if

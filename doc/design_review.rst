@@ -11,8 +11,9 @@ pass over the changed walk, which chases a list from the link RAM's read data
 and chooses its offers a cycle ahead, found cases 27 and 28. The top-level
 stall tests of the 4-link build found case 29, and a relock on h found case
 30. A pass over the plan for error correction on the banks found cases 31 to
-40, and a pass over the plan for region-of-interest accepts found cases 41
-to 47. Each row gives the failing case, its severity, the fix, and the test or
+40, a pass over the plan for region-of-interest accepts found cases 41
+to 47, and a pass over the plan for clustering found cases 48 to 57. Each
+row gives the failing case, its severity, the fix, and the test or
 run that covers it.
 
 .. list-table::
@@ -462,3 +463,100 @@ run that covers it.
      - The specification gives the cycle of each count (Counters). The
        split is allowed, not removed.
      - No test checks the split
+   * - 48
+     - A size word can carry the cluster code in bits 8:0 (a split cluster
+       with ToT sum 7 and all flags gives 0x081081FF, and so does any full
+       cluster with a saturated sum and all flags), and the units classify
+       words one at a time. The matcher then cuts before a size word, a bank
+       takes it for a new origin and asks for two cells, and a reader sees a
+       cluster that was never sent.
+     - high
+     - The size word carries the row span (0 to 62) in bits 5:0, so its bits
+       8:0 are never all ones. The queue, the bank and the matcher take a
+       cluster's second word by its place after the origin word, never by
+       its code.
+     - ``a_size_word_without_code`` (cluster finder checker, in every
+       cluster unit test and the cluster proofs); a pointer error in a size
+       word's cell is not yet covered: top-level tests come with the
+       downstream changes
+   * - 49
+     - Policer, lock and late drops happen before the finder, so the stored
+       words of a list are not a prefix of the clusters of the hits the link
+       sent. Three touching hits with the third policed give a size word of
+       two pixels that no prefix of the model's words has.
+     - medium
+     - The stored words are a whole-cluster prefix of the clusters of the
+       hits that reached the finder. Drops before the finder count hits and
+       drops after it count words, and the specification gives the model's
+       rule for a truncated clustered list.
+     - Not yet covered: top-level tests come with the downstream changes
+   * - 50
+     - A filler word in place reads as an origin word, and the trailer does
+       not say where the fillers are, so an odd run of fillers takes the
+       next list's first hit as a size word.
+     - medium
+     - On a link whose trailer bit is set, every 0xFFFFFFFF word is a filler
+       and is set aside before the code is looked at. The origin word
+       0xFFFFFFFF, which needs one pixel hit twice, is listed as a limit.
+     - Not yet covered: top-level tests come with the downstream changes
+   * - 51
+     - Nothing in a fragment says which links are clustered, so a reader
+       without a register dump cannot tell an origin word from a hit.
+     - medium
+     - Header word 0 bit 24 says that a cluster mask word with the
+       ``CLUSTER_ENABLE`` bits in force follows header word 3 and the mask
+       word.
+     - Not yet covered: top-level tests come with the downstream changes
+   * - 52
+     - A double error in bits 8:0 of an origin word or a hit changes its
+       kind, so one data error can spoil the framing of two or three words,
+       and an early pointer error in the same cell can cut a pair.
+     - low
+     - Listed as a limit of the specification. The matcher frames by the
+       pair's place, not by the code of an uncorrectable size word.
+     - Not yet covered: top-level tests come with the downstream changes
+   * - 53
+     - The compare highest column >= column - 1 fails at column 0 and row 0
+       when the wider value is unsigned, so no hit there would ever join a
+       cluster.
+     - low
+     - The compares are lowest <= column + 1 and highest + 1 >= column, and
+       the same for rows, with the + 1 one bit wider.
+     - The chip-edge cases of the cluster unit testbench (columns 0 and 511,
+       rows 0 and 1023); ``cluster-conserve`` (formal)
+   * - 54
+     - The claim that the finder adds nothing to readout fails at LATENCY
+       20, WINDOW 3, OFFSET 0 and LATE_MARGIN 16, where the accept leads the
+       window-complete strobe by only 10 cycles.
+     - low
+     - The finder adds up to 10 cycles where the window completes after the
+       accept, and nothing when LATENCY >= LATE_MARGIN + WINDOW - OFFSET + 3.
+     - Not yet covered: top-level tests come with the downstream changes
+   * - 55
+     - A pair grant's effect on the link count, the pool count and
+       ``USED_CELLS`` is not given, and a total that counts grant events
+       drifts down by one at each pair's release.
+     - low
+     - A pair moves the link count, the block total and busy by two and the
+       pool by the cells it gave, and the write-back bypass carries the +2.
+     - Not yet covered: top-level tests come with the downstream changes
+   * - 56
+     - A lone hit with ToT 15 and all flags set is said to leave unchanged
+       and also to leave with ToT 14.
+     - low
+     - A one-pixel cluster leaves as its hit word, unchanged, except that
+       this hit is sent with ToT 14.
+     - The lone-hit case of the cluster unit testbench;
+       ``akt_cluster_finder_cover.c_lone_hit_with_code``
+   * - 57
+     - The architecture moves the boundary past every full cluster behind
+       the oldest, which can take a full cluster with an open one before
+       it, and does not say when a join that fills the oldest cluster moves
+       the boundary.
+     - low
+     - The boundary moves past the oldest held cluster and the run of full
+       clusters directly behind it. A join that fills the oldest moves it in
+       the next cycle.
+     - The size-limit and full-table cases of the cluster unit testbench;
+       ``cluster-conserve``, ``cluster-reach`` (formal);
+       ``akt_cluster_finder_cover.c_full_behind_oldest``

@@ -368,7 +368,8 @@ Truncation is sticky. After the first dropped hit of a list, for any of the
 reasons below, every later hit of that list is dropped and counted under the
 same reason. The stored hits of a list are therefore always a prefix of what
 the link sent for that crossing, and when no late, error or lost flag is set,
-stored + dropped equals the hits sent.
+stored + dropped equals the hits sent. A clustered link stores words instead,
+by the rule in Clustering.
 
 Policer
    Each link has a token bucket. Every cycle it gains POLICE_RATE / 256
@@ -398,6 +399,9 @@ Buffer quota
 
 Clustering
 ~~~~~~~~~~
+
+Clustering is specified here ahead of its build, and the block as built does
+not yet have ``CLUSTER_ENABLE`` or the cluster counters.
 
 A link whose bit is set in ``CLUSTER_ENABLE`` is clustered. Its hits, once
 they have passed the lock, the order check, the policer and the late check,
@@ -453,19 +457,22 @@ counts of the clusters a link sends for a crossing add up to the hits of
 that crossing that reached the finder.
 
 For example, a crossing brings four hits of chip 2 at (column, row) (10, 20),
-(11, 21), (13, 20) and (12, 20). The first opens cluster A with columns 10 to
-10 and rows 20 to 20. The second lies in A's grown box (columns 9 to 11, rows
-19 to 21) and joins it, so A spans columns 10 to 11 and rows 20 to 21. The
-third lies outside A's grown box and opens B. The fourth lies in both grown
-boxes and joins A, the older, which now spans columns 10 to 12 with three
-pixels. At the close, A leaves as two words (origin column 10 and row 20,
-width 3, height 2, count 3), then B as the hit (13, 20), and then the close.
+(11, 21), (13, 20) and (12, 20), with ToT 3, 4, 2 and 5 and no flags. The
+first opens cluster A with columns 10 to 10 and rows 20 to 20. The second
+lies in A's grown box (columns 9 to 11, rows 19 to 21) and joins it, so A
+spans columns 10 to 11 and rows 20 to 21. The third lies outside A's grown
+box and opens B. The fourth lies in both grown boxes and joins A, the older,
+which now spans columns 10 to 12 with three pixels. At the close, A leaves
+as its origin word 0x205029FF and its size word 0x00303081 (ToT sum 12,
+count 3, column span 2, row span 1), then B as its hit word 0x20682840, and
+then the close.
 
 Cluster words
-   A cluster of one pixel leaves as its hit word, unchanged. A cluster of two
-   or more pixels leaves as two words, its origin word and then its size
-   word, which are adjacent in the link's stream. A link therefore never
-   sends more words than it took hits.
+   A cluster of one pixel leaves as its hit word, unchanged, except that a
+   lone hit whose bits 8:0 are all ones (ToT 15 and all five flags set) is
+   sent with ToT 14. A cluster of two or more pixels leaves as two words, its
+   origin word and then its size word, which are adjacent in the link's
+   stream. A link therefore never sends more words than it took hits.
 
 .. list-table:: Origin word
    :header-rows: 1
@@ -486,27 +493,40 @@ Cluster words
 
    * - Bits
      - Field
-   * - 31:26
-     - width, highest column - lowest column + 1 (1 to 63)
-   * - 25:20
-     - height, highest row - lowest row + 1 (1 to 63)
-   * - 19:14
-     - pixel count (2 to 63)
-   * - 13:6
-     - ToT sum, saturating at 255
-   * - 5
-     - split
-   * - 4:0
+   * - 31:27
      - OR of the hits' flags
+   * - 26
+     - split
+   * - 25:18
+     - ToT sum, saturating at 255
+   * - 17:12
+     - pixel count (2 to 63)
+   * - 11:6
+     - column span, highest column - lowest column (0 to 62)
+   * - 5:0
+     - row span, highest row - lowest row (0 to 62)
 
-On a clustered link, a word whose bits 8:0 are all ones is an origin word,
-and the word after it is its size word. A hit with ToT 15 and all five flags
-set has the same bits 8:0. When such a hit leaves alone, as a one-pixel
-cluster, it is sent with ToT 14. That is all a hit loses, because inside a
-larger cluster its ToT counts as 15 in the sum and its flags are kept. Note
-that the filler word of Bank errors also carries the cluster code, so a
-reader must take the filler words from the error trailer before it looks for
-clusters.
+A box never spans more pixels than its cluster has, so both spans are at
+most 62. A size word's bits 8:0 therefore never equal the cluster code, and
+on a clustered link the code tells an origin word from a hit or a size word
+exactly. The only thing a hit loses to the code is the ToT of the lone-hit
+case above, because inside a larger cluster its ToT counts as 15 in the sum
+and its flags are kept. The queue, the bank and the matcher still take a
+cluster's second word as its size word by its place after the origin word,
+never by its code.
+
+Reading a clustered part
+   The cluster mask word of the fragment (see Fragments) names the clustered
+   links. A reader takes the words of such a link's part as follows:
+
+   #. When the link's bit is set in the error trailer, every 0xFFFFFFFF word
+      of the part is a filler word in place and is set aside.
+   #. The remaining words are taken in order. A word whose bits 8:0 are all
+      ones is an origin word, and the word after it is its size word. Any
+      other word is a hit.
+
+   The filler words that follow the last link's part are found from the
+   counts, as on any link (see Fragments with bank errors).
 
 The words of a cluster downstream
    The two words of a cluster are queued, stored, dropped and delivered
@@ -520,24 +540,39 @@ The words of a cluster downstream
      bank has two free cells for them. Otherwise both are dropped and counted
      in ``QUOTA_DROPS``.
    * A size word is taken and stored exactly when its origin word was.
-   * Truncation stays sticky, so the stored words of a list are a prefix of
-     the words the finder sent for its crossing, and a cluster is stored
-     whole or not at all.
    * A link's part of a fragment is cut only between clusters (see Fragments
      and Fragments with bank errors).
 
+Stored and dropped words
+   Truncation stays sticky on both sides of the finder. The hits of a
+   crossing that reach the finder are therefore the first k of the n hits
+   that the link sent for it, and the stored words of the list are the first
+   s words that the finder sent for those k hits, ending between two
+   clusters. The drops before the finder (lock, policer and late check)
+   count hits, and the drops after it (queue overflow and buffer quota)
+   count words, one or two a cluster. A list's dropped count adds both.
+   With W(k) the words of the clusters of the first k hits, a list with no
+   late, error or lost flag has a dropped count of (n - k) + (W(k) - s).
+
+   For example, a crossing brings the touching hits (10, 20), (11, 20) and
+   (12, 20) of one chip, and the policer drops the third. The finder sees
+   k = 2 hits and sends an origin word and a size word with a count of 2,
+   both are stored, and the list's dropped count is (3 - 2) + (2 - 2) = 1.
+
+   A model that does not follow the policer cycle by cycle accepts a
+   truncated clustered list when some k gives the stored words as the first
+   s words of the clusters of the first k hits and gives its dropped count.
+   A testbench that accounts for every hit takes the pixels of dropped words
+   from the model, because the pixel count of a dropped cluster is not seen
+   at the ports.
+
 Counts
-   On a clustered link the buffer and the fragments count words, and a
-   dropped cluster counts its one or two words. This holds for the stored and
-   dropped counts of a list, the link word's counts, header word 3,
-   ``HITS_STORED``, ``QUOTA_DROPS`` and ``OVERFLOW_DROPS``. The lock, the
-   policer and the late check act on hits before the finder, so
-   ``UNLOCKED_DROPS``, ``POLICE_DROPS``, ``LATE_HITS`` and ``ERRORS`` still
-   count hits, and a hit that the policer drops adds one to its list's
-   dropped count. When a list has no late, error or lost flag, its stored
-   count plus its dropped count equals the words the finder sent for the
-   crossing plus the hits the policer dropped in it. ``CLUSTERS_SENT`` counts
-   every cluster, of one pixel or more, as it leaves the finder.
+   On a clustered link ``UNLOCKED_DROPS``, ``POLICE_DROPS``, ``LATE_HITS``
+   and ``ERRORS`` count hits, as on any link. ``HITS_STORED``,
+   ``QUOTA_DROPS`` and ``OVERFLOW_DROPS`` count words, and so do the stored
+   count of a list, the link word's counts and header word 3.
+   ``CLUSTERS_SENT`` counts every cluster, of one pixel or more, as it
+   leaves the finder.
 
 The finder sees only the hits and closes that the link ingress passes on, so
 a change of the link's state acts on clusters through the closes alone:
@@ -563,6 +598,43 @@ backpressure on the link and without dropping anything. A clustered link's
 close reaches the link's queue at most 10 cycles later than it would on a
 link that is not clustered, and the crossing's clusters reach the queue
 before it.
+
+The registers of clustering are these. They are listed here and not in
+Registers until the register block has them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields and range
+   * - 0x06C
+     - CLUSTER_ENABLE
+     - geometry
+     - 0
+     - Bits NUM_LINKS - 1 to 0. Bit l clusters link l
+   * - 0x600 + 32l
+     - CLUSTERS_SENT[l]
+     - RO
+     - 0
+     - Clusters of one pixel or more that left link l's finder
+   * - 0x604 + 32l
+     - SPLITS_FULL[l]
+     - RO
+     - 0
+     - Open clusters pushed out by a new cluster while four were held
+   * - 0x608 + 32l
+     - SPLITS_SIZE[l]
+     - RO
+     - 0
+     - Clusters that reached 63 pixels
+
+The three cluster counters of a link behave like the other counters (see
+Counters). The words 0x60C + 32l to 0x61C + 32l, and the blocks of links at
+or above NUM_LINKS, are unmapped. A link that is not clustered counts
+nothing in them.
 
 Buffer retention and collection
 -------------------------------
@@ -743,6 +815,20 @@ its hits, and the link word of link 4 and its hits. Had the mask beat been
 0x0000_0000_0001_0012, the mask would be erroneous and the fragment would be
 the five header words with the mask word 0x00000012.
 
+When any link whose part the fragment carries is clustered (see
+Clustering), bit 24 of header word 0 is set and a cluster mask word follows
+header word 3, after the mask word when there is one. It holds bits
+NUM_LINKS - 1 to 0 of ``CLUSTER_ENABLE`` as in force, with the bits above
+zero, and tells a reader which parts hold cluster words. Header word 3 still
+counts the words of the link parts and filler words only. An expired
+fragment carries no part, so it has bit 24 clear and no cluster mask word.
+For example, with ``CLUSTER_ENABLE`` at 0x0010 the region-of-interest accept
+above gives header word 0 with bits 23 and 24 set, header words 1 to 3, the
+mask word 0x00000012, the cluster mask word 0x00000010, and then the parts
+of links 1 and 4, with link 4's part in cluster words. With
+``CLUSTER_ENABLE`` at 0x0005 neither link is clustered, so bit 24 is clear
+and the cluster mask word is left out.
+
 .. list-table:: Header word 0
    :header-rows: 1
 
@@ -750,8 +836,10 @@ the five header words with the mask word 0x00000012.
      - Field
    * - 31:28
      - 0xA
-   * - 27:24
+   * - 27:25
      - zero
+   * - 24
+     - clustered (a cluster mask word follows, see below)
    * - 23
      - region of interest (a mask word follows header word 3)
    * - 22
@@ -927,8 +1015,12 @@ the place of the origin word, and a pointer error never separates them:
 * An error in the cell of a size word acts as in any other cell, and the
   part keeps the whole cluster.
 
-The matcher tells an origin word by the cluster code of the word as
-corrected, or as read when the word is uncorrectable.
+The matcher frames each list from its first word. A word right after an
+origin word is that origin's size word, whatever it holds. Any other word is
+an origin word when its bits 8:0 are all ones, as corrected, or as read when
+the word is uncorrectable, and a hit otherwise. A double error in bits 8:0
+of an origin word or a hit therefore changes how the rest of that list is
+framed (see Limits of the specification).
 
 So a late error shows only in the trailer and, for a pointer, in the filler
 words. The link word has left by the time a late error can be found, and
@@ -954,7 +1046,7 @@ would follow the last link's part.
 
 A link word leaves the block only after the cells of its first 48 words
 (all of them, when the part is shorter, and 49 on a clustered link when the
-48th is an origin word) have been read, or the part has
+word at place 47 is an origin word) have been read, or the part has
 stopped at an early pointer error. Without errors this is the only change
 seen at the ports, and it delays a link's part by at most the time the
 banks take to read those cells.
@@ -1167,11 +1259,6 @@ before or after the write.
      - RO, W1C (VALID)
      - 0
      - See Error registers
-   * - 0x06C
-     - CLUSTER_ENABLE
-     - geometry
-     - 0
-     - Bits NUM_LINKS - 1 to 0. Bit l clusters link l (see Clustering)
    * - 0x080 + 4l
      - LINK_RESERVE[l]
      - geometry
@@ -1202,11 +1289,6 @@ before or after the write.
      - RO
      - 0
      - 0 to 2048, cells retired in bank b (see Free cells and retired cells)
-   * - 0x600 + 32l + 4k
-     - link l cluster counter k, k = 0 to 2
-     - RO
-     - 0
-     - See below
 
 LATE_MARGIN is limited to 24 because a lane at full rate must hold
 LATE_MARGIN + 1 crossings of hits in its queue (see Queue overflow) while a
@@ -1392,26 +1474,6 @@ and not the others.
      - POINTER_UNCORRECTABLE
      - Pointers read with an uncorrectable error
 
-.. list-table:: Cluster counters (0x600 + 32l + 4k)
-   :header-rows: 1
-
-   * - k
-     - Name
-     - Counts
-   * - 0
-     - CLUSTERS_SENT
-     - Clusters of one pixel or more that left the cluster finder
-   * - 1
-     - SPLITS_FULL
-     - Open clusters pushed out by a new cluster while four were held
-   * - 2
-     - SPLITS_SIZE
-     - Clusters that reached 63 pixels
-
-The cluster counters of link l are at 0x600 + 32l to 0x608 + 32l. The words
-0x60C + 32l to 0x61C + 32l, and the blocks of links at or above NUM_LINKS,
-are unmapped. A link that is not clustered counts nothing here.
-
 The bank counters count reads, not cells, so a cell read by two triggers
 counts twice. A read made from a pointer that had just failed its check is
 not counted, and a free-list pointer is read once, when its cell is taken.
@@ -1533,3 +1595,10 @@ Limits of the specification
   than 63 pixels leaves as several clusters with the split flag.
 * On a clustered link a part that reaches 4095 words loses the whole list
   that would cross that count, not only the words past it.
+* On a clustered link whose trailer bit is set, the origin word 0xFFFFFFFF
+  (chip 15 and box origin (511, 1023), which takes one pixel hit twice in
+  one crossing) cannot be told from a filler word.
+* On a clustered link an uncorrectable error in a cluster's word or in a
+  hit can make a reader, and the matcher, frame the rest of that list
+  wrongly, because a double error in bits 8:0 can add or remove the cluster
+  code. The link's trailer bit is then set.

@@ -11,7 +11,9 @@ assertions in the bound checker modules run in every test. The network's
 delivery bound is proved formally (``formal/network``), as are the pin rules,
 the hand-off order and the hand-off progress of the trigger unit
 (``formal/directory``), and the trigger unit's framing of one- and
-two-beat commands for any command stream (``formal/trigger``). The crossing
+two-beat commands for any command stream (``formal/trigger``), and the
+cluster finder's pixel count and close order at a small size
+(``formal/cluster``). The crossing
 lifecycle and the link-RAM pipeline, with the matcher's pointer chase, are
 checked as Murphi models (``model/``).
 
@@ -592,6 +594,61 @@ Features
      - ``akt_trigger_intake_cover.c_roi_word_after_long_stall``,
        ``akt_trigger_intake_cover.c_roi_hold_count_at_limit``,
        ``akt_trigger_intake_cover.c_roi_hold_count_below_limit``
+   * - F63
+     - Clustering rule on one link: a hit joins the oldest open cluster of
+       its chip whose grown box contains it, or opens one, a bridging hit
+       joins the older cluster, and a close sends every held cluster before
+       it, in opening order
+     - The cluster unit testbench (``dv/unit/cluster``: single pixels, pairs,
+       L shapes, diagonals, a bridging hit, the same pixel in adjacent
+       crossings, random streams at full rate); ``cluster-conserve``,
+       ``cluster-order`` (formal)
+     - ``akt_cluster_finder_cover.c_join``,
+       ``akt_cluster_finder_cover.c_open``,
+       ``akt_cluster_finder_cover.c_bridge``,
+       ``akt_cluster_finder_cover.c_join_back_to_back``,
+       ``akt_cluster_finder_cover.c_close_full_table``,
+       ``akt_cluster_finder_cover.c_close_ring_empty``
+   * - F64
+     - Cluster words: a one-pixel cluster as its hit word, a larger one as an
+       origin word and an adjacent size word, with the box at the chip edges,
+       the ToT sum saturating at 255 and a lone hit with the code sent with
+       ToT 14
+     - The cluster unit testbench (chip edges at columns 0 and 511 and rows
+       0 and 1023, the lone-hit case, ToT saturation)
+     - ``akt_cluster_finder_cover.c_pair_out``,
+       ``akt_cluster_finder_cover.c_edge_low``,
+       ``akt_cluster_finder_cover.c_edge_high``,
+       ``akt_cluster_finder_cover.c_tot_saturates``,
+       ``akt_cluster_finder_cover.c_lone_hit_with_code``
+   * - F65
+     - Splits: a new cluster with four held pushes out the oldest, with the
+       split flag and SPLITS_FULL when it was open, and a cluster that
+       reaches the size limit is full, flagged, counted in SPLITS_SIZE and
+       leaves once it is the oldest
+     - The cluster unit testbench (a full table, the size limit, at the
+       default size and at a small OPEN_CLUSTERS); ``cluster-reach``
+       (formal)
+     - ``akt_cluster_finder_cover.c_split_full``,
+       ``akt_cluster_finder_cover.c_split_full_lone``,
+       ``akt_cluster_finder_cover.c_split_size``,
+       ``akt_cluster_finder_cover.c_full_behind_oldest``,
+       ``akt_cluster_finder_cover.c_open_behind_full_oldest``
+   * - F66
+     - The finder takes an entry every cycle with no backpressure, sends a
+       crossing's words while the next crossing's hits come in, keeps at
+       most nine words in its ring and delays a close by 10 cycles at most
+     - The cluster unit testbench (back-to-back hits of one cluster, random
+       streams and a babbling link at one entry a cycle, the latency bound);
+       ``a_ring_bound`` (cluster finder checker)
+     - ``akt_cluster_finder_cover.c_words_while_hits``,
+       ``akt_cluster_finder_cover.c_ring_peak``
+   * - F67
+     - A link whose enable bit is clear passes its lane entries unchanged and
+       in the same cycle, beside clustered links
+     - The cluster unit testbench (``akt_cluster_finders``, when it is
+       driven); ``a_enable_stable`` (cluster finders checker)
+     - ``akt_cluster_finders_checker.c_bypass_beside_cluster``
 
 Error cases
 -----------
@@ -820,6 +877,22 @@ specification of ``doc/interface.rst``.
        ``akt_trigger_intake_cover.c_roi_stale_word``,
        ``akt_trigger_unit_cover.c_roi_word_held_through_drain``,
        ``akt_regs_cover.c_cmd_held_draining``
+   * - C19
+     - A relock, resync, unlock, disable or reset while clusters are held.
+       Only closes end clusters, and a reset or the end of a drain discards
+       what the finder holds
+     - The mode-change cases of the cluster unit testbench (each reaches the
+       finder as a close, as a run of hits with no close, or as a reset);
+       the top level is not yet covered: top-level tests come with the
+       downstream changes
+     - ``akt_cluster_finder_cover.c_reset_with_words``
+   * - C20
+     - On a clustered link a lone hit with the code is sent with ToT 14, the
+       ToT sum saturates and a cluster past the size limit leaves as several
+     - The cluster unit testbench
+     - ``akt_cluster_finder_cover.c_lone_hit_with_code``,
+       ``akt_cluster_finder_cover.c_tot_saturates``,
+       ``akt_cluster_finder_cover.c_split_size``
 
 Design review
 -------------
@@ -1070,3 +1143,53 @@ Row R1 maps case 1 of ``doc/design_review.rst``, R2 maps case 2, and so on.
        check splits its counts
      - No test checks the split
      - None
+   * - R48
+     - A size word never carries the cluster code, and a cluster's second
+       word is taken by its place
+     - ``a_size_word_without_code`` (cluster finder checker); the units
+       downstream are not yet covered: top-level tests come with the
+       downstream changes
+     - None
+   * - R49
+     - The stored words of a clustered list are a whole-cluster prefix of the
+       clusters of the hits that reached the finder
+     - Not yet covered: top-level tests come with the downstream changes
+     - None
+   * - R50
+     - Filler words of a clustered link are set aside by the trailer bit
+       before the code is read
+     - Not yet covered: top-level tests come with the downstream changes
+     - None
+   * - R51
+     - A fragment with a clustered link carries the cluster mask word
+     - Not yet covered: top-level tests come with the downstream changes
+     - None
+   * - R52
+     - A double error in bits 8:0 of a cluster's word changes its framing
+     - Not yet covered: top-level tests come with the downstream changes
+     - None
+   * - R53
+     - Hits at column 0, row 0, column 511 and row 1023 join clusters
+     - The chip-edge cases of the cluster unit testbench
+     - ``akt_cluster_finder_cover.c_edge_low``,
+       ``akt_cluster_finder_cover.c_edge_high``
+   * - R54
+     - The finder adds up to 10 cycles to readout only where the window
+       completes after the accept
+     - Not yet covered: top-level tests come with the downstream changes
+     - None
+   * - R55
+     - A pair grant moves the link count, pool and used total by two
+     - Not yet covered: top-level tests come with the downstream changes
+     - None
+   * - R56
+     - A lone hit with the code is sent with ToT 14
+     - The lone-hit case of the cluster unit testbench
+     - ``akt_cluster_finder_cover.c_lone_hit_with_code``
+   * - R57
+     - The boundary moves past the oldest held cluster and the run of full
+       clusters directly behind it, a cycle after a join fills the oldest
+     - The size-limit and full-table cases of the cluster unit testbench;
+       ``cluster-conserve``, ``cluster-reach`` (formal)
+     - ``akt_cluster_finder_cover.c_full_behind_oldest``,
+       ``akt_cluster_finder_cover.c_open_behind_full_oldest``

@@ -82,16 +82,19 @@ package akt_pkg;
     logic [ClusterCodeW-1:0] code;
   } cluster_origin_t;
 
+  // The spans are highest less lowest, 0 to ClusterPixelsMax - 1. The row
+  // span in bits 5:0 is never all ones, so a size word never carries the code.
   typedef struct packed {
-    logic [ClusterSizeW-1:0] width;
-    logic [ClusterSizeW-1:0] height;
-    logic [ClusterSizeW-1:0] pixels;
-    logic [ClusterTotW-1:0] tot;
-    logic split;
     logic [4:0] flags;
+    logic split;
+    logic [ClusterTotW-1:0] tot;
+    logic [ClusterSizeW-1:0] pixels;
+    logic [ClusterSizeW-1:0] column_span;
+    logic [ClusterSizeW-1:0] row_span;
   } cluster_size_t;
 
-  // Takes bits 8:0 of a word of a clustered link
+  // Takes bits 8:0 of a word of a clustered link that is not in a size
+  // word's place
   function automatic logic cluster_origin(input logic [ClusterCodeW-1:0] low_bits);
     return low_bits == ClusterCode;
   endfunction
