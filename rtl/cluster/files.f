@@ -1,0 +1,2 @@
+akt_cluster_finder.sv
+akt_cluster_finders.sv
