@@ -99,6 +99,39 @@ package akt_pkg;
     return low_bits == ClusterCode;
   endfunction
 
+  // Slot of a cluster finder's ring: a cluster, or a close entry as taken
+  typedef enum logic {
+    SLOT_CLUSTER = 1'b0,
+    SLOT_CLOSE   = 1'b1
+  } cluster_slot_kind_e;
+
+  typedef struct packed {
+    logic [3:0] chip;
+    logic [8:0] column_low;
+    logic [8:0] column_high;
+    logic [9:0] row_low;
+    logic [9:0] row_high;
+    logic [ClusterSizeW-1:0] pixels;
+    logic [ClusterTotW-1:0] tot;
+    logic [4:0] flags;
+    logic split;
+    logic full;
+    logic [XingLowW-1:0] xing;
+  } cluster_record_t;
+
+  localparam int ClusterRecordW = $bits(cluster_record_t);
+
+  typedef struct packed {
+    logic [ClusterRecordW-XingW-HitW-1:0] spare;
+    logic [XingW-1:0] last;
+    logic [HitW-1:0] data;
+  } cluster_close_t;
+
+  typedef union packed {
+    cluster_record_t cluster;
+    cluster_close_t close;
+  } cluster_slot_t;
+
   typedef logic [XingW-1:0] xing_t;
   typedef logic [XingLowW-1:0] xing_low_t;
   typedef logic [BcidW-1:0] bcid_t;

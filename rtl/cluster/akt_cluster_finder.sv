@@ -23,13 +23,344 @@ module akt_cluster_finder
     output logic split_size
 );
 
-  assign out_valid = 1'b0;
-  assign out_entry = '0;
-  assign cluster_sent = 1'b0;
-  assign split_full = 1'b0;
-  assign split_size = 1'b0;
+  localparam int Slots = 2 * OPEN_CLUSTERS + 2;
+  localparam int SlotW = $clog2(Slots);
+  localparam int HeldW = $clog2(OPEN_CLUSTERS + 1);
+  localparam int ColumnW = 9;
+  localparam int RowW = 10;
+  localparam int HitTotW = 4;
 
-  logic unused;
-  assign unused = ^{clk, rst, in_valid, in_entry, OPEN_CLUSTERS[0], PIXELS_MAX[0]};
+  typedef logic [SlotW-1:0] slot_index_t;
+  typedef logic [HeldW-1:0] held_count_t;
+  typedef logic [ClusterSizeW-1:0] pixels_t;
+  typedef logic [ClusterTotW-1:0] tot_t;
+
+  if (OPEN_CLUSTERS < 1) begin : g_open_check
+    $error("OPEN_CLUSTERS must be at least 1");
+  end
+  if (PIXELS_MAX < 2 || PIXELS_MAX > ClusterPixelsMax) begin : g_size_check
+    $error("PIXELS_MAX must be 2 to %0d", ClusterPixelsMax);
+  end
+
+  function automatic slot_index_t slot_add(input slot_index_t base, input int step);
+    int sum;
+    sum = int'(base) + step;
+    return slot_index_t'(sum >= Slots ? sum - Slots : sum);
+  endfunction
+
+  function automatic tot_t tot_add(input tot_t sum, input logic [HitTotW-1:0] tot);
+    logic [ClusterTotW:0] wide;
+    wide = {1'b0, sum} + {{(ClusterTotW - HitTotW + 1) {1'b0}}, tot};
+    return wide[ClusterTotW] ? '1 : wide[ClusterTotW-1:0];
+  endfunction
+
+  // Full clusters in a row from the given place of the held part
+  function automatic held_count_t full_run(input logic [OPEN_CLUSTERS-1:0] full, input int first);
+    held_count_t length;
+    logic going;
+    length = '0;
+    going  = 1'b1;
+    for (int k = first; k < OPEN_CLUSTERS; k++) begin
+      going  = going && full[k];
+      length = length + held_count_t'(going);
+    end
+    return length;
+  endfunction
+
+  function automatic logic [Slots-1:0] lowest_one(input logic [Slots-1:0] bits);
+    return bits & ~(bits - 1'b1);
+  endfunction
+
+  // Ring. From the head: records waiting to leave up to the boundary, then
+  // the held clusters up to the tail.
+  cluster_slot_kind_e [Slots-1:0] slot_kind;
+  cluster_slot_t [Slots-1:0] slot_body;
+  slot_index_t head;
+  slot_index_t boundary;
+  slot_index_t tail;
+  held_count_t held_count;
+  logic [Slots-1:0] held;
+  logic [Slots-1:0] from_boundary;
+  logic second;
+
+  // Entry
+  hit_t hit;
+  logic in_hit;
+  logic in_close;
+
+  assign hit = hit_t'(in_entry.data);
+  assign in_hit = in_valid && in_entry.kind == LANE_HIT;
+  assign in_close = in_valid && in_entry.kind == LANE_CLOSE;
+
+  // Compare and update of every slot
+  logic [ColumnW:0] column_up;
+  logic [RowW:0] row_up;
+  logic [Slots-1:0] match;
+  logic [Slots-1:0] fills;
+  cluster_record_t [Slots-1:0] joined;
+
+  assign column_up = {1'b0, hit.column} + 1'b1;
+  assign row_up = {1'b0, hit.row} + 1'b1;
+
+  for (genvar i = 0; i < Slots; i++) begin : g_slot
+    cluster_record_t record;
+    logic column_near;
+    logic row_near;
+
+    assign record = slot_body[i].cluster;
+    assign column_near = {1'b0, record.column_low} <= column_up &&
+        {1'b0, record.column_high} + 1'b1 >= {1'b0, hit.column};
+    assign row_near = {1'b0, record.row_low} <= row_up &&
+        {1'b0, record.row_high} + 1'b1 >= {1'b0, hit.row};
+    assign match[i] = held[i] && !record.full && record.chip == hit.chip && column_near && row_near;
+    assign fills[i] = record.pixels == pixels_t'(PIXELS_MAX - 1);
+
+    always_comb begin
+      joined[i] = record;
+      if (hit.column < record.column_low) begin
+        joined[i].column_low = hit.column;
+      end
+      if (hit.column > record.column_high) begin
+        joined[i].column_high = hit.column;
+      end
+      if (hit.row < record.row_low) begin
+        joined[i].row_low = hit.row;
+      end
+      if (hit.row > record.row_high) begin
+        joined[i].row_high = hit.row;
+      end
+      joined[i].pixels = record.pixels + 1'b1;
+      joined[i].tot = tot_add(record.tot, hit.tot);
+      joined[i].flags = record.flags | hit.flags;
+      joined[i].full = fills[i];
+      joined[i].split = record.split || fills[i];
+    end
+  end
+
+  // Oldest match, the first from the boundary
+  logic [Slots-1:0] match_late;
+  logic [Slots-1:0] pick;
+  logic hit_joins;
+  logic hit_opens;
+  logic push_out;
+
+  assign match_late = match & from_boundary;
+  assign pick = match_late != '0 ? lowest_one(match_late) : lowest_one(match);
+  assign hit_joins = in_hit && match != '0;
+  assign hit_opens = in_hit && match == '0;
+  assign push_out = hit_opens && held_count == held_count_t'(OPEN_CLUSTERS);
+
+  // Full clusters at the boundary, from registers alone
+  logic [OPEN_CLUSTERS-1:0] held_full;
+  held_count_t lead_full;
+  held_count_t lead_full_behind;
+  logic oldest_full;
+
+  always_comb begin
+    held_full = '0;
+    for (int k = 0; k < OPEN_CLUSTERS; k++) begin
+      for (int i = 0; i < Slots; i++) begin
+        if (slot_add(boundary, k) == slot_index_t'(i)) begin
+          held_full[k] = held[i] && slot_body[i].cluster.full;
+        end
+      end
+    end
+  end
+
+  assign lead_full = full_run(held_full, 0);
+  assign lead_full_behind = full_run(held_full, 1);
+  assign oldest_full = held_full[0];
+
+  // Boundary and held part
+  slot_index_t tail_next;
+  slot_index_t boundary_next;
+  held_count_t held_count_next;
+  logic [Slots-1:0] held_next;
+  logic [Slots-1:0] from_boundary_next;
+
+  assign tail_next = hit_opens || in_close ? slot_add(tail, 1) : tail;
+
+  always_comb begin
+    boundary_next   = slot_add(boundary, int'(lead_full));
+    held_count_next = held_count - lead_full + held_count_t'(hit_opens);
+    if (in_close) begin
+      boundary_next   = slot_add(tail, 1);
+      held_count_next = '0;
+    end else if (push_out) begin
+      boundary_next   = slot_add(boundary, 1 + int'(lead_full_behind));
+      held_count_next = held_count - lead_full_behind;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < Slots; i++) begin
+      int distance;
+      distance = i - int'(boundary_next);
+      if (distance < 0) begin
+        distance = distance + Slots;
+      end
+      held_next[i] = distance < int'(held_count_next);
+      from_boundary_next[i] = i >= int'(boundary_next);
+    end
+  end
+
+  // New records
+  cluster_record_t opened;
+  cluster_close_t  closing;
+
+  always_comb begin
+    opened = '0;
+    opened.chip = hit.chip;
+    opened.column_low = hit.column;
+    opened.column_high = hit.column;
+    opened.row_low = hit.row;
+    opened.row_high = hit.row;
+    opened.pixels = pixels_t'(1);
+    opened.tot = tot_t'(hit.tot);
+    opened.flags = hit.flags;
+    opened.xing = in_entry.xing[XingLowW-1:0];
+  end
+
+  always_comb begin
+    closing = '0;
+    closing.last = in_entry.xing;
+    closing.data = in_entry.data;
+  end
+
+  // Slot writes. A pushed cluster sits at the boundary and is never the
+  // tail or a joined slot, so the cases never meet.
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < Slots; i++) begin
+      if (tail == slot_index_t'(i) && hit_opens) begin
+        slot_kind[i] <= SLOT_CLUSTER;
+        slot_body[i].cluster <= opened;
+      end else if (tail == slot_index_t'(i) && in_close) begin
+        slot_kind[i] <= SLOT_CLOSE;
+        slot_body[i].close <= closing;
+      end else if (hit_joins && pick[i]) begin
+        slot_body[i].cluster <= joined[i];
+      end else if (push_out && !oldest_full && boundary == slot_index_t'(i)) begin
+        slot_body[i].cluster.split <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      boundary <= '0;
+      tail <= '0;
+      held_count <= '0;
+      held <= '0;
+      from_boundary <= '1;
+    end else begin
+      boundary <= boundary_next;
+      tail <= tail_next;
+      held_count <= held_count_next;
+      held <= held_next;
+      from_boundary <= from_boundary_next;
+    end
+  end
+
+  // Head
+  cluster_slot_kind_e head_kind;
+  cluster_slot_t head_body;
+  cluster_record_t head_cluster;
+  cluster_close_t head_close;
+  logic waiting;
+  logic head_lone;
+  logic head_done;
+  hit_t lone_word;
+  cluster_origin_t origin_word;
+  cluster_size_t size_word;
+  lane_entry_t word;
+
+  always_comb begin
+    head_kind = SLOT_CLUSTER;
+    head_body = '0;
+    for (int i = 0; i < Slots; i++) begin
+      if (head == slot_index_t'(i)) begin
+        head_kind = slot_kind[i];
+        head_body = slot_body[i];
+      end
+    end
+  end
+
+  assign head_cluster = head_body.cluster;
+  assign head_close = head_body.close;
+  assign waiting = head != boundary;
+  assign head_lone = head_cluster.pixels == pixels_t'(1);
+  assign head_done = head_kind == SLOT_CLOSE || head_lone || second;
+
+  // Kept in the record only for the boundary, and padding
+  logic unused_head;
+  assign unused_head = ^{head_cluster.full, head_close.spare};
+
+  // A lone hit with the code in its low bits gives up one count of ToT
+  always_comb begin
+    lone_word.chip = head_cluster.chip;
+    lone_word.column = head_cluster.column_low;
+    lone_word.row = head_cluster.row_low;
+    lone_word.tot = head_cluster.tot[HitTotW-1:0];
+    lone_word.flags = head_cluster.flags;
+    if (cluster_origin({lone_word.tot, lone_word.flags})) begin
+      lone_word.tot = ClusterLoneTot;
+    end
+  end
+
+  assign origin_word = '{
+          chip: head_cluster.chip,
+          column: head_cluster.column_low,
+          row: head_cluster.row_low,
+          code: ClusterCode
+      };
+
+  assign size_word = '{
+          flags: head_cluster.flags,
+          split: head_cluster.split,
+          tot: head_cluster.tot,
+          pixels: head_cluster.pixels,
+          column_span: ClusterSizeW'(head_cluster.column_high - head_cluster.column_low),
+          row_span: ClusterSizeW'(head_cluster.row_high - head_cluster.row_low)
+      };
+
+  always_comb begin
+    word.kind = LANE_HIT;
+    word.xing = XingW'(head_cluster.xing);
+    if (head_kind == SLOT_CLOSE) begin
+      word.kind = LANE_CLOSE;
+      word.xing = head_close.last;
+      word.data = head_close.data;
+    end else if (second) begin
+      word.data = size_word;
+    end else if (head_lone) begin
+      word.data = lone_word;
+    end else begin
+      word.data = origin_word;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      head <= '0;
+      second <= 1'b0;
+      out_valid <= 1'b0;
+      out_entry <= '0;
+      cluster_sent <= 1'b0;
+      split_full <= 1'b0;
+      split_size <= 1'b0;
+    end else begin
+      if (waiting && head_done) begin
+        head <= slot_add(head, 1);
+      end
+      second <= waiting && !head_done;
+      out_valid <= waiting;
+      if (waiting) begin
+        out_entry <= word;
+      end
+      cluster_sent <= waiting && head_kind == SLOT_CLUSTER && !second;
+      split_full   <= push_out && !oldest_full;
+      split_size   <= hit_joins && (pick & fills) != '0;
+    end
+  end
 
 endmodule
