@@ -59,3 +59,16 @@ synth:
 	  $(SYNTH_BUILD)/summary.txt
 	@echo "worst endpoints (ideal clocks, before design-rule repair):"
 	@cat $(SYNTH_BUILD)/worst_endpoints.txt
+
+# The cluster finder of one link alone, for the timing of its compare, pick
+# and update loop. Its own constraints take the lane entry from a register.
+SYNTH_CLUSTER_BUILD = $(BUILD)/synth-cluster
+
+.PHONY: synth-cluster
+synth-cluster:
+	@$(MAKE) --no-print-directory synth SYNTH_TOP=akt_cluster_finder SYNTH_LIST=syn/cluster_finder.f \
+	  SYNTH_SDC=syn/akt_cluster_finder.sdc SYNTH_PARAMS= SYNTH_UNITS=top \
+	  SYNTH_BUILD=$(SYNTH_CLUSTER_BUILD) SYNTH_THREADS=$(SYNTH_THREADS)
+	@echo "worst register-to-register endpoint:"
+	@grep -m 1 '^Endpoint' $(SYNTH_CLUSTER_BUILD)/register_paths.txt || \
+	  { echo "synth-cluster: no register-to-register path in the report"; exit 1; }

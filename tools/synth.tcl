@@ -134,6 +134,8 @@ report_memories > $out/memories.txt
 report_estimate -path_count 4 > $out/estimate.txt
 report_checks -path_count 10 -format end > $out/worst_endpoints.txt
 report_checks -path_count 10 > $out/worst_paths.txt
+report_checks -from [all_registers -clock_pins] -to [all_registers -data_pins] -path_count 4 \
+  > $out/register_paths.txt
 report_check_types > $out/design_rules.txt
 
 # Unit of a register or pin, from its instance path. The cell allocators
