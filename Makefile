@@ -63,6 +63,7 @@ help:
 	@echo "make coverage  line, branch and cover-point coverage on Verilator (runs in dv/coverage/runs.txt)"
 	@echo "make model   the Murphi protocol models"
 	@echo "make synth   synthesis and timing of the full-size build, outside CI (output in build/synth)"
+	@echo "make synth-cluster  synthesis and timing of one cluster finder alone, outside CI (output in $(BUILD)/synth-cluster)"
 	@echo "make pnr     synthesis and layout of the 8-link, 128-crossing build, outside CI (output in $(BUILD)/pnr)"
 	@echo "make pnr-eq  equivalence of the routed netlist with the RTL, after make pnr"
 	@echo "make pnr-macro-test  layout of four register-file macros in a test block, outside CI (output in $(BUILD)/pnr-macro-test)"
@@ -259,7 +260,8 @@ murphi-%: model/%.m
 # and queue proofs run on a package cut down to 4 cells and a 4-word queue.
 # The directory proof runs on narrow crossings, with g kept from lagging NOW
 # by half the crossing range in its pins task. The trigger proof takes any
-# command stream and any inputs.
+# command stream and any inputs. The cluster proof runs one finder with two
+# open clusters and a size limit of three pixels.
 # Each queue task proves one group of properties from all of them holding a
 # cycle before. Each reach task shows that the proof's assumptions still
 # allow the cases that matter. The long directory pins task and the long
@@ -271,11 +273,13 @@ FORMAL_QUEUE_TASKS := window banks behind sent sums reach
 FORMAL_DIRECTORY_TASKS := writes pins order progress reach
 FORMAL_SECDED_TASKS := codes
 FORMAL_TRIGGER_TASKS := framing links16 held reach
+FORMAL_CLUSTER_TASKS := conserve order reach
 FORMAL_TASKS := directory-pins $(addprefix queue-,$(FORMAL_QUEUE_TASKS)) \
   $(addprefix directory-,$(filter-out pins,$(FORMAL_DIRECTORY_TASKS))) \
   $(addprefix network-,$(FORMAL_NETWORK_TASKS)) \
   $(addprefix bank-,$(FORMAL_BANK_TASKS)) $(addprefix fragment-,$(FORMAL_FRAGMENT_TASKS)) \
-  $(addprefix secded-,$(FORMAL_SECDED_TASKS)) $(addprefix trigger-,$(FORMAL_TRIGGER_TASKS))
+  $(addprefix secded-,$(FORMAL_SECDED_TASKS)) $(addprefix trigger-,$(FORMAL_TRIGGER_TASKS)) \
+  $(addprefix cluster-,$(FORMAL_CLUSTER_TASKS))
 
 .PHONY: formal
 formal: $(addprefix formal-,$(FORMAL_TASKS))
