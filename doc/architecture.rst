@@ -1173,6 +1173,15 @@ about 75,000 to 100,000 cells on the 404,722 of the full build, with no new
 macro. The slot count follows ``OpenClusters``, so the finder's cost grows
 with the number of open clusters.
 
+``make synth-cluster`` measured one finder at 5,286 cells with 903
+flip-flops, inside the estimate. Its worst register-to-register path is the
+compare, pick and update loop, from a slot's highest column through the
+compare's carry chain, the pick and the write select of a slot, with 710 ps
+of slack in the 2,500 ps cycle. The worst path of all starts at the lane
+entry, taken 150 ps after the clock edge, and has 302 ps of slack. So the
+loop fits in one cycle as planned, and the 16 finders come to about 85,000
+cells.
+
 Verification hooks
 ~~~~~~~~~~~~~~~~~~
 

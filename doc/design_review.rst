@@ -476,9 +476,9 @@ run that covers it.
        cluster's second word by its place after the origin word, never by
        its code.
      - ``a_size_word_without_code`` (cluster finder checker, in every
-       cluster unit test and the cluster proofs); a pointer error in a size
-       word's cell is not yet covered: top-level tests come with the
-       downstream changes
+       cluster unit test); ``test_size_word_never_carries_the_code``
+       (model); a pointer error in a size word's cell is not yet covered:
+       top-level tests come with the downstream changes
    * - 49
      - Policer, lock and late drops happen before the finder, so the stored
        words of a list are not a prefix of the clusters of the hits the link
@@ -489,7 +489,9 @@ run that covers it.
        hits that reached the finder. Drops before the finder count hits and
        drops after it count words, and the specification gives the model's
        rule for a truncated clustered list.
-     - Not yet covered: top-level tests come with the downstream changes
+     - ``test_policed_third_hit_leaves_a_pair``,
+       ``test_part_of_whole_and_truncated_lists`` (model); the top level is
+       not yet covered: top-level tests come with the downstream changes
    * - 50
      - A filler word in place reads as an origin word, and the trailer does
        not say where the fillers are, so an odd run of fillers takes the
@@ -522,8 +524,8 @@ run that covers it.
      - low
      - The compares are lowest <= column + 1 and highest + 1 >= column, and
        the same for rows, with the + 1 one bit wider.
-     - The chip-edge cases of the cluster unit testbench (columns 0 and 511,
-       rows 0 and 1023); ``cluster-conserve`` (formal)
+     - ``chip_edges`` (cluster unit, columns 0 and 511 and rows 0 and
+       1023); ``test_edges_join_without_wrapping`` (model)
    * - 54
      - The claim that the finder adds nothing to readout fails at LATENCY
        20, WINDOW 3, OFFSET 0 and LATE_MARGIN 16, where the accept leads the
@@ -546,8 +548,8 @@ run that covers it.
      - low
      - A one-pixel cluster leaves as its hit word, unchanged, except that
        this hit is sent with ToT 14.
-     - The lone-hit case of the cluster unit testbench;
-       ``akt_cluster_finder_cover.c_lone_hit_with_code``
+     - ``tot_saturation_and_lone_code`` (cluster unit);
+       ``test_lone_hit_with_the_code_is_sent_with_tot_14`` (model)
    * - 57
      - The architecture moves the boundary past every full cluster behind
        the oldest, which can take a full cluster with an open one before
@@ -557,6 +559,6 @@ run that covers it.
      - The boundary moves past the oldest held cluster and the run of full
        clusters directly behind it. A join that fills the oldest moves it in
        the next cycle.
-     - The size-limit and full-table cases of the cluster unit testbench;
-       ``cluster-conserve``, ``cluster-reach`` (formal);
-       ``akt_cluster_finder_cover.c_full_behind_oldest``
+     - ``full_table``, ``size_limit`` (cluster unit);
+       ``test_full_cluster_waits_behind_an_open_oldest`` (model);
+       ``cluster-conserve``, ``cluster-reach`` (formal)

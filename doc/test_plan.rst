@@ -30,8 +30,8 @@ Where each set runs:
      - ``make test`` on the simulator and ``make coverage`` on Verilator
    * - Unit tests
      - (NAME unit), in ``dv/unit/NAME/runs.txt``
-     - ``make test``, and for the directory, regs and network units also
-       ``make coverage``
+     - ``make test``, and for the directory, regs, network and cluster units
+       also ``make coverage``
    * - Reference model checks
      - (model), ``dv/model/test_*.py``
      - ``make test``
@@ -599,10 +599,13 @@ Features
        its chip whose grown box contains it, or opens one, a bridging hit
        joins the older cluster, and a close sends every held cluster before
        it, in opening order
-     - The cluster unit testbench (``dv/unit/cluster``: single pixels, pairs,
-       L shapes, diagonals, a bridging hit, the same pixel in adjacent
-       crossings, random streams at full rate); ``cluster-conserve``,
-       ``cluster-order`` (formal)
+     - ``single_pixels``, ``pairs_l_shapes_and_diagonals``,
+       ``bridging_hit``, ``same_pixel``, ``random_streams``,
+       ``random_streams_with_gaps`` (cluster unit, with 4 and 2 open clusters
+       and with a size limit of 3); ``test_example_of_the_rule``,
+       ``test_bridging_hit_joins_the_older_cluster``,
+       ``test_same_pixel_in_adjacent_crossings`` (model);
+       ``cluster-conserve``, ``cluster-order`` (formal)
      - ``akt_cluster_finder_cover.c_join``,
        ``akt_cluster_finder_cover.c_open``,
        ``akt_cluster_finder_cover.c_bridge``,
@@ -614,8 +617,11 @@ Features
        origin word and an adjacent size word, with the box at the chip edges,
        the ToT sum saturating at 255 and a lone hit with the code sent with
        ToT 14
-     - The cluster unit testbench (chip edges at columns 0 and 511 and rows
-       0 and 1023, the lone-hit case, ToT saturation)
+     - ``chip_edges``, ``tot_saturation_and_lone_code`` (cluster unit);
+       ``test_edges_join_without_wrapping``,
+       ``test_lone_hit_with_the_code_is_sent_with_tot_14``,
+       ``test_tot_sum_saturates``, ``test_size_word_never_carries_the_code``
+       (model)
      - ``akt_cluster_finder_cover.c_pair_out``,
        ``akt_cluster_finder_cover.c_edge_low``,
        ``akt_cluster_finder_cover.c_edge_high``,
@@ -626,9 +632,10 @@ Features
        split flag and SPLITS_FULL when it was open, and a cluster that
        reaches the size limit is full, flagged, counted in SPLITS_SIZE and
        leaves once it is the oldest
-     - The cluster unit testbench (a full table, the size limit, at the
-       default size and at a small OPEN_CLUSTERS); ``cluster-reach``
-       (formal)
+     - ``full_table``, ``size_limit`` (cluster unit);
+       ``test_full_table_pushes_out_the_oldest``, ``test_size_limit``,
+       ``test_full_cluster_waits_behind_an_open_oldest`` (model);
+       ``cluster-reach`` (formal)
      - ``akt_cluster_finder_cover.c_split_full``,
        ``akt_cluster_finder_cover.c_split_full_lone``,
        ``akt_cluster_finder_cover.c_split_size``,
@@ -638,16 +645,18 @@ Features
      - The finder takes an entry every cycle with no backpressure, sends a
        crossing's words while the next crossing's hits come in, keeps at
        most nine words in its ring and delays a close by 10 cycles at most
-     - The cluster unit testbench (back-to-back hits of one cluster, random
-       streams and a babbling link at one entry a cycle, the latency bound);
-       ``a_ring_bound`` (cluster finder checker)
+     - ``back_to_back_one_cluster``, ``ring_peak``, ``random_streams``,
+       ``babbling_link`` (cluster unit, every word checked against its
+       latency bound); ``a_ring_bound``, ``a_close_latency`` (cluster finder
+       checker)
      - ``akt_cluster_finder_cover.c_words_while_hits``,
        ``akt_cluster_finder_cover.c_ring_peak``
    * - F67
      - A link whose enable bit is clear passes its lane entries unchanged and
        in the same cycle, beside clustered links
-     - The cluster unit testbench (``akt_cluster_finders``, when it is
-       driven); ``a_enable_stable`` (cluster finders checker)
+     - ``bypass_beside_clustered_links``, ``every_link_clustered``,
+       ``no_link_clustered``, ``enable_changed_in_reset`` (cluster unit, at
+       16 and 4 links); ``a_enable_stable`` (cluster finders checker)
      - ``akt_cluster_finders_checker.c_bypass_beside_cluster``
 
 Error cases
@@ -881,15 +890,17 @@ specification of ``doc/interface.rst``.
      - A relock, resync, unlock, disable or reset while clusters are held.
        Only closes end clusters, and a reset or the end of a drain discards
        what the finder holds
-     - The mode-change cases of the cluster unit testbench (each reaches the
-       finder as a close, as a run of hits with no close, or as a reset);
-       the top level is not yet covered: top-level tests come with the
-       downstream changes
+     - ``relock_closing_a_run``, ``relock_on_the_same_crossing``,
+       ``unlock_and_closes_by_horizon``, ``late_close``,
+       ``disable_and_drain``, ``reset_in_mid_crossing``,
+       ``entry_in_the_first_cycle_after_reset`` (cluster unit, each as it
+       reaches the finder); the top level is not yet covered: top-level tests
+       come with the downstream changes
      - ``akt_cluster_finder_cover.c_reset_with_words``
    * - C20
      - On a clustered link a lone hit with the code is sent with ToT 14, the
        ToT sum saturates and a cluster past the size limit leaves as several
-     - The cluster unit testbench
+     - ``tot_saturation_and_lone_code``, ``size_limit`` (cluster unit)
      - ``akt_cluster_finder_cover.c_lone_hit_with_code``,
        ``akt_cluster_finder_cover.c_tot_saturates``,
        ``akt_cluster_finder_cover.c_split_size``
@@ -1146,14 +1157,17 @@ Row R1 maps case 1 of ``doc/design_review.rst``, R2 maps case 2, and so on.
    * - R48
      - A size word never carries the cluster code, and a cluster's second
        word is taken by its place
-     - ``a_size_word_without_code`` (cluster finder checker); the units
+     - ``a_size_word_without_code`` (cluster finder checker);
+       ``test_size_word_never_carries_the_code`` (model); the units
        downstream are not yet covered: top-level tests come with the
        downstream changes
      - None
    * - R49
      - The stored words of a clustered list are a whole-cluster prefix of the
        clusters of the hits that reached the finder
-     - Not yet covered: top-level tests come with the downstream changes
+     - ``test_policed_third_hit_leaves_a_pair``,
+       ``test_part_of_whole_and_truncated_lists`` (model); the top level is
+       not yet covered: top-level tests come with the downstream changes
      - None
    * - R50
      - Filler words of a clustered link are set aside by the trailer bit
@@ -1170,7 +1184,8 @@ Row R1 maps case 1 of ``doc/design_review.rst``, R2 maps case 2, and so on.
      - None
    * - R53
      - Hits at column 0, row 0, column 511 and row 1023 join clusters
-     - The chip-edge cases of the cluster unit testbench
+     - ``chip_edges`` (cluster unit); ``test_edges_join_without_wrapping``
+       (model)
      - ``akt_cluster_finder_cover.c_edge_low``,
        ``akt_cluster_finder_cover.c_edge_high``
    * - R54
@@ -1184,12 +1199,14 @@ Row R1 maps case 1 of ``doc/design_review.rst``, R2 maps case 2, and so on.
      - None
    * - R56
      - A lone hit with the code is sent with ToT 14
-     - The lone-hit case of the cluster unit testbench
+     - ``tot_saturation_and_lone_code`` (cluster unit);
+       ``test_lone_hit_with_the_code_is_sent_with_tot_14`` (model)
      - ``akt_cluster_finder_cover.c_lone_hit_with_code``
    * - R57
      - The boundary moves past the oldest held cluster and the run of full
        clusters directly behind it, a cycle after a join fills the oldest
-     - The size-limit and full-table cases of the cluster unit testbench;
+     - ``full_table``, ``size_limit`` (cluster unit);
+       ``test_full_cluster_waits_behind_an_open_oldest`` (model);
        ``cluster-conserve``, ``cluster-reach`` (formal)
      - ``akt_cluster_finder_cover.c_full_behind_oldest``,
        ``akt_cluster_finder_cover.c_open_behind_full_oldest``
