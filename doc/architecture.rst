@@ -943,9 +943,11 @@ takes the enable and gives the counter events as plain vectors. They move to
      - NUM_LINKS each
      - The finders' events, zero for a link whose enable bit is clear
 
-The finder relies on the lane's order: every hit between two closes has the
-same crossing, and a close's last crossing is not before the crossing of the
-hits ahead of it. The checker asserts both.
+The finder relies on the lane's order. Every hit between two closes has the
+same crossing, a close's last crossing is not before the crossing of the
+hits ahead of it, and the hits after a close have a later crossing than its
+last. The finder never compares crossings itself, but its checker asserts
+all three, so that it can tell the runs of hits apart.
 
 The ring
 ~~~~~~~~

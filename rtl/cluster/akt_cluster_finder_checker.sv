@@ -117,10 +117,18 @@ module akt_cluster_finder_checker
   logic   segment_hits;
   xing_t  segment_xing;
   count_t segment_count;
+  logic   close_seen;
+  xing_t  close_last;
 
   a_lane_one_crossing :
   assert property (disable iff (rst) !(in_valid && in_entry.kind == LANE_HIT && segment_hits) ||
                    in_entry.xing == segment_xing);
+
+  a_lane_next_crossing :
+  assert property (disable iff (rst) !(in_valid && in_entry.kind == LANE_HIT && !segment_hits &&
+                   close_seen) || precedes(
+      close_last, in_entry.xing
+  ));
 
   a_lane_close_after_hits :
   assert property (disable iff (rst) !(in_valid && in_entry.kind == LANE_CLOSE && segment_hits) ||
@@ -157,6 +165,7 @@ module akt_cluster_finder_checker
     if (rst) begin
       segment_hits <= 1'b0;
       segment_count <= '0;
+      close_seen <= 1'b0;
       closed_count <= '0;
       origin_last <= 1'b0;
       out_pixels <= '0;
@@ -183,8 +192,10 @@ module akt_cluster_finder_checker
             };
           end
         end
-        segment_hits  <= 1'b0;
+        segment_hits <= 1'b0;
         segment_count <= '0;
+        close_seen <= 1'b1;
+        close_last <= in_entry.xing;
       end else if (in_valid) begin
         segment_hits  <= 1'b1;
         segment_xing  <= in_entry.xing;
