@@ -48,6 +48,16 @@ package akt_pkg;
   localparam int EarlyHits = 48;
   localparam int LinkDropW = 11;
 
+  // Clustering. The finder's ring holds the held clusters and the records
+  // waiting to leave, at most 2 * OpenClusters + 1 of them, and one slot more
+  // keeps the tail off the head.
+  localparam int OpenClusters = 4;
+  localparam int ClusterSlots = 2 * OpenClusters + 2;
+  localparam int ClusterSizeW = 6;
+  localparam int ClusterPixelsMax = (1 << ClusterSizeW) - 1;
+  localparam int ClusterTotW = 8;
+  localparam int ClusterCodeW = 9;
+
   // Link word
   typedef logic [HitW-1:0] hit_word_t;
 
@@ -58,6 +68,69 @@ package akt_pkg;
     logic [3:0] tot;
     logic [4:0] flags;
   } hit_t;
+
+  // Cluster words. An origin word carries the code where a hit has its time
+  // over threshold and flags, so a lone hit with all those bits set leaves
+  // with ClusterLoneTot instead.
+  localparam logic [ClusterCodeW-1:0] ClusterCode = '1;
+  localparam logic [3:0] ClusterLoneTot = 4'd14;
+
+  typedef struct packed {
+    logic [3:0] chip;
+    logic [8:0] column;
+    logic [9:0] row;
+    logic [ClusterCodeW-1:0] code;
+  } cluster_origin_t;
+
+  // The spans are highest less lowest, 0 to ClusterPixelsMax - 1. The row
+  // span in bits 5:0 is never all ones, so a size word never carries the code.
+  typedef struct packed {
+    logic [4:0] flags;
+    logic split;
+    logic [ClusterTotW-1:0] tot;
+    logic [ClusterSizeW-1:0] pixels;
+    logic [ClusterSizeW-1:0] column_span;
+    logic [ClusterSizeW-1:0] row_span;
+  } cluster_size_t;
+
+  // Takes bits 8:0 of a word of a clustered link that is not in a size
+  // word's place
+  function automatic logic cluster_origin(input logic [ClusterCodeW-1:0] low_bits);
+    return low_bits == ClusterCode;
+  endfunction
+
+  // Slot of a cluster finder's ring: a cluster, or a close entry as taken
+  typedef enum logic {
+    SLOT_CLUSTER = 1'b0,
+    SLOT_CLOSE   = 1'b1
+  } cluster_slot_kind_e;
+
+  typedef struct packed {
+    logic [3:0] chip;
+    logic [8:0] column_low;
+    logic [8:0] column_high;
+    logic [9:0] row_low;
+    logic [9:0] row_high;
+    logic [ClusterSizeW-1:0] pixels;
+    logic [ClusterTotW-1:0] tot;
+    logic [4:0] flags;
+    logic split;
+    logic full;
+    logic [XingLowW-1:0] xing;
+  } cluster_record_t;
+
+  localparam int ClusterRecordW = $bits(cluster_record_t);
+
+  typedef struct packed {
+    logic [ClusterRecordW-XingW-HitW-1:0] spare;
+    logic [XingW-1:0] last;
+    logic [HitW-1:0] data;
+  } cluster_close_t;
+
+  typedef union packed {
+    cluster_record_t cluster;
+    cluster_close_t close;
+  } cluster_slot_t;
 
   typedef logic [XingW-1:0] xing_t;
   typedef logic [XingLowW-1:0] xing_low_t;
@@ -238,6 +311,15 @@ package akt_pkg;
 
   localparam int NumBankCounters = 4;
 
+  // Cluster counters
+  typedef enum logic [1:0] {
+    CLU_CNT_SENT,
+    CLU_CNT_SPLIT_FULL,
+    CLU_CNT_SPLIT_SIZE
+  } cluster_counter_e;
+
+  localparam int NumClusterCounters = 3;
+
   // Register map, byte addresses
   localparam int RegAddrW = 12;
   localparam logic [RegAddrW-1:0] RegId = 12'h000;
@@ -273,6 +355,9 @@ package akt_pkg;
   localparam logic [RegAddrW-1:0] RegEccCapture = 12'h068;
   localparam logic [RegAddrW-1:0] RegBankCounterBase = 12'h400;
   localparam int BankCounterStride = 32;
+  localparam logic [RegAddrW-1:0] RegClusterEnable = 12'h06C;
+  localparam logic [RegAddrW-1:0] RegClusterCounterBase = 12'h600;
+  localparam int ClusterCounterStride = 32;
 
   localparam logic [31:0] BlockId = 32'h414B_5401;
 
@@ -293,6 +378,7 @@ package akt_pkg;
   localparam int SpyWeightReset = 2;
   localparam int PoliceRateReset = 256;
   localparam int PoliceBurstReset = 64;
+  localparam logic [MaxLinks-1:0] ClusterEnableReset = '0;
 
   // AXI response codes
   localparam logic [1:0] AxiRespOkay = 2'b00;
