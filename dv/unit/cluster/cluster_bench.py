@@ -28,6 +28,14 @@ def close_info(dropped=0, flags=0, run_flagged=0):
     return (run_flagged << 16) | (flags << 12) | dropped
 
 
+def precedes(first, second):
+    return ((first - second) & XING_MASK) >> 31 == 1
+
+
+def kind_of(entry):
+    return entry[0]
+
+
 def describe(entry):
     kind, xing, data = entry
     return f"{'close' if kind == LANE_CLOSE else 'hit'} {xing:#x}:{data:#010x}"
@@ -54,11 +62,13 @@ class Port:
         self.segments = collections.deque([Segment()])
         self.pixels = 0
         self.size_next = False
+        self.last_close = None
         self.log = collections.deque(maxlen=16)
         self.entries = 0
         self.words = 0
         self.clusters = 0
         self.peak = 0
+        self.close_delay = 0
 
     def history(self):
         return "; recent: " + ", ".join(f"{cycle} {way} {describe(entry)}" for cycle, way, entry in self.log)
@@ -70,16 +80,32 @@ class Port:
         self.log.append((cycle, "in", entry))
         self.entries += 1
         segment = self.segments[-1]
+        self.check_lane_order(cycle, kind, xing, segment)
         if kind == LANE_HIT:
             segment.xing = xing
             segment.hits += 1
         else:
             segment.close = (xing, data)
+            self.last_close = xing
             self.segments.append(Segment())
         self.expected.extend(self.model.take(kind, xing, data, cycle))
         for stamp, name in self.model.events[self.events_taken:]:
             self.due[stamp + 1].add(name)
         self.events_taken = len(self.model.events)
+
+    def check_lane_order(self, cycle, kind, xing, segment):
+        """The stimulus must keep the order that the link ingress gives every lane."""
+        where = f"{self.name} cycle {cycle}: stimulus out of lane order"
+        if kind == LANE_HIT and segment.hits:
+            assert xing == segment.xing, f"{where}, hit of {xing:#x} among hits of {segment.xing:#x}"
+        elif kind == LANE_HIT and self.last_close is not None:
+            assert precedes(self.last_close, xing), (
+                f"{where}, hit of {xing:#x} after the close of {self.last_close:#x}")
+        elif kind == LANE_CLOSE and segment.hits:
+            assert not precedes(xing, segment.xing), f"{where}, close of {xing:#x} after hits of {segment.xing:#x}"
+        elif kind == LANE_CLOSE and self.last_close is not None:
+            assert precedes(self.last_close, xing), (
+                f"{where}, close of {xing:#x} after the close of {self.last_close:#x}")
 
     def limit(self, word):
         return word.stamp + CLOSE_BOUND + (FULL_DELAY if word.reason == LEAVE_FULL else 0)
@@ -114,6 +140,8 @@ class Port:
             f"{where}: cluster_sent is {sent} with {describe(entry)}, expected {int(head.first)}{self.history()}")
         self.words += 1
         self.clusters += int(head.first)
+        if kind_of(entry) == LANE_CLOSE:
+            self.close_delay = max(self.close_delay, cycle - head.stamp)
         self.check_stream(where, entry)
 
     def check_stream(self, where, entry):
@@ -149,6 +177,7 @@ class Port:
         self.segments = collections.deque([Segment()])
         self.pixels = 0
         self.size_next = False
+        self.last_close = None
 
 
 class Bench:
@@ -291,7 +320,8 @@ class Bench:
             if self.clustered(link):
                 lines.append(f"{port.name}: {port.entries} entries in, {port.words} words out, {port.clusters} "
                              f"clusters, splits {port.model.counts['split_full']} full and "
-                             f"{port.model.counts['split_size']} size, peak of {port.peak} words owed")
+                             f"{port.model.counts['split_size']} size, peak of {port.peak} words owed, "
+                             f"closes out after {port.close_delay} cycles at most")
             else:
                 lines.append(f"{port.name}: bypassed, {self.bypassed[link]} entries through")
         return lines

@@ -230,7 +230,7 @@ async def crossing_wraps(dut):
     lane = Lane(0xFFFD)
     for _ in range(5):
         lane.hits([hit(1, 1, 1), hit(1, 2, 2), hit(2, 9, 9)]).close()
-    lane.xing = 0xFFFF_FFFD
+    lane.reset(2, 0xFFFF_FFFD)
     for _ in range(5):
         lane.hits([hit(1, 1, 1), hit(1, 2, 2), hit(2, 9, 9)]).close()
     lane.close(300)

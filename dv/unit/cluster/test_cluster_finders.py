@@ -15,16 +15,17 @@ async def new_bench(dut, enable):
     return bench
 
 
-def streams(bench, crossings):
-    lanes = []
+def streams(bench, crossings, lanes=None):
+    """Random streams on every link, each going on from its lane when one is given."""
+    items = []
     for link in range(bench.num_links):
-        lane = Lane(bench.rng.getrandbits(32))
+        lane = Lane(bench.rng.getrandbits(32)) if lanes is None else Lane(lanes[link].xing)
         if link % 4 == 3:
             babble(bench.rng, lane, 8 * crossings)
         else:
             full_rate(bench.rng, lane, crossings)
-        lanes.append(lane.items)
-    return lanes
+        items.append(lane.items)
+    return items
 
 
 def finish(dut, bench):
@@ -64,9 +65,8 @@ async def enable_changed_in_reset(dut):
     bench = await new_bench(dut, lambda bench: 0x5555 & ((1 << bench.num_links) - 1))
     await bench.play(streams(bench, 20), settle=False)
     await bench.reset(3, 0xAAAA & ((1 << bench.num_links) - 1))
-    lanes = []
-    for link in range(bench.num_links):
-        lanes.append(Lane(0x100 + link).hits([hit(link, 1, 1), hit(link, 2, 2), hit(link, 9, 9)]).close().items)
-    await bench.play(lanes)
-    await bench.play(streams(bench, 20))
+    lanes = [Lane(0x100 + link).hits([hit(link, 1, 1), hit(link, 2, 2), hit(link, 9, 9)]).close()
+             for link in range(bench.num_links)]
+    await bench.play([lane.items for lane in lanes])
+    await bench.play(streams(bench, 20, lanes))
     finish(dut, bench)
