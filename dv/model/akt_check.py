@@ -1,8 +1,12 @@
 """Comparison of observed fragments and counters with the model's expectations."""
 
+from akt_cluster import part_problems
 from akt_ecc import FILLER, TRAILER_MAGIC
-from akt_regs import (BANK_COUNTERS, EXCUSING, FIELD_MAX, FRAG_MAGIC, GLOBAL_COUNTERS, LINK_COUNTERS, LINK_DROP_MAX,
-                      ROI_BIT, TRUNCATED, flag_names, split_header, split_link_word)
+from akt_regs import (BANK_COUNTERS, CLUSTER_BIT, EXCUSING, FIELD_MAX, FRAG_MAGIC, GLOBAL_COUNTERS, LINK_COUNTERS,
+                      LINK_DROP_MAX, ROI_BIT, TRUNCATED, flag_names, split_header, split_link_word)
+
+# Counters that count words on a clustered link
+WORD_COUNTERS = {"HITS_STORED", "QUOTA_DROPS", "OVERFLOW_DROPS"}
 
 
 def beats_to_words(beats):
@@ -36,7 +40,9 @@ def words_to_beats(words):
 
 
 def header_length(words):
-    return 5 if len(words) >= 1 and (words[0] >> ROI_BIT) & 1 else 4
+    if not words:
+        return 4
+    return 4 + ((words[0] >> ROI_BIT) & 1) + ((words[0] >> CLUSTER_BIT) & 1)
 
 
 def split_fragment(words, num_links, tail=None):
@@ -47,7 +53,8 @@ def split_fragment(words, num_links, tail=None):
     if len(words) < length:
         return None, None, [f"fragment of {len(words)} words"]
     header = split_header(words)
-    header["mask"] = words[4] if length == 5 else None
+    header["mask"] = words[4] if header["roi"] else None
+    header["cluster_mask"] = words[length - 1] if header["clustered"] else None
     links = []
     errors = []
     position = length
@@ -97,6 +104,11 @@ def check_fragment(expectation, words, num_links, decode=None):
         want = "none" if expectation.mask_word is None else f"{expectation.mask_word:#010x}"
         problems.append(f"mask word {seen}, expected {want} (header word 0 {words[0]:#010x})")
         return problems
+    if header["cluster_mask"] != expectation.cluster_mask:
+        seen = "none" if header["cluster_mask"] is None else f"{header['cluster_mask']:#010x}"
+        want = "none" if expectation.cluster_mask is None else f"{expectation.cluster_mask:#010x}"
+        problems.append(f"cluster mask word {seen}, expected {want} (header word 0 {words[0]:#010x})")
+        return problems
 
     if header["expired"]:
         if not (expectation.must_expire or expectation.may_expire):
@@ -127,7 +139,7 @@ def check_fragment(expectation, words, num_links, decode=None):
     for (word, hits), link_expectation in zip(links, expectation.links):
         link = link_expectation.link
         problems += [f"link {link}: {line}" for line in check_link(link_expectation, word, hits)]
-        if decode is not None:
+        if decode is not None and not link_expectation.clustered:
             # filler words and hits delivered with an uncorrectable error carry no testbench encoding
             checked = [hit for index, hit in enumerate(hits)
                        if index not in link_expectation.corrupted and hit != FILLER]
@@ -174,6 +186,8 @@ def check_link(expectation, word, hits):
         if count > expectation.max_len or flags & ~expectation.flags_allowed:
             problems.append(f"count {count} or flags {flag_names(flags)} out of range")
         return problems
+    if expectation.cluster_lists is not None:
+        return problems + check_clustered_link(expectation, fields, hits)
     if hits != sent[:len(hits)]:
         problems.append("hits are not a prefix of what the link sent in the window: " +
                         first_difference(hits, sent[:len(hits)]))
@@ -193,6 +207,25 @@ def check_link(expectation, word, hits):
                             f"with no late, error or lost flag")
         if count < len(sent) and not flags & TRUNCATED:
             problems.append(f"{len(sent) - count} hits missing without the truncated flag")
+    return problems
+
+
+def check_clustered_link(expectation, fields, hits):
+    """A clustered part the model does not follow word by word: its count, flags, and a whole-cluster prefix of
+    the clusters of each list's hits, with the dropped count when no flag excuses it."""
+    problems = []
+    count = fields["count"]
+    flags = fields["flags"]
+    if not expectation.min_len <= count <= expectation.max_len:
+        problems.append(f"count {count} outside {expectation.min_len}..{expectation.max_len} "
+                        f"({expectation.note or 'no note'})")
+    if flags & expectation.flags_req != expectation.flags_req:
+        problems.append(f"flags {flag_names(flags)} lack {flag_names(expectation.flags_req & ~flags)}")
+    if flags & ~expectation.flags_allowed:
+        problems.append(f"flags {flag_names(flags)} include {flag_names(flags & ~expectation.flags_allowed)}")
+    dropped = None if flags & EXCUSING else fields["dropped"]
+    open_clusters, pixels_max = expectation.cluster_size
+    problems += part_problems(expectation.cluster_lists, hits, dropped, open_clusters, pixels_max, LINK_DROP_MAX)
     return problems
 
 
@@ -252,8 +285,11 @@ def check_counters(expect, global_values, link_values, num_links):
             problems.append(f"{name} reads {global_values[name]}, expected {expect.global_counters[name]}")
     for link in range(num_links):
         values = link_values[link]
+        clustered = link in getattr(expect, "cluster_links", ())
         for name in LINK_COUNTERS:
             if expect.counters_loose[link] and name != "ERRORS":
+                continue
+            if clustered and name in WORD_COUNTERS:
                 continue
             if values[name] not in expect.link_counters[link][name]:
                 problems.append(f"link {link} {name} reads {values[name]}, expected "
@@ -262,6 +298,9 @@ def check_counters(expect, global_values, link_values, num_links):
         sent = expect.hits_sent[link]
         headers = expect.headers_dropped[link]
         uncounted = expect.uncounted[link]
+        if clustered:
+            # words and hits do not add up on a clustered link
+            continue
         if expect.counters_loose[link]:
             if accounted < sent - uncounted:
                 problems.append(f"link {link}: counters account for {accounted} words, {sent} hits were sent")

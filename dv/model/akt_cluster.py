@@ -231,7 +231,8 @@ def accepts_list(hits, stored, dropped, open_clusters=OPEN_CLUSTERS, pixels_max=
     return (tuple(stored), dropped) in whole_cluster_prefixes(hits, open_clusters, pixels_max)
 
 
-def part_problems(lists, words, dropped=None, open_clusters=OPEN_CLUSTERS, pixels_max=PIXELS_MAX):
+def part_problems(lists, words, dropped=None, open_clusters=OPEN_CLUSTERS, pixels_max=PIXELS_MAX,
+                  drop_max=DROP_MAX):
     """Check a clustered link's part of a fragment against its lists, which the model does not follow word by
     word.
 
@@ -240,7 +241,8 @@ def part_problems(lists, words, dropped=None, open_clusters=OPEN_CLUSTERS, pixel
     followed list gives a whole-cluster prefix of the clusters of its first k hits. A list that lost words or
     hits, or carries a flag, ends the part, and the words of later lists count as dropped. A loose list gives
     any run of whole clusters and any count, so a part with one is checked for its framing only. dropped is the
-    link word's count, or None to leave it unchecked. Returns a list of problems, empty when the part fits.
+    link word's count, saturating at drop_max, or None to leave it unchecked. Parts are taken to stay below
+    4095 words. Returns a list of problems, empty when the part fits.
     """
     states = {(0, 0, False)}
     counted = True
@@ -275,8 +277,8 @@ def part_problems(lists, words, dropped=None, open_clusters=OPEN_CLUSTERS, pixel
     ends = [total for position, total, _ in states if position == len(words)]
     if not ends:
         return [f"{len(words)} words are no whole-cluster prefix of the clusters of the window's lists"]
-    if dropped is not None and counted and all(min(DROP_MAX, total) != dropped for total in ends):
-        options = sorted({min(DROP_MAX, total) for total in ends})
+    if dropped is not None and counted and all(min(drop_max, total) != dropped for total in ends):
+        options = sorted({min(drop_max, total) for total in ends})
         return [f"dropped count {dropped}, expected one of {options[:8]}"]
     return []
 

@@ -2,6 +2,7 @@
 
 import bisect
 
+from akt_cluster import OPEN_CLUSTERS, PIXELS_MAX, cluster_words
 from akt_ecc import (CAPTURE_VALID, CORRECTED, DATA, INJECT_ARM, POINTER, POINTER_CODE, UNCORRECTABLE, CellErrors,
                      inject_mask, inject_refused, link_part, split_inject)
 from akt_regs import (ADDR, BANK_COUNTERS, CTRL_COUNTER_CLEAR, CTRL_ENABLE, ERROR, FIELD_MAX, GLOBAL_COUNTERS, LATE,
@@ -345,6 +346,9 @@ class LinkExpectation:
         self.fillers = 0
         self.trailer = False
         self.reads = None
+        self.clustered = False
+        self.cluster_lists = None
+        self.cluster_size = None
 
 
 class FragmentExpectation:
@@ -360,6 +364,7 @@ class FragmentExpectation:
         self.links = []
         self.fillers = 0
         self.trailer_mask = 0
+        self.cluster_mask = None
 
 
 class Expectation:
@@ -401,11 +406,17 @@ class Model:
     """arrival_xings bounds, in crossings, how long a hit may take from its link to its bank; the
     quota and used-cell bounds count a crossing as certainly retained only that far from collection.
     Once the model loses track of a link in wild_links, it no longer knows which crossing the link
-    filed each hit under, so that link's later parts are checked for their count and flags only."""
+    filed each hit under, so that link's later parts are checked for their count and flags only.
+    cluster_links are the links clustered by CLUSTER_ENABLE, given here until the register block has it. Their
+    hits go through the cluster rule, and their lists are followed up to the finder only: the queue and the
+    quota drop words after it, which the model leaves to the whole-cluster prefix rule."""
 
-    def __init__(self, num_links=16, ring_depth=512, max_trig=16, arrival_xings=12, wild_links=()):
+    def __init__(self, num_links=16, ring_depth=512, max_trig=16, arrival_xings=12, wild_links=(), cluster_links=(),
+                 open_clusters=OPEN_CLUSTERS, pixels_max=PIXELS_MAX):
         self.num_links = num_links
         self.wild_links = set(wild_links)
+        self.cluster_links = frozenset(cluster_links)
+        self.cluster_size = (open_clusters, pixels_max)
         self.ring_depth = ring_depth
         self.max_trig = max_trig
         self.arrival_xings = arrival_xings
@@ -1146,6 +1157,9 @@ class Model:
                 counters[name].maybe()
 
     def store_hit(self, lane, hit_list, cycle, hit):
+        if lane.link in self.cluster_links:
+            self.store_clustered(lane, hit_list, cycle, hit)
+            return
         counters = self.lnk[lane.link]
         outcome, reasons = self.classify(lane, hit_list, cycle)
         if hit_list.cut is not None:
@@ -1183,6 +1197,38 @@ class Model:
         hit_list.stored.append(hit)
         hit_list.stored_cycles.append(cycle)
         self.bank_store(hit_list, cycle, certain=not hit_list.maybe_truncating and hit_list.hits_exact)
+        if hit_list.xing >= self.held_floor:
+            self.held[lane.link][(hit_list.xing + lane.link) % self.num_links] += 1
+
+    def store_clustered(self, lane, hit_list, cycle, hit):
+        """A hit of a clustered link. Only the policer acts on it before the finder. Its list's stored hits are
+        those that reached the finder, and a queue or quota that may drop words after it leaves the list to the
+        prefix rule."""
+        counters = self.lnk[lane.link]
+        police = self.police(lane, hit_list, cycle)
+        if hit_list.cut is not None or police == "drop":
+            if hit_list.cut is None:
+                hit_list.flags |= TRUNCATED
+                hit_list.flags_opt &= ~TRUNCATED
+                hit_list.cut = {"POLICE_DROPS"}
+            if hit_list.hits_exact:
+                hit_list.dropped += 1
+            counters["POLICE_DROPS"].add()
+            return
+        if police == "maybe" or hit_list.maybe_truncating:
+            hit_list.uncertain_hits("police")
+            hit_list.flags_opt |= TRUNCATED & ~hit_list.flags
+            hit_list.maybe_truncating = True
+            counters["POLICE_DROPS"].maybe()
+        blocked = lane.last_block_cycle is not None and cycle - lane.last_block_cycle <= QUEUE_DRAIN_CYCLES
+        if blocked or self.quota(lane.link, hit_list) != "store":
+            hit_list.dropped_exact = False
+            hit_list.flags_opt |= (TRUNCATED | (LOST if blocked else 0)) & ~hit_list.flags
+            hit_list.annotate("words after the finder")
+        hit_list.stored.append(hit)
+        hit_list.stored_cycles.append(cycle)
+        # the bank's cells hold words, which the model does not count
+        self.bank_store(hit_list, cycle, certain=False)
         if hit_list.xing >= self.held_floor:
             self.held[lane.link][(hit_list.xing + lane.link) % self.num_links] += 1
 
@@ -1630,6 +1676,7 @@ class Model:
                 self.expect.notes.append(f"injection armed in cycle {injection.arm_cycle - 1} took the write of "
                                          f"{injection.description} in about cycle {injection.target_cycle}")
         self.expect.hits_sent = self.hits_sent
+        self.expect.cluster_links = self.cluster_links
         self.expect.headers_dropped = self.headers_dropped
         self.expect.uncounted = self.uncounted
         self.expect.counters_loose = self.counters_loose
@@ -1680,6 +1727,9 @@ class Model:
         fragment = FragmentExpectation(trigger)
         roi = trigger.mask is not None
         mask_header = [mask_word(trigger.mask, self.num_links)] if roi else []
+        clustered = any(link in self.cluster_links for link in trigger.links)
+        if clustered:
+            fragment.cluster_mask = sum(1 << link for link in self.cluster_links if link < self.num_links)
         fragment.expired_header = [
             header_word0(trigger.bcid, trigger.window, trigger.offset, trigger.trigger_class, True,
                          trigger.cmd_error, roi),
@@ -1704,11 +1754,12 @@ class Model:
         if total is not None:
             total += fragment.fillers
         fragment.header = [
-            header_word0(trigger.bcid, trigger.window, trigger.offset, trigger.trigger_class, False, False, roi),
+            header_word0(trigger.bcid, trigger.window, trigger.offset, trigger.trigger_class, False, False, roi,
+                         clustered),
             trigger.trigger_id,
             trigger.orbit,
             header_word3(total, self.num_links) if total is not None else None,
-        ] + mask_header
+        ] + mask_header + ([fragment.cluster_mask] if clustered else [])
         return fragment
 
     def count_reads(self, trigger, reads, certain):
@@ -1752,6 +1803,8 @@ class Model:
         return lists
 
     def link_expectation(self, link, trigger):
+        if link in self.cluster_links:
+            return self.clustered_link_expectation(link, trigger)
         expectation = LinkExpectation(link)
         lists = self.window_lists(link, trigger)
         expectation.sent = [hit for hit_list in lists for hit in hit_list.sent]
@@ -1838,6 +1891,70 @@ class Model:
         expectation.flags_allowed = allowed
         expectation.note = "; ".join(notes)
         return expectation
+
+
+    def clustered_link_expectation(self, link, trigger):
+        """A clustered link's part: the cluster words of each list's hits, with whole lists cut at 4095 words."""
+        expectation = LinkExpectation(link)
+        expectation.clustered = True
+        expectation.cluster_size = self.cluster_size
+        lists = self.window_lists(link, trigger)
+        expectation.sent = [hit for hit_list in lists for hit in hit_list.sent]
+        open_clusters, pixels_max = self.cluster_size
+        if all(hit_list.exact for hit_list in lists) and not any(hit_list.errors for hit_list in lists):
+            words = []
+            dropped = {0}
+            flags = 0
+            added = 0
+            ended = False
+            for hit_list, options in zip(lists, joined_dropped_options(lists)):
+                flags |= hit_list.flags
+                dropped = {total + more for total in dropped for more in options}
+                list_words = cluster_words(hit_list.stored, open_clusters, pixels_max)
+                if ended or len(words) + len(list_words) > FIELD_MAX:
+                    added += len(list_words)
+                    ended = True
+                    continue
+                words += list_words
+                if hit_list.flags:
+                    ended = True
+            if added:
+                flags |= TRUNCATED
+            expectation.hits = words
+            expectation.words = [link_word(link, flags, min(LINK_DROP_MAX, total + added), len(words))
+                                 for total in sorted(dropped)]
+            expectation.word = expectation.words[0]
+            return expectation
+
+        expectation.exact = False
+        if any(hit_list.errors for hit_list in lists):
+            self.expect.errors.append(f"link {link} of {trigger.describe()}: a bank error in a clustered list, "
+                                      f"which the model does not follow")
+        expectation.cluster_lists = clustered_part(link, trigger, lists)
+        expectation.max_len = min(FIELD_MAX, sum(len(cluster_words(hit_list.sent, open_clusters, pixels_max))
+                                                 for hit_list in lists))
+        for hit_list in lists:
+            expectation.flags_req |= hit_list.flags
+            expectation.flags_allowed |= hit_list.flags | hit_list.flags_opt
+        # a part that ends early adds the later lists to its dropped count
+        expectation.flags_allowed |= TRUNCATED
+        expectation.note = "; ".join(f"crossing {hit_list.xing}: {hit_list.note}" for hit_list in lists
+                                     if hit_list.note)
+        return expectation
+
+def clustered_part(link, trigger, lists):
+    """Per list of the window: its hits, whether the model lost track of which reached the finder, and whether
+    it may carry a flag. A list closed while the link was unlocked can hold hits from both sides of the unlock,
+    with dropped ones between them, so it is left loose."""
+    lane = trigger.lanes[link]
+    part = []
+    for hit_list in lists:
+        original = lane.lists.get(hit_list.xing)
+        lost = (original is None or not original.closed
+                or (lane.diverged_from is not None and hit_list.xing >= lane.diverged_from))
+        flags = hit_list.flags | hit_list.flags_opt
+        part.append((list(hit_list.sent), lost or bool(flags & ERROR), bool(flags)))
+    return part
 
 
 def joined_dropped_options(lists):

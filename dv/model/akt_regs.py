@@ -99,6 +99,7 @@ FIELD_MAX = 4095
 LINK_DROP_MAX = 2047
 DATA_ERROR_BIT = 23
 ROI_BIT = 23
+CLUSTER_BIT = 24
 
 
 def global_counter_addr(name):
@@ -121,9 +122,10 @@ def command_word(trigger_id, bcid, trigger_class, opcode=OPCODE_ACCEPT):
     return ((opcode & 0xF) << 60) | ((trigger_class & 1) << 59) | ((bcid & 0xFFF) << 32) | (trigger_id & 0xFFFFFFFF)
 
 
-def header_word0(bcid, window, offset, trigger_class, expired, cmd_error, roi=False):
-    return ((FRAG_MAGIC << 28) | (int(roi) << ROI_BIT) | (int(cmd_error) << 22) | (int(expired) << 21)
-            | (trigger_class << 20) | ((offset & 0xF) << 16) | ((window & 0xF) << 12) | (bcid & 0xFFF))
+def header_word0(bcid, window, offset, trigger_class, expired, cmd_error, roi=False, clustered=False):
+    return ((FRAG_MAGIC << 28) | (int(clustered) << CLUSTER_BIT) | (int(roi) << ROI_BIT) | (int(cmd_error) << 22)
+            | (int(expired) << 21) | (trigger_class << 20) | ((offset & 0xF) << 16) | ((window & 0xF) << 12)
+            | (bcid & 0xFFF))
 
 
 def header_word3(hit_words, num_links):
@@ -157,7 +159,8 @@ def split_header(words):
     w0, w1, w2, w3 = words[:4]
     return {
         "magic": (w0 >> 28) & 0xF,
-        "zero0": (w0 >> 24) & 0xF,
+        "zero0": (w0 >> 25) & 0x7,
+        "clustered": (w0 >> CLUSTER_BIT) & 1,
         "roi": (w0 >> ROI_BIT) & 1,
         "cmd_error": (w0 >> 22) & 1,
         "expired": (w0 >> 21) & 1,
