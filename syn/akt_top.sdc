@@ -5,6 +5,24 @@
 set clock_period 2500
 create_clock -name clk -period $clock_period [get_ports clk]
 
+# Clock jitter. The same figure holds before and after the clock tree, so it
+# stays in layout too, where skew is timed on the real tree. Skew before the
+# tree exists is left out of it, because synthesis already counts a tree of
+# its own in its estimate.
+set_clock_uncertainty -setup 50 [get_clocks clk]
+
+# Design rules
+#
+# The timing report of synthesis times each net by its fan-out with no
+# buffers, while synthesis plans its paths on buffers that layout would add.
+# A path it built to meet the clock by its own estimate then showed up as
+# failing in the report, behind a weak cell driving twenty loads with a slew
+# of 500 ps, above the library's own limit of 320 ps. These limits make
+# synthesis build those buffer trees itself, so the report times the netlist
+# that layout gets, and they leave layout's repair some room under 320 ps.
+set_max_transition 250 [current_design]
+set_max_fanout 16 [current_design]
+
 # Port budgets
 #
 # Every port faces a flop of the same clock in the surrounding chip, and we
