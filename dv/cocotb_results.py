@@ -1,9 +1,17 @@
 """Shared parts of the cocotb run scripts: environment, results and judging."""
 import os
 import pathlib
+import re
+import signal
 import subprocess
 import sys
+import threading
 import xml.etree.ElementTree as ElementTree
+
+# cocotb's own line for each test as it starts and ends, colours removed
+ANSI_CODE = re.compile(r"\x1b\[[0-9;]*m")
+TEST_LINE = re.compile(r"cocotb\.regression\s+(?:running (\S+) \(\d+/\d+\)"
+                       r"|(\S+) (passed|failed)\b|(skipping|Failed to initialize) (\S+?)!? )")
 
 
 def cocotb_config(*args):
@@ -21,6 +29,7 @@ def cocotb_environment(args, results):
     env["PYGPI_PYTHON_BIN"] = cocotb_config("--python-bin")
     env["GPI_USERS"] = cocotb_config("--libpython") + ";" + cocotb_config("--pygpi-entry-point")
     paths = [str(pathlib.Path(folder).resolve()) for folder in args.module_dir]
+    paths.append(str(pathlib.Path(__file__).resolve().parent))
     if env.get("PYTHONPATH"):
         paths.append(env["PYTHONPATH"])
     env["PYTHONPATH"] = os.pathsep.join(paths)
@@ -56,14 +65,22 @@ def judge(module, failed, passed, reason=None, known=frozenset(), name=None):
     return 0 if not new else 1
 
 
-def read_results(results, returncode, program):
+def read_results(results, returncode, program, log=None):
     """Passed count, failed case names and a reason from a results file.
 
     A skipped case counts as a failure. A run without cases fails as a whole,
     and a non-zero exit (a failed bound assertion) counts on its own even
-    when every case passed.
+    when every case passed. Without a results file, the cases that the log
+    shows ending are kept.
     """
     if not results.exists():
+        if log is not None and log.started:
+            for name in log.failed:
+                print(f"FAIL {name} (before the exit)")
+            where = f" in {log.running}" if log.running else ""
+            return (len(log.passed), log.failed + [f"{program}-exit"],
+                    f"{program} exited {returncode}{where} without results, {len(log.passed)} "
+                    f"passed and {len(log.failed)} failed before it")
         return 0, ["*"], f"{program} exited {returncode} without results"
     passed = 0
     failed = []
@@ -83,3 +100,81 @@ def read_results(results, returncode, program):
         failed.append(f"{program}-exit")
         return passed, failed, f"{program} exited {returncode}"
     return passed, failed, None
+
+
+class TestLog:
+    """Test cases as cocotb logs them: the one running, and the ones that ended."""
+
+    def __init__(self):
+        self.running = None
+        self.started = 0
+        self.passed = []
+        self.failed = []
+
+    def feed(self, line):
+        found = TEST_LINE.search(ANSI_CODE.sub("", line))
+        if not found:
+            return
+        if found.group(1):
+            self.running = found.group(1).rpartition(".")[2]
+            self.started += 1
+            return
+        if found.group(2):
+            name, passed = found.group(2), found.group(3) == "passed"
+        else:
+            name, passed = found.group(5), False
+        (self.passed if passed else self.failed).append(name.rpartition(".")[2])
+        self.running = None
+
+    @classmethod
+    def read(cls, path):
+        log = cls()
+        if pathlib.Path(path).exists():
+            for line in pathlib.Path(path).read_text(errors="replace").splitlines():
+                log.feed(line)
+        return log
+
+
+def run_logged(command, cwd, env, timeout):
+    """Run the simulator with its output copied through, noting each test as it ends.
+
+    Returns the exit code, or None after a wall-clock time-out, and the
+    TestLog. The simulator runs in a session of its own, so that a time-out
+    ends it and everything it started.
+    """
+    log = TestLog()
+    process = subprocess.Popen(command, cwd=cwd, env=env, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, start_new_session=True)
+
+    def copy():
+        for raw in process.stdout:
+            line = raw.decode(errors="replace")
+            sys.stdout.write(line)
+            sys.stdout.flush()
+            log.feed(line)
+
+    reader = threading.Thread(target=copy, daemon=True)
+    reader.start()
+    try:
+        returncode = process.wait(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
+        returncode = None
+    reader.join(timeout=10)
+    return returncode, log
+
+
+def time_out_results(log, timeout):
+    """Passed count, failed case names and a reason after a wall-clock time-out.
+
+    The cases that failed before it keep their names, so a known failure
+    stays known and a mutant run still shows which test caught it. The
+    time-out itself counts as one more failure.
+    """
+    for name in log.failed:
+        print(f"FAIL {name} (before the time-out)")
+    where = f"in {log.running}" if log.running else "between tests"
+    return (len(log.passed), log.failed + ["wall-clock-time-out"],
+            f"wall-clock time-out after {timeout} s {where}, {len(log.passed)} passed and "
+            f"{len(log.failed)} failed before it")

@@ -13,7 +13,8 @@ import time
 from coverage_report import list_files
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
-from cocotb_results import cocotb_config, cocotb_environment, judge, load_known, read_results  # noqa: E402
+from cocotb_results import (cocotb_config, cocotb_environment, judge, load_known,  # noqa: E402
+                            read_results, run_logged, time_out_results)
 
 VERILATOR = os.environ.get("VERILATOR", "verilator")
 
@@ -214,13 +215,13 @@ def main():
     command += ["+" + plusarg for plusarg in args.plusarg]
 
     start = time.monotonic()
-    try:
-        run = subprocess.run(command, cwd=build, env=env, timeout=args.timeout)
-    except subprocess.TimeoutExpired:
-        return judge(args.module, ["*"], 0, f"wall-clock time-out after {args.timeout} s", name=args.name)
+    returncode, log = run_logged(command, build, env, args.timeout)
+    if returncode is None:
+        passed, failed, reason = time_out_results(log, args.timeout)
+        return judge(args.module, failed, passed, reason, known, args.name)
     print(f"{args.module}: ran {time.monotonic() - start:.0f} s")
 
-    passed, failed, reason = read_results(results, run.returncode, "model")
+    passed, failed, reason = read_results(results, returncode, "model", log)
     if reason is None and not raw.exists():
         failed, reason = ["*"], "no coverage file"
 
