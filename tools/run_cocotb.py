@@ -2,12 +2,11 @@
 """Run one cocotb test module on the Poppy simulator and judge its results."""
 import argparse
 import pathlib
-import subprocess
 import sys
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "dv"))
 from cocotb_results import (cocotb_config, cocotb_environment, judge,  # noqa: E402
-                            load_known, read_results)
+                            load_known, read_results, run_logged, time_out_results)
 
 
 def main():
@@ -54,13 +53,11 @@ def main():
 
     known = load_known(args.known, args.name)
 
-    try:
-        run = subprocess.run(command, cwd=build, env=env, timeout=args.timeout)
-    except subprocess.TimeoutExpired:
-        return judge(args.module, ["*"], 0, f"wall-clock time-out after {args.timeout} s",
-                     known, args.name)
-
-    passed, failed, reason = read_results(results, run.returncode, "simulator")
+    returncode, log = run_logged(command, build, env, args.timeout)
+    if returncode is None:
+        passed, failed, reason = time_out_results(log, args.timeout)
+    else:
+        passed, failed, reason = read_results(results, returncode, "simulator", log)
     return judge(args.module, failed, passed, reason, known, args.name)
 
 
