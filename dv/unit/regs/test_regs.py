@@ -7,13 +7,17 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, with_timeout
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster
+from cycle_watchdog import CycleWatchdog
 
 HERE = Path(__file__).resolve().parent
 HEADER = HERE.parents[2] / "sw" / "akt_regs.h"
 DUMP_SOURCE = HERE / "regs_header_dump.c"
 CLOCK_NS = 2.5
+# Cycles the register block may take to answer one access, under the
+# bench's random backpressure on every channel
+ACCESS_CYCLES = 500
 OKAY = 0
 SLVERR = 2
 WORDS = 1024
@@ -90,6 +94,7 @@ class Env:
         self.total_cells = self.h["AKT_BANK_CELLS"] * self.num_links
         self.master = None
         self.cycle = 0
+        self.watchdog = CycleWatchdog(CLOCK_NS, "regs")
 
     def offset(self, name):
         return self.reg[name].offset
@@ -121,7 +126,8 @@ class Env:
             channel.set_pause_generator(iter(lambda: rng.random() < 0.4, None))
 
     async def read(self, address):
-        answer = await self.master.read(address, 4)
+        with self.watchdog.deadline(ACCESS_CYCLES, f"read of 0x{address:03x}"):
+            answer = await self.master.read(address, 4)
         return int.from_bytes(answer.data, "little"), int(answer.resp)
 
     async def read_ok(self, address):
@@ -130,8 +136,15 @@ class Env:
         return value
 
     async def write(self, address, value, width=4):
-        answer = await self.master.write(address, (value & 0xFFFFFFFF).to_bytes(4, "little")[:width])
+        with self.watchdog.deadline(ACCESS_CYCLES, f"write of 0x{value:x} to 0x{address:03x}"):
+            answer = await self.master.write(address, (value & 0xFFFFFFFF).to_bytes(4, "little")[:width])
         return int(answer.resp)
+
+    async def answered(self, event, queued=1):
+        """Wait for the answer of an access queued behind `queued` accesses, the
+        one awaited included."""
+        with self.watchdog.deadline(ACCESS_CYCLES * queued, "answer of a queued access"):
+            await event.wait()
 
     async def write_ok(self, address, value):
         resp = await self.write(address, value)
@@ -501,8 +514,8 @@ async def consistency_check_at_enable(dut):
     for value, expect_ok in ((latency + 1, False), (latency, True)):
         geometry = env.master.init_write(env.offset("LATENCY"), value.to_bytes(4, "little"))
         enable = env.master.init_write(ctrl, h["AKT_CTRL_ENABLE_MASK"].to_bytes(4, "little"))
-        await answered(geometry)
-        await answered(enable)
+        await env.answered(geometry, 2)
+        await env.answered(enable, 2)
         assert int(geometry.data.resp) == OKAY
         assert int(enable.data.resp) == (OKAY if expect_ok else SLVERR), f"pipelined {value}"
         if expect_ok:
@@ -636,27 +649,29 @@ async def enable_crossing_of_a_held_write(dut):
         """Present a write until taken; return its handshake cycle's NOW."""
         taken_now = None
         aw_pending = w_pending = True
-        while aw_pending or w_pending:
-            awready, wready, _, _ = await cycle(now, address if aw_pending else None,
-                                                data if w_pending else None, bready=0 if bready_after else 1)
-            if aw_pending and awready:
-                aw_pending = False
-            if w_pending and wready:
-                w_pending = False
-            taken_now = now
-            now += 1
+        with env.watchdog.deadline(ACCESS_CYCLES, f"handshake of a write to 0x{address:03x}"):
+            while aw_pending or w_pending:
+                awready, wready, _, _ = await cycle(now, address if aw_pending else None,
+                                                    data if w_pending else None, bready=0 if bready_after else 1)
+                if aw_pending and awready:
+                    aw_pending = False
+                if w_pending and wready:
+                    w_pending = False
+                taken_now = now
+                now += 1
         return taken_now, now
 
     async def response(now, delay=0):
         """Wait for BVALID, hold BREADY low for delay cycles, then take it."""
         waited = 0
-        while True:
-            _, _, bvalid, bresp = await cycle(now, bready=int(waited >= delay))
-            now += 1
-            if bvalid:
-                if waited >= delay:
-                    return bresp, now
-                waited += 1
+        with env.watchdog.deadline(ACCESS_CYCLES + delay, "write response"):
+            while True:
+                _, _, bvalid, bresp = await cycle(now, bready=int(waited >= delay))
+                now += 1
+                if bvalid:
+                    if waited >= delay:
+                        return bresp, now
+                    waited += 1
 
     now = 0x7FFFFFF0
     for case, (name, value) in enumerate(writes[:2]):
@@ -900,20 +915,21 @@ async def counter_clear_wins(dut):
         sampled = []
         clear_index = None
         tail = rng.randint(0, 6)
-        while clear_index is None or len(sampled) <= clear_index + tail:
-            await RisingEdge(dut.clk)
-            # Values read here are the ones this edge sampled
-            sampled.append((int(dut.stat_accept.value), int(dut.stat_stored.value)))
-            if dut.s_axil_awready.value:
-                dut.s_axil_awvalid.value = 0
-            if dut.s_axil_wready.value:
-                dut.s_axil_wvalid.value = 0
-            if clear_index is None and int(dut.s_axil_bvalid.value):
-                clear_index = len(sampled) - 2
-                dut.s_axil_bready.value = 0
-            fire = rng.random() < density
-            dut.stat_accept.value = int(fire)
-            dut.stat_stored.value = all_banks if fire else 0
+        with env.watchdog.deadline(ACCESS_CYCLES + tail, "counter clear write"):
+            while clear_index is None or len(sampled) <= clear_index + tail:
+                await RisingEdge(dut.clk)
+                # Values read here are the ones this edge sampled
+                sampled.append((int(dut.stat_accept.value), int(dut.stat_stored.value)))
+                if dut.s_axil_awready.value:
+                    dut.s_axil_awvalid.value = 0
+                if dut.s_axil_wready.value:
+                    dut.s_axil_wvalid.value = 0
+                if clear_index is None and int(dut.s_axil_bvalid.value):
+                    clear_index = len(sampled) - 2
+                    dut.s_axil_bready.value = 0
+                fire = rng.random() < density
+                dut.stat_accept.value = int(fire)
+                dut.stat_stored.value = all_banks if fire else 0
         dut.stat_accept.value = 0
         dut.stat_stored.value = 0
         await ClockCycles(dut.clk, 3)
@@ -1108,11 +1124,6 @@ async def random_accesses(dut):
         assert await env.read_ok(offset) == value
 
 
-async def answered(event):
-    """Waits for a queued access, failing rather than hanging if its answer is lost."""
-    await with_timeout(event.wait(), 20, "us")
-
-
 @cocotb.test()
 async def back_to_back_accesses(dut):
     """Reads and writes queued without waiting keep their order and their answers."""
@@ -1138,10 +1149,10 @@ async def back_to_back_accesses(dut):
                 event = env.master.init_write(reg.offset, value.to_bytes(4, "little"))
                 writes.append((reg, value, expected, event))
         for reg, value, expected, event in writes:
-            await answered(event)
+            await env.answered(event, len(reads) + len(writes))
             assert int(event.data.resp) == expected, f"write {reg.name} {value}"
         for reg, event in reads:
-            await answered(event)
+            await env.answered(event, len(reads) + len(writes))
             assert int(event.data.resp) == OKAY, reg.name
         # Reads and writes travel on separate channels, so a read may see the
         # value before or after a write queued next to it; check the final state.
@@ -1149,7 +1160,7 @@ async def back_to_back_accesses(dut):
             assert await env.read_ok(offset) == value
     reads = [(reg, env.master.init_read(reg.offset, 4)) for reg in readable for _ in range(2)]
     for reg, event in reads:
-        await answered(event)
+        await env.answered(event, len(reads))
         data = int.from_bytes(event.data.data, "little")
         assert data == expected_values[reg.offset], f"{reg.name}: {data:#x}"
 
