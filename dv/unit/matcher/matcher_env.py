@@ -18,6 +18,15 @@ SLOT_BITS = 4
 SOURCE_BITS = 2
 FROM_SLOT, FROM_LINK, FROM_NEXT = 0, 1, 2
 
+# Watchdog. A fragment is given a fixed allowance and the cycles to read and
+# send each hit of its window at the env's ready rates, as if fragments ran
+# one after another from their release, and the last one a tail on top. A
+# hang shows sooner, as a stretch with work due and no accept, walk read,
+# beat or read_done.
+FRAGMENT_CYCLES = 100
+TAIL_CYCLES = 1000
+QUIET_CYCLES = 1000
+
 _clock_task = None
 _answer_task = None
 _answer_env = None
@@ -127,6 +136,8 @@ class MatcherEnv:
         self.last_beats = [0, 0]
         self.presented = {}
         self.reset_end = 0
+        self.deadline = 0
+        self.last_progress = 0
         self.written = {}
         self.handles = {}
         self.checked_beats = 0
@@ -154,6 +165,27 @@ class MatcherEnv:
 
     def add_trigger(self, trigger, release=0):
         self.waiting[trigger.trig_class].append((release, trigger))
+        self.deadline = max(self.deadline, self.cycle, release) + self.fragment_budget(trigger)
+
+    def fragment_budget(self, trigger):
+        hits = len(self.fragment_cells(trigger))
+        per_hit = 1 / self.bank_ready + 1 / (2 * min(self.port_ready))
+        return FRAGMENT_CYCLES + 4 * self.dir_latency + round(hits * per_hit)
+
+    def work_due(self):
+        return (any(self.expected) or self.read_done_needed
+                or any(queue and queue[0][0] <= self.cycle for queue in self.waiting))
+
+    def check_watchdog(self):
+        if not self.work_due():
+            self.last_progress = self.cycle
+            return
+        left = f"{self.outstanding()} fragments and {len(self.read_done_needed)} read_done outstanding"
+        if self.cycle - self.last_progress > QUIET_CYCLES:
+            raise AssertionError(f"watchdog: no accept, walk read, beat or read_done for "
+                                 f"{QUIET_CYCLES} cycles at cycle {self.cycle}, {left}")
+        if self.cycle > self.deadline + TAIL_CYCLES:
+            raise AssertionError(f"watchdog: traffic budget ran out at cycle {self.cycle}, {left}")
 
     def outstanding(self):
         return sum(len(queue) for queue in self.waiting) + sum(
@@ -230,6 +262,7 @@ class MatcherEnv:
         self.readable = [collections.Counter(), collections.Counter()]
         self.put("rst", 0)
         self.reset_end = self.cycle
+        self.deadline = self.cycle
 
     async def run(self, max_cycles, until_idle=True):
         for _ in range(max_cycles):
@@ -273,6 +306,7 @@ class MatcherEnv:
             if (trig_ready >> trig_class) & 1:
                 queue.popleft()
                 trigger.accepted = self.cycle
+                self.last_progress = self.cycle
                 words, total = model.fragment_words(self.image, trigger)
                 self.expected[trig_class].append(
                     [trigger, model.beats(words), 0, self.presented.pop(trigger)])
@@ -296,6 +330,7 @@ class MatcherEnv:
             else:
                 trigger.read_done = True
                 self.read_done_needed.remove(trigger)
+                self.last_progress = self.cycle
                 if self.reads[trigger.trig_class] < trigger.reads_needed:
                     self.error(f"read_done of trigger {trigger.trig_id} before its reads")
         frag_done = (status >> 7) & 3
@@ -370,6 +405,7 @@ class MatcherEnv:
                         raw ^= 3 << self.rng.randrange(CELL_BITS - 1)
                         following = raw
                 self.walk_accepted[bank][self.cycle] = (tag, void, pointer)
+                self.last_progress = self.cycle
                 self.walk_answers[self.cycle + 2].append(
                     (bank, hit, following, tag, void, hit_bad and not void,
                      model.CLEAN if void else pointer))
@@ -416,6 +452,7 @@ class MatcherEnv:
             beat = (self.get(prefix + "_tdata"), keep, last)
             self.take_beat(trig_class, beat)
         self.put("control", control)
+        self.check_watchdog()
 
     def fragment_cells(self, trigger):
         """(bank, cell) of every list of the fragment's links in its window."""
@@ -504,6 +541,7 @@ class MatcherEnv:
                        f"got {beat[0]:#018x} keep {beat[1]:#x} last {beat[2]}, "
                        f"want {want[0]:#018x} keep {want[1]:#x} last {want[2]}")
         self.checked_beats += 1
+        self.last_progress = self.cycle
         if index == 0:
             trigger.first_beat = self.cycle
         entry[2] = index + 1
