@@ -23,6 +23,14 @@ from akt_traffic import Stimulus, decode_hit
 
 CLOCK_PS = 2500
 
+# A test that sets no cycle budget gets its stimulus, a drain and an allowance
+# per command beat. Once a budget is spent the waits fail at their next poll,
+# and the cycle loop itself ends a test still running OVERRUN_CYCLES later,
+# which is one stuck in a register access or a frame that never ends.
+DRAIN_CYCLES = 2000
+COMMAND_CYCLES = 600
+OVERRUN_CYCLES = 256
+
 
 class TestFailure(AssertionError):
     pass
@@ -71,6 +79,7 @@ class TopEnv:
         self.log.setLevel(logging.INFO)
 
         self.budget = 0
+        self.overrun = None
         self.cycle = -1
         self.in_reset = True
         self.reset_left = 0
@@ -164,9 +173,12 @@ class TopEnv:
         self.low_strobes = 0
         self.pending_write = None
         self.pause = {PHYS: None, SPY: None}
+        self.overrun = None
         if self.next_stimulus is not None:
             self.set_stimulus(*self.next_stimulus)
             self.next_stimulus = None
+        if not self.budget:
+            self.budget = self.stimulus.cycles + DRAIN_CYCLES + COMMAND_CYCLES * len(self.commands)
 
     def set_stimulus(self, stimulus, commands=(), pause=None):
         """Drive this stimulus from cycle 0 of the current epoch."""
@@ -208,7 +220,12 @@ class TopEnv:
             self.cycle = ended + 1
             if self.budget and self.cycle > self.budget:
                 self.problems.append(f"watchdog: cycle budget of {self.budget} spent")
+                self.overrun = (self.cycle, self.budget)
                 self.budget = 0
+            elif self.overrun and self.cycle - self.overrun[0] > OVERRUN_CYCLES:
+                raise TestFailure(f"{self.name}: watchdog: cycle budget of {self.overrun[1]} spent at cycle "
+                                  f"{self.overrun[0]}, and the test was still waiting on the design "
+                                  f"{OVERRUN_CYCLES} cycles later")
             self.drive(self.cycle)
 
     def sample(self, cycle):
