@@ -27,6 +27,10 @@ USED_W = 17
 USED_STORE_LAG = 2
 USED_RELEASE_LAG = 4
 
+# A bank takes an offered word, walk read or splice within a few cycles, so
+# traffic still pending after this many cycles without one of them has hung
+QUIET_CYCLES = 2000
+
 
 def pack(values, width):
     word = 0
@@ -95,6 +99,7 @@ class BankTb:
             "splice_held", "release_grant")}
         self.offered = 0
         self.held = 0
+        self.handshakes = 0
         self.tag = 0
         self.released_cells = 0
         self.used_history = {}
@@ -251,12 +256,15 @@ class BankTb:
             if self.net_shown[b] and net_ready[b]:
                 self.accept_word(b, self.offer[b])
                 self.offer[b] = None
+                self.handshakes += 1
             if self.walk_offer[b] is not None and walk_ready[b]:
                 walk, tag = self.walk_offer[b]
                 self.walk_due[b].append((self.cycle + 2, tag, walk))
                 self.walk_offer[b] = None
+                self.handshakes += 1
             if self.splice_offer[b] is not None and splice_ready[b]:
                 closed = self.splice_offer[b]
+                self.handshakes += 1
                 self.models[b].splice(closed)
                 self.release[b] = (closed.link, len(closed.cells))
                 self.splice_offer[b] = None
@@ -379,12 +387,23 @@ class BankTb:
         self.sample()
 
     async def run_until_idle(self, limit):
-        start = self.cycle
-        while self.pending():
-            assert self.cycle - start < limit, "traffic did not finish"
-            await self.step()
+        await self.run_while(self.pending, limit, "traffic")
         for _ in range(8):
             await self.step()
+
+    async def run_while(self, busy, limit, what):
+        """Step while busy() holds, at most `limit` cycles, and fail once the
+        bank takes nothing for QUIET_CYCLES."""
+        start = self.cycle
+        last = (self.cycle, self.handshakes)
+        while busy():
+            assert self.cycle - start < limit, f"{what} did not finish in {limit} cycles"
+            await self.step()
+            if self.handshakes != last[1]:
+                last = (self.cycle, self.handshakes)
+            assert self.cycle - last[0] < QUIET_CYCLES, (
+                f"watchdog: {what} pending and no word, walk read or splice taken for "
+                f"{QUIET_CYCLES} cycles at cycle {self.cycle}")
 
     def check_quiet(self):
         for b, model in enumerate(self.models):
@@ -643,10 +662,8 @@ async def quota_phases(tb, rounds, lists_per_round, max_hits, splice_share):
                               tb.rng.choice([0, 0, 0, 5]), 0))
                 xing[b] += 1
             tb.interleave(b, lists)
-        start = tb.cycle
-        while any(tb.words) or any(o is not None for o in tb.offer):
-            assert tb.cycle - start < 20000, "traffic phase did not finish"
-            await tb.step()
+        await tb.run_while(lambda: any(tb.words) or any(o is not None for o in tb.offer), 20000,
+                           "traffic phase")
         for _ in range(20):
             await tb.step()
         tb.check_quiet()
@@ -657,10 +674,8 @@ async def quota_phases(tb, rounds, lists_per_round, max_hits, splice_share):
             for closed_list in ready[:int(len(ready) * splice_share)]:
                 closed_ready[b].remove(closed_list)
                 tb.to_splice[b].append(closed_list)
-        start = tb.cycle
-        while any(tb.to_splice) or any(o is not None for o in tb.splice_offer):
-            assert tb.cycle - start < 5000, "splice phase did not finish"
-            await tb.step()
+        await tb.run_while(lambda: any(tb.to_splice) or any(o is not None for o in tb.splice_offer),
+                           5000, "splice phase")
         for _ in range(8):
             await tb.step()
     tb.traffic_on, tb.splices_on = False, True

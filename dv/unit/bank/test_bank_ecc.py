@@ -14,6 +14,10 @@ SOURCE_SLOT, SOURCE_LINK, SOURCE_NEXT = 0, 1, 2
 RAM_DATA, RAM_POINTER = 0, 1
 RETIRED_W = 12
 
+# Cycles a bank may take to accept a walk read or a splice it is offered
+READ_CYCLES = 100
+SPLICE_CYCLES = 1000
+
 
 class Read:
     """One walk read offered by the test, and what the model expects of it."""
@@ -196,7 +200,7 @@ class EccTb(BankTb):
         assert raw == self.link_words[bank][read.cell] & 0x7FF, \
             f"bank {bank}: rsp_link {raw}, model {self.link_words[bank][read.cell] & 0x7FF}"
 
-    async def read(self, bank, cell, tag, source=SOURCE_SLOT, limit=100):
+    async def read(self, bank, cell, tag, source=SOURCE_SLOT, limit=READ_CYCLES):
         """Offer one read until the bank takes it, then wait for its answer."""
         read = Read(bank, cell, tag, source)
         self.offers[bank] = read
@@ -372,9 +376,11 @@ async def test_chase_after_refused_offer_is_void(dut):
             if read is None:
                 read = Read(bank, closed.cells[index], tag, source)
                 tb.offers[bank] = read
+                offered = tb.cycle
             await tb.step()
             if read.accepted is None:
                 # Refused: the offer stays, with the source it was chosen with
+                assert tb.cycle - offered < READ_CYCLES, f"walk read not taken in {READ_CYCLES} cycles"
                 continue
             reads.append(read)
             if read.void:
@@ -421,8 +427,8 @@ async def splice_lists(tb, bank, lists, gap=0):
     for closed in lists:
         tb.to_splice[bank].append(closed)
         tb.splice_rate = 1.0
-        while tb.to_splice[bank] or tb.splice_offer[bank] is not None:
-            await tb.step()
+        await tb.run_while(lambda: tb.to_splice[bank] or tb.splice_offer[bank] is not None,
+                           SPLICE_CYCLES, "splice")
         for _ in range(gap):
             await tb.step()
     tb.splice_rate = 0.0
@@ -506,8 +512,8 @@ async def test_retire_count_with_splice_pending(dut):
         for closed, wait in ((bad, gap), (ten, 0)):
             tb.to_splice[bank].append(closed)
             tb.splice_rate = 1.0
-            while tb.to_splice[bank] or tb.splice_offer[bank] is not None:
-                await tb.step()
+            await tb.run_while(lambda: tb.to_splice[bank] or tb.splice_offer[bank] is not None,
+                               SPLICE_CYCLES, "splice")
             # The offer was taken at the edge after this cycle
             splice_cycles.append(tb.cycle)
             for _ in range(wait):
