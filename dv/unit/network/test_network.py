@@ -242,10 +242,15 @@ async def cyclic_shift_run(bench, cycles, shift_of_cycle):
         assert len(taken) == ports, f"cycle {bench.cycle - 1}: lanes held back {set(offers) - set(taken)}"
         if first is None:
             first = bench.cycle - 1
-    while bench.outstanding():
+    # Nothing waits in a cyclic shift, so the last words leave after the stages
+    limit = bench.stages + 8
+    for _ in range(limit):
+        if not bench.outstanding():
+            break
         _, delivered = await bench.step({}, [1] * ports)
         if delivered:
             last_delivery = bench.cycle - 1
+    assert not bench.outstanding(), f"{bench.outstanding()} words still in the network after {limit} cycles"
     words = bench.delivered[start:]
     for _, word, sent, arrived in words:
         assert word.blocked == 0 and arrived - sent == bench.stages, (
@@ -365,9 +370,15 @@ async def ties_alternate(dut):
     held = bench.outstanding()
     assert held == 4 * bench.stages, held
     start = len(bench.delivered)
-    while len(bench.delivered) - start < held:
+    # The port is ready on every cycle, so the held words leave about one a cycle
+    limit = 2 * held + bench.stages + 8
+    for _ in range(limit):
+        if len(bench.delivered) - start >= held:
+            break
         taken, _ = await bench.step(send_two(), [1] * ports)
         lanes.taken(taken)
+    assert len(bench.delivered) - start >= held, (
+        f"{len(bench.delivered) - start} of {held} held words left in {limit} cycles")
     words = [word for _, word, _, _ in bench.delivered[start:start + held]]
     sources = [word.link for word in words]
     dut._log.info("sources after release: %s", sources)

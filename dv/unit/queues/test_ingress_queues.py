@@ -703,7 +703,10 @@ async def pair_alternates(dut):
     bench.horizon = wrap(first + half + 1)
 
     shares = [[0, 0] for _ in range(half)]
+    start = bench.cycle
     while not all(model.idle() for model in bench.models):
+        # Two lanes share an element, so a pair sends its 2 x depth hits in about as many cycles
+        assert bench.cycle - start < 8 * depth + 200, "pairs stalled"
         both = [all(bench.models[lane].entries and
                     isinstance(bench.models[lane].entries[0], Hit) for lane in (pair, pair + half))
                 for pair in range(half)]
@@ -777,7 +780,9 @@ async def look_ahead(dut):
         await bench.step()
 
     # The upper lanes go N/2 markers ahead
+    start = bench.cycle
     while any(bench.sent[lane] < half for lane in upper):
+        assert bench.cycle - start < 4 * half + 100, "upper lanes stalled"
         bench.ready = sum(1 << lane for lane in upper if bench.sent[lane] < half)
         follow_frontiers()
         await bench.step()
@@ -890,7 +895,10 @@ async def held_offers_keep_rate(dut):
     ready_cycles = [0] * bench.num_links
     sends = [0] * bench.num_links
     measured = 0
+    queued = max(len(model.entries) for model in bench.models)
     while all(len(model.entries) > WINDOW_DEPTH + 2 for model in bench.models):
+        # The sparsest ready pattern lets a lane send on a fifth of the cycles
+        assert measured < 10 * queued + 100, "backlog stalled"
         ready = 0
         for pair in range(half):
             if patterns[pair_pattern[pair]](bench.cycle):
