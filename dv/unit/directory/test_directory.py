@@ -24,6 +24,10 @@ SEAL_SETTLE = 60
 # Cycles the test goes on after its first error, for context, before it stops
 ERROR_TAIL = 1000
 
+# Drain bounds
+DRAIN_CYCLES = 2000
+DRAIN_TRIGGER_CYCLES = 500
+
 
 def wrap(value):
     return value & MASK32
@@ -1016,7 +1020,13 @@ async def start(dut, cfg, seed):
     return bench
 
 
-async def drain(bench, limit=40000):
+async def drain(bench, limit=None):
+    # A window is done once its last crossing reaches the retention age, so
+    # a drain needs about one age and a little more for each trigger or
+    # command still to go
+    if limit is None:
+        pending = len(bench.cmd_queue) + sum(1 for trigger in bench.triggers if not trigger.done)
+        limit = bench.cfg.retention * bench.cfg.period + DRAIN_CYCLES + DRAIN_TRIGGER_CYCLES * pending
     for trigger in bench.triggers:
         trigger.hold_frag_done = False
         if trigger.hold_read_done:
@@ -1026,7 +1036,7 @@ async def drain(bench, limit=40000):
     bench.trig_ready_prob = 0.7
     bench.splice_ready_prob = 0.6
     bench.close_prob = [0.35] * bench.cfg.banks
-    await bench.wait_commands()
+    await bench.wait_commands(limit)
     await bench.wait_until(lambda: all(t.done for t in bench.triggers) and not bench.pins
                            and not bench.unpin_expect, limit, "all triggers done")
     # Let the collector catch up with the retention age
