@@ -61,6 +61,7 @@ help:
 	@echo "make test    every test folder with a run list (TEST_DIRS=dv/unit/NAME/ for one)"
 	@echo "make elab    synthesis front-end check of every unit and of the 16-link build"
 	@echo "make coverage  line, branch and cover-point coverage on Verilator (runs in dv/coverage/runs.txt)"
+	@echo "make formal-mutants  equivalence proofs of the waived mutants"
 	@echo "make model   the Murphi protocol models"
 	@echo "make synth   synthesis and timing of the full-size build, outside CI (output in build/synth)"
 	@echo "make pnr     synthesis and layout of the 8-link, 128-crossing build, outside CI (output in $(BUILD)/pnr)"
@@ -292,6 +293,11 @@ formal-%:
 	status=$$(cat $(abspath $(BUILD))/formal/$(subst -,_,$*)/status 2>/dev/null); \
 	echo "formal $(call formal_name,$*) $(call formal_task,$*): $${status:-no status}"; \
 	case "$$status" in PASS*) ;; *) exit 1 ;; esac
+
+# Equivalence proofs of the waived mutants at the 4, 8 and 16-link builds
+.PHONY: formal-mutants
+formal-mutants:
+	python3 formal/mutants/prove.py --build $(BUILD)/formal/mutants
 
 # Mutants: each row of the table applied to a copy of the project and run
 # against its test. A survivor fails unless it is waived with a reason.
