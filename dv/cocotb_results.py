@@ -140,11 +140,20 @@ def run_logged(command, cwd, env, timeout):
 
     Returns the exit code, or None after a wall-clock time-out, and the
     TestLog. The simulator runs in a session of its own, so that a time-out
-    ends it and everything it started.
+    ends it and everything it started. A terminate, hang-up or interrupt
+    sent to this script ends that session too, since it no longer reaches
+    the simulator.
     """
     log = TestLog()
     process = subprocess.Popen(command, cwd=cwd, env=env, stdout=subprocess.PIPE,
                                stderr=subprocess.STDOUT, start_new_session=True)
+
+    def stop(number, frame):
+        os.killpg(process.pid, signal.SIGKILL)
+        raise SystemExit(128 + number)
+
+    handlers = {number: signal.signal(number, stop)
+                for number in (signal.SIGTERM, signal.SIGHUP, signal.SIGINT)}
 
     def copy():
         for raw in process.stdout:
@@ -161,6 +170,9 @@ def run_logged(command, cwd, env, timeout):
         os.killpg(process.pid, signal.SIGKILL)
         process.wait()
         returncode = None
+    finally:
+        for number, handler in handlers.items():
+            signal.signal(number, handler)
     reader.join(timeout=10)
     return returncode, log
 
