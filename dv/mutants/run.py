@@ -76,8 +76,9 @@ def apply(copy, row):
 def run_command(command, cwd, timeout):
     """Exit code and output of a shell command, or None for the code after a time-out.
 
-    The command runs in a session of its own, so a time-out ends make, the
-    runner and the simulator together.
+    The command runs in a session of its own. A time-out terminates it, and
+    the cocotb runner in it then ends the simulator's own session, before
+    anything left is killed.
     """
     process = subprocess.Popen(["bash", "-c", command], cwd=cwd, stdout=subprocess.PIPE,
                                stderr=subprocess.STDOUT, text=True, start_new_session=True)
@@ -85,8 +86,12 @@ def run_command(command, cwd, timeout):
         output, _ = process.communicate(timeout=timeout)
         return process.returncode, output
     except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
-        output, _ = process.communicate()
+        os.killpg(process.pid, signal.SIGTERM)
+        try:
+            output, _ = process.communicate(timeout=10)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            output, _ = process.communicate()
         return None, output
 
 
