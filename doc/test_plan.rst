@@ -43,6 +43,91 @@ Where each set runs:
      - (Murphi)
      - ``make model``, outside CI
 
+Watchdogs
+---------
+
+Every wait on the design is bounded in clock cycles, so a hang fails the
+test that met it with a message naming the wait, and the tests after it
+still run. The runner's wall-clock limit (``TEST_TIMEOUT``, 600 s) is only a
+last resort. Most bounds are set from the test's own traffic:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - Bound
+   * - Top level (``akt_env.py``), also on Verilator and the netlist
+     - The test's cycle budget, by default its stimulus plus 2,000 cycles
+       and 600 per command beat. A wait fails at its next poll after the
+       budget, and the cycle loop itself ends a test still running 256
+       cycles later, such as one stuck in a register access.
+   * - Matcher unit
+     - 1,000 cycles with work due and no accept, walk read, beat or
+       read_done. Also a traffic budget: 100 cycles plus four directory
+       latencies per fragment, and the cycles to read and send each hit of
+       its window at the env's ready rates, counted as if fragments ran one
+       after another from their release, with 1,000 cycles on top.
+   * - Bank unit
+     - 2,000 cycles with traffic pending and no word, walk read or splice
+       taken, besides each wait's own limit. In the error tests a walk read
+       must be taken within 100 cycles and a splice within 1,000.
+   * - Register unit
+     - 500 cycles an access, multiplied by the accesses queued when several
+       are in flight.
+   * - Directory unit
+     - The final drain: one retention age in cycles, plus 2,000 cycles and
+       500 for each trigger or command still to go. The other waits keep
+       their own limits, set from the orbit or up to 40,000 cycles. A test
+       stops 1,000 cycles after its first error.
+   * - Network and queue units
+     - The ports are checked against a cycle model in every cycle, so a
+       stall mostly shows as a mismatch at once. A wait for a backlog to
+       leave is bounded by the size of the backlog, and the final drain by
+       a fixed 500 cycles (network) or 20,000 (queues).
+
+The ingress unit runs in lock step with its model, and the gate-level reset
+test runs for a fixed count of cycles, so neither waits on the design.
+
+The runners note each test's result as cocotb logs it. When the wall-clock
+limit ends a run, or the simulator stops, the tests that failed before it
+are still reported by name, and the time-out counts as one more failure.
+
+Mutants
+-------
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
+the project and runs the row's test there. Each row ends in one of these
+outcomes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - When
+   * - killed
+     - A test failed, a watchdog or a bound assertion included, whatever
+       came after it (a time-out or a crash)
+   * - survived
+     - Every test passed
+   * - survived (wall-clock time-out)
+     - The run reached its wall-clock limit with no test failed
+   * - survived (simulator stopped)
+     - The simulator stopped in a test with no test failed
+   * - does not build
+     - No test started
+   * - line gone
+     - The row's text is not in its file exactly once
+
+Only a kill passes. A survivor that no test can kill is waived in
+``dv/mutants/waivers.txt`` with its reason, and an equivalent one is proved
+so by ``make formal-mutants`` (``formal/mutants/prove.py``) at 4, 8 and 16
+links. The proof elaborates the RTL and the mutant side by side, takes the
+RAM macros out so that both read the same data and their inputs are
+compared, pairs every net of the same name and proves all pairs equal by
+induction from equal states. A net that the mutant changes on purpose is
+left unpaired, and what the block can see of it is paired instead. For
+M39 that is a bank's armed injection (match and not used).
+
 Cover points
 ------------
 
