@@ -1,12 +1,5 @@
 #!/usr/bin/env python3
-"""Apply each mutant of the table to a copy of the project and run its test.
-
-A mutant is killed once a test of its run fails, a cycle watchdog or a bound
-assertion included, whatever happens after it. A mutant that does not build
-is not a kill, and neither is a run that ends at the wall-clock limit, or
-stops, with no test failed. Each row of the output gives the outcome and
-what was seen: the tests that failed, and a time-out or a stop after them.
-"""
+"""Apply each mutant of the table to a copy of the project and run its test."""
 import argparse
 import concurrent.futures
 import os
@@ -98,7 +91,9 @@ def run_command(command, cwd, timeout):
 def judge_run(returncode, output, log, results, known):
     """Outcome and note of one run from its exit, its output and its tests.
 
-    A test listed as a known failure of the run kills nothing.
+    A failed test kills the mutant whatever follows it, unless it is a
+    known failure of the run. A build error or a time-out or stop with no
+    failed test is no kill.
     """
     if "*" in known:
         log.failed = []

@@ -1,15 +1,5 @@
 #!/usr/bin/env python3
-"""Prove mutants of the table equivalent to the RTL at each shipped build.
-
-The RTL and a copy with the mutant applied are elaborated side by side. The
-RAM macros are taken out of both, their inputs becoming outputs and their
-outputs inputs, so both copies read the same free data and their macro
-inputs are compared like the ports. equiv_make pairs every net of the same
-name and asserts each pair equal, and SymbiYosys proves the assertions by
-one-step induction. A net that may differ by design is left unpaired, and
-what the rest of the block sees of it is named by a bound module and paired
-instead.
-"""
+"""Equivalence proofs of waived mutants at each shipped build."""
 import argparse
 import os
 import pathlib
@@ -57,7 +47,10 @@ def list_files(path):
 
 
 def elaborate(name, files, proof, links):
-    """Script that reads one copy, flat, and stashes it as `name`."""
+    """Script that reads one copy, flat, and stashes it as `name`. The RAM
+    macros are taken out, their inputs becoming outputs and their outputs
+    inputs, so both copies read the same data and their macro inputs are
+    compared like the ports."""
     blackboxes = " ".join(f"--blackboxed-module {macro}" for macro in MACROS)
     script = [
         f"read_slang -DSYNTHESIS -G {proof['size']}={links} --top {proof['top']} {blackboxes} "
@@ -123,8 +116,8 @@ def prove(ident, row, links, work):
             return "ERROR", line, "no net to leave unpaired"
         blacklist.write_text("".join(f"{name}\n" for name in unpaired))
 
-    # Both copies start from the same state, all zero, as the induction
-    # step covers every state in which the pairs agree
+    # Both copies start from the same state, all zero. The one-step
+    # induction covers every other start in which the pairs agree.
     (work / "miter.ys").write_text("\n".join([
         elaborate("gold", gold, proof, links),
         elaborate("gate", gate, proof, links),
