@@ -92,6 +92,10 @@ module akt_match_frontend
     return TableAddrW'({buffer, link_part, index});
   endfunction
 
+  function automatic logic [LinkDropW-1:0] saturate_drop(input logic [DropSumW-1:0] sum);
+    return sum[DropSumW-1:LinkDropW] != '0 ? '1 : sum[LinkDropW-1:0];
+  endfunction
+
   // Buffers
   logic [1:0] buffer_full;
   logic write_buffer;
@@ -120,6 +124,7 @@ module akt_match_frontend
   logic [NUM_LINKS-1:0] acc_ended;
   logic [NUM_LINKS-1:0] acc_truncated;
   logic [NUM_LINKS-1:0][ListCountW-1:0] list_take;
+  logic [NUM_LINKS-1:0] list_takes;
   logic [NumGroups-1:0][GroupSumW-1:0] group_sum;
 
   // Entry table
@@ -149,25 +154,34 @@ module akt_match_frontend
     logic [ListCountW-1:0] count;
     logic [  ListCountW:0] count_sum;
     logic                  over;
+    logic                  cut;
     logic [  DropSumW-1:0] dropped_base;
     logic [  DropSumW-1:0] dropped_ended;
     logic [  DropSumW-1:0] dropped_over;
-    logic [  DropSumW-1:0] dropped_sum;
+    logic [ LinkDropW-1:0] base_capped;
+    logic [ LinkDropW-1:0] ended_capped;
+    logic [ LinkDropW-1:0] over_capped;
 
-    // The list overflows the part when count + taken reaches 4096
+    // The list overflows the part when count + taken reaches 4096, and the
+    // part then holds 4095. The flags and the list mask follow the carry
+    // rather than the take, so no compare waits for the take's select.
     assign count = list_entry[link].count;
     assign room = ~acc_count[link];
     assign count_sum = (ListCountW + 1)'(count) + (ListCountW + 1)'(acc_count[link]);
     assign over = count_sum[ListCountW];
     assign list_take[link] = acc_ended[link] ? '0 : (over ? room : count);
+    assign cut = acc_ended[link] ? count != '0 : over;
+    assign list_takes[link] = !acc_ended[link] && (over ? acc_count[link] != '1 : count != '0);
 
     // The dropped count and the cut hits saturate together, as one sum. The
-    // three cases (part ended, cut, whole list taken) are summed side by side
-    // and chosen at the end, so no adder waits for the choice.
+    // three cases (part ended, cut, whole list taken) are summed and
+    // saturated side by side, and the carry only chooses.
     assign dropped_base = DropSumW'(acc_dropped[link]) + DropSumW'(list_entry[link].dropped);
     assign dropped_ended = dropped_base + DropSumW'(count);
     assign dropped_over = dropped_base + DropSumW'(count) - DropSumW'(room);
-    assign dropped_sum = acc_ended[link] ? dropped_ended : (over ? dropped_over : dropped_base);
+    assign base_capped = saturate_drop(dropped_base);
+    assign ended_capped = saturate_drop(dropped_ended);
+    assign over_capped = saturate_drop(dropped_over);
 
     always_ff @(posedge clk) begin
       if (trig_fire) begin
@@ -177,12 +191,13 @@ module akt_match_frontend
         acc_ended[link] <= 1'b0;
         acc_truncated[link] <= 1'b0;
       end else if (list_write) begin
-        acc_count[link] <= acc_count[link] + list_take[link];
-        acc_dropped[link] <= dropped_sum[DropSumW-1:LinkDropW] != '0 ? '1 : dropped_sum[LinkDropW-1:0];
+        if (!acc_ended[link]) begin
+          acc_count[link] <= over ? '1 : count_sum[ListCountW-1:0];
+        end
+        acc_dropped[link] <= acc_ended[link] ? ended_capped : (over ? over_capped : base_capped);
         acc_flags[link] <= acc_flags[link] | list_entry[link].flags;
-        acc_ended[link] <= acc_ended[link] || list_entry[link].flags != '0 ||
-            list_take[link] != count;
-        acc_truncated[link] <= acc_truncated[link] || list_take[link] != count;
+        acc_ended[link] <= acc_ended[link] || list_entry[link].flags != '0 || cut;
+        acc_truncated[link] <= acc_truncated[link] || cut;
       end
     end
   end
@@ -303,7 +318,7 @@ module akt_match_frontend
     end
     if (list_write) begin
       for (int link = 0; link < NUM_LINKS; link++) begin
-        list_mask[write_buffer][link][response_index] <= pass_links[link] && list_take[link] != '0;
+        list_mask[write_buffer][link][response_index] <= pass_links[link] && list_takes[link];
       end
     end
     if (fe_state == FE_STORE) begin
