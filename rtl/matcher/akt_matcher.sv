@@ -281,14 +281,13 @@ module akt_matcher
 
   // Entries by link, checked against the crossing's tag. An entry whose tag
   // does not match is taken as an empty list with the error flag, so the
-  // link's part ends there rather than walk a list of another lap. The
-  // directory's answer is registered, so the front ends take it directly.
-  // Each bank's entry is checked before the rotation to links, which keeps
-  // the tag compare out of series with the rotation and the truncation rule.
+  // link's part ends there rather than walk a list of another lap. Each
+  // bank's entry is checked before the rotation to links, and the rotated
+  // entries are registered before the front ends add them up. That register
+  // is not free: it adds a cycle to every directory pass, which shows only
+  // when a trigger reaches an idle context.
   dir_entry_t [NUM_LINKS-1:0] checked_entry;
-
-  assign list_valid[0] = dir_rd.rsp_valid && !rsp_owner;
-  assign list_valid[1] = dir_rd.rsp_valid && rsp_owner;
+  dir_entry_t [NUM_LINKS-1:0] rotated_entry;
 
   always_comb begin
     for (int bank = 0; bank < NUM_LINKS; bank++) begin
@@ -302,7 +301,19 @@ module akt_matcher
 
   always_comb begin
     for (int link = 0; link < NUM_LINKS; link++) begin
-      list_entry[link] = checked_entry[LinkW'(dir_rd.rsp_xing[LinkW-1:0]+LinkW'(link))];
+      rotated_entry[link] = checked_entry[LinkW'(dir_rd.rsp_xing[LinkW-1:0]+LinkW'(link))];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      list_valid <= '0;
+    end else begin
+      list_valid[0] <= dir_rd.rsp_valid && !rsp_owner;
+      list_valid[1] <= dir_rd.rsp_valid && rsp_owner;
+    end
+    if (dir_rd.rsp_valid) begin
+      list_entry <= rotated_entry;
     end
   end
 
