@@ -103,6 +103,7 @@ module akt_match_output
   localparam int Candidates = 2;
 
   logic [SlotW-1:0] base_slot;
+  logic [SlotW-1:0] base_after;
   logic [Candidates-1:0] patch_ready_q;
   logic [Candidates-1:0][HitW-1:0] patch_word_q;
   logic [Candidates-1:0][ListCountW-1:0] patch_pad_q;
@@ -237,8 +238,11 @@ module akt_match_output
   assign head_row_ends = slot_row_ends[oldest_slot];
   assign next_row_ends = slot_row_ends[next_slot];
 
-  // First slot of the head item: after the lists left of the current item
-  assign base_slot = oldest_slot + (in_list ? SlotW'(lists_left) : '0);
+  // First slot of the head item, after the lists left of the current item.
+  // It is kept in a register that steps past a link item's lists when the
+  // item is taken, because the sum of the oldest slot and the lists left
+  // reached every rotation of the patch after its adder.
+  assign base_after = base_slot + SlotW'(head0_lists);
 
   // The patch is worked out in two registered stages, so that neither the
   // rotation nor the scan and the arithmetic meet the fetch decision. It is
@@ -284,7 +288,7 @@ module akt_match_output
     end else begin : g_next
       assign candidate_ok = head1_ok;
       assign candidate_ptr = head1_ptr;
-      assign candidate_base = base_slot + SlotW'(head0_lists);
+      assign candidate_base = base_after;
       assign candidate_lists = head1_lists;
       assign candidate_word = head1_word;
     end
@@ -594,6 +598,7 @@ module akt_match_output
       trailer_mask <= '0;
       tail <= 1'b0;
       oldest_slot <= '0;
+      base_slot <= '0;
       p_a_valid <= 1'b0;
       p_b_valid <= 1'b0;
     end else begin
@@ -613,6 +618,9 @@ module akt_match_output
       end
       tail <= next_tail;
       oldest_slot <= oldest_slot + SlotW'(retire_count);
+      if (take_link_pad) begin
+        base_slot <= base_after;
+      end
       p_a_valid <= a_valid;
       p_b_valid <= b_valid;
     end

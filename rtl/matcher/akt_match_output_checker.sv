@@ -14,6 +14,7 @@ module akt_match_output_checker #(
     input int         pop_words,
     input logic       in_list,
     input int         lists_left,
+    input logic       base_in_step,
     input logic       out_valid,
     input logic       out_ready,
     input logic       out_last,
@@ -40,6 +41,13 @@ module akt_match_output_checker #(
 
   a_lists_left :
   assert property (@(posedge clk) disable iff (rst) in_list |-> lists_left != 0);
+
+  a_lists_left_idle :
+  assert property (@(posedge clk) disable iff (rst) !in_list |-> lists_left == 0);
+
+  // The head item's first slot register follows the oldest slot and the lists left
+  a_base_slot :
+  assert property (@(posedge clk) disable iff (rst) base_in_step);
 
   // The transfer holds while the builder is not ready
   a_out_stable :
@@ -85,6 +93,7 @@ bind akt_match_output akt_match_output_checker #(
     .pop_words(int'(pop_words)),
     .in_list(in_list),
     .lists_left(int'(lists_left)),
+    .base_in_step(base_slot == oldest_slot + (in_list ? SlotW'(lists_left) : '0)),
     .out_valid(out_valid),
     .out_ready(out_ready),
     .out_last(out_last),
