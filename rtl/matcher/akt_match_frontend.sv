@@ -101,7 +101,6 @@ module akt_match_frontend
   logic write_buffer;
   logic read_buffer;
   trig_rec_t [1:0] meta;
-  logic [1:0][NUM_LINKS-1:0] frag_links;
   logic [1:0][TotalW-1:0] total_hits;
   logic [1:0][NUM_LINKS-1:0][WindowRows-1:0] list_mask;
 
@@ -110,7 +109,6 @@ module akt_match_frontend
   xing_t window_first;
   logic [WindowW-1:0] window_size;
   logic [NUM_LINKS-1:0] pass_links;
-  logic [NUM_LINKS-1:0] trig_links;
   logic [WindowW-1:0] issue_index;
   logic [WindowW-1:0] response_index;
   logic trig_fire;
@@ -143,10 +141,6 @@ module akt_match_frontend
   assign dir_req_xing = window_first + xing_t'(issue_index);
   assign list_write = list_valid && fe_state == FE_READ;
   assign last_response = response_index == window_size - 1'b1;
-
-  // Links of the fragment: the mask of a region-of-interest trigger, every
-  // link for an accept
-  assign trig_links = trig_rec.roi ? trig_rec.links[NUM_LINKS-1:0] : '1;
 
   // Truncation rule
   for (genvar link = 0; link < NUM_LINKS; link++) begin : g_link
@@ -309,16 +303,15 @@ module akt_match_frontend
   always_ff @(posedge clk) begin
     if (trig_fire) begin
       meta[write_buffer] <= trig_rec;
-      frag_links[write_buffer] <= trig_links;
       window_first <= trig_rec.first;
       window_size <= trig_rec.window;
-      pass_links <= trig_links;
+      pass_links <= trig_rec.links[NUM_LINKS-1:0];
       list_mask[write_buffer] <= '0;
       total_hits[write_buffer] <= '0;
     end
     if (list_write) begin
       for (int link = 0; link < NUM_LINKS; link++) begin
-        list_mask[write_buffer][link][response_index] <= pass_links[link] && list_takes[link];
+        list_mask[write_buffer][link][response_index] <= list_takes[link];
       end
     end
     if (fe_state == FE_STORE) begin
@@ -526,8 +519,8 @@ module akt_match_frontend
         case (seq_phase)
           SEQ_HEAD0: begin
             seq_phase  <= SEQ_HEAD1;
-            links_left <= frag_links[read_buffer];
-            last_link  <= frag_links[read_buffer] == '0;
+            links_left <= seq_meta.links[NUM_LINKS-1:0];
+            last_link  <= seq_meta.links[NUM_LINKS-1:0] == '0;
           end
           SEQ_HEAD1: seq_phase <= seq_meta.roi ? SEQ_MASK : SEQ_LINKS;
           SEQ_MASK:  seq_phase <= SEQ_LINKS;
