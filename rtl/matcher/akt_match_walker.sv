@@ -90,6 +90,7 @@ module akt_match_walker
   localparam int SeqW = SlotW + 2;
   localparam int SlotsPerGroup = LIST_SLOTS / SlotGroups;
   localparam int FetchSteps = 4;
+  localparam int FillGains = 3;
 
   // Ring pointers wrap by their width, and a group's slots fill its RAM
   if ((LIST_SLOTS & (LIST_SLOTS - 1)) != 0 || (HIT_DEPTH & (HIT_DEPTH - 1)) != 0 ||
@@ -138,6 +139,8 @@ module akt_match_walker
   logic [LIST_SLOTS-1:0] slot_room_two;
   logic [LIST_SLOTS-1:0] accept;
   logic [LIST_SLOTS-1:0] retire;
+  logic [LIST_SLOTS-1:0][1:0] slot_gain;
+  logic [LIST_SLOTS-1:0][HitPtrW:0] slot_fill_picked;
   logic [SeqW-1:0] alloc_seq;
 
   // Place of each list's first word in its link's part
@@ -223,17 +226,19 @@ module akt_match_walker
     logic [1:0] fill_gain;
     logic [FetchSteps-1:0][ListCountW-1:0] remaining_after;
     logic [FetchSteps-1:0][ListCountW-1:0] cut_after;
-    logic [FetchSteps-1:0][FetchSteps-1:0][HitPtrW:0] fill_after;
+    logic [FillGains-1:0][FetchSteps-1:0][HitPtrW:0] fill_after;
     logic [FetchSteps-1:0] remaining_ends;
 
+    // An answer and a filler word can each add one hit
     assign fill_gain = 2'(good_arrive[slot]) + 2'(filler_write[slot]);
+    assign slot_gain[slot] = fill_gain;
 
     for (genvar step = 0; step < FetchSteps; step++) begin : g_step
       assign remaining_after[step] = slot_remaining[slot] - ListCountW'(step);
       assign cut_after[step] = cut_remaining - ListCountW'(step);
       assign remaining_ends[step] = step != 0 && slot_remaining[slot] == ListCountW'(step);
 
-      for (genvar gain = 0; gain < FetchSteps; gain++) begin : g_gain
+      for (genvar gain = 0; gain < FillGains; gain++) begin : g_gain
         assign fill_after[gain][step] = slot_fill[slot] + (HitPtrW + 1)'(gain) -
             (HitPtrW + 1)'(step);
       end
@@ -252,7 +257,7 @@ module akt_match_walker
         remaining_picked = remaining_picked |
             ({ListCountW{slot_fetch[slot] == 2'(step) && cut_early}} & cut_after[step]) |
             ({ListCountW{slot_fetch[slot] == 2'(step) && !cut_early}} & remaining_after[step]);
-        for (int gain = 0; gain < FetchSteps; gain++) begin
+        for (int gain = 0; gain < FillGains; gain++) begin
           fill_picked = fill_picked |
               ({(HitPtrW + 1){slot_fetch[slot] == 2'(step) && fill_gain == 2'(gain)}} &
               fill_after[gain][step]);
@@ -261,6 +266,7 @@ module akt_match_walker
     end
 
     assign retire[slot] = remaining_ends[slot_fetch[slot]];
+    assign slot_fill_picked[slot] = fill_picked;
 
     always_ff @(posedge clk) begin
       if (rst) begin

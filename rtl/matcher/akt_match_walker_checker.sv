@@ -20,6 +20,8 @@ module akt_match_walker_checker #(
     input logic [        LIST_SLOTS-1:0][        COUNT_W-1:0] slot_issue_left,
     input logic [        LIST_SLOTS-1:0][        COUNT_W-1:0] slot_remaining,
     input logic [        LIST_SLOTS-1:0][                1:0] slot_fetch,
+    input logic [        LIST_SLOTS-1:0][                1:0] slot_gain,
+    input logic [        LIST_SLOTS-1:0][$clog2(HIT_DEPTH):0] slot_fill_picked,
 
     input logic [LIST_SLOTS-1:0]              good_arrive,
     input logic [LIST_SLOTS-1:0]              void_arrive,
@@ -110,6 +112,13 @@ module akt_match_walker_checker #(
     c_last_cell_pointer_error :
     cover property (@(posedge clk) disable iff (rst) last_pointer_error[slot]);
 
+    // The fill is picked from steps worked out for gains of up to 2 hits
+    a_fill_gain :
+    assert property (@(posedge clk) disable iff (rst)
+        slot_active[slot] |-> slot_gain[slot] <= 2'd2 &&
+        int'(slot_fill_picked[slot]) ==
+        int'(slot_fill[slot]) + int'(slot_gain[slot]) - int'(slot_fetch[slot]));
+
     // The output fetches only hits that have arrived, and never past the list
     a_fetch_arrived :
     assert property (@(posedge clk) disable iff (rst)
@@ -158,6 +167,8 @@ bind akt_match_walker akt_match_walker_checker #(
     .slot_issue_left(slot_issue_left),
     .slot_remaining(slot_remaining),
     .slot_fetch(slot_fetch),
+    .slot_gain(slot_gain),
+    .slot_fill_picked(slot_fill_picked),
     .good_arrive(good_arrive),
     .void_arrive(slot_arrive & ~good_arrive),
     .filler_write(filler_write),
