@@ -100,17 +100,9 @@ module akt_match_output
   localparam int PadW = 16;
   localparam int LinkIdW = 4;
 
-  localparam int Candidates = 2;
-
   logic [SlotW-1:0] base_slot;
   logic [SlotW-1:0] base_after;
-  logic [Candidates-1:0] patch_ready_q;
-  logic [Candidates-1:0][HitW-1:0] patch_word_q;
-  logic [Candidates-1:0][ListCountW-1:0] patch_pad_q;
-  logic [Candidates-1:0][WindowW-1:0] patch_drop_q;
-  logic [Candidates-1:0][ItemPtrW-1:0] patch_ptr_q;
-  logic [Candidates-1:0][SlotW-1:0] patch_base_q;
-  logic [Candidates-1:0] patch_match;
+  logic patch_found;
   logic [HitW-1:0] patch_word_now;
   logic [ListCountW-1:0] patch_pad_now;
   logic [WindowW-1:0] patch_drop_now;
@@ -244,162 +236,47 @@ module akt_match_output
   // reached every rotation of the patch after its adder.
   assign base_after = base_slot + SlotW'(head0_lists);
 
-  // The patch is worked out in two registered stages, so that neither the
-  // rotation nor the scan and the arithmetic meet the fetch decision. It is
-  // worked out for the head item and for the item behind it, so that an item
-  // whose lists are read finds its patch ready as soon as it becomes the
-  // head. A list that reaches the part's held words, or cuts them early,
-  // ends the hold.
-  localparam int PlaceW = $clog2(EarlyHits + 1);
+  // Patch of the head item, and of the item behind it, whose first list
+  // follows the head's lists
+  logic [1:0] patch_item_ok;
+  logic [1:0][ItemPtrW-1:0] patch_item_ptr;
+  logic [1:0][SlotW-1:0] patch_item_base;
+  logic [1:0][WindowW-1:0] patch_item_lists;
+  logic [1:0][HitW-1:0] patch_item_word;
 
-  for (genvar candidate = 0; candidate < Candidates; candidate++) begin : g_patch
-    logic candidate_ok;
-    logic [ItemPtrW-1:0] candidate_ptr;
-    logic [SlotW-1:0] candidate_base;
-    logic [WindowW-1:0] candidate_lists;
-    logic [HitW-1:0] candidate_word;
+  assign patch_item_ok = {head1_ok, head0_ok};
+  assign patch_item_ptr = {head1_ptr, item_read_ptr};
+  assign patch_item_base = {base_after, base_slot};
+  assign patch_item_lists = {head1_lists, head0_lists};
+  assign patch_item_word = {head1_word, head0_word};
 
-    logic rot_valid_q;
-    logic [ItemPtrW-1:0] rot_ptr_q;
-    logic [SlotW-1:0] rot_base_q;
-    logic [WindowW-1:0] rot_lists_q;
-    logic [HitW-1:0] rot_word_q;
-    logic [LinkDropW+1:0] rot_sum_q;
-    logic [LIST_SLOTS-1:0] rot_ok_q;
-    logic [LIST_SLOTS-2:0] rot_stop_q;
-    logic [LIST_SLOTS-1:0] rot_cut_q;
-    logic [LIST_SLOTS-1:0] rot_hit_q;
-    logic [LIST_SLOTS-1:0] rot_in_q;
-    logic [LIST_SLOTS-1:0][PlaceW-1:0] rot_place_q;
-
-    logic patch_ready;
-    logic [HitW-1:0] patch_word;
-    logic [ListCountW-1:0] patch_pad;
-    logic [WindowW-1:0] patch_drop;
-
-    // The head item, or the one behind it with its first list after the
-    // head's lists
-    if (candidate == 0) begin : g_head
-      assign candidate_ok = head0_ok;
-      assign candidate_ptr = item_read_ptr;
-      assign candidate_base = base_slot;
-      assign candidate_lists = head0_lists;
-      assign candidate_word = head0_word;
-    end else begin : g_next
-      assign candidate_ok = head1_ok;
-      assign candidate_ptr = head1_ptr;
-      assign candidate_base = base_after;
-      assign candidate_lists = head1_lists;
-      assign candidate_word = head1_word;
-    end
-
-    // Stage one: the item's slots, rotated so that its first list is at 0
-    always_ff @(posedge clk) begin
-      if (rst) begin
-        rot_valid_q <= 1'b0;
-      end else begin
-        rot_valid_q <= candidate_ok && candidate_lists != '0;
-      end
-      rot_ptr_q <= candidate_ptr;
-      rot_base_q <= candidate_base;
-      rot_lists_q <= candidate_lists;
-      rot_word_q <= candidate_word;
-      rot_sum_q   <= (LinkDropW + 2)'(candidate_word[ListCountW+:LinkDropW]) +
-          (LinkDropW + 2)'(candidate_word[ListCountW-1:0]);
-      for (int index = 0; index < LIST_SLOTS; index++) begin
-        logic [SlotW-1:0] slot;
-        slot = candidate_base + SlotW'(index);
-        rot_ok_q[index] <= slot_active[slot] && slot_settled[slot];
-        if (index < LIST_SLOTS - 1) begin
-          rot_stop_q[index] <= slot_active[slot] && (slot_covers[slot] || slot_early_cut[slot]);
-        end
-        rot_cut_q[index] <= slot_active[slot] && slot_early_cut[slot];
-        rot_hit_q[index] <= slot_active[slot] && slot_early_hit[slot];
-        rot_place_q[index] <= PlaceW'(slot_cut_place[slot]);
-        rot_in_q[index] <= index < 32'(candidate_lists);
-      end
-    end
-
-    // Stage two: the lists up to the first that stops the hold, and the
-    // patched word. A cut stops the hold, so at most one live list cuts.
-    logic [LIST_SLOTS-1:0] stop_before;
-    logic [LIST_SLOTS-1:0] live;
-    logic [LIST_SLOTS-1:0] live_cut;
-
-    for (genvar index = 0; index < LIST_SLOTS; index++) begin : g_stop
-      if (index == 0) begin : g_first
-        assign stop_before[index] = 1'b0;
-      end else begin : g_later
-        assign stop_before[index] = rot_stop_q[index-1:0] != '0;
-      end
-    end
-
-    assign live = rot_in_q & ~stop_before;
-    assign live_cut = live & rot_cut_q;
-
-    always_comb begin
-      logic cut_found;
-      logic hit_found;
-      logic [PlaceW-1:0] cut_place;
-      logic [WindowW-1:0] cut_lists;
-      logic [LinkDropW+1:0] dropped;
-      link_word_t word;
-
-      patch_ready = rot_valid_q && (rot_ok_q | ~live) == '1;
-      cut_found   = live_cut != '0;
-      hit_found   = (live & rot_hit_q) != '0;
-      cut_place   = '0;
-      cut_lists   = '0;
-      for (int index = 0; index < LIST_SLOTS; index++) begin
-        cut_place = cut_place | (live_cut[index] ? rot_place_q[index] : '0);
-        cut_lists = cut_lists | (live_cut[index] ? WindowW'(index + 1) : '0);
-      end
-
-      // The dropped count takes the hits left out, count - place, from the
-      // sum of both registered in stage one
-      word = link_word_t'(rot_word_q);
-      dropped = rot_sum_q - (LinkDropW + 2)'(cut_place);
-      patch_pad = '0;
-      patch_drop = '0;
-      if (cut_found) begin
-        patch_pad = word.count - ListCountW'(cut_place);
-        patch_drop = rot_lists_q - cut_lists;
-        word.count = ListCountW'(cut_place);
-        word.dropped = dropped[LinkDropW+1:LinkDropW] != '0 ? '1 : dropped[LinkDropW-1:0];
-        word.flags.truncated = 1'b1;
-        word.data_error = 1'b1;
-      end else if (hit_found) begin
-        word.data_error = 1'b1;
-      end
-      patch_word = word;
-    end
-
-    always_ff @(posedge clk) begin
-      if (rst) begin
-        patch_ready_q[candidate] <= 1'b0;
-      end else begin
-        patch_ready_q[candidate] <= patch_ready;
-      end
-      patch_word_q[candidate] <= patch_word;
-      patch_pad_q[candidate]  <= patch_pad;
-      patch_drop_q[candidate] <= patch_drop;
-      patch_ptr_q[candidate]  <= rot_ptr_q;
-      patch_base_q[candidate] <= rot_base_q;
-    end
-
-    assign patch_match[candidate] = patch_ready_q[candidate] &&
-        patch_ptr_q[candidate] == item_read_ptr && patch_base_q[candidate] == base_slot;
-  end
-
-  // Either candidate may hold the head item's patch; both agree when both do
-  assign patch_word_now = patch_match[1] ? patch_word_q[1] : patch_word_q[0];
-  assign patch_pad_now = patch_match[1] ? patch_pad_q[1] : patch_pad_q[0];
-  assign patch_drop_now = patch_match[1] ? patch_drop_q[1] : patch_drop_q[0];
+  akt_match_patch #(
+      .LIST_SLOTS(LIST_SLOTS),
+      .ITEM_DEPTH(ITEM_DEPTH)
+  ) u_patch (
+      .clk(clk),
+      .rst(rst),
+      .item_ok(patch_item_ok),
+      .item_ptr(patch_item_ptr),
+      .item_base(patch_item_base),
+      .item_lists(patch_item_lists),
+      .item_word(patch_item_word),
+      .slot_active(slot_active),
+      .slot_settled(slot_settled),
+      .slot_covers(slot_covers),
+      .slot_early_cut(slot_early_cut),
+      .slot_cut_place(slot_cut_place),
+      .slot_early_hit(slot_early_hit),
+      .head_found(patch_found),
+      .head_word(patch_word_now),
+      .head_pad(patch_pad_now),
+      .head_drop(patch_drop_now)
+  );
 
   // The head item can go now: a word without lists as it is, a link word
   // once its patch is ready for this same item and first slot
   assign head0_link = head0_lists != '0;
-  assign head0_ok_now = head0_ok && (!head0_link || patch_match != '0);
+  assign head0_ok_now = head0_ok && (!head0_link || patch_found);
   assign head0_out = head0_link ? patch_word_now : head0_word;
   assign head1_plain = head1_ok && head1_lists == '0;
 
