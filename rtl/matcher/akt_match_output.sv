@@ -281,10 +281,22 @@ module akt_match_output
   assign head1_plain = head1_ok && head1_lists == '0;
 
   // Room for the most a fetch can bring, counting the words still in flight
-  // and those the packer takes now
+  // and those the packer takes now. The room is worked out for every count
+  // the packer can take, and its late count only picks one. The pick is an
+  // AND-OR term, because synthesis folds a multiplexer of these subtracts
+  // back into one subtract after the packer.
+  logic [QueueCountW-1:0] words_held;
+  logic [3:0] room_after;
+
   assign p_words = (p_a_valid ? {1'b0, p_a_count} : 3'd0) + (p_b_valid ? {1'b0, p_b_count} : 3'd0);
-  assign fetch_room = queue_count + QueueCountW'(p_words) - QueueCountW'(pop_words) <=
-      QueueCountW'(WordDepth - FetchMax);
+  assign words_held = queue_count + QueueCountW'(p_words);
+
+  for (genvar taken = 0; taken < 4; taken++) begin : g_room
+    assign room_after[taken] = pop_words == 2'(taken) &&
+        QueueCountW'(words_held - QueueCountW'(taken)) <= QueueCountW'(WordDepth - FetchMax);
+  end
+
+  assign fetch_room = room_after != '0;
 
   // Lists of the current item from the one at lists_left == drop_lists on
   // are dropped. So are the next slot's when it is one list further.
