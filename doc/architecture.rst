@@ -253,13 +253,18 @@ their tables and hits in register-file RAMs behind ``akt_ram_1r1w``, so the
 flops left are control state, counters and short queues.
 
 The front end reads the window one crossing a cycle and applies the
-truncation rule per link as the answers come in. The directory's answer is
-registered, so the front ends take it without a register of their own. To
-fit the cycle, each bank's entry is checked against the crossing's tag
-before the rotation to links, and the dropped count is summed for its three
-cases (part ended, list cut, list taken whole) side by side and chosen at
-the end. Each answer is written whole into the context's entry table, one
-row a crossing, and after the last answer the 16 link words go into one more
+truncation rule per link as the answers come in. Each bank's entry is
+checked against the crossing's tag before the rotation to links, and the
+matcher registers the rotated entries once for both contexts, so that the
+compare and the rotation do not share a cycle with the front ends' sums.
+That register adds a cycle to every directory pass, which is hidden behind
+the sequencing of the trigger before unless the context was idle. A part
+that overflows holds 4095 hits, so the new count is either the sum or all
+ones, and the flags and list mask are taken from the sum's carry. The
+dropped count is summed and saturated for its three cases (part ended,
+list cut, list taken whole) side by side, and the carry chooses one. Each
+answer is written whole into the context's entry table, one row a
+crossing, and after the last answer the 16 link words go into one more
 row. Two buffers let the directory pass of one trigger overlap the sequencing
 of the one before. The sequencer reads the link-word row once a fragment into a
 register and then one entry a list, and it gives every list to walk a slot in
@@ -605,12 +610,15 @@ rest of its count, in cycles where no answer of its slot group takes the
 write port, so the output stage reads them like hits.
 
 The output stage holds a link word until its lists have answered for their
-held words or stopped. The patch is worked out in two registered stages,
-first the item's slots rotated to list order and then a scan up to the
-first list that reaches place 48 or cuts early, with the patched count,
-dropped count and flags. It is worked out for the head item and for the
-item behind it, so that a link word whose lists are read is ready as soon
-as it becomes the head. The lists after an early cut are walked as usual,
+held words or stopped. The patch is worked out in akt_match_patch in two
+registered stages, first the item's slots rotated to list order and then a
+scan up to the first list that reaches place 48 or cuts early, with the
+patched count, dropped count and flags. It is worked out for the head item
+and for the item behind it, so that a link word whose lists are read is
+ready as soon as it becomes the head. The head item's first slot is kept
+in a register, which steps past a link item's lists when the item is taken,
+rather than added up from the oldest slot and the lists left in front of
+every rotation. The lists after an early cut are walked as usual,
 and the output stage fetches their rows and drops them, which frees their
 slots in order. The stage adds each early cut's left-out hits to the
 fragment's pad count and sets a link's trailer bit as each of its lists
@@ -812,7 +820,7 @@ changes. Widths are from ``akt_pkg``.
      - link_code_t
      - The stored 16-bit word of the cell read, raw, and the injection mask
        of the cycle's write
-   * - akt_match_walker to akt_match_output
+   * - akt_match_walker to akt_match_output and akt_match_patch
      - per slot: ``slot_settled``, ``slot_covers``, ``slot_early_cut``,
        ``slot_cut_place``, ``slot_early_hit``, ``slot_error``
      - 1, 1, 1, ListCountW, 1, 1
