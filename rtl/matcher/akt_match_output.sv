@@ -118,7 +118,9 @@ module akt_match_output
   logic [LinkIdW-1:0] item_link;
   logic [LinkIdW-1:0] next_item_link;
   logic [PadW-1:0] pad_count;
-  logic [PadW-1:0] next_pad_count;
+  logic [1:0] pad_taken;
+  logic [2:0][PadW-1:0] pad_after;
+  logic [PadW-1:0] pad_next;
   logic [MaxLinks-1:0] trailer_mask;
   logic [MaxLinks-1:0] next_trailer_mask;
   logic tail;
@@ -334,7 +336,7 @@ module akt_match_output
     next_list_end = list_end;
     next_drop_lists = drop_lists;
     next_item_link = item_link;
-    next_pad_count = pad_count;
+    pad_taken = '0;
     next_tail = tail || tail_wait;
     next_tail_wait = 1'b0;
     take_link_pad = 1'b0;
@@ -349,7 +351,7 @@ module akt_match_output
         if (pad_count != '0) begin
           a_word = FragFiller;
           a_count = pad_count >= PadW'(2) ? 2'd2 : 2'd1;
-          next_pad_count = pad_count - PadW'(a_count);
+          pad_taken = a_count;
         end else begin
           a_word = {FragTrailerMagic, 12'd0, 16'(trailer_mask)};
           a_last = 1'b1;
@@ -454,6 +456,20 @@ module akt_match_output
     end
   end
 
+  // Pad count after the filler words taken now, with the last link's pad
+  // words added. It is summed for each count ahead of the fetch decision,
+  // which only picks one.
+  for (genvar taken = 0; taken < 3; taken++) begin : g_pad
+    assign pad_after[taken] = pad_count - PadW'(taken) + PadW'(pad_add_q);
+  end
+
+  always_comb begin
+    pad_next = '0;
+    for (int taken = 0; taken < 3; taken++) begin
+      pad_next = pad_next | ({PadW{pad_taken == 2'(taken)}} & pad_after[taken]);
+    end
+  end
+
   assign retire_count  = 2'(a_valid && a_row && a_ends_list) + 2'(b_valid && b_row && b_ends_list);
   assign items_popped  = pop_items;
   assign slots_retired = retire_count;
@@ -502,7 +518,7 @@ module akt_match_output
         pad_count <= '0;
         trailer_mask <= '0;
       end else begin
-        pad_count <= next_pad_count + PadW'(pad_add_q);
+        pad_count <= pad_next;
         trailer_mask <= next_trailer_mask;
       end
       tail <= next_tail;
