@@ -194,30 +194,64 @@ module akt_match_walker
     assign cut_remaining = slot_remaining[slot] + slot_index[slot] - slot_last_index[slot];
 
     // Reads left and credit, kept as flags for the next cycle. The credit
-    // leaves out the hits fetched in this cycle, which only frees room.
-    logic [HitPtrW+1:0] held_next;
+    // leaves out the hits fetched in this cycle, which only frees room. Both
+    // are worked out for every outcome of the accept and of a void answer,
+    // which come late from the banks, and the outcome only picks one.
+    logic [HitPtrW+1:0] held_before;
+    logic void_answer;
+    logic [2:0] step_pick;
+    logic [2:0][ListCountW-1:0] left_step;
+    logic [2:0] some_step;
+    logic [2:0] more_step;
     logic [ListCountW-1:0] left_next;
+    logic left_some_next;
+    logic left_more_next;
+    logic [3:1] room_after;
 
-    assign held_next = (HitPtrW + 2)'(slot_fill[slot]) + (HitPtrW + 2)'(slot_arrive[slot]) +
-        (HitPtrW + 2)'(slot_sent[slot]) + (HitPtrW + 2)'(accept[slot]) +
-        (HitPtrW + 2)'(filler_write[slot]);
+    assign held_before = (HitPtrW + 2)'(slot_fill[slot]) + (HitPtrW + 2)'(slot_arrive[slot]) +
+        (HitPtrW + 2)'(slot_sent[slot]) + (HitPtrW + 2)'(filler_write[slot]);
+    assign void_answer = slot_arrive[slot] && rsp_void[bank];
+
+    // Held hits against the buffer with room for 1, 2 or 3 more
+    for (genvar more = 1; more <= 3; more++) begin : g_room
+      assign room_after[more] = held_before <= (HitPtrW + 2)'(HIT_DEPTH - more);
+    end
+
+    // Steps of one read down, none and one read back up
+    assign step_pick[0] = accept[slot] && !void_answer;
+    assign step_pick[1] = accept[slot] == void_answer;
+    assign step_pick[2] = !accept[slot] && void_answer;
+
+    for (genvar step = 0; step < 3; step++) begin : g_left
+      assign left_step[step] = slot_issue_left[slot] + ListCountW'(step) - ListCountW'(1);
+      assign some_step[step] = left_step[step] != '0;
+      assign more_step[step] = left_step[step] > ListCountW'(1);
+    end
 
     always_comb begin
+      left_next = '0;
+      left_some_next = 1'b0;
+      left_more_next = 1'b0;
       if (allocate) begin
         left_next = alloc_count;
-      end else if (cut || slot_stopped[slot]) begin
-        left_next = '0;
-      end else begin
-        left_next = slot_issue_left[slot] - ListCountW'(accept[slot]) +
-            ListCountW'(slot_arrive[slot] && rsp_void[bank]);
+        left_some_next = alloc_count != '0;
+        left_more_next = alloc_count > ListCountW'(1);
+      end else if (!cut && !slot_stopped[slot]) begin
+        for (int step = 0; step < 3; step++) begin
+          left_next = left_next | ({ListCountW{step_pick[step]}} & left_step[step]);
+        end
+        left_some_next = (step_pick & some_step) != '0;
+        left_more_next = (step_pick & more_step) != '0;
       end
     end
 
     always_ff @(posedge clk) begin
-      slot_left_some[slot] <= left_next != '0;
-      slot_left_more[slot] <= left_next > ListCountW'(1);
-      slot_room_one[slot]  <= allocate || held_next <= (HitPtrW + 2)'(HIT_DEPTH - 1);
-      slot_room_two[slot]  <= allocate || held_next <= (HitPtrW + 2)'(HIT_DEPTH - 2);
+      slot_left_some[slot] <= left_some_next;
+      slot_left_more[slot] <= left_more_next;
+      slot_room_one[slot] <= allocate || (accept[slot] && room_after[2]) ||
+          (!accept[slot] && room_after[1]);
+      slot_room_two[slot] <= allocate || (accept[slot] && room_after[3]) ||
+          (!accept[slot] && room_after[2]);
     end
 
     // Counts after each fetch step, worked out from registers ahead of the
