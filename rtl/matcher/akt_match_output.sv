@@ -623,7 +623,10 @@ module akt_match_output
         fragment_seq <= fragment_seq + 1'b1;
       end
     end
-    if (load && send) begin
+    // The beat loads whenever the port can take one, sent or not, so that
+    // the late send decision does not drive its 66 enables. Its value counts
+    // only while out_valid is set.
+    if (load) begin
       out_data <= {
         send_pair ? queue_word[queue_next_ptr] : {HitW{1'b0}}, queue_word[queue_read_ptr]
       };
