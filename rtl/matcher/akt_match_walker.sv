@@ -448,16 +448,21 @@ module akt_match_walker
   for (genvar bank = 0; bank < NUM_LINKS; bank++) begin : g_bank
     logic [LIST_SLOTS-1:0] request;
     logic [LIST_SLOTS-1:0] request_upper;
-    logic [LIST_SLOTS-1:0] chosen_from;
+    logic [LIST_SLOTS-1:0] first_upper;
+    logic [LIST_SLOTS-1:0] first_any;
 
     for (genvar slot = 0; slot < LIST_SLOTS; slot++) begin : g_request
       assign bank_match[bank][slot] = slot_bank[slot] == LinkW'(bank);
     end
 
     assign request = want_next & bank_match[bank];
+    // The first request at or after the oldest slot and the first of all
+    // are both found before the choice between them, so that no carry
+    // waits for the choice
     assign request_upper = request & oldest_upper;
-    assign chosen_from = request_upper != '0 ? request_upper : request;
-    assign bank_choice[bank] = chosen_from & (~chosen_from + 1'b1);
+    assign first_upper = request_upper & (~request_upper + 1'b1);
+    assign first_any = request & (~request + 1'b1);
+    assign bank_choice[bank] = request_upper != '0 ? first_upper : first_any;
 
     always_comb begin
       bank_pick[bank] = '0;
@@ -500,7 +505,8 @@ module akt_match_walker
     logic [SlotsPerGroup-1:0] member_offered;
     logic [SlotsPerGroup-1:0] member_older;
     logic [SlotsPerGroup-1:0] member_upper;
-    logic [SlotsPerGroup-1:0] member_from;
+    logic [SlotsPerGroup-1:0] member_first_upper;
+    logic [SlotsPerGroup-1:0] member_first_any;
     logic [SlotsPerGroup-1:0] member_granted;
 
     for (genvar member = 0; member < SlotsPerGroup; member++) begin : g_member
@@ -511,8 +517,9 @@ module akt_match_walker
 
     // The group's oldest member is the first at or after the oldest slot
     assign member_upper = member_offered & member_older;
-    assign member_from = member_upper != '0 ? member_upper : member_offered;
-    assign member_granted = member_from & (~member_from + 1'b1);
+    assign member_first_upper = member_upper & (~member_upper + 1'b1);
+    assign member_first_any = member_offered & (~member_offered + 1'b1);
+    assign member_granted = member_upper != '0 ? member_first_upper : member_first_any;
   end
 
   // Registered offers keep the bank's port decision short. A slot that cuts
