@@ -90,6 +90,7 @@ module akt_match_walker
   localparam int SeqW = SlotW + 2;
   localparam int SlotsPerGroup = LIST_SLOTS / SlotGroups;
   localparam int FetchSteps = 4;
+  localparam int FillGains = 3;
 
   // Ring pointers wrap by their width, and a group's slots fill its RAM
   if ((LIST_SLOTS & (LIST_SLOTS - 1)) != 0 || (HIT_DEPTH & (HIT_DEPTH - 1)) != 0 ||
@@ -138,6 +139,8 @@ module akt_match_walker
   logic [LIST_SLOTS-1:0] slot_room_two;
   logic [LIST_SLOTS-1:0] accept;
   logic [LIST_SLOTS-1:0] retire;
+  logic [LIST_SLOTS-1:0][1:0] slot_gain;
+  logic [LIST_SLOTS-1:0][HitPtrW:0] slot_fill_picked;
   logic [SeqW-1:0] alloc_seq;
 
   // Place of each list's first word in its link's part
@@ -191,30 +194,64 @@ module akt_match_walker
     assign cut_remaining = slot_remaining[slot] + slot_index[slot] - slot_last_index[slot];
 
     // Reads left and credit, kept as flags for the next cycle. The credit
-    // leaves out the hits fetched in this cycle, which only frees room.
-    logic [HitPtrW+1:0] held_next;
+    // leaves out the hits fetched in this cycle, which only frees room. Both
+    // are worked out for every outcome of the accept and of a void answer,
+    // which come late from the banks, and the outcome only picks one.
+    logic [HitPtrW+1:0] held_before;
+    logic void_answer;
+    logic [2:0] step_pick;
+    logic [2:0][ListCountW-1:0] left_step;
+    logic [2:0] some_step;
+    logic [2:0] more_step;
     logic [ListCountW-1:0] left_next;
+    logic left_some_next;
+    logic left_more_next;
+    logic [3:1] room_after;
 
-    assign held_next = (HitPtrW + 2)'(slot_fill[slot]) + (HitPtrW + 2)'(slot_arrive[slot]) +
-        (HitPtrW + 2)'(slot_sent[slot]) + (HitPtrW + 2)'(accept[slot]) +
-        (HitPtrW + 2)'(filler_write[slot]);
+    assign held_before = (HitPtrW + 2)'(slot_fill[slot]) + (HitPtrW + 2)'(slot_arrive[slot]) +
+        (HitPtrW + 2)'(slot_sent[slot]) + (HitPtrW + 2)'(filler_write[slot]);
+    assign void_answer = slot_arrive[slot] && rsp_void[bank];
+
+    // Held hits against the buffer with room for 1, 2 or 3 more
+    for (genvar more = 1; more <= 3; more++) begin : g_room
+      assign room_after[more] = held_before <= (HitPtrW + 2)'(HIT_DEPTH - more);
+    end
+
+    // Steps of one read down, none and one read back up
+    assign step_pick[0] = accept[slot] && !void_answer;
+    assign step_pick[1] = accept[slot] == void_answer;
+    assign step_pick[2] = !accept[slot] && void_answer;
+
+    for (genvar step = 0; step < 3; step++) begin : g_left
+      assign left_step[step] = slot_issue_left[slot] + ListCountW'(step) - ListCountW'(1);
+      assign some_step[step] = left_step[step] != '0;
+      assign more_step[step] = left_step[step] > ListCountW'(1);
+    end
 
     always_comb begin
+      left_next = '0;
+      left_some_next = 1'b0;
+      left_more_next = 1'b0;
       if (allocate) begin
         left_next = alloc_count;
-      end else if (cut || slot_stopped[slot]) begin
-        left_next = '0;
-      end else begin
-        left_next = slot_issue_left[slot] - ListCountW'(accept[slot]) +
-            ListCountW'(slot_arrive[slot] && rsp_void[bank]);
+        left_some_next = alloc_count != '0;
+        left_more_next = alloc_count > ListCountW'(1);
+      end else if (!cut && !slot_stopped[slot]) begin
+        for (int step = 0; step < 3; step++) begin
+          left_next = left_next | ({ListCountW{step_pick[step]}} & left_step[step]);
+        end
+        left_some_next = (step_pick & some_step) != '0;
+        left_more_next = (step_pick & more_step) != '0;
       end
     end
 
     always_ff @(posedge clk) begin
-      slot_left_some[slot] <= left_next != '0;
-      slot_left_more[slot] <= left_next > ListCountW'(1);
-      slot_room_one[slot]  <= allocate || held_next <= (HitPtrW + 2)'(HIT_DEPTH - 1);
-      slot_room_two[slot]  <= allocate || held_next <= (HitPtrW + 2)'(HIT_DEPTH - 2);
+      slot_left_some[slot] <= left_some_next;
+      slot_left_more[slot] <= left_more_next;
+      slot_room_one[slot] <= allocate || (accept[slot] && room_after[2]) ||
+          (!accept[slot] && room_after[1]);
+      slot_room_two[slot] <= allocate || (accept[slot] && room_after[3]) ||
+          (!accept[slot] && room_after[2]);
     end
 
     // Counts after each fetch step, worked out from registers ahead of the
@@ -223,17 +260,19 @@ module akt_match_walker
     logic [1:0] fill_gain;
     logic [FetchSteps-1:0][ListCountW-1:0] remaining_after;
     logic [FetchSteps-1:0][ListCountW-1:0] cut_after;
-    logic [FetchSteps-1:0][FetchSteps-1:0][HitPtrW:0] fill_after;
+    logic [FillGains-1:0][FetchSteps-1:0][HitPtrW:0] fill_after;
     logic [FetchSteps-1:0] remaining_ends;
 
+    // An answer and a filler word can each add one hit
     assign fill_gain = 2'(good_arrive[slot]) + 2'(filler_write[slot]);
+    assign slot_gain[slot] = fill_gain;
 
     for (genvar step = 0; step < FetchSteps; step++) begin : g_step
       assign remaining_after[step] = slot_remaining[slot] - ListCountW'(step);
       assign cut_after[step] = cut_remaining - ListCountW'(step);
       assign remaining_ends[step] = step != 0 && slot_remaining[slot] == ListCountW'(step);
 
-      for (genvar gain = 0; gain < FetchSteps; gain++) begin : g_gain
+      for (genvar gain = 0; gain < FillGains; gain++) begin : g_gain
         assign fill_after[gain][step] = slot_fill[slot] + (HitPtrW + 1)'(gain) -
             (HitPtrW + 1)'(step);
       end
@@ -252,7 +291,7 @@ module akt_match_walker
         remaining_picked = remaining_picked |
             ({ListCountW{slot_fetch[slot] == 2'(step) && cut_early}} & cut_after[step]) |
             ({ListCountW{slot_fetch[slot] == 2'(step) && !cut_early}} & remaining_after[step]);
-        for (int gain = 0; gain < FetchSteps; gain++) begin
+        for (int gain = 0; gain < FillGains; gain++) begin
           fill_picked = fill_picked |
               ({(HitPtrW + 1){slot_fetch[slot] == 2'(step) && fill_gain == 2'(gain)}} &
               fill_after[gain][step]);
@@ -261,6 +300,7 @@ module akt_match_walker
     end
 
     assign retire[slot] = remaining_ends[slot_fetch[slot]];
+    assign slot_fill_picked[slot] = fill_picked;
 
     always_ff @(posedge clk) begin
       if (rst) begin
@@ -408,16 +448,21 @@ module akt_match_walker
   for (genvar bank = 0; bank < NUM_LINKS; bank++) begin : g_bank
     logic [LIST_SLOTS-1:0] request;
     logic [LIST_SLOTS-1:0] request_upper;
-    logic [LIST_SLOTS-1:0] chosen_from;
+    logic [LIST_SLOTS-1:0] first_upper;
+    logic [LIST_SLOTS-1:0] first_any;
 
     for (genvar slot = 0; slot < LIST_SLOTS; slot++) begin : g_request
       assign bank_match[bank][slot] = slot_bank[slot] == LinkW'(bank);
     end
 
     assign request = want_next & bank_match[bank];
+    // The first request at or after the oldest slot and the first of all
+    // are both found before the choice between them, so that no carry
+    // waits for the choice
     assign request_upper = request & oldest_upper;
-    assign chosen_from = request_upper != '0 ? request_upper : request;
-    assign bank_choice[bank] = chosen_from & (~chosen_from + 1'b1);
+    assign first_upper = request_upper & (~request_upper + 1'b1);
+    assign first_any = request & (~request + 1'b1);
+    assign bank_choice[bank] = request_upper != '0 ? first_upper : first_any;
 
     always_comb begin
       bank_pick[bank] = '0;
@@ -460,7 +505,8 @@ module akt_match_walker
     logic [SlotsPerGroup-1:0] member_offered;
     logic [SlotsPerGroup-1:0] member_older;
     logic [SlotsPerGroup-1:0] member_upper;
-    logic [SlotsPerGroup-1:0] member_from;
+    logic [SlotsPerGroup-1:0] member_first_upper;
+    logic [SlotsPerGroup-1:0] member_first_any;
     logic [SlotsPerGroup-1:0] member_granted;
 
     for (genvar member = 0; member < SlotsPerGroup; member++) begin : g_member
@@ -471,8 +517,9 @@ module akt_match_walker
 
     // The group's oldest member is the first at or after the oldest slot
     assign member_upper = member_offered & member_older;
-    assign member_from = member_upper != '0 ? member_upper : member_offered;
-    assign member_granted = member_from & (~member_from + 1'b1);
+    assign member_first_upper = member_upper & (~member_upper + 1'b1);
+    assign member_first_any = member_offered & (~member_offered + 1'b1);
+    assign member_granted = member_upper != '0 ? member_first_upper : member_first_any;
   end
 
   // Registered offers keep the bank's port decision short. A slot that cuts
