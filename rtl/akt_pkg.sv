@@ -9,7 +9,12 @@ package akt_pkg;
   localparam int HeaderBcidW = 8;
   localparam int BcidW = 12;
   localparam int OrbitW = 32;
+  // Tests that run past the wrap of the crossing count build it narrower
+`ifdef AKT_XING_W
+  localparam int XingW = `AKT_XING_W;
+`else
   localparam int XingW = 32;
+`endif
   localparam int XingLowW = 16;
   // Every step of the header extension is below 2^XingStepW crossings
   localparam int XingStepW = BcidW + 1;
@@ -60,6 +65,18 @@ package akt_pkg;
   } hit_t;
 
   typedef logic [XingW-1:0] xing_t;
+
+  // Lag of the collector behind the crossing count (NOW - g). It is one bit
+  // wider than a crossing so that it can also hold -1, and it stops at
+  // CollectLagMax. A trigger taken at a lag of CollectLagFar or more is
+  // expired, which keeps the distance from g to every live window below
+  // 2^(XingW-1).
+  localparam int CollectLagW = XingW + 1;
+  typedef logic [CollectLagW-1:0] collect_lag_t;
+  localparam collect_lag_t CollectLagMax = collect_lag_t'((64'(1) << XingW) - 1);
+  localparam collect_lag_t CollectLagFar =
+      collect_lag_t'((64'(1) << (XingW - 1)) - (1 << WindowW));
+
   typedef logic [XingLowW-1:0] xing_low_t;
   typedef logic [BcidW-1:0] bcid_t;
   typedef logic [OrbitW-1:0] orbit_t;

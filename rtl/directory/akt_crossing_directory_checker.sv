@@ -36,7 +36,7 @@ module akt_crossing_directory_checker
 
   // The sealed frontier never moves back, and never passes a bank frontier
   a_sealed_monotonic :
-  assert property (@(posedge clk) disable iff (rst) $signed(sealed - $past(sealed)) >= 0);
+  assert property (@(posedge clk) disable iff (rst) sealed - $past(sealed) < XingW'(1 << LeadW));
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     xing_low_t close_offset;
@@ -44,9 +44,7 @@ module akt_crossing_directory_checker
     assign close_offset = write_xing[bank] - frontier[bank][XingLowW-1:0];
 
     a_frontier_ahead :
-    assert property (@(posedge clk) disable iff (rst) $signed(
-        frontier[bank] - sealed
-    ) >= 0 && frontier[bank] - sealed < (1 << LeadW));
+    assert property (@(posedge clk) disable iff (rst) frontier[bank] - sealed < XingW'(1 << LeadW));
 
     // A close lands inside the record of its bank, once
     a_close_in_span :
@@ -65,9 +63,9 @@ module akt_crossing_directory_checker
         write_valid[bank] && read_en |-> write_xing[bank][SlotW-1:0] != read_xing[SlotW-1:0]);
   end
 
-  // Reads name sealed crossings only
+  // Reads name sealed crossings only, from g on
   a_read_sealed :
-  assert property (@(posedge clk) disable iff (rst) read_en |-> $signed(read_xing - sealed) < 0);
+  assert property (@(posedge clk) disable iff (rst) read_en |-> read_xing - collect < sealed - collect);
 
   // Fixed read latency, matcher first
   a_match_rsp :
@@ -127,12 +125,12 @@ module akt_crossing_directory_checker
       advance || freed_recent |-> !(inc_valid && inc_slot[SlotW-1:0] == (advance ?
       last_collect[SlotW-1:0] : freed_slot)));
 
-  // Closes land at or after g, never on a crossing the collector has passed
+  // Closes land within a ring from g, never on a crossing the collector has
+  // passed
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_write
     a_write_ahead :
-    assert property (@(posedge clk) disable iff (rst) write_valid[bank] |-> $signed(
-        write_xing[bank] - collect[XingLowW-1:0]
-    ) >= 0);
+    assert property (@(posedge clk) disable iff (rst) write_valid[bank] |->
+        write_xing[bank] - collect[XingLowW-1:0] < XingLowW'(RING_DEPTH));
   end
 
 endmodule

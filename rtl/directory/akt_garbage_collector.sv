@@ -46,27 +46,70 @@ module akt_garbage_collector
   xing_t collect;
   logic commit;
 
-  // Retention age. The limit resets to just before e so that nothing looks
-  // old enough until the first real subtraction.
+  // Retention and lag. The lag of g behind NOW steps with the strobe and the
+  // commit, so no 32-bit difference of the two is formed. Once it reaches
+  // CollectLagMax the true lag can no longer be told, so it stays there until
+  // the data path is reset, and every crossing then counts as old enough. The
+  // strobe comes with the new NOW, so the lag is that of NOW a cycle back and
+  // the age test is never early.
   logic [RetentionW-1:0] retention;
-  xing_t limit;
+  collect_lag_t lag;
+  logic lag_full;
   logic old_enough;
   logic past_retention;
 
-  assign retention = RetentionW'(cfg.latency) + RetentionW'(cfg.window) +
-      RetentionW'(cfg.late_margin);
+  always_ff @(posedge clk) begin
+    retention <= RetentionW'(cfg.latency) + RetentionW'(cfg.window) + RetentionW'(cfg.late_margin);
+  end
 
+  // The lag one up and one down are kept beside it, so that the commit only
+  // picks among registers. Synthesis would otherwise feed the commit into the
+  // carry chain of one adder. Out of reset we load the lag and the lag less
+  // one, and the lag plus one follows in the first cycle, in which no commit
+  // can come, as old_enough is still low.
+  collect_lag_t lag_up;
+  collect_lag_t lag_down;
+  collect_lag_t lag_plus_one;
+  collect_lag_t lag_plus_two;
+  logic lag_fresh;
+  logic step_up;
+  logic step_down;
+
+  assign lag_full = lag == CollectLagMax;
+  assign lag_plus_one = lag + 1'b1;
+  assign lag_plus_two = lag + CollectLagW'(2);
+  assign step_up = xing.strobe && !commit && !lag_full;
+  assign step_down = commit && !xing.strobe && !lag_full;
+
+  // NOW is at most one crossing short of e when the data path leaves reset
   always_ff @(posedge clk) begin
     if (rst) begin
-      limit <= cfg.enable_xing - 1'b1;
+      lag <= collect_lag_t'($signed(xing.now - cfg.enable_xing));
+      lag_down <= collect_lag_t'($signed(xing.now + ~cfg.enable_xing));
+      lag_fresh <= 1'b1;
       old_enough <= 1'b0;
       past_retention <= 1'b0;
     end else begin
-      limit <= xing.now - XingW'(retention);
-      old_enough <= $signed(limit - collect) >= 0;
-      past_retention <= $signed(limit - collect) > 0;
+      lag_fresh <= 1'b0;
+      if (lag_fresh) begin
+        lag <= xing.strobe ? lag_plus_one : lag;
+        lag_up <= xing.strobe ? lag_plus_two : lag_plus_one;
+        lag_down <= xing.strobe ? lag : lag_down;
+      end else if (step_up) begin
+        lag <= lag_up;
+        lag_up <= lag_up + 1'b1;
+        lag_down <= lag;
+      end else if (step_down) begin
+        lag <= lag_down;
+        lag_up <= lag;
+        lag_down <= lag_down - 1'b1;
+      end
+      old_enough <= !lag[CollectLagW-1] && lag[XingW-1:0] >= XingW'(retention);
+      past_retention <= !lag[CollectLagW-1] && lag[XingW-1:0] > XingW'(retention);
     end
   end
+
+  assign pins.lag = lag;
 
   // Directory reads, up to ReadAhead crossings from g, so that bursts of
   // matcher reads do not starve the commits. We keep the seal test of the
@@ -270,7 +313,6 @@ module akt_garbage_collector
       cfg.link_reserve,
       cfg.link_cap,
       cfg.resync,
-      xing.strobe,
       xing.loaded,
       xing.bcid,
       xing.orbit,

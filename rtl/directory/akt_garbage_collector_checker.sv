@@ -7,9 +7,12 @@ module akt_garbage_collector_checker
 ) (
     input logic clk,
     input logic rst,
+    input logic strobe,
     input xing_t now,
+    input xing_t enable_xing,
     input xing_t sealed,
     input xing_t collect,
+    input collect_lag_t lag,
     input logic [LatencyW-1:0] latency,
     input logic [WindowW-1:0] window,
     input logic [MarginW-1:0] late_margin,
@@ -34,20 +37,45 @@ module akt_garbage_collector_checker
 
   assign retention = XingW'(latency) + XingW'(window) + XingW'(late_margin);
 
-  // g moves forward only, behind S and the retention age
+  // NOW a cycle back less g, counted here on twice the crossing width so that
+  // no run can wrap it. The collector's own lag must follow it up to
+  // CollectLagMax and stay there once it has got that far.
+  localparam int WideW = 2 * XingW;
+
+  logic signed [WideW-1:0] wide_lag;
+  logic lag_reached;
+  logic lag_full;
+
+  assign lag_full = lag_reached || wide_lag >= $signed(WideW'(CollectLagMax));
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      wide_lag <= WideW'($signed(now - enable_xing));
+      lag_reached <= 1'b0;
+    end else begin
+      wide_lag <= wide_lag + WideW'(strobe) - WideW'(commit);
+      lag_reached <= lag_full;
+    end
+  end
+
+  a_lag :
+  assert property (@(posedge clk) disable iff (rst) lag == (lag_full ? CollectLagMax : collect_lag_t'(wide_lag)));
+
+  // g moves forward only, one crossing at a time, and stays within a ring
+  // behind S and the retention age behind NOW
   a_collect_monotonic :
-  assert property (@(posedge clk) disable iff (rst) $signed(collect - $past(collect)) >= 0);
+  assert property (@(posedge clk) disable iff (rst) collect - $past(collect) <= XingW'(1));
 
   a_collect_sealed :
-  assert property (@(posedge clk) disable iff (rst) $signed(collect - sealed) <= 0);
+  assert property (@(posedge clk) disable iff (rst) sealed - collect <= XingW'(RING_DEPTH));
 
   a_commit_sealed :
-  assert property (@(posedge clk) disable iff (rst) commit |-> $signed(collect - sealed) < 0);
+  assert property (@(posedge clk) disable iff (rst) commit |-> sealed != collect);
 
   a_commit_retention :
-  assert property (@(posedge clk) disable iff (rst) commit |-> $signed(
-      now - retention - collect
-  ) >= 0);
+  assert property (@(posedge clk) disable iff (rst) commit |-> lag_full || wide_lag >= $signed(
+      WideW'(retention)
+  ));
 
   // Entries read ahead belong to g and the crossing after it
   a_rsp_order :
@@ -74,11 +102,12 @@ module akt_garbage_collector_checker
         splice_valid[bank] |-> splice_count[bank] != '0);
   end
 
-  // Admission against the commit of the same cycle
+  // Admission against the commit of the same cycle. An admitted window ends
+  // within a ring of g, so a first crossing a ring or more ahead is one that
+  // g has passed.
   a_admit :
-  assert property (@(posedge clk) disable iff (rst) admit_valid |-> admit_expired == ($signed(
-      admit_first - collect
-  ) < 0 || (admit_first == collect && commit)));
+  assert property (@(posedge clk) disable iff (rst) admit_valid |-> admit_expired == (
+      admit_first - collect >= XingW'(RING_DEPTH) || (admit_first == collect && commit)));
 
   a_no_commit_after_admit :
   assert property (@(posedge clk) disable iff (rst)
@@ -92,9 +121,12 @@ bind akt_garbage_collector akt_garbage_collector_checker #(
 ) u_checker (
     .clk(clk),
     .rst(rst),
+    .strobe(xing.strobe),
     .now(xing.now),
+    .enable_xing(cfg.enable_xing),
     .sealed(xing.sealed),
     .collect(collect),
+    .lag(lag),
     .latency(cfg.latency),
     .window(cfg.window),
     .late_margin(cfg.late_margin),

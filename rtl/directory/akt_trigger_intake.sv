@@ -18,6 +18,7 @@ module akt_trigger_intake
     input logic cmd_tvalid,
     output logic cmd_tready,
     input logic [63:0] cmd_tdata,
+    input collect_lag_t lag,
     input logic [TrigCountW-1:0] in_flight,
     input logic [IndexW-1:0] free_slot,
     output logic take_accept,
@@ -36,12 +37,9 @@ module akt_trigger_intake
     output logic s3_roi,
     output logic [MaxLinks-1:0] s3_links,
     output xing_t s3_first,
-    output xing_t s3_last,
     output xing_t s3_ahead,
     output orbit_t s3_orbit
 );
-
-  localparam int SpanW = BcidW + 2;
 
   typedef logic [IndexW-1:0] index_t;
 
@@ -68,8 +66,11 @@ module akt_trigger_intake
   logic [BcidW-1:0] stall_limit;
   logic stall_over;
 
-  assign stall_limit = cfg.orbit_len - BcidW'(cfg.latency);
-  assign stall_over  = stall >= stall_limit;
+  assign stall_over = stall >= stall_limit;
+
+  always_ff @(posedge clk) begin
+    stall_limit <= cfg.orbit_len - BcidW'(cfg.latency);
+  end
 
   always_ff @(posedge clk) begin
     if (block_rst || cmd_tready) begin
@@ -178,7 +179,11 @@ module akt_trigger_intake
     end
   end
 
-  // Stage 2: distance back to the trigger crossing, modulo ORBIT_LEN
+  // Stage 2: distance back to the trigger crossing, modulo ORBIT_LEN. The
+  // window's distance from g is taken from the collector's lag, which in this
+  // cycle is NOW at the transfer less g right after it. At a lag of
+  // CollectLagFar or more the trigger is expired, as the distances from g of
+  // its window could pass 2^(XingW-1).
   logic s2_valid;
   index_t s2_slot;
   logic [TrigIdW-1:0] s2_id;
@@ -190,18 +195,14 @@ module akt_trigger_intake
   logic s2_error;
   logic s2_roi;
   logic [MaxLinks-1:0] s2_links;
+  logic s2_far;
   logic s2_wrapped;
   bcid_t s2_back;
   xing_t s2_now_first;
-  xing_t s2_now_last;
   xing_t s2_span;
   orbit_t s2_orbit_now;
   logic s1_wrapped;
   bcid_t s1_diff;
-  logic [SpanW-1:0] window_span;
-
-  // Signed: the last crossing is OFFSET - (WINDOW - 1) after the trigger
-  assign window_span = SpanW'(cfg.offset) - SpanW'(cfg.window) + 1'b1;
 
   assign s1_wrapped = s1_bcid > s1_bcid_now;
   assign s1_diff = s1_bcid_now - s1_bcid;
@@ -226,16 +227,16 @@ module akt_trigger_intake
       s2_error <= s1_bcid >= cfg.orbit_len || s1_mask_error;
       s2_roi <= s1_roi;
       s2_links <= s1_links;
+      s2_far <= !lag[CollectLagW-1] && lag >= CollectLagFar;
       s2_wrapped <= s1_wrapped;
       s2_back <= s1_wrapped ? s1_diff + cfg.orbit_len : s1_diff;
       s2_now_first <= s1_now - XingW'(cfg.offset);
-      s2_now_last <= s1_now - XingW'($signed(window_span));
-      s2_span <= s1_now - xing.collect - XingW'(cfg.offset);
+      s2_span <= lag[XingW-1:0] - XingW'(cfg.offset);
       s2_orbit_now <= s1_orbit_now;
     end
   end
 
-  // Stage 3: distances back to the first and last crossings of the window
+  // Stage 3: distance back to the window's first crossing, and from g
   always_ff @(posedge clk) begin
     if (rst) begin
       s3_valid <= 1'b0;
@@ -250,12 +251,11 @@ module akt_trigger_intake
       s3_id <= s2_id;
       s3_class <= s2_class;
       s3_bcid <= s2_bcid;
-      s3_expired <= s2_expired || s2_error;
+      s3_expired <= s2_expired || s2_error || s2_far;
       s3_error <= s2_error;
       s3_roi <= s2_roi;
       s3_links <= s2_links;
       s3_first <= s2_now_first - XingW'(s2_back);
-      s3_last <= s2_now_last - XingW'(s2_back);
       s3_ahead <= s2_span - XingW'(s2_back);
       s3_orbit <= s2_unloaded || s2_bcid_error ? '0 : s2_orbit_now - OrbitW'(s2_wrapped);
     end

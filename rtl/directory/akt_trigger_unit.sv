@@ -83,7 +83,6 @@ module akt_trigger_unit
   logic s3_roi;
   logic [MaxLinks-1:0] s3_links;
   xing_t s3_first;
-  xing_t s3_last;
   xing_t s3_ahead;
   orbit_t s3_orbit;
 
@@ -99,6 +98,7 @@ module akt_trigger_unit
       .cmd_tvalid(cmd_tvalid),
       .cmd_tready(cmd_tready),
       .cmd_tdata(cmd_tdata),
+      .lag(pins.lag),
       .in_flight(in_flight),
       .free_slot(free_slot),
       .take_accept(take_accept),
@@ -117,7 +117,6 @@ module akt_trigger_unit
       .s3_roi(s3_roi),
       .s3_links(s3_links),
       .s3_first(s3_first),
-      .s3_last(s3_last),
       .s3_ahead(s3_ahead),
       .s3_orbit(s3_orbit)
   );
@@ -140,6 +139,7 @@ module akt_trigger_unit
   logic [MAX_TRIG-1:0] slot_error;
   logic [MAX_TRIG-1:0] slot_roi;
   logic [MaxLinks-1:0] slot_links[MAX_TRIG];
+  logic [WindowW-1:0] window_less_one;
   logic [MAX_TRIG-1:0] slot_expired;
   logic [MAX_TRIG-1:0] slot_decided;
   logic [MAX_TRIG-1:0] slot_pinned;
@@ -148,12 +148,16 @@ module akt_trigger_unit
   logic [SlotW-1:0] unpin_start[MAX_TRIG];
 
   always_ff @(posedge clk) begin
+    window_less_one <= cfg.window - 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
     if (s3_valid) begin
       slot_id[s3_slot] <= s3_id;
       slot_bcid[s3_slot] <= s3_bcid;
       slot_orbit[s3_slot] <= s3_orbit;
       slot_first[s3_slot] <= s3_first;
-      slot_last[s3_slot] <= s3_last;
+      slot_last[s3_slot] <= s3_first + XingW'(window_less_one);
       slot_error[s3_slot] <= s3_error;
       slot_roi[s3_slot] <= s3_roi;
       slot_links[s3_slot] <= s3_links;
@@ -243,25 +247,45 @@ module akt_trigger_unit
     end
   end
 
-  // Room in the ring. The distance from g to the window's last crossing is
-  // registered and corrected in the next cycle by g's step, which is at most
-  // one crossing, so the 32-bit subtract is not in series with the compare.
-  // It is known from the second cycle in PIN_REACH, when pin_last has been
-  // loaded for a cycle.
+  // Copies of g a cycle old, and of g + 1. g reaches far across the block, so
+  // the ring and guard tests take it from here, and synthesis must not merge
+  // these with the equal copies in the queues. A commit is never followed by
+  // another in the next cycle, so g moves at most one crossing in any two
+  // cycles.
+  (* keep *) xing_t collect_copy;
+  (* keep *) xing_t collect_copy_next;
+  logic [1:0] collect_low;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      collect_copy <= cfg.enable_xing;
+      collect_copy_next <= cfg.enable_xing + 1'b1;
+      collect_low <= {2{cfg.enable_xing[0]}};
+    end else begin
+      collect_copy <= xing.collect;
+      collect_copy_next <= xing.collect + 1'b1;
+      collect_low <= {collect_low[0], xing.collect[0]};
+    end
+  end
+
+  // Room in the ring. The registered distance from g to the window's last
+  // crossing is that of g two cycles back, and it is corrected by the one
+  // step g may have made since, so the 32-bit subtract is not in series with
+  // the compare. It is known from the second cycle in PIN_REACH, when
+  // pin_last has been loaded for a cycle. A live window lies less than
+  // 2^(XingW-1) crossings from g, so the signed distance does not wrap.
   xing_t reach_distance;
-  logic  collect_low;
   logic  collect_step;
   logic  far_still;
   logic  far_after_step;
 
-  assign collect_step = xing.collect[0] != collect_low;
+  assign collect_step = xing.collect[0] != collect_low[1];
   assign far_still = $signed(reach_distance) >= RING_DEPTH;
   assign far_after_step = $signed(reach_distance) > RING_DEPTH;
   assign reach_far = collect_step ? far_after_step : far_still;
 
   always_ff @(posedge clk) begin
-    reach_distance <= pin_last - xing.collect;
-    collect_low <= xing.collect[0];
+    reach_distance <= pin_last - collect_copy;
   end
 
   always_ff @(posedge clk) begin
@@ -292,21 +316,21 @@ module akt_trigger_unit
   // crossing of a live trigger must not be collected. Until stage 3 knows
   // that crossing, any live accept in the pipeline stops the collector, and
   // from then on a registered compare of every guarded first crossing with g
-  // and g + 1 does. The compare is dropped while the oldest unpinned trigger
-  // waits for ring space, because that wait ends only when g moves on. A
-  // younger window that g then passes is expired at its admission.
-  xing_t collect_next;
+  // and g + 1 does. The compare takes g a cycle old, which still covers the
+  // g of the next cycle, as g moves at most once in two cycles. It is
+  // dropped while the oldest unpinned trigger waits for ring space, because
+  // that wait ends only when g moves on. A younger window that g then passes
+  // is expired at its admission.
   logic [MAX_TRIG-1:0] guard_match;
   logic s3_near;
   logic guard_hit;
   logic ring_wait;
 
-  assign collect_next = xing.collect + 1'b1;
   assign s3_near = s3_valid && s3_live && s3_ahead[XingW-1:1] == '0;
 
   for (genvar index = 0; index < MAX_TRIG; index++) begin : g_guard
     assign guard_match[index] = slot_guard[index] &&
-        (slot_first[index] == xing.collect || slot_first[index] == collect_next);
+        (slot_first[index] == collect_copy || slot_first[index] == collect_copy_next);
   end
 
   always_ff @(posedge clk) begin

@@ -13,6 +13,7 @@ module akt_trigger_unit_checker
     input logic [WindowW-1:0] window,
     input xing_t sealed,
     input xing_t collect,
+    input collect_lag_t lag,
     input logic cmd_tvalid,
     input logic cmd_tready,
     input logic take_accept,
@@ -82,24 +83,30 @@ module akt_trigger_unit_checker
   a_unpin_max :
   assert property (@(posedge clk) disable iff (rst) unpin_count <= TrigCountW'(MAX_TRIG));
 
-  // Pins only within one lap of g, first pin right after the admission
+  // Pins only within one lap of g, first pin right after the admission. A
+  // window that g has passed is expired there.
   a_admit_reach :
-  assert property (@(posedge clk) disable iff (rst) admit_valid |-> $signed(
-      pin_last - collect
-  ) < RING_DEPTH);
+  assert property (@(posedge clk) disable iff (rst)
+      admit_valid |-> admit_expired || pin_last - collect < XingW'(RING_DEPTH));
 
-  // The ring-space test corrects its registered distance by one step of g
-  xing_t collect_before;
-  logic  out_of_reset;
+  // The ring-space test and the guard take g from copies up to two cycles
+  // old, and correct for one step of g
+  xing_t collect_before[2];
+  logic [1:0] out_of_reset;
 
   always_ff @(posedge clk) begin
-    collect_before <= collect;
-    out_of_reset   <= !rst;
+    collect_before[0] <= collect;
+    collect_before[1] <= collect_before[0];
+    out_of_reset <= {out_of_reset[0], !rst};
   end
 
   a_collect_single_step :
   assert property (@(posedge clk) disable iff (rst)
-      out_of_reset |-> collect - collect_before <= XingW'(1));
+      out_of_reset[0] |-> collect - collect_before[0] <= XingW'(1));
+
+  a_collect_one_step_in_two :
+  assert property (@(posedge clk) disable iff (rst)
+      &out_of_reset |-> collect - collect_before[1] <= XingW'(1));
 
   a_first_pin :
   assert property (@(posedge clk) disable iff (rst)
@@ -123,29 +130,19 @@ module akt_trigger_unit_checker
   for (genvar index = 0; index < MAX_TRIG; index++) begin : g_guard
     a_guard_holds :
     assert property (@(posedge clk) disable iff (rst)
-        slot_guard[index] && !waited[index] |-> $signed(
-        slot_first[index] - collect
-    ) >= 0);
+        slot_guard[index] && !waited[index] |-> slot_first[index] - collect < XingW'(CollectLagFar));
   end
 
   a_admit_expired_after_wait :
   assert property (@(posedge clk) disable iff (rst)
       admit_valid && admit_expired |-> waited[pin_slot]);
 
-  // The window being pinned lies in the ring from g, with no wrap of the
-  // signed distances, and its cursor is the next crossing after the pins
-  // already counted
+  // The window being pinned lies in the ring from g, and its cursor is the
+  // next crossing after the pins already counted
   a_pin_window :
   assert property (@(posedge clk) disable iff (rst)
-      pin_run |-> pin_left <= window - 1'b1 && $signed(
-      pin_first - collect
-  ) >= 0 && $signed(
-      pin_last - collect
-  ) >= $signed(
-      pin_first - collect
-  ) && $signed(
-      pin_last - collect
-  ) < RING_DEPTH && pin_last == pin_first + XingW'(window) - 1'b1 &&
+      pin_run |-> pin_left <= window - 1'b1 && pin_first - collect < XingW'(RING_DEPTH) &&
+      pin_last - collect < XingW'(RING_DEPTH) && pin_last == pin_first + XingW'(window) - 1'b1 &&
       pin_cursor == pin_first[SlotW-1:0] + SlotW'(window) - 1'b1 - SlotW'(pin_left));
 
   // A slot is pinned, being pinned or waiting for its unpin, one at a time
@@ -211,6 +208,22 @@ module akt_trigger_unit_checker
     end
   end
 
+  // Lag of each accept a cycle after its transfer, which is NOW at the
+  // transfer less g right after it
+  logic accepted;
+  logic [IndexW-1:0] accepted_slot;
+  logic [MAX_TRIG-1:0] far;
+
+  always_ff @(posedge clk) begin
+    accepted <= take_accept && !rst;
+    accepted_slot <= free_slot;
+    if (rst) begin
+      far <= '0;
+    end else if (accepted) begin
+      far[accepted_slot] <= !lag[CollectLagW-1] && lag >= CollectLagFar;
+    end
+  end
+
   a_alloc_free :
   assert property (@(posedge clk) disable iff (rst) take_accept |-> !live[free_slot]);
 
@@ -221,9 +234,8 @@ module akt_trigger_unit_checker
   // fragment's last beat, whatever read_done says
   for (genvar index = 0; index < MAX_TRIG; index++) begin : g_held
     a_window_held_to_last_beat :
-    assert property (@(posedge clk) disable iff (rst) window_held[index] |-> $signed(
-        slot_first[index] - collect
-    ) >= 0);
+    assert property (@(posedge clk) disable iff (rst)
+        window_held[index] |-> slot_first[index] - collect < XingW'(RING_DEPTH));
   end
 
   for (genvar class_index = 0; class_index < NumClasses; class_index++) begin : g_class
@@ -262,6 +274,10 @@ module akt_trigger_unit_checker
         trig_rec[class_index]
     ));
 
+    a_far_expired :
+    assert property (@(posedge clk) disable iff (rst)
+        hand_fire[class_index] && far[rec_slot] |-> rec_expired);
+
     a_hand_once :
     assert property (@(posedge clk) disable iff (rst)
         hand_fire[class_index] |-> live[rec_slot] && !handed[rec_slot] &&
@@ -275,9 +291,8 @@ module akt_trigger_unit_checker
 
     a_hand_complete :
     assert property (@(posedge clk) disable iff (rst)
-        trig_valid[class_index] && !rec_expired |-> $signed(
-        rec_first + XingW'(window) - 1'b1 - sealed
-    ) < 0);
+        trig_valid[class_index] && !rec_expired |->
+        sealed - (rec_first + XingW'(window)) < XingW'(RING_DEPTH));
 
     a_done_after_hand :
     assert property (@(posedge clk) disable iff (rst)
@@ -296,6 +311,7 @@ bind akt_trigger_unit akt_trigger_unit_checker #(
     .window(cfg.window),
     .sealed(xing.sealed),
     .collect(xing.collect),
+    .lag(pins.lag),
     .cmd_tvalid(cmd_tvalid),
     .cmd_tready(cmd_tready),
     .take_accept(take_accept),

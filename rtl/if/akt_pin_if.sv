@@ -3,25 +3,28 @@ interface akt_pin_if;
   import akt_pkg::*;
 
   // Trigger unit pins and unpins one slot a cycle each
-  logic  inc_valid;
+  logic inc_valid;
   slot_t inc_slot;
-  logic  dec_valid;
+  logic dec_valid;
   slot_t dec_slot;
 
   // Collector asks whether a slot is pinned
   slot_t query_slot;
-  logic  query_pinned;
+  logic query_pinned;
 
   // Admission, decided by the collector in the cycle it is asked
-  logic  admit_valid;
+  logic admit_valid;
   xing_t admit_first;
-  logic  admit_expired;
+  logic admit_expired;
 
   // Collector is held by a pin past the retention age
-  logic  held;
+  logic held;
+
+  // NOW - g, from the collector
+  collect_lag_t lag;
 
   // A trigger past its expiry test and not yet pinned guards g
-  logic  hold;
+  logic hold;
 
   modport trigger(
       output inc_valid,
@@ -32,6 +35,7 @@ interface akt_pin_if;
       output admit_first,
       input admit_expired,
       input held,
+      input lag,
       output hold
   );
 
@@ -51,6 +55,7 @@ interface akt_pin_if;
       input admit_first,
       output admit_expired,
       output held,
+      output lag,
       input hold
   );
 endinterface
