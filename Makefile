@@ -257,9 +257,9 @@ murphi-%: model/%.m
 # Formal proofs, each a task of the SymbiYosys file formal/NAME/NAME.sby.
 # The network proof runs in steps, each assuming the ones before it. The bank
 # and queue proofs run on a package cut down to 4 cells and a 4-word queue.
-# The directory proof runs on narrow crossings, with g kept from lagging NOW
-# by half the crossing range in its pins task. The trigger proof takes any
-# command stream and any inputs.
+# The directory proof runs on narrow crossings, and its pins task holds for
+# any lag of g behind NOW. The trigger proof takes any command stream and any
+# inputs.
 # Each queue task proves one group of properties from all of them holding a
 # cycle before. Each reach task shows that the proof's assumptions still
 # allow the cases that matter. The long directory pins task and the long

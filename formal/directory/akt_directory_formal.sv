@@ -49,8 +49,8 @@ module akt_directory_formal
     input xing_t free_admit_first,
     input logic  free_hold,
 
-    // Crossings that NOW starts ahead of e, in the wrap task only
-    input xing_t idle_lag
+    // NOW starts one crossing short of e
+    input logic start_short
 );
 
   localparam int SlotW = $clog2(RING_DEPTH);
@@ -133,32 +133,31 @@ module akt_directory_formal
     assume (orbit_len != '0);
   end
 
-  // Time base. The current crossing starts at e and steps on each strobe.
-  // The wrap task starts it later, as if that many crossings had gone by
-  // with nothing closed.
+  // Time base. The current crossing starts at e or one short of it, and
+  // steps on each strobe. As from the crossing counter, the strobe is high in
+  // the first cycle that shows the new NOW.
   xing_t now;
-  xing_t start_lag;
+  xing_t start_now;
+  logic  strobe_q;
 
-`ifdef WRAP
-  assign start_lag = idle_lag;
-`else
-  assign start_lag = '0;
-`endif
+  assign start_now = enable_xing - XingW'(start_short);
 
   always_ff @(posedge clk) begin
     if (!started) begin
-      now <= enable_xing + start_lag;
+      now <= start_now;
+      strobe_q <= 1'b0;
     end else begin
       now <= now + XingW'(strobe);
+      strobe_q <= strobe;
     end
   end
 
   always_comb begin
-    assume (now == enable_xing + start_lag || started);
+    assume (now == start_now || started);
     assume (bcid < orbit_len);
   end
 
-  assign xing.strobe = strobe;
+  assign xing.strobe = strobe_q;
   assign xing.loaded = loaded;
   assign xing.bcid = bcid;
   assign xing.orbit = orbit;
@@ -502,22 +501,7 @@ module akt_directory_formal
   end
 `endif
 
-  // Largest lag of g behind NOW in the pins task
-  localparam int LagLimit = (1 << (XingW - 1)) - 64;
-
 `ifdef PINS
-  // Stall limit. Crossings are compared as signed distances, so the proof
-  // holds while g trails NOW by less than half the crossing range, less a
-  // margin for a window's span. The environment stops the strobe there.
-
-`ifndef WRAP
-  always_comb begin
-    if (strobe) begin
-      assume ($signed(now - collect) < LagLimit - 1);
-    end
-  end
-`endif
-
   // The narrow package keeps LATE_MARGIN at full width, so the retention sum
   // must be kept from wrapping
   always_comb begin
@@ -571,7 +555,6 @@ module akt_directory_formal
   logic run;
   logic reach;
   logic [WindowW-1:0] pin_done;
-  xing_t lag;
 
   assign width = window;
   assign busy = u_trigger.slot_busy;
@@ -581,7 +564,6 @@ module akt_directory_formal
   assign run = u_trigger.pin_state == 2'd2;
   assign reach = u_trigger.pin_state == 2'd1;
   assign pin_done = width - 1'b1 - u_trigger.pin_left;
-  assign lag = now - collect;
   assign hand_state[0] = u_trigger.g_class[0].hand_state;
   assign hand_state[1] = u_trigger.g_class[1].hand_state;
   assign hand_slot[0] = u_trigger.g_class[0].hand_slot;
@@ -638,28 +620,31 @@ module akt_directory_formal
   end
 
   assign lemma_stage[0] = !u_trigger.u_intake.s2_valid ||
-      (u_trigger.u_intake.s2_now_first == s2_now - XingW'(offset) &&
-      u_trigger.u_intake.s2_now_last == u_trigger.u_intake.s2_now_first + XingW'(width) - 1'b1);
+      u_trigger.u_intake.s2_now_first == s2_now - XingW'(offset);
   assign lemma_stage[1] = !u_trigger.s3_valid ||
       (s3_now - XingW'(offset) - u_trigger.s3_first < XingW'(1 << BcidW) &&
-      u_trigger.s3_last == u_trigger.s3_first + XingW'(width) - 1'b1);
+      u_trigger.window_less_one == width - 1'b1);
 
-  // Ring-space test: the registered distance is from g a cycle back, and g
-  // steps by at most one crossing
-  logic [1:0] lemma_reach;
+  // Ring-space test: the registered distance is from g two cycles back, and g
+  // steps by at most one crossing in two cycles
+  logic [2:0] lemma_reach;
 
   assign lemma_reach[0] = !u_trigger.reach_ok || u_trigger.reach_known;
   assign lemma_reach[1] = !(reach && u_trigger.reach_known) ||
       u_trigger.reach_distance == u_trigger.pin_last - collect +
-      XingW'(collect[0] != u_trigger.collect_low);
+      XingW'(collect[0] != u_trigger.collect_low[1]);
+  assign lemma_reach[2] = u_trigger.collect_copy + 1'b1 == u_trigger.collect_copy_next &&
+      u_trigger.collect_low[0] == u_trigger.collect_copy[0] &&
+      (collect == u_trigger.collect_copy ||
+      (collect == u_trigger.collect_copy_next && !u_collector.pin_fresh)) &&
+      (u_trigger.collect_low[1] == u_trigger.collect_low[0] || u_collector.pin_fresh);
 
   // Slots: each busy slot is in the extension pipeline or in its class queue,
   // and each undecided one past the pipeline is in the order queue
   logic [5:0] lemma_slot;
-  logic [1:0] lemma_lag;
   logic [NumClasses-1:0][7:0] lemma_class;
   logic [MAX_TRIG-1:0][4:0] lemma_trigger;
-  logic [MAX_TRIG-1:0][3:2] lemma_window;
+  logic [MAX_TRIG-1:0] lemma_window;
 
   assign lemma_slot[0] = u_trigger.in_flight == TrigCountW'(ones(busy));
   assign lemma_slot[1] = (TrigCountW + 1)'(ones(
@@ -683,16 +668,6 @@ module akt_directory_formal
       u_trigger.pin_expired == u_trigger.slot_expired[u_trigger.pin_slot]);
   assign lemma_slot[5] = u_trigger.pin_state != 2'd3 && hand_state[0] != 2'd3 &&
       hand_state[1] != 2'd3;
-  assign lemma_lag[0] = ($signed(
-      lag
-  ) >= 0 && $signed(
-      lag
-  ) < LagLimit) && (!u_trigger.u_intake.s1_valid || now - u_trigger.u_intake.s1_now <= XingW'(1)) &&
-      (!u_trigger.u_intake.s2_valid || now - s2_now <= XingW'(2)) &&
-      (!u_trigger.s3_valid || now - s3_now <= XingW'(3));
-  assign lemma_lag[1] = !u_trigger.s3_valid || $signed(
-      u_trigger.s3_first - collect
-  ) < 0 || u_trigger.s3_first - collect <= lag;
 
   for (genvar c = 0; c < NumClasses; c++) begin : g_lemma_class
     index_t entry[MAX_TRIG];
@@ -729,10 +704,7 @@ module akt_directory_formal
     assign lemma_trigger[i][4] = !pinning[i] || (!decided[i] && !pinned[i] && !unpin_pending[i]);
     assign lemma_trigger[i][1] = !(busy[i] && !pipe_mask[i]) ||
         u_trigger.slot_last[i] == u_trigger.slot_first[i] + XingW'(width) - 1'b1;
-    assign lemma_window[i][2] = !(order_mask[i] && u_trigger.slot_guard[i]) || $signed(
-        u_trigger.slot_first[i] - collect
-    ) < 0 || u_trigger.slot_first[i] - collect <= lag;
-    assign lemma_window[i][3] = !(pinned[i] || unpin_pending[i] || pinning[i]) ||
+    assign lemma_window[i] = !(pinned[i] || unpin_pending[i] || pinning[i]) ||
         width <= WindowW'(RING_DEPTH);
     assign lemma_trigger[i][2] = !decided[i] || !order_mask[i];
   end
@@ -791,27 +763,45 @@ module akt_directory_formal
       (!run || u_trigger.pin_left <= width - 1'b1);
 
 `ifdef PINS
-  // The collector's age test: g stays at least R behind NOW when it commits
-  xing_t retention;
+  // The collector's lag is NOW a cycle back less g, from -1 up to
+  // CollectLagMax, where it stays. Its age test reads the lag a cycle old.
+  collect_lag_t lag;
+  logic lag_full;
   logic [1:0] lemma_age;
+  logic [1:0] lemma_lag;
 
-  assign retention = XingW'(u_collector.retention);
-  assign lemma_age[0] = $signed(
-      u_collector.limit - collect
-  ) < 0 || $signed(
-      now - retention - u_collector.limit
-  ) >= 0;
-  assign lemma_age[1] = !u_collector.old_enough || !u_collector.pin_fresh || $signed(
-      now - retention - collect
-  ) >= 0;
+  assign lag = u_collector.lag;
+  assign lag_full = lag == CollectLagMax;
+  assign lemma_age[0] = (!lag[XingW] || &lag) &&
+      (lag_full || lag[XingW-1:0] == now - XingW'(strobe_q) - collect) &&
+      (u_collector.lag_fresh || u_collector.lag_up == lag + 1'b1) &&
+      u_collector.lag_down == lag - 1'b1;
+  assign lemma_age[1] = !u_collector.old_enough || !u_collector.pin_fresh ||
+      (!lag[XingW] && lag[XingW-1:0] >= XingW'(u_collector.retention));
+
+  // Stages of the extension pipeline, with NOW at the accept. A live accept
+  // in stage 3 came at a lag below CollectLagFar, and g has not moved
+  // since.
+  assign lemma_lag[0] = (!u_trigger.u_intake.s1_valid || now - u_trigger.u_intake.s1_now <= XingW'(1)) &&
+      (!u_trigger.u_intake.s2_valid || now - s2_now <= XingW'(2)) &&
+      (!u_trigger.s3_valid || now - s3_now <= XingW'(3));
+  assign lemma_lag[1] = !u_trigger.s3_valid || u_trigger.s3_expired || ($signed(
+      s3_now - collect
+  ) >= -1 && $signed(
+      s3_now - collect
+  ) < $signed(
+      XingW'(CollectLagFar)
+  ) && u_trigger.s3_ahead == u_trigger.s3_first - collect);
 
   // Triggers that g has passed. The guard keeps g off the first crossing of
   // every trigger waiting to be pinned, except while the oldest one waits for
   // ring space. A trigger passed then is expired at its admission, which
   // comes within the unpin work ahead of it. We bound how far g gets past
-  // such a trigger, counted from NOW at its accept, so that no signed
-  // distance wraps.
+  // such a trigger, counted from NOW at its accept. A trigger is live only if
+  // NOW at its accept was less than CollectLagFar ahead of g, and g only moves
+  // on, so these distances never wrap, however far g lags NOW.
   localparam int PassLimit = 48;
+  localparam int FarLimit = int'(CollectLagFar);
 
   xing_t accept_now[MAX_TRIG];
 
@@ -842,14 +832,35 @@ module akt_directory_formal
   logic [5:0] lemma_accept;
   logic [MAX_TRIG-1:0][3:0] lemma_guard;
 
+  // Accepts in the pipeline that will not be live: expired in their stage,
+  // or taken at a lag of CollectLagFar or more
+  logic [MAX_TRIG-1:0] pipe_dead;
+
+  always_comb begin
+    pipe_dead = '0;
+    if (u_trigger.u_intake.s1_valid && (u_trigger.u_intake.s1_expired ||
+        (!lag[XingW] && lag >= CollectLagFar))) begin
+      pipe_dead[u_trigger.u_intake.s1_slot] = 1'b1;
+    end
+    if (u_trigger.u_intake.s2_valid && (u_trigger.u_intake.s2_expired ||
+        u_trigger.u_intake.s2_error || u_trigger.u_intake.s2_far)) begin
+      pipe_dead[u_trigger.u_intake.s2_slot] = 1'b1;
+    end
+    if (u_trigger.s3_valid && !u_trigger.s3_live) begin
+      pipe_dead[u_trigger.s3_slot] = 1'b1;
+    end
+  end
+
   assign lemma_accept[0] = (!u_trigger.u_intake.s1_valid || accept_now[u_trigger.u_intake.s1_slot] == u_trigger.u_intake.s1_now) &&
       (!u_trigger.u_intake.s2_valid || accept_now[u_trigger.u_intake.s2_slot] == s2_now) &&
       (!u_trigger.s3_valid || accept_now[u_trigger.s3_slot] == s3_now);
   assign lemma_accept[1] = (guarded & ~order_mask) == '0 &&
       (order_mask & (guarded ^ ~u_trigger.slot_expired)) == '0;
   assign lemma_accept[2] = !(second_valid && guarded[second] && guarded[head]) || $signed(
-      accept_now[second] - accept_now[head]
-  ) >= 0;
+      beyond[head]
+  ) >= $signed(
+      beyond[second]
+  );
   assign lemma_accept[3] = !(u_trigger.order_count != '0 && guarded[head]) ||
       !overtaken[head] || ring_far[head] ||
       $signed(
@@ -872,18 +883,28 @@ module akt_directory_formal
     // Accept crossing, first and last crossings of a guarded trigger
     assign lemma_guard[i][0] = !guarded[i] || (accept_now[i] - u_trigger.slot_first[i] <= XingW'(30));
     assign lemma_guard[i][1] = !guarded[i] || ($signed(
-        now - accept_now[i]
-    ) >= 0 && $signed(
         beyond[i]
-    ) <= PassLimit);
+    ) > -FarLimit && $signed(
+        beyond[i]
+    ) <= PassLimit && $signed(
+        collect_lag_t'($signed(accept_now[i] - collect))
+    ) <= $signed(
+        lag
+    ));
     assign lemma_guard[i][2] = !guarded[i] || overtaken[i] || $signed(beyond[i]) <= 0;
-    assign lemma_guard[i][3] = !pipe_mask[i] || (
-        (!(u_trigger.order_count != '0 && guarded[head]) ||
-        $signed(
-        accept_now[i] - accept_now[head]
-    ) >= 0) && (!(second_valid && guarded[second]) || $signed(
-        accept_now[i] - accept_now[second]
-    ) >= 0));
+    assign lemma_guard[i][3] = !pipe_mask[i] || pipe_dead[i] || ($signed(
+        beyond[i]
+    ) > -FarLimit && $signed(
+        beyond[i]
+    ) <= 1 && (!(u_trigger.order_count != '0 && guarded[head]) || $signed(
+        beyond[head]
+    ) >= $signed(
+        beyond[i]
+    )) && (!(second_valid && guarded[second]) || $signed(
+        beyond[second]
+    ) >= $signed(
+        beyond[i]
+    )));
   end
 
   // Pin counts: each ring slot holds one pin for every window over it that

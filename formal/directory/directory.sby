@@ -4,17 +4,15 @@
 # the trigger unit out and proves the closes for any pins by k-induction. The
 # pins, order and progress tasks prove the pin rules, the hand-off order and
 # the hand-off bound by k-induction, each with its lemmas of the trigger unit.
-# The waits task reaches the progress task's start condition, with a trigger
-# waiting in it. The wrap task drops the pins task's limit on how far g lags
-# NOW and fails, as listed in the README's known issues. Neither is part of
-# make formal.
+# The pins task holds for any lag of g behind NOW. The waits task reaches the
+# progress task's start condition, with a trigger waiting in it, and is not
+# part of make formal.
 [tasks]
 writes
 pins
 order
 progress
 waits
-wrap
 reach
 
 [options]
@@ -28,8 +26,6 @@ progress: mode prove
 progress: depth 3
 waits: mode cover
 waits: depth 20
-wrap: mode bmc
-wrap: depth 12
 reach: mode cover
 reach: depth 20
 
@@ -42,7 +38,6 @@ pins: smtbmc bitwuzla
 !grep -c -E ' (XingW = 12|XingLowW = 10|OrbitW = 2|TrigIdW = 2|BcidW = 4|LatencyW = 4|CellW = 2|ListCountW = 2|DropW = 2);' akt_pkg_narrow.sv | grep -qx 9
 writes: read_slang -D WRITES akt_pkg_narrow.sv akt_cfg_if.sv akt_xing_if.sv akt_dir_wr_if.sv akt_dir_rd_if.sv akt_pin_if.sv akt_splice_if.sv akt_quota_if.sv akt_trig_if.sv akt_stat_if.sv akt_ram_1r1w.sv akt_crossing_directory.sv akt_garbage_collector.sv akt_trigger_intake.sv akt_trigger_unit.sv akt_directory_formal.sv --top akt_directory_formal
 pins: read_slang -D PINS -D LEMMAS akt_pkg_narrow.sv akt_cfg_if.sv akt_xing_if.sv akt_dir_wr_if.sv akt_dir_rd_if.sv akt_pin_if.sv akt_splice_if.sv akt_quota_if.sv akt_trig_if.sv akt_stat_if.sv akt_ram_1r1w.sv akt_crossing_directory.sv akt_garbage_collector.sv akt_trigger_intake.sv akt_trigger_unit.sv akt_directory_formal.sv --top akt_directory_formal
-wrap: read_slang -D PINS -D WRAP akt_pkg_narrow.sv akt_cfg_if.sv akt_xing_if.sv akt_dir_wr_if.sv akt_dir_rd_if.sv akt_pin_if.sv akt_splice_if.sv akt_quota_if.sv akt_trig_if.sv akt_stat_if.sv akt_ram_1r1w.sv akt_crossing_directory.sv akt_garbage_collector.sv akt_trigger_intake.sv akt_trigger_unit.sv akt_directory_formal.sv --top akt_directory_formal
 order: read_slang -D ORDER -D ORDER_GHOST -D LEMMAS akt_pkg_narrow.sv akt_cfg_if.sv akt_xing_if.sv akt_dir_wr_if.sv akt_dir_rd_if.sv akt_pin_if.sv akt_splice_if.sv akt_quota_if.sv akt_trig_if.sv akt_stat_if.sv akt_ram_1r1w.sv akt_crossing_directory.sv akt_garbage_collector.sv akt_trigger_intake.sv akt_trigger_unit.sv akt_directory_formal.sv --top akt_directory_formal
 progress: read_slang -D PROGRESS -D ORDER_GHOST -D LEMMAS akt_pkg_narrow.sv akt_cfg_if.sv akt_xing_if.sv akt_dir_wr_if.sv akt_dir_rd_if.sv akt_pin_if.sv akt_splice_if.sv akt_quota_if.sv akt_trig_if.sv akt_stat_if.sv akt_ram_1r1w.sv akt_crossing_directory.sv akt_garbage_collector.sv akt_trigger_intake.sv akt_trigger_unit.sv akt_directory_formal.sv --top akt_directory_formal
 waits: read_slang -D PROGRESS -D ORDER_GHOST -D LEMMAS akt_pkg_narrow.sv akt_cfg_if.sv akt_xing_if.sv akt_dir_wr_if.sv akt_dir_rd_if.sv akt_pin_if.sv akt_splice_if.sv akt_quota_if.sv akt_trig_if.sv akt_stat_if.sv akt_ram_1r1w.sv akt_crossing_directory.sv akt_garbage_collector.sv akt_trigger_intake.sv akt_trigger_unit.sv akt_directory_formal.sv --top akt_directory_formal

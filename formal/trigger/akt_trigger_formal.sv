@@ -19,13 +19,14 @@ module akt_trigger_formal
     input logic [  UsedCellsW:0] cfg_buf_busy_level,
     input logic [  UsedCellsW:0] used_cells,
 
-    input logic               strobe,
-    input logic               loaded,
-    input logic  [ BcidW-1:0] bcid,
-    input logic  [OrbitW-1:0] orbit,
-    input xing_t              now,
-    input xing_t              sealed,
-    input xing_t              collect,
+    input logic                      strobe,
+    input logic                      loaded,
+    input logic         [ BcidW-1:0] bcid,
+    input logic         [OrbitW-1:0] orbit,
+    input xing_t                     now,
+    input xing_t                     sealed,
+    input xing_t                     collect,
+    input collect_lag_t              lag,
 
     input logic        cmd_tvalid,
     input logic [63:0] cmd_tdata,
@@ -150,6 +151,7 @@ module akt_trigger_formal
   assign xing.collect = collect;
   assign pins.admit_expired = admit_expired;
   assign pins.held = held;
+  assign pins.lag = lag;
 
   // Matcher and builder, under the data-path reset too. A class ends its
   // fragments in hand-off order, and the reset drops every fragment under way.
