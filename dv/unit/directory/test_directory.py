@@ -9,7 +9,6 @@ from cocotb.triggers import FallingEdge, ReadOnly
 MASK32 = (1 << 32) - 1
 SEAL_SPAN = 32
 ENTRY_W = 58
-REC_W = 140
 CELL_W = 11
 COUNT_W = 12
 LINK_W = 4
@@ -25,14 +24,23 @@ SEAL_SETTLE = 60
 ERROR_TAIL = 1000
 
 
+# Width of a crossing in this build, from the time base port
+XING_W = 32
+
+
+def set_crossing_width(width):
+    global XING_W
+    XING_W = width
+
+
 def wrap(value):
-    return value & MASK32
+    return value & ((1 << XING_W) - 1)
 
 
 def sdiff(a, b):
-    """a - b as a signed 32-bit crossing distance."""
-    d = (a - b) & MASK32
-    return d - (1 << 32) if d >= 1 << 31 else d
+    """a - b as a signed crossing distance."""
+    d = wrap(a - b)
+    return d - (1 << XING_W) if d >= 1 << (XING_W - 1) else d
 
 
 def bus(signal):
@@ -50,6 +58,13 @@ class Config:
 
     def __init__(self, dut):
         args = cocotb.plusargs
+        self.xing_w = len(dut.xing_now)
+        set_crossing_width(self.xing_w)
+        # The collector's lag stops at lag_max, and an accept at a lag of
+        # lag_far or more is expired
+        self.lag_max = (1 << self.xing_w) - 1
+        self.lag_far = (1 << (self.xing_w - 1)) - 16
+        self.rec_w = 108 + self.xing_w
         self.banks = int(dut.NUM_BANKS.value)
         self.ring = int(dut.RING_DEPTH.value)
         self.max_trig = int(dut.MAX_TRIG.value)
@@ -59,7 +74,7 @@ class Config:
         self.offset = int(args.get("offset", 1))
         self.margin = int(args.get("margin", 16))
         self.period = int(args.get("period", 6))
-        self.enable = int(args.get("enable", "0xFFFFFFC0"), 0)
+        self.enable = wrap(int(args.get("enable", "0xFFFFFFC0"), 0))
         self.retention = self.latency + self.window + self.margin
         self.ring_bits = self.ring.bit_length() - 1
         self.stall_limit = self.orbit_len - self.latency
@@ -103,6 +118,10 @@ class Trigger:
         self.last = None
         self.orbit = None
         self.collect_after_accept = None
+        # NOW at the accept and the lag it was taken at, counted without wrap
+        self.now_linear = None
+        self.lag = None
+        self.far = False
         self.behind_ring_wait = False
         self.slot = None
         self.expired = None
@@ -152,8 +171,13 @@ class Bench:
         self.block_rst = True
         self.run_on = True
 
-        # Time base
+        # Time base. NOW and g are also counted without wrap, for the lag, which
+        # stops for good once it has reached lag_max.
         self.now = wrap(cfg.enable - 1)
+        self.now_linear = cfg.enable - 1
+        self.prev_now_linear = self.now_linear
+        self.collect_linear = cfg.enable
+        self.lag_saturated = False
         self.bcid = 0
         self.orbit = 0
         self.loaded = False
@@ -249,10 +273,11 @@ class Bench:
 
     # Helpers for scenarios
     def bcid_of(self, crossing):
-        return sdiff(crossing, self.anchor) % self.cfg.orbit_len
+        """Bcid of a crossing near NOW, counted back from NOW's own."""
+        return (self.bcid - sdiff(self.now, crossing)) % self.cfg.orbit_len
 
     def model_sealed(self):
-        return min(self.next_open, key=lambda c: sdiff(c, self.cfg.enable))
+        return min(self.next_open, key=lambda c: sdiff(c, self.collect))
 
     def new_trigger(self, bcid, cls):
         trigger = Trigger(self.next_ident, cls, bcid)
@@ -291,6 +316,19 @@ class Bench:
         ahead = sdiff(crossing, self.now)
         assert ahead >= 1
         return self.next_strobe + (ahead - 1) * self.cfg.period
+
+    def linear(self, crossing):
+        """A crossing near g, counted without wrap."""
+        return self.collect_linear + sdiff(crossing, self.collect)
+
+    def advance_now(self):
+        self.now = wrap(self.now + 1)
+        self.now_linear += 1
+
+    def note_lag(self):
+        """The collector's lag in this cycle is NOW a cycle back less g."""
+        if self.prev_now_linear - self.collect_linear >= self.cfg.lag_max:
+            self.lag_saturated = True
 
     async def tick(self):
         if self.errors and self.cycle - self.first_error > ERROR_TAIL:
@@ -332,7 +370,7 @@ class Bench:
         if self.strobes_on and not self.block_rst and self.cycle >= self.next_strobe:
             self.next_strobe = self.cycle + cfg.period
             self.strobe = True
-            self.now = wrap(self.now + 1)
+            self.advance_now()
             self.strobe_cycle[self.now] = self.cycle
             if self.bc0_pending:
                 self.bc0_pending = False
@@ -360,14 +398,13 @@ class Bench:
         entries = 0
         self.driven_closes = []
         if self.closes_on and not self.rst:
-            horizon = wrap(self.now - 1)
             for bank in range(cfg.banks):
                 if rng.random() >= self.close_prob[bank]:
                     continue
                 candidates = []
                 for step in range(8):
                     crossing = wrap(self.next_open[bank] + step)
-                    if sdiff(crossing, horizon) > 0:
+                    if self.linear(crossing) >= self.now_linear:
                         break
                     if sdiff(crossing, self.collect) >= cfg.ring:
                         break
@@ -423,7 +460,7 @@ class Bench:
             dut.match_req_xing.value = self.read_queue[0][1]
         else:
             dut.match_req_valid.value = 0
-            dut.match_req_xing.value = rng.getrandbits(32)
+            dut.match_req_xing.value = rng.getrandbits(cfg.xing_w)
 
         self.read_done_pulse = None
         if self.read_done_queue and self.read_done_queue[0][0] <= self.cycle:
@@ -475,6 +512,11 @@ class Bench:
                     self.error("frontiers do not reset to the enable crossing")
             self.prev_busy_inputs = None
             self.prev_take_events = (0, 0, 0)
+            # The data-path reset takes g back to e and starts the lag again
+            if self.rst:
+                self.collect_linear = self.now_linear - sdiff(self.now, cfg.enable)
+                self.lag_saturated = False
+            self.prev_now_linear = self.now_linear
             self.check_cmd_held()
             # Only the block reset clears the stall count and a waiting command word
             if self.block_rst:
@@ -493,15 +535,17 @@ class Bench:
         self.check_sealed(sealed)
         if collect != self.collect:
             self.on_commit(collect)
+        self.note_lag()
         if self.admission is not None:
             self.check_admission(collect)
         if int(dut.pin_admit_valid.value):
             self.admission = (int(dut.pin_admit_first.value), int(dut.pin_admit_expired.value),
-                              collect, self.now)
+                              collect, self.now_linear)
         self.collect_history[self.cycle] = collect
         self.sealed_history[self.cycle] = sealed
         for trigger in self.after_accept:
             trigger.collect_after_accept = collect
+            self.take_lag(trigger)
         self.after_accept = []
 
         self.mark_ring_wait(collect)
@@ -526,7 +570,17 @@ class Bench:
         self.sealed = sealed
         self.collect = collect
         self.prev_now = self.now
+        self.prev_now_linear = self.now_linear
         self.prev_sealed = sealed
+
+    def take_lag(self, trigger):
+        """The lag a cycle after the transfer is NOW at the transfer less g right after it. At lag_far or more,
+        or once the lag has stopped, the trigger is expired."""
+        trigger.lag = trigger.now_linear - self.collect_linear
+        trigger.far = self.lag_saturated or trigger.lag >= self.cfg.lag_far
+        if trigger.far:
+            trigger.accept_expired = True
+            self.counts["far"] += 1
 
     def mark_ring_wait(self, collect):
         """Triggers behind one that waits for ring space may lose their first crossing."""
@@ -553,16 +607,18 @@ class Bench:
 
     def check_admission(self, collect):
         """Expired when the first crossing is freed, or committed in that cycle."""
-        first, expired, was_collect, now = self.admission
+        first, expired, was_collect, now_linear = self.admission
         self.admission = None
         committed = collect != was_collect
         expect = sdiff(first, was_collect) < 0 or (first == was_collect and committed)
         if expired != expect:
             self.error(f"admission of first {first:#x} at g {was_collect:#x}: expired {expired}")
-        # Windows that start before e are expired too, but not by collection
-        if (expired and sdiff(wrap(first + self.cfg.retention), now) > 0
-                and sdiff(first, self.cfg.enable) >= 0):
-            self.error(f"first {first:#x} expired at NOW {now:#x}, inside the retention")
+        # Windows that start before e are expired too, but not by collection. An
+        # admitted window lies near g, which places it without wrap.
+        first_linear = self.collect_linear - (collect != was_collect) + sdiff(first, was_collect)
+        if (expired and first_linear + self.cfg.retention > now_linear and first_linear >= self.cfg.enable
+                and not self.lag_saturated):
+            self.error(f"first {first:#x} expired at NOW {wrap(now_linear):#x}, inside the retention")
         if first == was_collect and committed:
             self.counts["admit_same_cycle"] += 1
         self.counts["admissions"] += 1
@@ -573,8 +629,9 @@ class Bench:
         if collect != wrap(crossing + 1):
             self.error(f"collect jumped from {crossing:#x} to {collect:#x}")
             return
-        if sdiff(self.prev_now, crossing) < cfg.retention:
+        if self.prev_now_linear - self.collect_linear < cfg.retention and not self.lag_saturated:
             self.error(f"crossing {crossing:#x} freed before its retention age")
+        self.collect_linear += 1
         if sdiff(crossing, self.prev_sealed) >= 0:
             self.error(f"crossing {crossing:#x} freed before it was sealed")
         slot = crossing % cfg.ring
@@ -715,6 +772,7 @@ class Bench:
         cfg = self.cfg
         all_links = (1 << cfg.banks) - 1
         trigger.accept_cycle = self.cycle
+        trigger.now_linear = self.now_linear
         trigger.loaded = self.loaded
         trigger.port_stall = self.stall
         trigger.stall = self.stall if hold is None else hold.hold_stall
@@ -753,14 +811,15 @@ class Bench:
         for cls in range(NUM_CLASSES):
             if not (valid & self.trig_ready) >> cls & 1:
                 continue
-            rec = field(recs, REC_W * cls, REC_W)
+            rec = field(recs, cfg.rec_w * cls, cfg.rec_w)
+            top = 28 + cfg.xing_w
             got = {
                 "links": field(rec, 0, 16), "roi": field(rec, 16, 1),
                 "cmd_error": field(rec, 17, 1), "expired": field(rec, 18, 1),
                 "class": field(rec, 19, 1), "offset": field(rec, 20, 4),
-                "window": field(rec, 24, 4), "first": field(rec, 28, 32),
-                "bcid": field(rec, 60, 12), "orbit": field(rec, 72, 32),
-                "id": field(rec, 104, 32), "slot": field(rec, 136, 4),
+                "window": field(rec, 24, 4), "first": field(rec, 28, cfg.xing_w),
+                "bcid": field(rec, top, 12), "orbit": field(rec, top + 12, 32),
+                "id": field(rec, top + 44, 32), "slot": field(rec, top + 76, 4),
             }
             if not self.waiting[cls]:
                 self.error(f"class {cls} handoff of id {got['id']:#x} with nothing accepted")
@@ -991,10 +1050,14 @@ class Bench:
             self.error("first crossing freed is not the enable crossing")
 
 
-async def start(dut, cfg, seed):
+async def start(dut, cfg, seed, clock=True):
+    """A new bench from the block reset. Without clock the running clock is kept, for a restart."""
     rng = random.Random(seed)
     bench = Bench(dut, cfg, rng)
+    if not clock:
+        await FallingEdge(dut.clk)
     dut.rst.value = 1
+    dut.block_rst.value = 1
     dut.cfg_run.value = 1
     dut.cmd_tvalid.value = 0
     dut.dir_wr_valid.value = 0
@@ -1008,7 +1071,8 @@ async def start(dut, cfg, seed):
     dut.cfg_window.value = cfg.window
     dut.cfg_offset.value = cfg.offset
     dut.cfg_late_margin.value = cfg.margin
-    cocotb.start_soon(Clock(dut.clk, 2.5, unit="ns").start())
+    if clock:
+        cocotb.start_soon(Clock(dut.clk, 2.5, unit="ns").start())
     await bench.run(6)
     bench.rst = False
     bench.block_rst = False

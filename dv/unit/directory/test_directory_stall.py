@@ -11,13 +11,21 @@ ALIAS = 1 << 16
 
 async def lean_cycle(bench, strobe, closes=()):
     """One cycle with only the time base and closes driven, for the long stretches the full bench is too slow for.
-    Returns g and S as they stood before this cycle's inputs, and writes only the inputs that change."""
+    Returns g and S as they stood before this cycle's inputs, and writes only the inputs that change. A step of g
+    must come at the retention age, unless the lag has stopped."""
     dut = bench.dut
     cfg = bench.cfg
     await FallingEdge(dut.clk)
     seen = int(dut.xing_collect.value), int(dut.xing_sealed.value)
+    if seen[0] == wrap(bench.lean_collect + 1):
+        if bench.now_linear - bench.collect_linear < cfg.retention and not bench.lag_saturated:
+            bench.error(f"crossing {bench.lean_collect:#x} freed young at NOW {bench.now:#x}")
+        bench.collect_linear += 1
+        bench.lean_collect = seen[0]
+    bench.prev_now_linear = bench.now_linear
+    bench.note_lag()
     if strobe:
-        bench.now = wrap(bench.now + 1)
+        bench.advance_now()
         bench.bcid += 1
         if bench.bcid == cfg.orbit_len:
             bench.bcid = 0
@@ -47,6 +55,7 @@ async def lean_cycle(bench, strobe, closes=()):
 async def lean_start(bench):
     """Leave the full bench at a falling edge with every input the lean loop does not drive held quiet."""
     dut = bench.dut
+    bench.lean_collect = bench.collect
     await FallingEdge(dut.clk)
     quiet_inputs(bench)
     dut.xing_strobe.value = 0
@@ -71,6 +80,7 @@ def resume(bench, collect, sealed):
     bench.collect = bench.prev_sealed = collect
     bench.sealed = sealed
     bench.prev_now = bench.now
+    bench.prev_now_linear = bench.now_linear
     bench.model_sealed_since = bench.cycle
     bench.prev_busy_inputs = None
     bench.next_strobe = bench.cycle + bench.cfg.period
@@ -112,11 +122,10 @@ async def catch_up(bench, until, rng):
         if sdiff(collect, until) >= 0:
             return collect, sealed
         closes = []
-        horizon = wrap(bench.now - 1)
         for bank in range(cfg.banks):
             crossing = bench.next_open[bank]
-            if (sdiff(crossing, horizon) > 0 or sdiff(crossing, collect) >= cfg.ring
-                    or sdiff(crossing, sealed) >= SEAL_SPAN):
+            if (bench.collect_linear + sdiff(crossing, collect) >= bench.now_linear
+                    or sdiff(crossing, collect) >= cfg.ring or sdiff(crossing, sealed) >= SEAL_SPAN):
                 continue
             entry = Entry(rng.getrandbits(CELL_W), rng.getrandbits(CELL_W), 0, rng.getrandbits(12),
                           rng.getrandbits(4), ((crossing & 0xFFFF) >> cfg.ring_bits) & 0xFF)
@@ -130,8 +139,8 @@ async def catch_up(bench, until, rng):
             if new_collect != wrap(collect + 1):
                 bench.error(f"collect jumped from {collect:#x} to {new_collect:#x}")
                 return new_collect, new_sealed
-            if sdiff(collect, sealed) >= 0 or sdiff(bench.now, collect) < cfg.retention:
-                bench.error(f"crossing {collect:#x} freed unsealed or young (sealed {sealed:#x}, NOW {bench.now:#x})")
+            if sdiff(collect, sealed) >= 0:
+                bench.error(f"crossing {collect:#x} freed unsealed (sealed {sealed:#x})")
             for bank in range(cfg.banks):
                 entry = bench.entries.pop((bank, collect), None)
                 if entry is None:
