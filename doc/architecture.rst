@@ -214,16 +214,39 @@ Collection and triggers
 The collector frees the oldest crossing g once it is past the retention,
 sealed and unpinned (see Buffer retention and collection in
 ``doc/interface.rst``). A trigger pins its window's slots, oldest first, once
-the window fits in the ring ahead of g. The test for room registers the
-distance from g to the window's last crossing and corrects it in the next
-cycle by the step of g, which is never more than one crossing a cycle. The
-compare then sees g as of the cycle before, as a single-cycle compare would,
-without a 32-bit subtract in series with it. The expiry test at the accept's
+the window fits in the ring ahead of g. The expiry test at the accept's
 transfer and the hold on the collector until the window is pinned (see
 Commands in ``doc/interface.rst``) make sure that a trigger never pins a
 crossing that is being freed. The matcher reads the window's directory
 entries, then walks the lists in fragment order, and the builder packs the
 words into beats for each port.
+
+The collector never subtracts g from NOW. It keeps the lag of g behind NOW in
+a register one bit wider than a crossing, which goes up on a strobe and down
+on a commit and stops at 2\ :sup:`32` - 1. Beside it sit the lag plus one and
+the lag less one, so that the commit only picks among registers and never
+feeds a carry chain. The age test compares the lag with R, which is summed
+from the configuration into a register. A port stalled past 2\ :sup:`31`
+crossings thus cannot wrap the age test.
+
+The trigger unit's own distances are signed 32-bit differences, and we keep
+them below 2\ :sup:`31` instead. Stage 1 of the intake reads the lag, which
+at that point is NOW at the transfer less g right after it. That gives the
+distance from g to the window's first crossing with one subtraction of
+OFFSET, and an accept at a lag of 2\ :sup:`31` - 16 or more is expired there.
+Every live window then starts less than 2\ :sup:`31` - 16 crossings ahead
+of g and ends at most 14 further on, and g only moves towards it, so the ring
+test, the admission and the hand-off compare without wrap. The formal pins
+proof holds for any lag.
+
+g reaches most of the block, so the trigger unit takes it from local copies a
+cycle old, and a copy of g + 1 beside them. A commit is never followed by
+another in the next cycle, so g moves at most one crossing in any two
+cycles. The test for room registers the distance from the copy to the
+window's last crossing, which is that of g two cycles back, and corrects it
+by the one step g may have made since. The guard compares each waiting first
+crossing with the copies of g and g + 1, which still covers g in the cycle
+that the registered match is used.
 
 The trigger unit has an intake (akt_trigger_intake), which decodes the
 command stream, keeps the word of a region-of-interest accept and runs the

@@ -160,7 +160,11 @@ run that covers it.
      - high
      - Crossing counts that are compared are 32 bits (NOW, h, S, g, link and
        trigger crossings). Queue and network words carry 16 bits, which only
-       name a ring slot. The limit moves to 2\ :sup:`31` crossings (53 s).
+       name a ring slot. The collector counts the lag of g behind NOW
+       rather than comparing the two, and an accept at a lag of
+       2\ :sup:`31` - 16 or more is expired, so no compare of the directory
+       unit wraps in a stall of any length. The lag stops at
+       2\ :sup:`32` - 1 (107 s), and the block then needs a disable.
        The directory tag is taken from the same 16 bits wherever it is
        written or compared, because the bank writes it from the marker's
        network word.
@@ -169,7 +173,9 @@ run that covers it.
        every crossing is then freed in order;
        ``test_crossings_past_two_to_the_16`` (long run xing65k) and
        ``test_stall_past_16_bit_crossing_counts`` (long run stall65k), which
-       take the whole block past crossing 65,536
+       take the whole block past crossing 65,536; run stall_wrap (directory
+       unit, 16-bit crossings), which stalls to the lag limit and past the
+       wrap; ``pins`` (formal), for any lag
    * - 19
      - A link that locks near the end of an orbit whose length is close to a
        multiple of 256 stores hits under the wrong crossing.

@@ -124,9 +124,12 @@ period, which is ten cycles at nominal rates.
 ``NOW`` is a 32-bit linear count of strobes since reset. It increments at the
 clock edge that samples ``xing_strobe`` high, wraps modulo 2\ :sup:`32`, and
 every crossing comparison in the block is modular (crossing a is before b when
-``a - b``, read as a signed 32-bit number, is negative). The specification
-assumes that no two crossings that are compared lie more than 2\ :sup:`31`
-crossings apart.
+``a - b``, read as a signed 32-bit number, is negative). Such a comparison is
+only right while the two crossings lie less than 2\ :sup:`31` apart. g can
+trail NOW by any number of crossings while a port is stalled, so the block
+never compares g with NOW. It counts the distance instead (see Buffer
+retention and collection), and it expires a trigger whose window could lie
+that far from g (see Commands).
 
 The crossing also has a bcid (0 to ORBIT_LEN - 1) and an orbit number.
 ``STATUS.LOADED`` tells whether they are valid. A strobe with ``xing_bc0``
@@ -411,7 +414,35 @@ crossing c in its queue until c - g < RING_DEPTH. A port stalled for a long
 time keeps its trigger's crossings, holds g, and after about RING_DEPTH - R
 crossings stops all storage. The queues fill and hits are dropped and
 flagged, with ``busy`` rising first (see busy). When the stall ends,
-collection and storage resume in order.
+collection and storage resume in order. No stall, however long, frees a
+crossing that a trigger in flight has in its window.
+
+The lag
+~~~~~~~
+
+The age test uses the lag, the number of crossings by which g trails NOW,
+with NOW as it stood a cycle before. The block counts the lag from the
+strobes and the steps of g and never forms it from the 32-bit values, so it
+stays exact past the wrap of NOW, up to its stop. The first condition above
+reads lag ≥ R.
+
+The lag stops for good when it reaches 2\ :sup:`32` - 1, which a stall of
+about 107 s at one crossing every 10 cycles takes it to. From then until the
+next disable or reset:
+
+* the age test always passes, so each crossing is collected as soon as it is
+  sealed and no trigger in flight has it in its window
+* every trigger is expired (see Commands)
+
+A disable or reset starts the count again.
+
+For example, take a physics port stalled for 60 s at one crossing every 10
+cycles, which holds g for 2.4 x 10\ :sup:`9` crossings. A spy trigger taken
+10 s into the stall waits for room in the ring, and is pinned and read once
+the port has taken its fragment and g has caught up. A spy trigger taken 55 s
+into the stall, when the lag has passed 2\ :sup:`31` - 16, is expired. The
+lag has not stopped, so triggers taken once g is back within
+2\ :sup:`31` - 16 crossings of NOW are handled as before.
 
 Commands
 --------
@@ -499,7 +530,11 @@ when any of these holds:
 * it is a region-of-interest accept whose command word was kept through any
   cycle in which the block was disabled
 * its window's first crossing was collected, or is before e, at its
-  transfer.
+  transfer
+* the lag in the cycle after its transfer is 2\ :sup:`31` - 16 or more, or
+  the lag has stopped (see Buffer retention and collection). That lag is NOW
+  at the transfer less g as it stands right after it. Such a window could lie
+  half the crossing range or more from g, where crossing comparisons alias.
 
 The test against collection is made at the transfer, in the same place and
 cycle as the collector's decision, so a trigger whose window starts at or
@@ -1295,8 +1330,11 @@ Limits of the specification
 * A header every crossing is expected. A link that skips crossings across the
   orbit end at an ORBIT_LEN whose low byte is under 25 can be extended to the
   wrong crossing.
-* Crossings that are compared must lie within the span given in Crossing
-  numbering, and further apart they alias.
+* The link queues compare crossings with g modulo 2\ :sup:`32` (see Buffer
+  retention and collection). After a stall of 2\ :sup:`32` crossings or
+  more they can let words of new crossings into the lists of crossings
+  2\ :sup:`32` earlier, so the block is specified again only after the
+  next disable or reset.
 * The 12-bit stored and dropped counts saturate at 4095, and the link word's
   11-bit dropped count at 2047.
 * Only the bank RAMs are protected (see Bank errors). A double error in a

@@ -314,9 +314,14 @@ Features
        ``stall_through_datapath_reset`` (directory unit)
      - ``akt_trigger_unit_cover.c_expired``
    * - F32
-     - Expiry when the window's first crossing was collected or is before e
+     - Expiry when the window's first crossing was collected or is before e,
+       or when the accept came at a lag of 2\ :sup:`31` - 16 or more or after
+       the lag stopped
      - ``test_trigger_after_collection_expires`` (top, also ring64);
-       ``smoke`` (directory unit)
+       ``smoke`` (directory unit); ``stall_past_the_lag_limit`` and
+       ``stall_past_the_crossing_wrap`` (directory unit, run stall_wrap, the
+       lag limit one crossing short and at the limit, scaled to 16-bit
+       crossings)
      - ``akt_trigger_unit_cover.c_expired_at_admission``,
        ``akt_matcher_cover.c_take_expired``
    * - F33
@@ -916,13 +921,17 @@ Row R1 maps case 1 of ``doc/design_review.rst``, R2 maps case 2, and so on.
      - ``test_accept_after_long_backpressure_expires`` (top)
      - ``akt_trigger_unit_cover.c_expired``
    * - R18
-     - 32-bit crossing counts
+     - 32-bit crossing counts, and a lag of g behind NOW that is counted
+       rather than compared
      - ``test_now_wraps`` (ingress unit) and ``full_rate`` (queues unit) run
        the 32-bit wrap. ``stall_past_two_to_the_16`` (directory unit, run
        stall_16bit) holds g for 65,581 crossings. The long runs stall65k
        (``test_stall_past_16_bit_crossing_counts``) and xing65k
        (``test_crossings_past_two_to_the_16``) take the whole block past
-       crossing 65,536
+       crossing 65,536. Run stall_wrap builds the directory unit with 16-bit
+       crossings: ``stall_past_the_lag_limit`` holds g to a lag of
+       2\ :sup:`15` - 16 and ``stall_past_the_crossing_wrap`` past the wrap,
+       where the lag stops; ``pins`` (formal) holds for any lag
      - None
    * - R19
      - No lock on low bits that match two crossings between h and NOW
