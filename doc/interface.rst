@@ -126,10 +126,10 @@ clock edge that samples ``xing_strobe`` high, wraps modulo 2\ :sup:`32`, and
 every crossing comparison in the block is modular (crossing a is before b when
 ``a - b``, read as a signed 32-bit number, is negative). Such a comparison is
 only right while the two crossings lie less than 2\ :sup:`31` apart. g can
-trail NOW by any number of crossings while a port is stalled, so the block
-never compares g with NOW. It counts the distance instead (see Buffer
-retention and collection), and it expires a trigger whose window could lie
-that far from g (see Commands).
+trail NOW by any number of crossings while a port is stalled, so the
+collector never compares g with NOW. It counts the distance instead (see
+Buffer retention and collection), and the block expires a trigger whose
+window could lie that far from g (see Commands).
 
 The crossing also has a bcid (0 to ORBIT_LEN - 1) and an orbit number.
 ``STATUS.LOADED`` tells whether they are valid. A strobe with ``xing_bc0``
