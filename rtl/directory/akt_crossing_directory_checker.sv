@@ -36,7 +36,11 @@ module akt_crossing_directory_checker
 
   // The sealed frontier never moves back, and never passes a bank frontier
   a_sealed_monotonic :
-  assert property (@(posedge clk) disable iff (rst) sealed - $past(sealed) < XingW'(1 << LeadW));
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) |-> sealed - $past(
+      sealed
+  ) < XingW'(1 << LeadW));
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     xing_low_t close_offset;

@@ -64,7 +64,11 @@ module akt_garbage_collector_checker
   // g moves forward only, one crossing at a time, and stays within a ring
   // behind S and the retention age behind NOW
   a_collect_monotonic :
-  assert property (@(posedge clk) disable iff (rst) collect - $past(collect) <= XingW'(1));
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) |-> collect - $past(
+      collect
+  ) <= XingW'(1));
 
   a_collect_sealed :
   assert property (@(posedge clk) disable iff (rst) sealed - collect <= XingW'(RING_DEPTH));
@@ -84,8 +88,9 @@ module akt_garbage_collector_checker
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     a_rsp_tag :
-    assert property (@(posedge clk) disable iff (rst)
-        rsp_valid |-> rsp_entry[bank].tag == dir_tag(xing_low_t'(rsp_xing), SlotW));
+    assert property (@(posedge clk) disable iff (rst) rsp_valid |-> rsp_entry[bank].tag == dir_tag(
+        xing_low_t'(rsp_xing), SlotW
+    ));
 
     a_splice_stable :
     assert property (@(posedge clk) disable iff (rst)
