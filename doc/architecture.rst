@@ -436,7 +436,10 @@ Codes and packing
 Both codes are systematic Hsiao codes. The data bits keep their places and
 the check bits sit above them, so a raw read already holds the hit or the
 pointer. Their columns, packing and decoding are given in Bank errors in
-``doc/interface.rst``, because the capture register shows the syndrome.
+``doc/interface.rst``, because the capture register shows the syndrome. One
+encoder (akt_secded_encode) and one decoder (akt_secded_decode) serve both
+codes, with the data width, the check width and the column table as
+parameters.
 
 The codes fill bits that are there today and unused. The data macro is 39
 bits wide and holds a 32-bit hit with bits 38:32 written as zero, and each
@@ -731,11 +734,14 @@ changes. Widths are from ``akt_pkg``.
      - enum logic [1:0]
      - ``WALK_FROM_SLOT``, ``WALK_FROM_LINK``, ``WALK_FROM_NEXT``
    * - akt_pkg
-     - ``data_check``, ``data_syndrome``, ``link_check``, ``link_syndrome``,
-       ``data_correct``, ``link_correct``
-     - functions
-     - Check bits and syndrome from the column tables above, and correction
-       with the outcome
+     - ``DataColumns``, ``LinkColumns``
+     - 32 x 7 bits, 11 x 5 bits
+     - Column tables of the two codes
+   * - akt_secded_encode, akt_secded_decode
+     - ``DATA_W``, ``CHECK_W``, ``COLUMNS`` (parameters)
+     - int, int, column table
+     - One encoder and one decoder for both codes. The decoder gives the
+       corrected word with its check bits, the syndrome and the outcome
    * - akt_pkg
      - ``RetiredW``, ``EccBitW``, ``EarlyHits``
      - 12, 6, 64

@@ -320,7 +320,8 @@ package akt_pkg;
     WALK_FROM_NEXT
   } walk_source_e;
 
-  // Hsiao code columns, highest data bit first. The data code uses the 32
+  // Hsiao code columns of the bank codes (akt_secded_encode and
+  // akt_secded_decode), highest data bit first. The data code uses the 32
   // smallest 7-bit values of weight 3.
   localparam logic [HitW-1:0][DataCheckW-1:0] DataColumns = {
     7'h62, 7'h61, 7'h58, 7'h54, 7'h52, 7'h51, 7'h4C, 7'h4A,
@@ -332,68 +333,6 @@ package akt_pkg;
   localparam logic [CellW-1:0][LinkCheckW-1:0] LinkColumns = {
     5'h1F, 5'h1C, 5'h1A, 5'h19, 5'h16, 5'h15, 5'h13, 5'h0E, 5'h0D, 5'h0B, 5'h07
   };
-
-  function automatic logic [DataCheckW-1:0] data_check(input hit_word_t data);
-    logic [DataCheckW-1:0] check;
-    check = '0;
-    for (int i = 0; i < HitW; i++) begin
-      check ^= data[i] ? DataColumns[i] : '0;
-    end
-    return check;
-  endfunction
-
-  function automatic logic [DataCheckW-1:0] data_syndrome(input data_code_t code);
-    return code[DataCodeW-1:HitW] ^ data_check(code[HitW-1:0]);
-  endfunction
-
-  // Corrected word and outcome of a data word. A syndrome equal to one
-  // column flips that bit, check bits included.
-  function automatic ecc_status_e data_correct(input data_code_t code, output data_code_t fixed);
-    logic [DataCheckW-1:0] syndrome;
-    logic [DataCodeW-1:0] flip;
-    syndrome = data_syndrome(code);
-    for (int i = 0; i < HitW; i++) begin
-      flip[i] = syndrome == DataColumns[i];
-    end
-    for (int j = 0; j < DataCheckW; j++) begin
-      flip[HitW+j] = syndrome == DataCheckW'(1 << j);
-    end
-    fixed = code ^ flip;
-    if (syndrome == '0) begin
-      return ECC_CLEAN;
-    end
-    return flip != '0 ? ECC_CORRECTED : ECC_UNCORRECTABLE;
-  endfunction
-
-  function automatic logic [LinkCheckW-1:0] link_check(input cell_t pointer);
-    logic [LinkCheckW-1:0] check;
-    check = '0;
-    for (int i = 0; i < CellW; i++) begin
-      check ^= pointer[i] ? LinkColumns[i] : '0;
-    end
-    return check;
-  endfunction
-
-  function automatic logic [LinkCheckW-1:0] link_syndrome(input link_code_t code);
-    return code[LinkCodeW-1:CellW] ^ link_check(code[CellW-1:0]);
-  endfunction
-
-  function automatic ecc_status_e link_correct(input link_code_t code, output link_code_t fixed);
-    logic [LinkCheckW-1:0] syndrome;
-    logic [LinkCodeW-1:0] flip;
-    syndrome = link_syndrome(code);
-    for (int i = 0; i < CellW; i++) begin
-      flip[i] = syndrome == LinkColumns[i];
-    end
-    for (int j = 0; j < LinkCheckW; j++) begin
-      flip[CellW+j] = syndrome == LinkCheckW'(1 << j);
-    end
-    fixed = code ^ flip;
-    if (syndrome == '0) begin
-      return ECC_CLEAN;
-    end
-    return flip != '0 ? ECC_CORRECTED : ECC_UNCORRECTABLE;
-  endfunction
 
   // Directory tag. It is taken from the crossing bits that a network word
   // carries, because the bank writes it from the marker's 16-bit crossing and

@@ -454,7 +454,7 @@ module akt_bank_formal
 
   assign clean_holds = !u_frontend.inject_match_q &&
       u_frontend.pointer_status_q == ECC_CLEAN && u_allocator.retired_q == '0 &&
-      (!u_frontend.link_read1_q || link_syndrome(u_frontend.link_rdata) == '0) &&
+      (!u_frontend.link_read1_q || u_frontend.link_check_syndrome == '0) &&
       !u_allocator.read_void1_q && u_allocator.head_pending_q == u_allocator.pop_read1_q &&
       (!u_allocator.pop_read1_q || u_allocator.pop_list1_q) && confirmed_holds;
 

@@ -26,6 +26,7 @@ module akt_link_ram
 
   cell_t [BankCells-1:0] mem;
   cell_t read_pointer;
+  link_code_t read_code;
 
   for (genvar index = 0; index < BankCells; index++) begin : g_cell
     always_ff @(posedge clk) begin
@@ -37,9 +38,18 @@ module akt_link_ram
 
   assign read_pointer = (we && waddr == raddr) ? wdata : mem[raddr[IndexW-1:0]];
 
+  akt_secded_encode #(
+      .DATA_W (CellW),
+      .CHECK_W(LinkCheckW),
+      .COLUMNS(LinkColumns)
+  ) u_encode (
+      .data(read_pointer),
+      .code(read_code)
+  );
+
   always_ff @(posedge clk) begin
     if (re) begin
-      rdata <= {link_check(read_pointer), read_pointer};
+      rdata <= read_code;
     end
   end
 

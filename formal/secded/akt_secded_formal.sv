@@ -13,7 +13,7 @@ module akt_secded_formal
   data_code_t data_code;
   data_code_t data_single;
   data_code_t data_double;
-  hit_word_t data_out[3];
+  data_code_t data_out[3];
   logic [DataCheckW-1:0] data_syndrome_out[3];
   logic data_corrected[3];
   logic data_uncorrectable[3];
@@ -21,12 +21,16 @@ module akt_secded_formal
   link_code_t link_code;
   link_code_t link_single;
   link_code_t link_double;
-  cell_t link_out[3];
+  link_code_t link_out[3];
   logic [LinkCheckW-1:0] link_syndrome_out[3];
   logic link_corrected[3];
   logic link_uncorrectable[3];
 
-  akt_secded_data_encode u_data_encode (
+  akt_secded_encode #(
+      .DATA_W (HitW),
+      .CHECK_W(DataCheckW),
+      .COLUMNS(DataColumns)
+  ) u_data_encode (
       .data(data),
       .code(data_code)
   );
@@ -34,8 +38,12 @@ module akt_secded_formal
   assign data_single = data_code ^ (DataCodeW'(1) << data_bit0);
   assign data_double = data_single ^ (DataCodeW'(1) << data_bit1);
 
-  akt_secded_link_encode u_link_encode (
-      .pointer(pointer),
+  akt_secded_encode #(
+      .DATA_W (CellW),
+      .CHECK_W(LinkCheckW),
+      .COLUMNS(LinkColumns)
+  ) u_link_encode (
+      .data(pointer),
       .code(link_code)
   );
 
@@ -44,17 +52,25 @@ module akt_secded_formal
 
   // Decoders of the clean, single and double word of each code
   for (genvar i = 0; i < 3; i++) begin : g_decode
-    akt_secded_data_decode u_data_decode (
+    akt_secded_decode #(
+        .DATA_W (HitW),
+        .CHECK_W(DataCheckW),
+        .COLUMNS(DataColumns)
+    ) u_data_decode (
         .code(i == 0 ? data_code : i == 1 ? data_single : data_double),
-        .data(data_out[i]),
+        .fixed(data_out[i]),
         .syndrome(data_syndrome_out[i]),
         .corrected(data_corrected[i]),
         .uncorrectable(data_uncorrectable[i])
     );
 
-    akt_secded_link_decode u_link_decode (
+    akt_secded_decode #(
+        .DATA_W (CellW),
+        .CHECK_W(LinkCheckW),
+        .COLUMNS(LinkColumns)
+    ) u_link_decode (
         .code(i == 0 ? link_code : i == 1 ? link_single : link_double),
-        .pointer(link_out[i]),
+        .fixed(link_out[i]),
         .syndrome(link_syndrome_out[i]),
         .corrected(link_corrected[i]),
         .uncorrectable(link_uncorrectable[i])
@@ -68,20 +84,22 @@ module akt_secded_formal
     assume (link_bit0 != link_bit1);
 
     // Clean words pass unchanged
-    assert (data_out[0] == data && !data_corrected[0] && !data_uncorrectable[0]);
+    assert (data_code[HitW-1:0] == data);
+    assert (data_out[0] == data_code && !data_corrected[0] && !data_uncorrectable[0]);
     assert (data_syndrome_out[0] == '0);
-    assert (link_out[0] == pointer && !link_corrected[0] && !link_uncorrectable[0]);
+    assert (link_code[CellW-1:0] == pointer);
+    assert (link_out[0] == link_code && !link_corrected[0] && !link_uncorrectable[0]);
     assert (link_syndrome_out[0] == '0);
 
-    // Every single-bit error is corrected
-    assert (data_out[1] == data && data_corrected[1] && !data_uncorrectable[1]);
-    assert (link_out[1] == pointer && link_corrected[1] && !link_uncorrectable[1]);
+    // Every single-bit error is corrected, check bits included
+    assert (data_out[1] == data_code && data_corrected[1] && !data_uncorrectable[1]);
+    assert (link_out[1] == link_code && link_corrected[1] && !link_uncorrectable[1]);
 
-    // Every double-bit error is flagged, and the data goes out as read
+    // Every double-bit error is flagged, and the word goes out as read
     assert (data_uncorrectable[2] && !data_corrected[2]);
-    assert (data_out[2] == data_double[HitW-1:0]);
+    assert (data_out[2] == data_double);
     assert (link_uncorrectable[2] && !link_corrected[2]);
-    assert (link_out[2] == link_double[CellW-1:0]);
+    assert (link_out[2] == link_double);
   end
 
 endmodule

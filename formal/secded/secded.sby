@@ -12,13 +12,11 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang akt_pkg.sv akt_secded_data_encode.sv akt_secded_data_decode.sv akt_secded_link_encode.sv akt_secded_link_decode.sv akt_secded_formal.sv --top akt_secded_formal
+read_slang akt_pkg.sv akt_secded_encode.sv akt_secded_decode.sv akt_secded_formal.sv --top akt_secded_formal
 prep -top akt_secded_formal
 
 [files]
 ../../rtl/akt_pkg.sv
-../../rtl/bank/akt_secded_data_encode.sv
-../../rtl/bank/akt_secded_data_decode.sv
-../../rtl/bank/akt_secded_link_encode.sv
-../../rtl/bank/akt_secded_link_decode.sv
+../../rtl/bank/akt_secded_encode.sv
+../../rtl/bank/akt_secded_decode.sv
 akt_secded_formal.sv

@@ -88,14 +88,17 @@ module akt_bank_frontend
   cell_t walk_cell1_q;
 
   // Checks of the read data
-  hit_word_t data_fixed;
+  // Only the data bits of the corrected words are used
+  // verilator lint_off UNUSEDSIGNAL
+  data_code_t data_fixed;
+  link_code_t link_fixed;
+  // verilator lint_on UNUSEDSIGNAL
   logic [DataCheckW-1:0] data_check_syndrome;
   logic data_corrected;
   logic data_uncorrectable;
   ecc_status_e data_status_q;
   logic [DataCheckW-1:0] data_syndrome_q;
   cell_t data_cell2_q;
-  cell_t link_fixed;
   logic [LinkCheckW-1:0] link_check_syndrome;
   logic link_corrected;
   logic link_uncorrectable;
@@ -266,9 +269,13 @@ module akt_bank_frontend
 
   // Data check, into the answer register. A void read's data and status are
   // dropped here, because it may have read a word never written.
-  akt_secded_data_decode u_data_decode (
+  akt_secded_decode #(
+      .DATA_W (HitW),
+      .CHECK_W(DataCheckW),
+      .COLUMNS(DataColumns)
+  ) u_data_decode (
       .code(data_rdata),
-      .data(data_fixed),
+      .fixed(data_fixed),
       .syndrome(data_check_syndrome),
       .corrected(data_corrected),
       .uncorrectable(data_uncorrectable)
@@ -286,16 +293,20 @@ module akt_bank_frontend
   end
 
   always_ff @(posedge clk) begin
-    walk_hit_q <= walk_void1_q ? '0 : data_fixed;
+    walk_hit_q <= walk_void1_q ? '0 : data_fixed[HitW-1:0];
     data_syndrome_q <= walk_valid1_q && !walk_void1_q ? data_check_syndrome : '0;
     data_cell2_q <= walk_cell1_q;
   end
 
   // Pointer check beside the raw chase. Its outcome is used only from the
   // registers below, a cycle later.
-  akt_secded_link_decode u_link_decode (
+  akt_secded_decode #(
+      .DATA_W (CellW),
+      .CHECK_W(LinkCheckW),
+      .COLUMNS(LinkColumns)
+  ) u_link_decode (
       .code(link_rdata),
-      .pointer(link_fixed),
+      .fixed(link_fixed),
       .syndrome(link_check_syndrome),
       .corrected(link_corrected),
       .uncorrectable(link_uncorrectable)
@@ -323,7 +334,7 @@ module akt_bank_frontend
   always_ff @(posedge clk) begin
     link_cell1_q <= link_raddr;
     pointer_cell_q <= link_cell1_q;
-    pointer_fixed_q <= pointer_check ? link_fixed : '0;
+    pointer_fixed_q <= pointer_check ? link_fixed[CellW-1:0] : '0;
     pointer_syndrome_q <= pointer_check ? link_check_syndrome : '0;
   end
 
@@ -383,7 +394,11 @@ module akt_bank_frontend
   assign data_en = data_we_q || walk_accept;
   assign data_addr = data_we_q ? data_cell_q : walk.req_cell[BANK];
 
-  akt_secded_data_encode u_data_encode (
+  akt_secded_encode #(
+      .DATA_W (HitW),
+      .CHECK_W(DataCheckW),
+      .COLUMNS(DataColumns)
+  ) u_data_encode (
       .data(data_hit_q),
       .code(data_code)
   );

@@ -43,8 +43,12 @@ module akt_link_ram
   assign write_lane = waddr[CellW-1:RowW];
 
   // Encoder and injection
-  akt_secded_link_encode u_encode (
-      .pointer(wdata),
+  akt_secded_encode #(
+      .DATA_W (CellW),
+      .CHECK_W(LinkCheckW),
+      .COLUMNS(LinkColumns)
+  ) u_encode (
+      .data(wdata),
       .code(write_code)
   );
 

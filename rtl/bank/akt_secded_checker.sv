@@ -19,14 +19,14 @@ module akt_secded_checker
 
   data_code_t data_code;
   data_code_t data_word[3];
-  hit_word_t data_out[3];
+  data_code_t data_out[3];
   logic data_corrected[3];
   logic data_uncorrectable[3];
   logic [DataCheckW-1:0] data_syndrome_out[3];
 
   link_code_t link_code;
   link_code_t link_word[3];
-  cell_t link_out[3];
+  link_code_t link_out[3];
   logic link_corrected[3];
   logic link_uncorrectable[3];
   logic [LinkCheckW-1:0] link_syndrome_out[3];
@@ -50,13 +50,21 @@ module akt_secded_checker
     end
   end
 
-  akt_secded_data_encode u_data_encode (
+  akt_secded_encode #(
+      .DATA_W (HitW),
+      .CHECK_W(DataCheckW),
+      .COLUMNS(DataColumns)
+  ) u_data_encode (
       .data(data),
       .code(data_code)
   );
 
-  akt_secded_link_encode u_link_encode (
-      .pointer(pointer),
+  akt_secded_encode #(
+      .DATA_W (CellW),
+      .CHECK_W(LinkCheckW),
+      .COLUMNS(LinkColumns)
+  ) u_link_encode (
+      .data(pointer),
       .code(link_code)
   );
 
@@ -68,17 +76,25 @@ module akt_secded_checker
   assign link_word[2] = link_word[1] ^ (LinkCodeW'(1) << link_bit1_q);
 
   for (genvar i = 0; i < 3; i++) begin : g_decode
-    akt_secded_data_decode u_data_decode (
+    akt_secded_decode #(
+        .DATA_W (HitW),
+        .CHECK_W(DataCheckW),
+        .COLUMNS(DataColumns)
+    ) u_data_decode (
         .code(data_word[i]),
-        .data(data_out[i]),
+        .fixed(data_out[i]),
         .syndrome(data_syndrome_out[i]),
         .corrected(data_corrected[i]),
         .uncorrectable(data_uncorrectable[i])
     );
 
-    akt_secded_link_decode u_link_decode (
+    akt_secded_decode #(
+        .DATA_W (CellW),
+        .CHECK_W(LinkCheckW),
+        .COLUMNS(LinkColumns)
+    ) u_link_decode (
         .code(link_word[i]),
-        .pointer(link_out[i]),
+        .fixed(link_out[i]),
         .syndrome(link_syndrome_out[i]),
         .corrected(link_corrected[i]),
         .uncorrectable(link_uncorrectable[i])
@@ -87,28 +103,30 @@ module akt_secded_checker
 
   a_data_clean :
   assert property (@(posedge clk) disable iff (rst)
-      data_we |-> data_out[0] == data && data_syndrome_out[0] == '0 &&
+      data_we |-> data_out[0] == data_code && data_code[HitW-1:0] == data &&
+      data_syndrome_out[0] == '0 &&
       !data_corrected[0] && !data_uncorrectable[0]);
   a_data_single_corrected :
   assert property (@(posedge clk) disable iff (rst)
-      data_we && data_bit0_q != data_bit1_q |-> data_out[1] == data && data_corrected[1] &&
+      data_we && data_bit0_q != data_bit1_q |-> data_out[1] == data_code && data_corrected[1] &&
       !data_uncorrectable[1]);
   a_data_double_flagged :
   assert property (@(posedge clk) disable iff (rst)
       data_we && data_bit0_q != data_bit1_q |-> data_uncorrectable[2] && !data_corrected[2] &&
-      data_out[2] == data_word[2][HitW-1:0]);
+      data_out[2] == data_word[2]);
   a_link_clean :
   assert property (@(posedge clk) disable iff (rst)
-      link_we |-> link_out[0] == pointer && link_syndrome_out[0] == '0 &&
+      link_we |-> link_out[0] == link_code && link_code[CellW-1:0] == pointer &&
+      link_syndrome_out[0] == '0 &&
       !link_corrected[0] && !link_uncorrectable[0]);
   a_link_single_corrected :
   assert property (@(posedge clk) disable iff (rst)
-      link_we && link_bit0_q != link_bit1_q |-> link_out[1] == pointer && link_corrected[1] &&
+      link_we && link_bit0_q != link_bit1_q |-> link_out[1] == link_code && link_corrected[1] &&
       !link_uncorrectable[1]);
   a_link_double_flagged :
   assert property (@(posedge clk) disable iff (rst)
       link_we && link_bit0_q != link_bit1_q |-> link_uncorrectable[2] && !link_corrected[2] &&
-      link_out[2] == link_word[2][CellW-1:0]);
+      link_out[2] == link_word[2]);
 
 endmodule
 

@@ -1,8 +1,6 @@
 akt_alloc_if.sv
-akt_secded_data_encode.sv
-akt_secded_data_decode.sv
-akt_secded_link_encode.sv
-akt_secded_link_decode.sv
+akt_secded_encode.sv
+akt_secded_decode.sv
 akt_link_ram.sv
 akt_cell_allocator.sv
 akt_bank_frontend.sv
