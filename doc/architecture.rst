@@ -66,7 +66,7 @@ Units
      - akt_fragment_builder
      - Beat packing and both AXI4-Stream ports
    * - Registers
-     - akt_regs
+     - akt_regs, akt_regs_read
      - AXI4-Lite, configuration, status, counters, drain
 
 Units talk through SystemVerilog interfaces with modports (``rtl/if``). The

@@ -274,6 +274,14 @@ package akt_pkg;
   localparam logic [RegAddrW-1:0] RegBankCounterBase = 12'h400;
   localparam int BankCounterStride = 32;
 
+  // Register word address and fields
+  localparam int RegWordLsb = 2;
+  localparam int RegArrayLsb = $clog2(MaxLinks * 4);
+  localparam int CtrlEnableBit = 0;
+  localparam int CtrlClearBit = 1;
+  localparam int CtrlW = 2;
+  localparam int WindowOffsetLsb = 8;
+
   localparam logic [31:0] BlockId = 32'h414B_5401;
 
   // Register limits

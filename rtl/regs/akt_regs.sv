@@ -3,10 +3,7 @@
 // holding registers until both its address and its data are in, is checked
 // and performed in one cycle, and raises BVALID at the same edge. The enable
 // crossing comes from NOW in the cycle the write was taken, which can be a
-// few cycles earlier. A read is answered two cycles after its address is
-// taken. The first cycle samples every source and registers one word per
-// group of sources (link counters, bank counters, the rest), and the second
-// merges the three words into RDATA.
+// few cycles earlier. Reads are answered by akt_regs_read.
 module akt_regs
   import akt_pkg::*;
 #(
@@ -45,8 +42,7 @@ module akt_regs
 );
 
   localparam int DataW = 32;
-  localparam int WordLsb = 2;
-  localparam int WordW = RegAddrW - WordLsb;
+  localparam int WordW = RegAddrW - RegWordLsb;
   localparam int CounterW = 32;
 
   // Build figures
@@ -58,27 +54,6 @@ module akt_regs
   localparam int QuotaMax = MaxLinks * BankCells;
   localparam int LinkReserveReset = 1024;
   localparam int LinkCapReset = 4096;
-
-  // Field positions
-  localparam int CtrlEnableBit = 0;
-  localparam int CtrlClearBit = 1;
-  localparam int CtrlW = 2;
-  localparam int StatusIdleBit = 0;
-  localparam int StatusLoadedBit = 1;
-  localparam int StatusBusyBit = 2;
-  localparam int StatusDrainingBit = 3;
-  localparam int StatusCmdHeldBit = 4;
-  localparam int OffsetLsb = 8;
-  localparam int BuildTrigLsb = 8;
-  localparam int BuildRingLsb = 16;
-
-  // Address blocks of the arrays
-  localparam int ArrayLsb = $clog2(MaxLinks * 4);
-  localparam int GlobalLsb = $clog2(LinkCounterStride);
-  localparam int LinkBlockLsb = $clog2(MaxLinks * LinkCounterStride);
-  localparam int BankLsb = $clog2(BankCounterStride);
-  localparam int BankBlockLsb = $clog2(MaxLinks * BankCounterStride);
-  localparam int BankRetiredWord = NumBankCounters;
 
   // Consistency check pipeline
   localparam int CheckDepth = 3;
@@ -103,18 +78,6 @@ module akt_regs
   logic b_valid_q;
   logic [1:0] b_resp_q;
   xing_t write_now_q;
-
-  // Read channel state
-  logic ar_held_q;
-  logic [WordW-1:0] ar_word_q;
-  logic read_stage_q;
-  logic [DataW-1:0] link_word_q;
-  logic [DataW-1:0] bank_word_q;
-  logic [DataW-1:0] other_word_q;
-  logic read_error_q;
-  logic r_valid_q;
-  logic [DataW-1:0] r_data_q;
-  logic [1:0] r_resp_q;
 
   // Configuration
   logic run_q;
@@ -178,22 +141,17 @@ module akt_regs
 
   // Protection and the byte lanes of the address are not decoded
   logic unused_axil;
-  assign unused_axil = ^{s_axil_awprot, s_axil_arprot, s_axil_awaddr[WordLsb-1:0],
-                         s_axil_araddr[WordLsb-1:0]};
+  assign unused_axil = ^{s_axil_awprot, s_axil_arprot, s_axil_awaddr[RegWordLsb-1:0]};
 
-  // AXI4-Lite outputs, all held off while in reset
+  // AXI4-Lite write outputs, all held off while in reset
   assign s_axil_awready = !rst && !aw_held_q;
   assign s_axil_wready = !rst && !w_held_q;
   assign s_axil_bvalid = !rst && b_valid_q;
   assign s_axil_bresp = b_resp_q;
-  assign s_axil_arready = !rst && !ar_held_q;
-  assign s_axil_rvalid = !rst && r_valid_q;
-  assign s_axil_rdata = r_data_q;
-  assign s_axil_rresp = r_resp_q;
 
   // Write decode
   logic [RegAddrW-1:0] write_addr;
-  logic [ArrayLsb-WordLsb-1:0] write_index;
+  logic [RegArrayLsb-RegWordLsb-1:0] write_index;
   logic write_index_ok;
   logic sel_ctrl;
   logic sel_resync;
@@ -214,8 +172,8 @@ module akt_regs
   logic write_ok;
   logic write_go;
 
-  assign write_addr = {aw_word_q, WordLsb'(0)};
-  assign write_index = write_addr[ArrayLsb-1:WordLsb];
+  assign write_addr = {aw_word_q, RegWordLsb'(0)};
+  assign write_index = write_addr[RegArrayLsb-1:RegWordLsb];
   assign write_index_ok = 32'(write_index) < NUM_LINKS;
   assign sel_ctrl = write_addr == RegCtrl;
   assign sel_resync = write_addr == RegResync;
@@ -230,9 +188,9 @@ module akt_regs
   assign sel_buf_busy_level = write_addr == RegBufBusyLevel;
   assign sel_ecc_inject = write_addr == RegEccInject;
   assign sel_ecc_capture = write_addr == RegEccCapture;
-  assign sel_link_reserve = write_addr[RegAddrW-1:ArrayLsb] == RegLinkReserveBase[RegAddrW-1:ArrayLsb]
-      && write_index_ok;
-  assign sel_link_cap = write_addr[RegAddrW-1:ArrayLsb] == RegLinkCapBase[RegAddrW-1:ArrayLsb]
+  assign sel_link_reserve = write_addr[RegAddrW-1:RegArrayLsb]
+      == RegLinkReserveBase[RegAddrW-1:RegArrayLsb] && write_index_ok;
+  assign sel_link_cap = write_addr[RegAddrW-1:RegArrayLsb] == RegLinkCapBase[RegAddrW-1:RegArrayLsb]
       && write_index_ok;
   assign write_geometry = sel_orbit_len || sel_latency || sel_window || sel_late_margin
       || sel_link_reserve || sel_link_cap;
@@ -256,8 +214,8 @@ module akt_regs
     end else if (sel_latency) begin
       write_value_ok = in_range(w_data_q, 1, LatencyMax);
     end else if (sel_window) begin
-      write_value_ok = in_range(32'(w_data_q[WindowW-1:0]), 1, WindowMax) &&
-          w_data_q[OffsetLsb-1:WindowW] == '0 && w_data_q[DataW-1:OffsetLsb+OffsetW] == '0;
+      write_value_ok = in_range(32'(w_data_q[WindowW-1:0]), 1, WindowMax) && w_data_q[
+          WindowOffsetLsb-1:WindowW] == '0 && w_data_q[DataW-1:WindowOffsetLsb+OffsetW] == '0;
     end else if (sel_late_margin) begin
       write_value_ok = in_range(w_data_q, 0, LateMarginMax);
     end else if (sel_spy_weight) begin
@@ -322,7 +280,7 @@ module akt_regs
 
   always_ff @(posedge clk) begin
     if (s_axil_awvalid && s_axil_awready) begin
-      aw_word_q <= s_axil_awaddr[RegAddrW-1:WordLsb];
+      aw_word_q <= s_axil_awaddr[RegAddrW-1:RegWordLsb];
     end
     if (s_axil_wvalid && s_axil_wready) begin
       w_data_q <= s_axil_wdata;
@@ -366,7 +324,7 @@ module akt_regs
         end
         if (sel_window) begin
           window_q <= w_data_q[WindowW-1:0];
-          offset_q <= w_data_q[OffsetLsb+:OffsetW];
+          offset_q <= w_data_q[WindowOffsetLsb+:OffsetW];
         end
         if (sel_late_margin) begin
           late_margin_q <= w_data_q[MarginW-1:0];
@@ -468,192 +426,6 @@ module akt_regs
         || 32'(reserve_sum_q) > TotalCells);
   end
 
-  // Read decode
-  logic [RegAddrW-1:0] read_addr;
-  logic [ArrayLsb-WordLsb-1:0] read_index;
-  logic [LinkIdxW-1:0] read_link;
-  logic [GlobalLsb-WordLsb-1:0] read_counter;
-  logic [BankBlockLsb-BankLsb-1:0] read_bank;
-  logic [BankLsb-WordLsb-1:0] read_bank_word;
-  logic read_link_block;
-  logic read_bank_block;
-  logic read_global_block;
-  logic read_reserve_block;
-  logic read_cap_block;
-  logic read_take;
-  logic read_move;
-  logic [DataW-1:0] link_word;
-  logic [DataW-1:0] bank_word;
-  logic [DataW-1:0] other_word;
-  logic [DataW-1:0] plain_word;
-  logic plain_hit;
-  logic read_error;
-  logic [DataW-1:0] status_word;
-  logic [DataW-1:0] build_word;
-
-  assign read_addr = {ar_word_q, WordLsb'(0)};
-  assign read_index = read_addr[ArrayLsb-1:WordLsb];
-  assign read_link = read_addr[LinkBlockLsb-1:GlobalLsb];
-  assign read_counter = read_addr[GlobalLsb-1:WordLsb];
-  assign read_bank = read_addr[BankBlockLsb-1:BankLsb];
-  assign read_bank_word = read_addr[BankLsb-1:WordLsb];
-  assign read_link_block = read_addr[RegAddrW-1:LinkBlockLsb]
-      == RegLinkCounterBase[RegAddrW-1:LinkBlockLsb];
-  assign read_bank_block = read_addr[RegAddrW-1:BankBlockLsb]
-      == RegBankCounterBase[RegAddrW-1:BankBlockLsb];
-  assign read_global_block = read_addr[RegAddrW-1:GlobalLsb]
-      == RegGlobalCounterBase[RegAddrW-1:GlobalLsb];
-  assign read_reserve_block = read_addr[RegAddrW-1:ArrayLsb]
-      == RegLinkReserveBase[RegAddrW-1:ArrayLsb];
-  assign read_cap_block = read_addr[RegAddrW-1:ArrayLsb] == RegLinkCapBase[RegAddrW-1:ArrayLsb];
-
-  always_comb begin
-    status_word = '0;
-    status_word[StatusIdleBit] = !active_q;
-    status_word[StatusLoadedBit] = xing.loaded;
-    status_word[StatusBusyBit] = stat.busy;
-    status_word[StatusDrainingBit] = active_q && !run_q;
-    status_word[StatusCmdHeldBit] = stat.cmd_held;
-  end
-
-  assign build_word = (DataW'(RING_DEPTH) << BuildRingLsb) | (DataW'(MAX_TRIG) << BuildTrigLsb)
-      | DataW'(NUM_LINKS);
-
-  // Link and bank counters. These are AND-OR trees on one-hot selects,
-  // because a priority chain through every counter missed the cycle.
-  always_comb begin
-    link_word = '0;
-    for (int link = 0; link < NUM_LINKS; link++) begin
-      for (int index = 0; index < NumLinkCounters; index++) begin
-        link_word |= {DataW{read_link_block && 32'(read_link) == link && 32'(read_counter) == index}}
-            & link_count[link][index];
-      end
-    end
-  end
-
-  always_comb begin
-    bank_word = '0;
-    for (int bank = 0; bank < NUM_LINKS; bank++) begin
-      for (int index = 0; index < NumBankCounters; index++) begin
-        bank_word |= {DataW{read_bank_block && 32'(read_bank) == bank && 32'(read_bank_word) == index}}
-            & bank_count[bank][index];
-      end
-      bank_word |= {DataW{read_bank_block && 32'(read_bank) == bank
-          && 32'(read_bank_word) == BankRetiredWord}} & DataW'(retired[bank]);
-    end
-  end
-
-  // Global counters, the per-link arrays and the plain registers
-  always_comb begin
-    other_word = '0;
-    for (int index = 0; index < NumGlobalCounters; index++) begin
-      other_word |= {DataW{read_global_block && 32'(read_counter) == index}} & global_count[index];
-    end
-    for (int link = 0; link < NUM_LINKS; link++) begin
-      other_word |= {DataW{read_reserve_block && 32'(read_index) == link}}
-          & DataW'(link_reserve_q[link]);
-      other_word |= {DataW{read_cap_block && 32'(read_index) == link}} & DataW'(link_cap_q[link]);
-    end
-    other_word |= plain_word;
-  end
-
-  always_comb begin
-    plain_word = '0;
-    plain_hit  = 1'b1;
-    case (read_addr)
-      RegId: plain_word = BlockId;
-      RegBuild: plain_word = build_word;
-      RegCtrl: plain_word = DataW'(run_q) << CtrlEnableBit;
-      RegResync: plain_word = '0;
-      RegStatus: plain_word = status_word;
-      RegLocked: plain_word = DataW'(stat.locked);
-      RegBcid: plain_word = DataW'(xing.bcid);
-      RegOrbit: plain_word = DataW'(xing.orbit);
-      RegNow: plain_word = DataW'(xing.now);
-      RegHorizon: plain_word = DataW'(xing.horizon);
-      RegSealed: plain_word = DataW'(xing.sealed);
-      RegCollect: plain_word = DataW'(xing.collect);
-      RegUsedCells: plain_word = DataW'(quota.used_cells);
-      RegInFlight: plain_word = DataW'(stat.in_flight);
-      RegEnableXing: plain_word = DataW'(enable_xing_q);
-      RegOrbitLen: plain_word = DataW'(orbit_len_q);
-      RegLatency: plain_word = DataW'(latency_q);
-      RegWindow: plain_word = DataW'(window_q) | (DataW'(offset_q) << OffsetLsb);
-      RegLateMargin: plain_word = DataW'(late_margin_q);
-      RegSpyWeight: plain_word = DataW'(spy_weight_q);
-      RegPoliceRate: plain_word = DataW'(police_rate_q);
-      RegPoliceBurst: plain_word = DataW'(police_burst_q);
-      RegTrigBusyLevel: plain_word = DataW'(trig_busy_level_q);
-      RegBufBusyLevel: plain_word = DataW'(buf_busy_level_q);
-      RegEccInject: plain_word = ecc_inject_word;
-      RegEccCapture: plain_word = ecc_capture_word;
-      default: plain_hit = 1'b0;
-    endcase
-  end
-
-  // SLVERR for an unmapped word, which also reads 0
-  always_comb begin
-    if (read_link_block) begin
-      read_error = 32'(read_link) >= NUM_LINKS || 32'(read_counter) >= NumLinkCounters;
-    end else if (read_bank_block) begin
-      read_error = 32'(read_bank) >= NUM_LINKS || 32'(read_bank_word) > BankRetiredWord;
-    end else if (read_global_block) begin
-      read_error = 32'(read_counter) >= NumGlobalCounters;
-    end else if (read_reserve_block || read_cap_block) begin
-      read_error = 32'(read_index) >= NUM_LINKS;
-    end else begin
-      read_error = !plain_hit;
-    end
-  end
-
-  // Read channel. The three words are zero outside their own blocks, so
-  // the second stage only ORs them.
-  assign read_take = ar_held_q && !read_stage_q;
-  assign read_move = read_stage_q && !r_valid_q;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      ar_held_q <= 1'b0;
-      read_stage_q <= 1'b0;
-      r_valid_q <= 1'b0;
-      r_resp_q <= AxiRespOkay;
-      r_data_q <= '0;
-    end else begin
-      if (s_axil_arvalid && s_axil_arready) begin
-        ar_held_q <= 1'b1;
-      end
-      if (s_axil_rvalid && s_axil_rready) begin
-        r_valid_q <= 1'b0;
-      end
-      if (read_take) begin
-        ar_held_q <= 1'b0;
-        read_stage_q <= 1'b1;
-      end else if (read_move) begin
-        read_stage_q <= 1'b0;
-      end
-      if (read_move) begin
-        r_valid_q <= 1'b1;
-        r_data_q  <= link_word_q | bank_word_q | other_word_q;
-        r_resp_q  <= read_error_q ? AxiRespSlvErr : AxiRespOkay;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (read_take) begin
-      link_word_q  <= link_word;
-      bank_word_q  <= bank_word;
-      other_word_q <= other_word;
-      read_error_q <= read_error;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s_axil_arvalid && s_axil_arready) begin
-      ar_word_q <= s_axil_araddr[RegAddrW-1:WordLsb];
-    end
-  end
-
   akt_regs_counters #(
       .NUM_LINKS(NUM_LINKS)
   ) u_counters (
@@ -681,6 +453,46 @@ module akt_regs
       .bank_count(bank_count),
       .retired(retired),
       .ecc(ecc)
+  );
+
+  akt_regs_read #(
+      .NUM_LINKS (NUM_LINKS),
+      .RING_DEPTH(RING_DEPTH),
+      .MAX_TRIG  (MAX_TRIG)
+  ) u_read (
+      .clk(clk),
+      .rst(rst),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr(s_axil_araddr),
+      .s_axil_rvalid(s_axil_rvalid),
+      .s_axil_rready(s_axil_rready),
+      .s_axil_rdata(s_axil_rdata),
+      .s_axil_rresp(s_axil_rresp),
+      .run(run_q),
+      .active(active_q),
+      .enable_xing(enable_xing_q),
+      .orbit_len(orbit_len_q),
+      .latency(latency_q),
+      .window(window_q),
+      .offset(offset_q),
+      .late_margin(late_margin_q),
+      .spy_weight(spy_weight_q),
+      .police_rate(police_rate_q),
+      .police_burst(police_burst_q),
+      .trig_busy_level(trig_busy_level_q),
+      .buf_busy_level(buf_busy_level_q),
+      .link_reserve(link_reserve_q),
+      .link_cap(link_cap_q),
+      .global_count(global_count),
+      .link_count(link_count),
+      .bank_count(bank_count),
+      .retired(retired),
+      .ecc_inject_word(ecc_inject_word),
+      .ecc_capture_word(ecc_capture_word),
+      .xing(xing),
+      .stat(stat),
+      .quota(quota)
   );
 
   // Configuration outputs

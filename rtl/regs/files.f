@@ -1,3 +1,4 @@
 akt_regs_counters.sv
 akt_ecc_regs.sv
+akt_regs_read.sv
 akt_regs.sv
