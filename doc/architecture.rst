@@ -118,10 +118,11 @@ other lane's window, and the word on the network comes straight from the
 window by a registered slot. A lane still sends a word in every cycle its
 port is ready on deskewed traffic, because a refused offer stands again.
 
-A lane builds its view from registers alone. Whether an entry joins the
-window in the next cycle is itself registered a cycle ahead (the view load),
-from the same terms as the load. The send of the cycle comes in last there,
-because a pop only makes room in a full queue or a full window. For the same
+A lane builds its view from registers alone, in a module of its own
+(akt_queue_candidates). Whether an entry joins the window in the next cycle
+is itself registered a cycle ahead (the view load), from the same terms as
+the load. The send of the cycle comes in last there, because a pop only
+makes room in a full queue or a full window. For the same
 reason the queue keeps its full flag and its pending close write in
 registers instead of comparing the occupancy, and each window entry keeps a
 flag that its next word is its last, so the send reaches the window select

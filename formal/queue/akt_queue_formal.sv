@@ -218,8 +218,8 @@ module akt_queue_formal
   logic view_holds;
 
   always_comb begin
-    view_holds = u_queue.view_load == u_queue.load;
-    view_holds &= u_queue.view_last == {WINDOW_DEPTH{u_queue.last}};
+    view_holds = u_queue.u_candidates.view_load == u_queue.load;
+    view_holds &= u_queue.u_candidates.view_last == {WINDOW_DEPTH{u_queue.last}};
     for (int slot = 0; slot < WINDOW_DEPTH; slot++) begin
       if (candidate[slot]) begin
         view_holds &= (SlotW + 1)'(slot) < window_count;

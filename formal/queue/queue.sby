@@ -21,12 +21,12 @@ reach: smtbmc yices
 [script]
 !sed -e 's/QueueDepth = 128;/QueueDepth = 4;/' akt_pkg.sv > akt_pkg_queue.sv
 !grep -q 'QueueDepth = 4;' akt_pkg_queue.sv
-sent: read_slang -G GROUP=0 akt_pkg_queue.sv akt_ram_1r1w.sv akt_ingress_queue.sv akt_queue_formal.sv --top akt_queue_formal
-window: read_slang -G GROUP=1 akt_pkg_queue.sv akt_ram_1r1w.sv akt_ingress_queue.sv akt_queue_formal.sv --top akt_queue_formal
-banks: read_slang -G GROUP=2 akt_pkg_queue.sv akt_ram_1r1w.sv akt_ingress_queue.sv akt_queue_formal.sv --top akt_queue_formal
-behind: read_slang -G GROUP=3 akt_pkg_queue.sv akt_ram_1r1w.sv akt_ingress_queue.sv akt_queue_formal.sv --top akt_queue_formal
-sums: read_slang -G GROUP=4 akt_pkg_queue.sv akt_ram_1r1w.sv akt_ingress_queue.sv akt_queue_formal.sv --top akt_queue_formal
-reach: read_slang -G GROUP=0 akt_pkg_queue.sv akt_ram_1r1w.sv akt_ingress_queue.sv akt_queue_formal.sv --top akt_queue_formal
+sent: read_slang -G GROUP=0 akt_pkg_queue.sv akt_ram_1r1w.sv akt_queue_candidates.sv akt_ingress_queue.sv akt_queue_formal.sv --top akt_queue_formal
+window: read_slang -G GROUP=1 akt_pkg_queue.sv akt_ram_1r1w.sv akt_queue_candidates.sv akt_ingress_queue.sv akt_queue_formal.sv --top akt_queue_formal
+banks: read_slang -G GROUP=2 akt_pkg_queue.sv akt_ram_1r1w.sv akt_queue_candidates.sv akt_ingress_queue.sv akt_queue_formal.sv --top akt_queue_formal
+behind: read_slang -G GROUP=3 akt_pkg_queue.sv akt_ram_1r1w.sv akt_queue_candidates.sv akt_ingress_queue.sv akt_queue_formal.sv --top akt_queue_formal
+sums: read_slang -G GROUP=4 akt_pkg_queue.sv akt_ram_1r1w.sv akt_queue_candidates.sv akt_ingress_queue.sv akt_queue_formal.sv --top akt_queue_formal
+reach: read_slang -G GROUP=0 akt_pkg_queue.sv akt_ram_1r1w.sv akt_queue_candidates.sv akt_ingress_queue.sv akt_queue_formal.sv --top akt_queue_formal
 prep -top akt_queue_formal
 memory_map
 opt_clean
@@ -34,5 +34,6 @@ opt_clean
 [files]
 ../../rtl/akt_pkg.sv
 ../../rtl/ram/akt_ram_1r1w.sv
+../../rtl/queues/akt_queue_candidates.sv
 ../../rtl/queues/akt_ingress_queue.sv
 akt_queue_formal.sv

@@ -2,10 +2,10 @@
 // head window of flops. The pair steering may take the next word of any
 // window entry that has no older entry with a word for the same bank, so
 // every bank still sees the lane's words in stream order. The steering
-// decides a cycle ahead, so we hand it the candidates of next cycle's window
-// both for the case that the offered word leaves and for the case that it
-// stays. A close leaves as one marker per crossing of its run, and a full
-// queue drops hits and parks closes in a pending register.
+// decides a cycle ahead, so akt_queue_candidates hands it the candidates of
+// next cycle's window both for the case that the offered word leaves and for
+// the case that it stays. A close leaves as one marker per crossing of its
+// run, and a full queue drops hits and parks closes in a pending register.
 module akt_ingress_queue
   import akt_pkg::*;
 #(
@@ -392,10 +392,8 @@ module akt_ingress_queue
   logic [WINDOW_DEPTH-1:0] last;
   logic [WINDOW_DEPTH-1:0] last_next;
   logic [WINDOW_DEPTH-1:0] last_staying;
-  // Copies of the last-word flags for the steering view alone, one for
-  // each slot of the view, as each flag selects a whole view
-  (* keep *) logic [WINDOW_DEPTH-1:0][WINDOW_DEPTH-1:0] view_last;
   logic [WINDOW_DEPTH-1:0] slot_valid;
+  logic [WINDOW_DEPTH-1:0][BankW-1:0] step_reach;
   logic [WindowCountW-1:0] kept;
   logic load;
   logic finish;
@@ -422,7 +420,6 @@ module akt_ingress_queue
   /* verilator lint_off UNUSEDSIGNAL */
   logic [2:0] tail_tests;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic tail_ready;
   queued_entry_t load_entry;
   // The spare and crossing bits of a queued hit are read by the checker only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -526,17 +523,6 @@ module akt_ingress_queue
     end
   end
 
-  // Send test of the tail crossing as of the last cycle, for the steering's
-  // view of an entry that loads now. It is void for a cycle after the tail
-  // moves.
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      tail_ready <= 1'b0;
-    end else begin
-      tail_ready <= tail_tests[0] && !tail_moves;
-    end
-  end
-
   // Entries staying in the window. A run that sent a marker steps to its next
   // crossing, and only its first marker carries the dropped count. The send
   // tests are registered for the crossing each entry shows in the next cycle
@@ -555,6 +541,7 @@ module akt_ingress_queue
     assign step_span = window[slot].span - 1'b1;
 
     assign slot_valid[slot] = WindowCountW'(slot) < window_count;
+    assign step_reach[slot] = step_reach_of(window[slot].span);
     assign tests = send_tests(window[slot].first, horizon_q, collect_q, sealed_q);
 
     always_comb begin
@@ -567,7 +554,7 @@ module akt_ingress_queue
       stepped.first = step_first;
       stepped.span = step_span;
       stepped.bank = window[slot].bank + 1'b1;
-      stepped.reach = step_reach_of(window[slot].span);
+      stepped.reach = step_reach[slot];
       stepped.cleared = step_cleared[slot] || tests[1];
       stepped.data = HitW'(step_info);
     end
@@ -611,7 +598,6 @@ module akt_ingress_queue
     window <= window_next;
     step_cleared <= step_cleared_next;
     last <= last_next;
-    view_last <= {WINDOW_DEPTH{last_next}};
   end
 
   always_ff @(posedge clk) begin
@@ -622,33 +608,9 @@ module akt_ingress_queue
     end
   end
 
-  // Steering view of next cycle's window, from registered state only. View 0
-  // holds if the offered word stays, and view 1 + s if the word of slot s
-  // leaves. The registered choice only picks among the finished views, which
-  // keeps its fan-out out of the view logic. The send tests are taken as
-  // registered in this cycle, a cycle older than those the window will hold,
-  // which can only hold a word back.
-  localparam int Views = WINDOW_DEPTH + 1;
-
-  typedef struct packed {
-    logic valid;
-    logic cleared;
-    logic [BankW-1:0] bank;
-    logic [BankW-1:0] reach;
-  } view_entry_t;
-
-  view_entry_t [Views-1:0][WINDOW_DEPTH-1:0] view;
-  view_entry_t [WINDOW_DEPTH-1:0] present;
-  view_entry_t arriving;
-  logic [Views-1:0][WINDOW_DEPTH-1:0] view_candidate;
-  logic [Views-1:0][WINDOW_DEPTH-1:0] view_msb;
-  logic [WINDOW_DEPTH-1:0][WINDOW_DEPTH-1:0] sent_candidate;
-  logic [WINDOW_DEPTH-1:0][WINDOW_DEPTH-1:0] sent_msb;
-
-  // Load of the current cycle for the view, registered a cycle ahead from
-  // the terms of the load itself. The send only decides whether a pop makes
-  // room in a full queue or window, so it comes in last.
-  logic view_load;
+  // Load of the next cycle for the steering view, from the terms of the
+  // load itself. The send only decides whether a pop makes room in a full
+  // queue or window, so it comes in last.
   logic view_load_next;
   logic ram_empty_next;
   logic lane_write_next;
@@ -663,84 +625,41 @@ module akt_ingress_queue
   assign view_load_next = ram_re || (ram_empty_next && lane_write_next &&
       (pop ? room_popped : !full_kept && room_kept));
 
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      view_load <= 1'b0;
-    end else begin
-      view_load <= view_load_next;
-    end
-  end
-
-  assign arriving = '{valid: view_load, cleared: tail_ready, bank: tail_bank, reach: '0};
+  // Steering view
+  logic [WINDOW_DEPTH-1:0] slot_cleared;
+  logic [WINDOW_DEPTH-1:0][BankW-1:0] slot_bank;
+  logic [WINDOW_DEPTH-1:0][BankW-1:0] slot_reach;
 
   always_comb begin
     for (int slot = 0; slot < WINDOW_DEPTH; slot++) begin
-      present[slot] = '{
-          valid: slot_valid[slot],
-          cleared: window[slot].cleared,
-          bank: window[slot].bank,
-          reach: window[slot].reach
-      };
-    end
-
-    view[0] = present;
-    if (view_load) begin
-      view[0][window_count[SlotW-1:0]] = arriving;
-    end
-
-    for (int sent = 0; sent < WINDOW_DEPTH; sent++) begin
-      for (int slot = 0; slot < WINDOW_DEPTH; slot++) begin
-        view[sent+1][slot] = present[slot];
-        if (view_last[slot][sent]) begin
-          if (slot == WINDOW_DEPTH - 1) begin
-            view[sent+1][slot].valid = 1'b0;
-          end else if (slot >= sent) begin
-            view[sent+1][slot] = present[slot+1];
-          end
-          if (view_load && SlotW'(slot) == SlotW'(window_count - 1'b1)) begin
-            view[sent+1][slot] = arriving;
-          end
-        end else begin
-          if (slot == sent) begin
-            view[sent+1][slot].cleared = step_cleared[sent];
-            view[sent+1][slot].bank = window[sent].bank + 1'b1;
-            view[sent+1][slot].reach = step_reach_of(window[sent].span);
-          end
-          if (view_load && SlotW'(slot) == window_count[SlotW-1:0]) begin
-            view[sent+1][slot] = arriving;
-          end
-        end
-      end
+      slot_cleared[slot] = window[slot].cleared;
+      slot_bank[slot] = window[slot].bank;
+      slot_reach[slot] = window[slot].reach;
     end
   end
 
-  // Held back by an older entry with a word for the same bank
-  for (genvar outcome = 0; outcome < Views; outcome++) begin : g_view
-    for (genvar slot = 0; slot < WINDOW_DEPTH; slot++) begin : g_entry
-      logic blocked;
-
-      always_comb begin
-        blocked = 1'b0;
-        for (int older = 0; older < slot; older++) begin
-          if (BankW'(view[outcome][slot].bank - view[outcome][older].bank) <=
-              view[outcome][older].reach) begin
-            blocked = 1'b1;
-          end
-        end
-      end
-
-      assign view_candidate[outcome][slot] = view[outcome][slot].valid &&
-          view[outcome][slot].cleared && !blocked;
-      assign view_msb[outcome][slot] = view[outcome][slot].bank[BankW-1];
-    end
-  end
-
-  assign next_candidate[0] = view_candidate[0];
-  assign next_msb[0] = view_msb[0];
-  assign sent_candidate = view_candidate[Views-1:1];
-  assign sent_msb = view_msb[Views-1:1];
-  assign next_candidate[1] = sent_candidate[choice];
-  assign next_msb[1] = sent_msb[choice];
+  akt_queue_candidates #(
+      .NUM_LINKS(NUM_LINKS),
+      .WINDOW_DEPTH(WINDOW_DEPTH)
+  ) u_candidates (
+      .clk(clk),
+      .rst(rst),
+      .window_count(window_count),
+      .slot_valid(slot_valid),
+      .slot_cleared(slot_cleared),
+      .slot_bank(slot_bank),
+      .slot_reach(slot_reach),
+      .step_cleared(step_cleared),
+      .step_reach(step_reach),
+      .last_next(last_next),
+      .view_load_next(view_load_next),
+      .tail_cleared(tail_tests[0]),
+      .tail_moves(tail_moves),
+      .tail_bank(tail_bank),
+      .choice(choice),
+      .next_candidate(next_candidate),
+      .next_msb(next_msb)
+  );
 
   // Network word
   logic chosen_close;
