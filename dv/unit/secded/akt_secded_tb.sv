@@ -2,21 +2,21 @@
 module akt_secded_tb
   import akt_pkg::*;
 (
-    input  hit_word_t                  data_value,
-    output logic      [DataCheckW-1:0] data_check_out,
-    input  data_code_t                 data_word,
-    output logic      [DataCheckW-1:0] data_syndrome_out,
-    output data_code_t                 data_fixed,
-    output logic                       data_corrected,
-    output logic                       data_uncorrectable,
+    input  hit_word_t                   data_value,
+    output logic       [DataCheckW-1:0] data_check_out,
+    input  data_code_t                  data_word,
+    output logic       [DataCheckW-1:0] data_syndrome_out,
+    output data_code_t                  data_fixed,
+    output logic                        data_corrected,
+    output logic                        data_uncorrectable,
 
-    input  cell_t                      pointer_value,
-    output logic      [LinkCheckW-1:0] pointer_check_out,
-    input  link_code_t                 pointer_word,
-    output logic      [LinkCheckW-1:0] pointer_syndrome_out,
-    output link_code_t                 pointer_fixed,
-    output logic                       pointer_corrected,
-    output logic                       pointer_uncorrectable
+    input  cell_t                       pointer_value,
+    output logic       [LinkCheckW-1:0] pointer_check_out,
+    input  link_code_t                  pointer_word,
+    output logic       [LinkCheckW-1:0] pointer_syndrome_out,
+    output link_code_t                  pointer_fixed,
+    output logic                        pointer_corrected,
+    output logic                        pointer_uncorrectable
 );
 
   data_code_t data_code;
