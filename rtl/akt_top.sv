@@ -199,6 +199,7 @@ module akt_top #(
       .clk(clk),
       .rst(datapath_rst),
       .block_rst(rst),
+      .cfg(cfg.unit),
       .net(bank_net.sink),
       .quota(quota.bank),
       .dir_wr(dir_wr.bank),

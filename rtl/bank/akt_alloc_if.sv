@@ -12,10 +12,19 @@ interface akt_alloc_if;
   logic drop;
   logic close;
 
+  // Cluster pairs. An append_pair takes the second prefetched cell into the
+  // link's pair register, and append_size puts the size word in that cell.
+  logic append_pair;
+  logic append_size;
+  logic pair_valid;
+  cell_t pair_cell;
+
   // Prefetched free cells
   logic free_valid;
+  logic free_valid_pair;
   cell_t free_cell;
   logic free_pending;
+  logic free_pending_pair;
 
   // Splice handed on from the collector
   logic splice_valid;
@@ -56,9 +65,15 @@ interface akt_alloc_if;
       output append,
       output drop,
       output close,
+      output append_pair,
+      output append_size,
+      input pair_valid,
+      input pair_cell,
       input free_valid,
+      input free_valid_pair,
       input free_cell,
       input free_pending,
+      input free_pending_pair,
       output splice_valid,
       input splice_ready,
       output splice_head,
@@ -87,9 +102,15 @@ interface akt_alloc_if;
       input append,
       input drop,
       input close,
+      input append_pair,
+      input append_size,
+      output pair_valid,
+      output pair_cell,
       output free_valid,
+      output free_valid_pair,
       output free_cell,
       output free_pending,
+      output free_pending_pair,
       input splice_valid,
       output splice_ready,
       input splice_head,

@@ -5,16 +5,20 @@
 // and the link RAM read port in the cycles the write stage leaves free. Both
 // RAMs hold SECDED code words. The checks run in the cycle after a read and
 // feed only registers, and a walk read chased from a pointer that fails its
-// check is marked void and answered with no data and no error.
+// check is marked void and answered with no data and no error. On a
+// clustered link an origin word is stored with its size word as a pair of
+// cells granted together, and the size word is known by its place.
 module akt_bank_frontend
   import akt_pkg::*;
 #(
+    parameter int NUM_LINKS  = 16,
     parameter int RING_DEPTH = 512,
     parameter int BANK       = 0
 ) (
     input logic clk,
     input logic rst,
     input logic block_rst,
+    akt_cfg_if.unit cfg,
     akt_net_if.sink net,
     akt_quota_if.bank quota,
     akt_dir_wr_if.bank dir_wr,
@@ -28,6 +32,7 @@ module akt_bank_frontend
   localparam int InDepth = 2;
   localparam int InCountW = $clog2(InDepth + 1);
   localparam int SlotW = $clog2(RING_DEPTH);
+  localparam int LinkSelW = $clog2(NUM_LINKS);
 
   // The part of a network word that the bank keeps
   typedef struct packed {
@@ -50,7 +55,11 @@ module akt_bank_frontend
   bank_word_t word;
   logic head_valid;
   logic is_hit;
+  logic clustered;
+  logic is_origin;
+  logic is_size;
   logic try_store;
+  logic size_store;
   logic wait_cell;
   logic store;
   logic drop;
@@ -181,17 +190,31 @@ module akt_bank_frontend
   assign is_hit = word.kind == NET_HIT;
   assign alloc.link = word.link;
 
-  assign try_store = head_valid && is_hit && !alloc.entry.flags.truncated;
-  assign wait_cell = try_store && !alloc.free_valid && alloc.free_pending;
-  assign quota.acquire_valid[BANK] = try_store && alloc.free_valid;
+  // Cluster pairs. The word after a stored origin word is its size word,
+  // whatever its code, and goes into the pair cell with no grant and no pop.
+  // A refused origin truncates the list, so the sticky truncation drops its
+  // size word.
+  assign clustered = cfg.cluster_enable[word.link[LinkSelW-1:0]];
+  assign is_size = alloc.pair_valid;
+  assign is_origin = clustered && !is_size && cluster_origin(word.data[ClusterCodeW-1:0]);
+
+  assign size_store = head_valid && is_hit && is_size;
+  assign try_store = head_valid && is_hit && !is_size && !alloc.entry.flags.truncated;
+  assign wait_cell = try_store && (is_origin ? !alloc.free_valid_pair && alloc.free_pending_pair :
+      !alloc.free_valid && alloc.free_pending);
+  assign quota.acquire_valid[BANK] = try_store &&
+      (is_origin ? alloc.free_valid_pair : alloc.free_valid);
+  assign quota.acquire_pair[BANK] = is_origin;
   assign quota.acquire_link[BANK] = word.link;
 
   assign store = quota.acquire_valid[BANK] && quota.acquire_grant[BANK];
-  assign drop = head_valid && is_hit && !store && !wait_cell;
+  assign drop = head_valid && is_hit && !store && !size_store && !wait_cell;
   assign close = head_valid && !is_hit;
   assign advance = head_valid && !wait_cell;
 
   assign alloc.append = store;
+  assign alloc.append_pair = store && is_origin;
+  assign alloc.append_size = size_store;
   assign alloc.drop = drop;
   assign alloc.close = close;
 
@@ -213,16 +236,16 @@ module akt_bank_frontend
       data_we_q <= 1'b0;
       link_we_q <= 1'b0;
     end else begin
-      data_we_q <= store;
-      link_we_q <= (store || close) && alloc.entry.count != '0;
+      data_we_q <= store || size_store;
+      link_we_q <= (store || size_store || close) && alloc.entry.count != '0;
     end
   end
 
   always_ff @(posedge clk) begin
-    data_cell_q  <= alloc.free_cell;
+    data_cell_q  <= size_store ? alloc.pair_cell : alloc.free_cell;
     data_hit_q   <= word.data;
     link_waddr_q <= alloc.entry.tail;
-    link_wdata_q <= close ? alloc.entry.tail : alloc.free_cell;
+    link_wdata_q <= close ? alloc.entry.tail : size_store ? alloc.pair_cell : alloc.free_cell;
   end
 
   // Walk reads, when the write stage is idle and the free list is not short
@@ -436,7 +459,7 @@ module akt_bank_frontend
       quota_drop_q <= 1'b0;
     end else begin
       dir_valid_q <= close;
-      stored_q <= store;
+      stored_q <= store || size_store;
       quota_drop_q <= drop;
     end
   end

@@ -17,6 +17,14 @@ module akt_bank_frontend_checker
     input logic free_valid,
     input logic acquire_valid,
     input logic acquire_grant,
+    input logic acquire_pair,
+    input logic free_valid_pair,
+    input logic size_store,
+    input logic pair_valid,
+    input cell_t pair_cell,
+    input logic truncated,
+    input logic is_hit,
+    input logic head_valid,
     input logic walk_accept,
     input cell_t walk_cell,
     input logic [WalkTagW-1:0] walk_tag,
@@ -76,7 +84,7 @@ module akt_bank_frontend_checker
   logic [WalkTagW-1:0] last_tag_q;
   logic last_void_q;
 
-  assign double_store = store && held_q[free_cell];
+  assign double_store = (store && held_q[free_cell]) || (size_store && held_q[pair_cell]);
   assign walk_unheld = walk_accept && !walk_void && !held_q[walk_cell];
   assign walk_unwritten = walk_accept && !walk_void && !data_written_q[walk_cell];
   assign link_read_unwritten = link_re && !link_written_q[link_raddr] &&
@@ -104,6 +112,9 @@ module akt_bank_frontend_checker
       if (store) begin
         held_q[free_cell] <= 1'b1;
       end
+      if (size_store) begin
+        held_q[pair_cell] <= 1'b1;
+      end
       splice_error_q <= 1'b0;
       if (splice_accept) begin
         automatic cell_t walked = splice_head;
@@ -128,12 +139,29 @@ module akt_bank_frontend_checker
   assert property (@(posedge clk) disable iff (rst) net_valid && net_ready |-> in_count < 2'd2);
   assert property (@(posedge clk) disable iff (rst)
       net_valid && net_ready |-> word_bank == link_idx_t'(BANK));
-  assert property (@(posedge clk) disable iff (rst) $onehot0({store, drop, close}));
+  assert property (@(posedge clk) disable iff (rst) $onehot0({store, drop, close, size_store}));
 
   // Quota and cells
   assert property (@(posedge clk) disable iff (rst) acquire_valid |-> free_valid);
   assert property (@(posedge clk) disable iff (rst) store |-> acquire_valid && acquire_grant);
   assert property (@(posedge clk) disable iff (rst) !double_store);
+
+  // Pairs. The origin asks for two confirmed cells, and its size word is the
+  // link's next word, stored with no grant. A close never finds a pair
+  // register set, because the queue sends the two words back to back.
+  a_pair_needs_two :
+  assert property (@(posedge clk) disable iff (rst)
+      acquire_valid && acquire_pair |-> free_valid_pair);
+  a_size_without_grant :
+  assert property (@(posedge clk) disable iff (rst)
+      size_store |-> !acquire_valid);
+  assert property (@(posedge clk) disable iff (rst)
+      size_store |=> data_we && data_cell == $past(pair_cell));
+  assert property (@(posedge clk) disable iff (rst)
+      head_valid && is_hit && pair_valid |-> size_store);
+  a_no_close_in_pair :
+  assert property (@(posedge clk) disable iff (rst) head_valid && !is_hit |-> !pair_valid);
+  assert property (@(posedge clk) disable iff (rst) pair_valid |-> !truncated);
   assert property (@(posedge clk) disable iff (rst) splice_accept |-> splice_count != '0);
   assert property (@(posedge clk) disable iff (rst) !splice_error_q);
 
@@ -266,6 +294,14 @@ bind akt_bank_frontend akt_bank_frontend_checker #(
     .free_valid(alloc.free_valid),
     .acquire_valid(quota.acquire_valid[BANK]),
     .acquire_grant(quota.acquire_grant[BANK]),
+    .acquire_pair(quota.acquire_pair[BANK]),
+    .free_valid_pair(alloc.free_valid_pair),
+    .size_store(size_store),
+    .pair_valid(alloc.pair_valid),
+    .pair_cell(alloc.pair_cell),
+    .truncated(alloc.entry.flags.truncated),
+    .is_hit(is_hit),
+    .head_valid(head_valid),
     .walk_accept(walk_accept),
     .walk_cell(walk.req_cell[BANK]),
     .walk_tag(walk.req_tag[BANK]),

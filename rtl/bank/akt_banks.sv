@@ -6,6 +6,7 @@ module akt_banks #(
     input logic clk,
     input logic rst,
     input logic block_rst,
+    akt_cfg_if.unit cfg,
     akt_net_if.sink net,
     akt_quota_if.bank quota,
     akt_dir_wr_if.bank dir_wr,
@@ -19,12 +20,14 @@ module akt_banks #(
     akt_alloc_if alloc ();
 
     akt_bank_frontend #(
+        .NUM_LINKS (NUM_BANKS),
         .RING_DEPTH(RING_DEPTH),
-        .BANK(bank)
+        .BANK      (bank)
     ) u_frontend (
         .clk(clk),
         .rst(rst),
         .block_rst(block_rst),
+        .cfg(cfg),
         .net(net),
         .quota(quota),
         .dir_wr(dir_wr),

@@ -12,6 +12,7 @@ module akt_banks_cover
 
     input logic [NUM_BANKS-1:0] acquire_valid,
     input logic [NUM_BANKS-1:0] acquire_grant,
+    input logic [NUM_BANKS-1:0] acquire_pair,
 
     input logic       [NUM_BANKS-1:0] dir_valid,
     input dir_entry_t [NUM_BANKS-1:0] dir_entry,
@@ -79,6 +80,15 @@ module akt_banks_cover
   c_acquire_refused :
   cover property (@(posedge clk) disable iff (rst) (acquire_valid & ~acquire_grant) != '0);
 
+  // Cluster pairs
+  c_pair_granted :
+  cover property (@(posedge clk) disable iff (rst)
+      (acquire_valid & acquire_pair & acquire_grant) != '0);
+
+  c_pair_refused :
+  cover property (@(posedge clk) disable iff (rst)
+      (acquire_valid & acquire_pair & ~acquire_grant) != '0);
+
   c_net_held :
   cover property (@(posedge clk) disable iff (rst) (net_valid & ~net_ready) != '0);
 
@@ -144,6 +154,7 @@ bind akt_banks akt_banks_cover #(
     .net_ready    (net.ready),
     .acquire_valid(quota.acquire_valid),
     .acquire_grant(quota.acquire_grant),
+    .acquire_pair (quota.acquire_pair),
     .dir_valid    (dir_wr.valid),
     .dir_entry    (dir_wr.entry),
     .walk_valid   (walk.req_valid),

@@ -3,7 +3,8 @@
 // reserve and cap in one bank are its programmed values divided by the number
 // of banks. Grants are answered in the cycle they are asked, and freed cells
 // return a few cycles after their release, which only makes the answers more
-// cautious in between.
+// cautious in between. A pair grant tests its second cell beside the first,
+// with the counts the first cell leaves, and moves every count by two.
 module akt_buffer_manager
   import akt_pkg::*;
 #(
@@ -22,7 +23,7 @@ module akt_buffer_manager
   localparam int PoolSumW = UseW + LinkSelW;
   localparam int GroupSize = 4;
   localparam int NumGroups = (NUM_BANKS + GroupSize - 1) / GroupSize;
-  localparam int GrantCountW = $clog2(NUM_BANKS + 1);
+  localparam int GrantCountW = $clog2(2 * NUM_BANKS + 1);
   localparam int ExcessW = UseW + 1;
 
   typedef logic [UseW-1:0] use_t;
@@ -32,12 +33,19 @@ module akt_buffer_manager
   use_t reserve_q[NumLinks];
   use_t cap_q[NumLinks];
   use_t pool_q;
+
+  // The same limits less one, floored at zero, for the second cell of a
+  // pair, so that its tests are single compares like the first cell's
+  use_t reserve_less_q[NumLinks];
+  use_t cap_less_q[NumLinks];
+  use_t pool_less_q;
   logic [PoolSumW-1:0] reserve_sum;
 
   // Cell counts. A grant's count is written back in the next cycle from
   // one adder per bank, and the count it was taken from waits beside it.
   use_t used_q[NUM_BANKS][NumLinks];
   logic pending_q[NUM_BANKS];
+  logic pending_pair_q[NUM_BANKS];
   logic [LinkSelW-1:0] pending_sel_q[NUM_BANKS];
   use_t pending_used_q[NUM_BANKS];
   use_t shared_q[NUM_BANKS];
@@ -49,13 +57,14 @@ module akt_buffer_manager
   use_t release_count_q[NUM_BANKS];
   logic share_valid_q[NUM_BANKS];
   excess_t share_excess_q[NUM_BANKS];
-  logic share_same_q[NUM_BANKS];
+  logic [1:0] share_same_q[NUM_BANKS];
   use_t share_count_q[NUM_BANKS];
   use_t take_q[NUM_BANKS];
   use_t release_used[NUM_BANKS];
 
   // Used-cell total, kept as one count of grants less releases
   logic [NUM_BANKS-1:0] grant_q;
+  logic [NUM_BANKS-1:0] grant_pair_q;
   logic [GrantCountW-1:0] grant_count_q;
   logic [UsedCellsW:0] group_release_q[NumGroups];
   logic [UsedCellsW:0] release_total_q;
@@ -65,6 +74,12 @@ module akt_buffer_manager
     logic [QuotaW:0] per_bank;
     per_bank = programmed >> ShiftW;
     return per_bank > (QuotaW + 1)'(BankCells) ? use_t'(BankCells) : use_t'(per_bank);
+  endfunction
+
+  function automatic use_t clamp_less(logic [QuotaW:0] programmed);
+    use_t limit;
+    limit = clamp_limit(programmed);
+    return limit == '0 ? '0 : limit - 1'b1;
   endfunction
 
   // Limits
@@ -79,16 +94,28 @@ module akt_buffer_manager
     for (int l = 0; l < NumLinks; l++) begin
       reserve_q[l] <= clamp_limit(cfg.link_reserve[l]);
       cap_q[l] <= clamp_limit(cfg.link_cap[l]);
+      reserve_less_q[l] <= clamp_less(cfg.link_reserve[l]);
+      cap_less_q[l] <= clamp_less(cfg.link_cap[l]);
     end
     pool_q <= reserve_sum >= PoolSumW'(BankCells) ? '0 : use_t'(PoolSumW'(BankCells) - reserve_sum);
+    pool_less_q <= reserve_sum >= PoolSumW'(BankCells - 1) ? '0 :
+        use_t'(PoolSumW'(BankCells - 1) - reserve_sum);
   end
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     logic [LinkSelW-1:0] acquire_sel;
     use_t pending_next;
     use_t acquire_used;
+    logic pair;
     logic below_reserve;
+    logic pool_room;
+    logic first_fits;
+    logic second_below_reserve;
+    logic second_pool_room;
+    logic second_fits;
     logic grant;
+    logic [1:0] grant_cells;
+    logic [1:0] pool_cells;
     logic [LinkSelW-1:0] release_sel;
     use_t release_held;
     logic pending_released;
@@ -103,18 +130,31 @@ module akt_buffer_manager
     use_t take;
     (* keep *) use_t shared_less;
     (* keep *) use_t shared_more;
+    (* keep *) use_t shared_more_pair;
 
     // Count of the link granted last cycle, written back in this one
-    assign pending_next = pending_used_q[b] + 1'b1;
+    assign pending_next = pending_used_q[b] + (pending_pair_q[b] ? use_t'(2) : use_t'(1));
 
     // Grant. A link granted last cycle reads its count from the write-back.
     assign acquire_sel = quota.acquire_link[b][LinkSelW-1:0];
     assign acquire_used = pending_q[b] && pending_sel_q[b] == acquire_sel ?
         pending_next : used_q[b][acquire_sel];
     assign below_reserve = acquire_used < reserve_q[acquire_sel];
-    assign grant = quota.acquire_valid[b] &&
-        (below_reserve || (acquire_used < cap_q[acquire_sel] && shared_q[b] < pool_q));
+    assign pool_room = shared_q[b] < pool_q;
+    assign first_fits = below_reserve || (acquire_used < cap_q[acquire_sel] && pool_room);
+
+    // Second cell of a pair, with the link count one up and the pool count
+    // one up when the first cell came from the pool
+    assign pair = quota.acquire_pair[b];
+    assign second_below_reserve = acquire_used < reserve_less_q[acquire_sel];
+    assign second_pool_room = below_reserve ? pool_room : shared_q[b] < pool_less_q;
+    assign second_fits = second_below_reserve ||
+        (acquire_used < cap_less_q[acquire_sel] && second_pool_room);
+
+    assign grant = quota.acquire_valid[b] && first_fits && (!pair || second_fits);
     assign quota.acquire_grant[b] = grant;
+    assign grant_cells = pair ? 2'd2 : 2'd1;
+    assign pool_cells = 2'(!below_reserve) + 2'(pair && !second_below_reserve);
 
     // Release applied to the link, taking in a write-back of the link. A
     // grant of the link in the same cycle is written back on top of the
@@ -124,13 +164,14 @@ module akt_buffer_manager
     assign release_held = pending_released ? pending_next : used_q[b][release_sel];
     assign release_left = release_held - release_count_q[b];
     assign same_link = grant && acquire_sel == release_sel;
-    assign release_used[b] = release_held + use_t'(same_link);
+    assign release_used[b] = release_held + (same_link ? use_t'(grant_cells) : '0);
 
-    // Pool count after this cycle, formed both ways from registers. Kept
+    // Pool count after this cycle, formed every way from registers. Kept
     // apart, because synthesis would otherwise fold the choice back into
     // an adder whose carry is the late grant.
     assign shared_less = shared_q[b] - take_q[b];
     assign shared_more = shared_less + 1'b1;
+    assign shared_more_pair = shared_less + use_t'(2);
 
     // Share of the released cells that came from the pool. The count over
     // the reserve is formed from registers in the release cycle, and the
@@ -149,6 +190,7 @@ module akt_buffer_manager
           used_q[b][l] <= '0;
         end
         pending_q[b] <= 1'b0;
+        pending_pair_q[b] <= 1'b0;
         shared_q[b] <= '0;
         release_valid_q[b] <= 1'b0;
         share_valid_q[b] <= 1'b0;
@@ -159,6 +201,7 @@ module akt_buffer_manager
         take_q[b] <= share_valid_q[b] ? take : '0;
 
         pending_q[b] <= grant;
+        pending_pair_q[b] <= grant && pair;
         if (pending_q[b] && !(release_valid_q[b] && pending_released)) begin
           used_q[b][pending_sel_q[b]] <= pending_next;
         end
@@ -166,7 +209,13 @@ module akt_buffer_manager
           used_q[b][release_sel] <= release_left;
         end
 
-        shared_q[b] <= grant && !below_reserve ? shared_more : shared_less;
+        if (!grant || pool_cells == 2'd0) begin
+          shared_q[b] <= shared_less;
+        end else if (pool_cells == 2'd1) begin
+          shared_q[b] <= shared_more;
+        end else begin
+          shared_q[b] <= shared_more_pair;
+        end
       end
     end
 
@@ -176,7 +225,7 @@ module akt_buffer_manager
       release_link_q[b] <= quota.release_link[b][LinkSelW-1:0];
       release_count_q[b] <= use_t'(quota.release_count[b]);
       share_excess_q[b] <= release_excess;
-      share_same_q[b] <= same_link;
+      share_same_q[b] <= same_link ? grant_cells : 2'd0;
       share_count_q[b] <= release_count_q[b];
     end
   end
@@ -187,6 +236,7 @@ module akt_buffer_manager
   always_ff @(posedge clk) begin
     if (rst) begin
       grant_q <= '0;
+      grant_pair_q <= '0;
       grant_count_q <= '0;
       for (int g = 0; g < NumGroups; g++) begin
         group_release_q[g] <= '0;
@@ -195,7 +245,8 @@ module akt_buffer_manager
       used_cells_q <= '0;
     end else begin
       grant_q <= quota.acquire_grant;
-      grant_count_q <= GrantCountW'($countones(grant_q));
+      grant_pair_q <= quota.acquire_grant & quota.acquire_pair;
+      grant_count_q <= GrantCountW'($countones(grant_q)) + GrantCountW'($countones(grant_pair_q));
       for (int g = 0; g < NumGroups; g++) begin
         logic [UsedCellsW:0] sum;
         sum = '0;

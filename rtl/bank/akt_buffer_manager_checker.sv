@@ -8,11 +8,13 @@ module akt_buffer_manager_checker
     input logic rst,
     input logic [NUM_BANKS-1:0] acquire_valid,
     input logic [NUM_BANKS-1:0] acquire_grant,
+    input logic [NUM_BANKS-1:0] acquire_pair,
     input logic [11:0] reserve[NUM_BANKS],
     input logic [11:0] cap[NUM_BANKS],
     input logic [11:0] pool,
     input logic [11:0] used[NUM_BANKS][NUM_BANKS],
     input logic pending[NUM_BANKS],
+    input logic pending_pair[NUM_BANKS],
     input logic [$clog2(NUM_BANKS)-1:0] pending_sel[NUM_BANKS],
     input logic [11:0] pending_used[NUM_BANKS],
     input logic [11:0] shared[NUM_BANKS],
@@ -39,8 +41,8 @@ module akt_buffer_manager_checker
       bank_total_q[1] <= '0;
     end else begin
       for (int b = 0; b < NUM_BANKS; b++) begin
-        bank_used_q[b] <= bank_used_q[b] + 12'(acquire_grant[b]) -
-            (release_valid[b] ? release_count[b] : '0);
+        bank_used_q[b] <= bank_used_q[b] + 12'(acquire_grant[b]) +
+            12'(acquire_grant[b] && acquire_pair[b]) - (release_valid[b] ? release_count[b] : '0);
       end
       bank_total_q[0] <= bank_total;
       bank_total_q[1] <= bank_total_q[0];
@@ -66,7 +68,8 @@ module akt_buffer_manager_checker
       used_sum   = '0;
       excess_sum = '0;
       for (int l = 0; l < NUM_BANKS; l++) begin
-        held[l] = used[b][l] + 12'(pending[b] && 32'(pending_sel[b]) == l);
+        held[l] = used[b][l] + 12'(pending[b] && 32'(pending_sel[b]) == l) +
+            12'(pending[b] && pending_pair[b] && 32'(pending_sel[b]) == l);
         used_sum += 16'(held[l]);
         if (held[l] > reserve[l]) begin
           excess_sum += 16'(held[l] - reserve[l]);
@@ -75,6 +78,7 @@ module akt_buffer_manager_checker
     end
 
     assert property (@(posedge clk) disable iff (rst) acquire_grant[b] |-> acquire_valid[b]);
+    assert property (@(posedge clk) disable iff (rst) pending_pair[b] |-> pending[b]);
 
     // The write-back adds one to the count it was taken from
     assert property (@(posedge clk) disable iff (rst)
@@ -107,11 +111,13 @@ bind akt_buffer_manager akt_buffer_manager_checker #(
     .rst(rst),
     .acquire_valid(quota.acquire_valid),
     .acquire_grant(quota.acquire_grant),
+    .acquire_pair(quota.acquire_pair),
     .reserve(reserve_q),
     .cap(cap_q),
     .pool(pool_q),
     .used(used_q),
     .pending(pending_q),
+    .pending_pair(pending_pair_q),
     .pending_sel(pending_sel_q),
     .pending_used(pending_used_q),
     .shared(shared_q),

@@ -6,7 +6,9 @@
 // it reads, and the popped cell waits unconfirmed in the prefetch queue until
 // the checks of the read that named it and of its own link are in. A bad
 // naming pointer is replayed from its corrected value, and an uncorrectable
-// link retires the cell and the free list chained behind it.
+// link retires the cell and the free list chained behind it. A cluster's
+// origin word takes two confirmed cells at once, and the second waits in the
+// link's pair register for the size word that follows.
 module akt_cell_allocator
   import akt_pkg::*;
 #(
@@ -40,6 +42,11 @@ module akt_cell_allocator
   logic [DropW-1:0] list_dropped_q[NUM_LINKS];
   logic list_truncated_q[NUM_LINKS];
 
+  // Pair registers. Their cells have left the free list and count as in
+  // flight until the size word lands.
+  logic [NUM_LINKS-1:0] pair_valid_q;
+  cell_t pair_cell_q[NUM_LINKS];
+
   // Free list
   cell_t free_head_q;
   logic head_pending_q;
@@ -67,6 +74,7 @@ module akt_cell_allocator
   logic [PrefetchCountW-1:0] confirmed_count_next;
   (* keep *) logic [PrefetchCountW-1:0] confirmed_kept;
   (* keep *) logic [PrefetchCountW-1:0] confirmed_less;
+  (* keep *) logic [PrefetchCountW-1:0] confirmed_less_pair;
   logic pop_list1_q;
   logic pop_read1_q;
   logic pop_read2_q;
@@ -98,6 +106,7 @@ module akt_cell_allocator
   logic [PrefetchCountW-1:0] prefetch_count_next;
   (* keep *) logic [PrefetchCountW-1:0] prefetch_kept;
   (* keep *) logic [PrefetchCountW-1:0] prefetch_less;
+  (* keep *) logic [PrefetchCountW-1:0] prefetch_less_pair;
   free_count_t never_used_next;
   free_count_t free_count_next;
   (* keep *) free_count_t free_less;
@@ -117,6 +126,9 @@ module akt_cell_allocator
     alloc.entry.flags.truncated = list_truncated_q[link_sel];
   end
 
+  assign alloc.pair_valid = pair_valid_q[link_sel];
+  assign alloc.pair_cell  = pair_cell_q[link_sel];
+
   // Table update
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -127,6 +139,7 @@ module akt_cell_allocator
         list_dropped_q[i] <= '0;
         list_truncated_q[i] <= 1'b0;
       end
+      pair_valid_q <= '0;
     end else if (alloc.close) begin
       list_head_q[link_sel] <= '0;
       list_tail_q[link_sel] <= '0;
@@ -139,6 +152,11 @@ module akt_cell_allocator
       end
       list_tail_q[link_sel]  <= alloc.free_cell;
       list_count_q[link_sel] <= list_count_q[link_sel] + 1'b1;
+      pair_valid_q[link_sel] <= alloc.append_pair;
+    end else if (alloc.append_size) begin
+      list_tail_q[link_sel]  <= pair_cell_q[link_sel];
+      list_count_q[link_sel] <= list_count_q[link_sel] + 1'b1;
+      pair_valid_q[link_sel] <= 1'b0;
     end else if (alloc.drop) begin
       if (list_dropped_q[link_sel] != '1) begin
         list_dropped_q[link_sel] <= list_dropped_q[link_sel] + 1'b1;
@@ -297,11 +315,13 @@ module akt_cell_allocator
   assign never_used_next = never_used_q + free_count_t'(pop_fresh);
   assign push = pop_fresh || pop_list;
   assign push_confirmed = pop_fresh || (pop_list && !pop_read && !head_pending_q);
-  // The append comes last in the cycle, from the decide stage, so both
+  // The append comes last in the cycle, from the decide stage, so the
   // outcomes are formed without it and the append only picks one
   assign prefetch_kept = prefetch_count_q + PrefetchCountW'(push) - PrefetchCountW'(taken_back);
   assign prefetch_less = prefetch_kept - 1'b1;
-  assign prefetch_count_next = alloc.append ? prefetch_less : prefetch_kept;
+  assign prefetch_less_pair = prefetch_kept - PrefetchCountW'(2);
+  assign prefetch_count_next = !alloc.append ? prefetch_kept :
+      alloc.append_pair ? prefetch_less_pair : prefetch_less;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -322,11 +342,17 @@ module akt_cell_allocator
       pop_read2_q <= pop_read1_q;
       read_void1_q <= alloc.link_read_void;
       if (alloc.append) begin
-        prefetch_read_q <= prefetch_read_q + 1'b1;
+        prefetch_read_q <= prefetch_read_q + (alloc.append_pair ? PrefetchIdxW'(2) : PrefetchIdxW'(1));
       end
       prefetch_count_q <= prefetch_count_next;
       pop_urgent_q <= prefetch_count_next < PrefetchCountW'(UrgentLevel) &&
           never_used_next == free_count_t'(BankCells) && free_many;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc.append_pair) begin
+      pair_cell_q[link_sel] <= prefetch_q[prefetch_read_q+1'b1];
     end
   end
 
@@ -348,7 +374,9 @@ module akt_cell_allocator
       PrefetchCountW'(check_clean || check_fix) +
       PrefetchCountW'(check_clean && pop_list1_q && !pop_read1_q);
   assign confirmed_less = confirmed_kept - 1'b1;
-  assign confirmed_count_next = alloc.append ? confirmed_less : confirmed_kept;
+  assign confirmed_less_pair = confirmed_kept - PrefetchCountW'(2);
+  assign confirmed_count_next = !alloc.append ? confirmed_kept :
+      alloc.append_pair ? confirmed_less_pair : confirmed_less;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -359,9 +387,17 @@ module akt_cell_allocator
   end
 
   assign alloc.free_valid = confirmed_count_q != '0;
+  assign alloc.free_valid_pair = confirmed_count_q >= PrefetchCountW'(2);
   assign alloc.free_cell = prefetch_q[prefetch_read_q];
   assign alloc.free_pending = fresh_left || free_count_q != '0 || splice_valid_q ||
       prefetch_count_q != '0;
+
+  // A pair waits only while a second cell can still come. A lone cell with
+  // nothing behind it refuses the pair, because the bank must never wait on
+  // a cell that will not come.
+  assign alloc.free_pending_pair = fresh_left || splice_valid_q ||
+      prefetch_count_q >= PrefetchCountW'(2) || free_count_q > free_count_t'(1) ||
+      (free_count_q != '0 && prefetch_count_q != '0);
   assign alloc.pop_urgent = pop_urgent_q;
   assign alloc.retired = retired_q;
 

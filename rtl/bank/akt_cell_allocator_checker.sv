@@ -1,11 +1,20 @@
-// Assertions of one cell allocator: cell conservation, free-list shape and
-// the replay of bad free-list pointers
+// Assertions of one cell allocator: cell conservation, free-list shape, the
+// replay of bad free-list pointers and the pair registers
 module akt_cell_allocator_checker
   import akt_pkg::*;
-(
+#(
+    parameter int NUM_LINKS = 16
+) (
     input logic clk,
     input logic rst,
     input logic append,
+    input logic append_pair,
+    input logic append_size,
+    input cell_t second_cell,
+    input logic pair_valid,
+    input cell_t pair_cell,
+    input logic [NUM_LINKS-1:0] pair_valid_all,
+    input cell_t pair_cell_all[NUM_LINKS],
     input logic free_valid,
     input logic splice_accept,
     input logic [ListCountW-1:0] splice_count,
@@ -54,16 +63,17 @@ module akt_cell_allocator_checker
     if (rst) begin
       held_q <= '0;
     end else begin
-      held_q <= held_q + SumW'(append) - (splice_accept ? SumW'(splice_count) : '0);
+      held_q <= held_q + SumW'(append) + SumW'(append_size) -
+          (splice_accept ? SumW'(splice_count) : '0);
     end
   end
 
   assign total = SumW'(free_count) + SumW'(BankCells) - SumW'(never_used) +
       SumW'(prefetch_count) + (splice_valid ? SumW'(splice_pending_count) : '0) + held_q +
-      SumW'(retired);
+      SumW'(retired) + SumW'($countones(pair_valid_all));
 
-  // Free + held + in flight (prefetch, confirmed or not, and the pending
-  // splice) + retired is the bank
+  // Free + held + in flight (prefetch, confirmed or not, the pending splice
+  // and the pair registers) + retired is the bank
   a_cell_invariant :
   assert property (@(posedge clk) disable iff (rst) total == SumW'(BankCells));
 
@@ -71,6 +81,17 @@ module akt_cell_allocator_checker
   assert property (@(posedge clk) disable iff (rst) prefetch_count <= 3'(PrefetchDepth));
   assert property (@(posedge clk) disable iff (rst) push |-> prefetch_count < 3'(PrefetchDepth));
   assert property (@(posedge clk) disable iff (rst) append |-> free_valid);
+
+  // A pair takes two confirmed cells, and its size word lands in the pair
+  // cell with no pop
+  a_pair_confirmed :
+  assert property (@(posedge clk) disable iff (rst)
+      append_pair |-> append && confirmed_count >= 3'd2 && !pair_valid);
+  a_size_in_pair :
+  assert property (@(posedge clk) disable iff (rst)
+      append_size |-> pair_valid && !append && !close);
+  a_close_without_pair :
+  assert property (@(posedge clk) disable iff (rst) close |-> !pair_valid);
   assert property (@(posedge clk) disable iff (rst) free_count == '0 |-> !head_pending);
   // The head of a one-cell list is its tail, unless the head was read from
   // a bad pointer, which the check finds in this cycle or the next
@@ -113,7 +134,8 @@ module akt_cell_allocator_checker
     CELL_PREFETCH,
     CELL_HELD,
     CELL_SPLICE,
-    CELL_RETIRED
+    CELL_RETIRED,
+    CELL_PAIR
   } place_e;
 
   place_e place_q[BankCells];
@@ -129,6 +151,7 @@ module akt_cell_allocator_checker
   logic [SumW-1:0] held_cells_q;
   logic [SumW-1:0] splice_cells_q;
   logic [SumW-1:0] retired_cells_q;
+  logic [SumW-1:0] pair_cells_q;
   logic [SumW-1:0] splice_members;
   logic [SumW-1:0] free_members;
 
@@ -189,6 +212,7 @@ module akt_cell_allocator_checker
       held_cells_q <= '0;
       splice_cells_q <= '0;
       retired_cells_q <= '0;
+      pair_cells_q <= '0;
       pop_deferred_q <= 1'b0;
     end else begin
       pop_deferred_q <= pop_list && head_pending_now;
@@ -228,6 +252,18 @@ module akt_cell_allocator_checker
         open_count_q[link] <= open_count + 1'b1;
       end
 
+      if (append_pair) begin
+        place_q[second_cell] <= CELL_PAIR;
+      end
+
+      if (append_size) begin
+        place_q[pair_cell] <= CELL_HELD;
+        list_q[pair_cell] <= open_head;
+        list_count_q[open_head] <= open_count + 1'b1;
+        list_tail_q[open_head] <= pair_cell;
+        open_count_q[link] <= open_count + 1'b1;
+      end
+
       if (close) begin
         open_count_q[link] <= '0;
         if (open_count != '0) begin
@@ -255,9 +291,10 @@ module akt_cell_allocator_checker
       free_cells_q <= free_cells_q - SumW'(pop_list && !head_pending_now) - SumW'(pop_settle) -
           free_members + (splice_done ? splice_cells_q : '0);
       prefetch_cells_q <= prefetch_cells_q + SumW'(pop_now) + SumW'(pop_settle) -
-          SumW'(append) - SumW'(check_retire);
+          SumW'(append) - SumW'(append_pair) - SumW'(check_retire);
+      pair_cells_q <= pair_cells_q + SumW'(append_pair) - SumW'(append_size);
       retired_cells_q <= retired_cells_q + (check_retire ? free_members + 1'b1 : '0);
-      held_cells_q <= held_cells_q + SumW'(append) - splice_members;
+      held_cells_q <= held_cells_q + SumW'(append) + SumW'(append_size) - splice_members;
       splice_cells_q <= (splice_done ? '0 : splice_cells_q) + splice_members;
     end
   end
@@ -271,6 +308,29 @@ module akt_cell_allocator_checker
   assert property (@(posedge clk) disable iff (rst)
       check_retire |-> place_q[pop_cell2_q] == CELL_PREFETCH);
   assert property (@(posedge clk) disable iff (rst) append |-> place_q[free_cell] == CELL_PREFETCH);
+  assert property (@(posedge clk) disable iff (rst)
+      append_pair |-> place_q[second_cell] == CELL_PREFETCH && second_cell != free_cell);
+  assert property (@(posedge clk) disable iff (rst)
+      append_size |-> place_q[pair_cell] == CELL_PAIR && open_count != '0);
+
+  // A cell in a pair register stays there until its size word, whatever is
+  // retired or spliced meanwhile
+  logic pairs_placed;
+
+  always_comb begin
+    pairs_placed = 1'b1;
+    for (int l = 0; l < NUM_LINKS; l++) begin
+      if (pair_valid_all[l] && place_q[pair_cell_all[l]] != CELL_PAIR) begin
+        pairs_placed = 1'b0;
+      end
+    end
+  end
+
+  a_pair_cells_placed :
+  assert property (@(posedge clk) disable iff (rst) pairs_placed);
+  a_pair_count :
+  assert property (@(posedge clk) disable iff (rst)
+      pair_cells_q == SumW'($countones(pair_valid_all)));
 
   // A close hands the open list over whole
   assert property (@(posedge clk) disable iff (rst)
@@ -298,10 +358,19 @@ module akt_cell_allocator_checker
 
 endmodule
 
-bind akt_cell_allocator akt_cell_allocator_checker u_allocator_checker (
+bind akt_cell_allocator akt_cell_allocator_checker #(
+    .NUM_LINKS(NUM_LINKS)
+) u_allocator_checker (
     .clk(clk),
     .rst(rst),
     .append(alloc.append),
+    .append_pair(alloc.append_pair),
+    .append_size(alloc.append_size),
+    .second_cell(prefetch_q[prefetch_read_q+1'b1]),
+    .pair_valid(alloc.pair_valid),
+    .pair_cell(alloc.pair_cell),
+    .pair_valid_all(pair_valid_q),
+    .pair_cell_all(pair_cell_q),
     .free_valid(alloc.free_valid),
     .splice_accept(alloc.splice_valid && alloc.splice_ready),
     .splice_count(alloc.splice_count),

@@ -4,8 +4,10 @@ interface akt_quota_if #(
 );
   import akt_pkg::*;
 
-  // Bank asks for one cell, answered in the same cycle
+  // Bank asks for one cell, or two with acquire_pair, answered in the same
+  // cycle
   logic [NUM_BANKS-1:0] acquire_valid;
+  logic [NUM_BANKS-1:0] acquire_pair;
   link_idx_t [NUM_BANKS-1:0] acquire_link;
   logic [NUM_BANKS-1:0] acquire_grant;
 
@@ -18,6 +20,7 @@ interface akt_quota_if #(
 
   modport bank(
       output acquire_valid,
+      output acquire_pair,
       output acquire_link,
       input acquire_grant
   );
@@ -30,6 +33,7 @@ interface akt_quota_if #(
 
   modport manager(
       input acquire_valid,
+      input acquire_pair,
       input acquire_link,
       output acquire_grant,
       input release_valid,

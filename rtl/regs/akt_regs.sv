@@ -701,5 +701,7 @@ module akt_regs
   assign cfg.link_reserve = link_reserve_q;
   assign cfg.link_cap = link_cap_q;
   assign cfg.resync = resync_q;
+  // CLUSTER_ENABLE comes with the register block's clustering change
+  assign cfg.cluster_enable = '0;
 
 endmodule

@@ -148,6 +148,7 @@ module akt_regs_tb
 
   assign quota.used_cells = quota_used_cells;
   assign quota.acquire_valid = '0;
+  assign quota.acquire_pair = '0;
   assign quota.acquire_link = '0;
   assign quota.acquire_grant = '0;
   assign quota.release_valid = '0;
