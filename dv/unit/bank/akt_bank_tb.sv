@@ -8,6 +8,7 @@ module akt_bank_tb
     input logic clk,
     input logic rst,
     input logic block_rst,
+    input logic [NUM_BANKS-1:0] cluster_enable,
 
     input  logic [NUM_BANKS-1:0]               net_valid,
     output logic [NUM_BANKS-1:0]               net_ready,
@@ -75,6 +76,9 @@ module akt_bank_tb
     output logic [NUM_BANKS-1:0][11:0] free_count,
     output logic [NUM_BANKS-1:0][11:0] never_used,
     output logic [NUM_BANKS-1:0][ 2:0] prefetch_count,
+    output logic [NUM_BANKS-1:0][ 4:0] pair_cells,
+    output logic [NUM_BANKS-1:0]       event_pair_wait,
+    output logic [NUM_BANKS-1:0]       event_pair_short,
     output logic [NUM_BANKS-1:0]       splice_pending,
     output logic [NUM_BANKS-1:0]       event_splice_empty,
     output logic [NUM_BANKS-1:0]       event_last_pop_splice,
@@ -114,6 +118,7 @@ module akt_bank_tb
   assign cfg.link_reserve = link_reserve;
   assign cfg.link_cap = link_cap;
   assign cfg.resync = '0;
+  assign cfg.cluster_enable = cluster_enable;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_port
     // Network words
@@ -179,6 +184,11 @@ module akt_bank_tb
     assign free_count[b] = u_banks.g_bank[b].u_allocator.free_count_q;
     assign never_used[b] = u_banks.g_bank[b].u_allocator.never_used_q;
     assign prefetch_count[b] = u_banks.g_bank[b].u_allocator.prefetch_count_q;
+    assign pair_cells[b] = 5'($countones(u_banks.g_bank[b].u_allocator.pair_valid_q));
+    assign event_pair_wait[b] = u_banks.g_bank[b].u_frontend.wait_cell &&
+        u_banks.g_bank[b].u_frontend.is_origin;
+    assign event_pair_short[b] = u_banks.g_bank[b].u_frontend.wait_cell &&
+        u_banks.g_bank[b].u_frontend.is_origin && u_banks.g_bank[b].alloc.free_valid;
     assign splice_pending[b] = u_banks.g_bank[b].u_allocator.splice_valid_q;
     assign event_splice_empty[b] = u_banks.g_bank[b].u_allocator.splice_done &&
         u_banks.g_bank[b].u_allocator.free_count_q == '0;
@@ -209,6 +219,7 @@ module akt_bank_tb
       .clk(clk),
       .rst(rst),
       .block_rst(block_rst),
+      .cfg(cfg),
       .net(net),
       .quota(quota),
       .dir_wr(dir_wr),

@@ -5,6 +5,11 @@ from dataclasses import dataclass, field
 BANK_CELLS = 2048
 DROP_MAX = 4095
 FLAG_TRUNCATED = 0x1
+CLUSTER_CODE = 0x1FF
+
+
+def is_origin(word):
+    return word & CLUSTER_CODE == CLUSTER_CODE
 
 
 @dataclass
@@ -13,6 +18,8 @@ class OpenList:
     hits: list = field(default_factory=list)
     dropped: int = 0
     truncated: bool = False
+    # Second cell of a stored origin word, waiting for its size word
+    pair_cell: int = None
 
 
 @dataclass
@@ -38,12 +45,20 @@ class QuotaModel:
     def shared(self):
         return sum(max(0, u - r) for u, r in zip(self.used, self.reserve))
 
-    def acquire(self, link):
+    def fits(self, link):
         used = self.used[link]
-        grant = used < self.reserve[link] or (used < self.cap[link] and self.shared() < self.pool)
-        if grant:
+        return used < self.reserve[link] or (used < self.cap[link] and self.shared() < self.pool)
+
+    def acquire(self, link, cells=1):
+        """Grant `cells` cells as one, each tested with the counts the cells
+        before it leave, or none."""
+        before = self.used[link]
+        for _ in range(cells):
+            if not self.fits(link):
+                self.used[link] = before
+                return False
             self.used[link] += 1
-        return grant
+        return True
 
     def release(self, link, count):
         assert self.used[link] >= count
@@ -53,8 +68,9 @@ class QuotaModel:
 class BankModel:
     """One bank: cell order, open lists, closed lists and quota."""
 
-    def __init__(self, index, num_links, ring_depth, reserve, cap):
+    def __init__(self, index, num_links, ring_depth, reserve, cap, clustered=()):
         self.index = index
+        self.clustered = set(clustered)
         self.ring_shift = ring_depth.bit_length() - 1
         self.never_used = 0
         self.free = deque()
@@ -75,22 +91,38 @@ class BankModel:
     def _drop(self, lst, link):
         lst.dropped = min(DROP_MAX, lst.dropped + 1)
         lst.truncated = True
-        self.events.append(("drop", link))
+        self.events.append(("drop", link, 0))
+
+    def size_next(self, link):
+        """The link's next word goes into a pair cell"""
+        return self.open[link].pair_cell is not None
 
     def hit(self, link, data):
+        """A hit, or a word of a clustered link. Events carry the cells the
+        word was granted: two for an origin word, none for its size word."""
         lst = self.open[link]
-        if lst.truncated or self.free_cells() == 0:
+        if lst.pair_cell is not None:
+            lst.cells.append(lst.pair_cell)
+            lst.hits.append(data)
+            lst.pair_cell = None
+            self.events.append(("stored", link, 0))
+            return
+        cells = 2 if link in self.clustered and is_origin(data) else 1
+        if lst.truncated or self.free_cells() < cells:
             self._drop(lst, link)
             return
-        if not self.quota.acquire(link):
+        if not self.quota.acquire(link, cells):
             self._drop(lst, link)
             return
         lst.cells.append(self._take_cell())
         lst.hits.append(data)
-        self.events.append(("stored", link))
+        if cells == 2:
+            lst.pair_cell = self._take_cell()
+        self.events.append(("stored", link, cells))
 
     def marker(self, link, xing, dropped, flags):
         lst = self.open[link]
+        assert lst.pair_cell is None, f"link {link}: close between an origin and its size word"
         entry = {
             "xing": xing,
             "head": lst.cells[0] if lst.cells else 0,

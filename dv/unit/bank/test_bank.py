@@ -6,7 +6,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from bank_model import BANK_CELLS, BankModel
+from bank_model import BANK_CELLS, CLUSTER_CODE, BankModel, is_origin
 
 LINK_W = 4
 XING_W = 16
@@ -73,11 +73,15 @@ class BankTb:
         self.splices_on = True
         self.keep_free = 0
         self.splice_after_walk = True
+        # Links whose CLUSTER_ENABLE bit is set, fixed from start()
+        self.clustered = set()
+        self.pair_share = 0.5
         self.reset_state()
 
     def reset_state(self):
         n = self.num_banks
-        self.models = [BankModel(b, n, self.ring_depth, self.reserve, self.cap) for b in range(n)]
+        self.models = [BankModel(b, n, self.ring_depth, self.reserve, self.cap, self.clustered)
+                       for b in range(n)]
         self.words = [deque() for _ in range(n)]
         self.offer = [None] * n
         self.walks = [[] for _ in range(n)]
@@ -89,10 +93,11 @@ class BankTb:
         self.closed_seen = 0
         self.walked = 0
         self.spliced = 0
-        self.stats = {"stored": 0, "drop": 0}
+        self.stats = {"stored": 0, "drop": 0, "cells": 0}
         self.counters = {name: 0 for name in (
             "splice_empty", "last_pop_splice", "bypass", "row_clash", "wait_cell", "walk_held",
-            "splice_held", "release_grant")}
+            "splice_held", "release_grant", "pair_wait", "pair_short")}
+        self.pairs_in_flight = 0
         self.offered = 0
         self.held = 0
         self.tag = 0
@@ -101,9 +106,41 @@ class BankTb:
         self.used_nonzero = 0
 
     # Traffic
+    def lone_hit(self):
+        """A hit word whose bits 8:0 are not the cluster code"""
+        word = self.rng.getrandbits(HIT_W)
+        return word ^ 1 if is_origin(word) else word
+
+    def origin_word(self):
+        return (self.rng.getrandbits(HIT_W - 9) << 9) | CLUSTER_CODE
+
+    def size_word(self):
+        """A size word: its row span is at most 62, so it never carries the code"""
+        return (self.rng.getrandbits(HIT_W - 6) << 6) | self.rng.randrange(63)
+
+    def make_hits(self, link, count):
+        """`count` words of one list. A clustered link sends lone hits and
+        origin words each followed by its size word; any other link sends
+        random hits, the cluster code among them."""
+        if link not in self.clustered:
+            words = []
+            for _ in range(count):
+                word = self.rng.getrandbits(HIT_W)
+                if self.rng.random() < 0.1:
+                    word |= CLUSTER_CODE
+                words.append(word)
+            return words
+        words = []
+        while len(words) < count:
+            if count - len(words) >= 2 and self.rng.random() < self.pair_share:
+                words += [self.origin_word(), self.size_word()]
+            else:
+                words.append(self.lone_hit())
+        return words
+
     def add_list(self, bank, link, xing, hits, dropped=0, flags=0):
-        for _ in range(hits):
-            self.words[bank].append(("hit", link, xing, self.rng.getrandbits(HIT_W)))
+        for data in self.make_hits(link, hits):
+            self.words[bank].append(("hit", link, xing, data))
         self.words[bank].append(("marker", link, xing, (flags << DROP_W) | dropped))
 
     def interleave(self, bank, lists):
@@ -112,8 +149,8 @@ class BankTb:
         by_link = {}
         for link, xing, hits, dropped, flags in lists:
             stream = by_link.setdefault(link, deque())
-            for _ in range(hits):
-                stream.append(("hit", link, xing, self.rng.getrandbits(HIT_W)))
+            for data in self.make_hits(link, hits):
+                stream.append(("hit", link, xing, data))
             stream.append(("marker", link, xing, (flags << DROP_W) | dropped))
         streams = list(by_link.values())
         while any(streams):
@@ -138,9 +175,12 @@ class BankTb:
         net_valid, net_link, net_kind, net_xing, net_data = [], [], [], [], []
         for b in range(n):
             if self.offer[b] is None and self.words[b] and self.traffic_on:
-                kind = self.words[b][0][0]
-                room = self.models[b].free_cells() > self.keep_free
-                if kind == "marker" or room:
+                kind, link, _, data = self.words[b][0]
+                model = self.models[b]
+                # An origin word asks for two cells, its size word for none
+                need = 0 if kind == "marker" or model.size_next(link) else \
+                    2 if link in self.clustered and is_origin(data) else 1
+                if need == 0 or self.keep_free < 0 or model.free_cells() - need >= self.keep_free:
                     self.offer[b] = self.words[b].popleft()
             # The network may drop valid while a word waits
             word = self.offer[b]
@@ -217,6 +257,8 @@ class BankTb:
         quota_drop_link = unpack(dut.quota_drop_link, LINK_W, n)
         for name in self.counters:
             self.counters[name] += sum(v or 0 for v in unpack(getattr(dut, "event_" + name), 1, n))
+        self.pairs_in_flight = max(self.pairs_in_flight,
+                                   sum(v or 0 for v in unpack(dut.pair_cells, 5, n)))
         for b in range(n):
             assert None not in (net_ready[b], walk_ready[b], splice_ready[b], dir_valid[b],
                                 rsp_valid[b], stored[b], quota_drop[b]), \
@@ -232,9 +274,10 @@ class BankTb:
                     events = self.models[b].events
                     assert events, f"bank {b}: unexpected {kind} event of link {link}"
                     expected = events.popleft()
-                    assert expected == (kind, link), \
+                    assert expected[:2] == (kind, link), \
                         f"bank {b} cycle {self.cycle}: event {(kind, link)}, model {expected}"
                     self.stats[kind] += 1
+                    self.stats["cells"] += expected[2]
         self.check_used_cells()
         if any(rsp_valid):
             self.check_walks(rsp_valid)
@@ -263,10 +306,11 @@ class BankTb:
                 self.spliced += 1
 
     def check_used_cells(self):
-        """used_cells against the cells the model has seen stored and released."""
+        """used_cells against the cells the model has seen granted and released.
+        An origin word's stored event brings both cells of its pair."""
         stored = self.used_history.get(self.cycle - USED_STORE_LAG, (0, 0))[0]
         released = self.used_history.get(self.cycle - USED_RELEASE_LAG, (0, 0))[1]
-        self.used_history[self.cycle] = (self.stats["stored"], self.released_cells)
+        self.used_history[self.cycle] = (self.stats["cells"], self.released_cells)
         self.used_history.pop(self.cycle - max(USED_STORE_LAG, USED_RELEASE_LAG), None)
         used = unpack(self.dut.used_cells, USED_W, 1)[0]
         assert used == stored - released, \
@@ -342,6 +386,8 @@ class BankTb:
     # Control
     async def start(self, reset_cycles=4):
         cocotb.start_soon(Clock(self.dut.clk, 10, unit="ns").start())
+        self.dut.cluster_enable.value = pack(
+            [int(link in self.clustered) for link in range(self.num_banks)], 1)
         self.dut.link_reserve.value = pack(self.reserve, QUOTA_W)
         self.dut.link_cap.value = pack(self.cap, QUOTA_W)
         await self.reset(reset_cycles)
@@ -398,11 +444,13 @@ class BankTb:
         never = unpack(self.dut.never_used, 12, n)
         prefetch = unpack(self.dut.prefetch_count, 3, n)
         pending = unpack(self.dut.splice_pending, 1, n)
+        pairs = unpack(self.dut.pair_cells, 5, n)
         for b in range(n):
             assert self.models[b].free_cells() == BANK_CELLS, f"bank {b}: model holds cells"
             total = free[b] + (BANK_CELLS - never[b]) + prefetch[b]
-            assert pending[b] == 0 and total == BANK_CELLS, \
-                f"bank {b}: free {free[b]} unused {BANK_CELLS - never[b]} prefetch {prefetch[b]}"
+            assert pending[b] == 0 and pairs[b] == 0 and total == BANK_CELLS, \
+                f"bank {b}: free {free[b]} unused {BANK_CELLS - never[b]} prefetch {prefetch[b]} " \
+                f"pairs {pairs[b]}"
         used = unpack(self.dut.used_cells, 17, 1)[0]
         assert used == 0, f"used_cells {used} with every list spliced"
 
