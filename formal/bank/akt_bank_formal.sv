@@ -4,16 +4,17 @@ module akt_bank_formal
 #(
     parameter int NUM_LINKS = 2
 ) (
-    input logic                     clk,
-    input logic                     rst,
-    input logic                     in_valid,
-    input net_word_t                in_word,
-    input logic                     grant,
-    input logic                     walk_valid,
-    input cell_t                    walk_cell,
-    input logic      [WalkTagW-1:0] walk_tag,
-    input logic                     offer,
-    input cell_t                    offer_head
+    input logic                      clk,
+    input logic                      rst,
+    input logic                      in_valid,
+    input net_word_t                 in_word,
+    input logic                      grant,
+    input logic                      walk_valid,
+    input cell_t                     walk_cell,
+    input logic      [ WalkTagW-1:0] walk_tag,
+    input logic                      offer,
+    input cell_t                     offer_head,
+    input logic      [NUM_LINKS-1:0] cluster_enable
 );
 
   localparam int Cells = BankCells;
@@ -30,10 +31,13 @@ module akt_bank_formal
     CELL_PREFETCH,
     CELL_OPEN,
     CELL_CLOSED,
-    CELL_SPLICE
+    CELL_SPLICE,
+    CELL_PAIR
   } place_e;
 
-  // Bank under proof
+  // Bank under proof. The cluster enable is free in every cycle, which only
+  // widens what the proof covers.
+  akt_cfg_if #(.NUM_LINKS(NUM_LINKS)) cfg ();
   akt_net_if #(.NUM_PORTS(1)) net ();
   akt_quota_if #(.NUM_BANKS(1)) quota ();
   akt_dir_wr_if #(.NUM_BANKS(1)) dir_wr ();
@@ -43,6 +47,7 @@ module akt_bank_formal
   akt_ecc_if #(.NUM_BANKS(1)) ecc ();
   akt_alloc_if alloc ();
 
+  assign cfg.cluster_enable = cluster_enable;
   assign net.valid[0] = in_valid;
   assign net.word[0] = in_word;
   assign quota.acquire_grant[0] = grant;
@@ -56,12 +61,14 @@ module akt_bank_formal
   assign ecc.inject_mask = '0;
 
   akt_bank_frontend #(
+      .NUM_LINKS (NUM_LINKS),
       .RING_DEPTH(8),
-      .BANK(0)
+      .BANK      (0)
   ) u_frontend (
       .clk(clk),
       .rst(rst),
       .block_rst(rst),
+      .cfg(cfg.unit),
       .net(net.sink),
       .quota(quota.bank),
       .dir_wr(dir_wr.bank),
@@ -99,6 +106,8 @@ module akt_bank_formal
   cell_t [NUM_LINKS-1:0] list_head;
   cell_t [NUM_LINKS-1:0] list_tail;
   logic [NUM_LINKS-1:0][ListCountW-1:0] list_count;
+  logic [NUM_LINKS-1:0] pair_valid;
+  cell_t [NUM_LINKS-1:0] pair_cell;
   cell_t [Cells-1:0] link_mem;
 
   assign never_used = u_allocator.never_used_q;
@@ -125,6 +134,8 @@ module akt_bank_formal
     assign list_head[link]  = u_allocator.list_head_q[link];
     assign list_tail[link]  = u_allocator.list_tail_q[link];
     assign list_count[link] = u_allocator.list_count_q[link];
+    assign pair_valid[link] = u_allocator.pair_valid_q[link];
+    assign pair_cell[link]  = u_allocator.pair_cell_q[link];
   end
 
   // Link of a cell once the write stage has written it
@@ -160,6 +171,9 @@ module akt_bank_formal
   cell_t [Cells-1:0] tail_q;
 
   logic append;
+  logic append_pair;
+  logic append_size;
+  cell_t second_cell;
   logic close;
   logic [LinkSelW-1:0] link_sel;
   logic splice_accept;
@@ -168,12 +182,15 @@ module akt_bank_formal
   rank_t push_rank;
 
   assign append = alloc.append;
+  assign append_pair = alloc.append_pair;
+  assign append_size = alloc.append_size;
+  assign second_cell = prefetch[prefetch_read+1'b1];
   assign close = alloc.close;
   assign link_sel = alloc.link[LinkSelW-1:0];
   assign splice_accept = alloc.splice_valid && alloc.splice_ready;
   assign push = pop_fresh || pop_list;
   assign push_cell = pop_fresh ? CellW'(never_used) : free_head;
-  assign push_rank = rank_t'(prefetch_count) - rank_t'(append);
+  assign push_rank = rank_t'(prefetch_count) - rank_t'(append) - rank_t'(append_pair);
 
   always_ff @(posedge clk) begin
     for (int index = 0; index < Cells; index++) begin
@@ -204,8 +221,18 @@ module akt_bank_formal
               place_q[index] <= CELL_OPEN;
               list_q[index]  <= CellW'(link_sel);
               rank_q[index]  <= rank_t'(list_count[link_sel]);
+            end else if (append_pair && second_cell == CellW'(index)) begin
+              place_q[index] <= CELL_PAIR;
+              list_q[index]  <= CellW'(link_sel);
+              rank_q[index]  <= '0;
             end else begin
-              rank_q[index] <= rank_q[index] - rank_t'(append);
+              rank_q[index] <= rank_q[index] - rank_t'(append) - rank_t'(append_pair);
+            end
+          end
+          CELL_PAIR: begin
+            if (append_size && list_q[index] == CellW'(link_sel)) begin
+              place_q[index] <= CELL_OPEN;
+              rank_q[index]  <= rank_t'(list_count[link_sel]);
             end
           end
           CELL_OPEN: begin
@@ -262,6 +289,11 @@ module akt_bank_formal
   always_comb begin
     assume (rst == !started);
     assume (in_word.link < NUM_LINKS);
+    // The queue sends a size word right behind its origin word, so no close
+    // of the link comes between them
+    if (u_frontend.head_valid && !u_frontend.is_hit) begin
+      assume (!pair_valid[link_sel]);
+    end
     if (offer) begin
       assume (place_q[offer_head] == CELL_CLOSED);
       assume (rank_q[offer_head] == '0);
@@ -312,6 +344,11 @@ module akt_bank_formal
               ListCountW'(rank_q[tail_q[index]]) == length_q[index] - 1'b1;
         end
         CELL_SPLICE: places_hold &= splice_valid && list_q[index] == splice_head;
+        CELL_PAIR: begin
+          places_hold &= list_q[index] < NUM_LINKS && rank_q[index] == '0;
+          places_hold &= pair_valid[list_q[index][LinkSelW-1:0]] &&
+              pair_cell[list_q[index][LinkSelW-1:0]] == CellW'(index);
+        end
         default: places_hold = 1'b0;
       endcase
 
@@ -357,6 +394,12 @@ module akt_bank_formal
             ListCountW'(rank_q[list_tail[link]]) == list_count[link] - 1'b1;
       end
     end
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      if (pair_valid[link]) begin
+        places_hold &= place_q[pair_cell[link]] == CELL_PAIR &&
+            list_q[pair_cell[link]] == CellW'(link) && list_count[link] != '0;
+      end
+    end
     if (splice_valid) begin
       places_hold &= place_q[splice_head] == CELL_SPLICE && rank_q[splice_head] == '0;
       places_hold &= place_q[splice_tail] == CELL_SPLICE &&
@@ -378,7 +421,7 @@ module akt_bank_formal
     total = TotalW'(free_count) + TotalW'(prefetch_count) + TotalW'(Cells) - TotalW'(never_used);
     total_holds = 1'b1;
     for (int link = 0; link < NUM_LINKS; link++) begin
-      total += TotalW'(list_count[link]);
+      total += TotalW'(list_count[link]) + TotalW'(pair_valid[link]);
       total_holds &= list_count[link] <= ListCountW'(Cells);
     end
     for (int index = 0; index < Cells; index++) begin
@@ -476,6 +519,7 @@ module akt_bank_formal
       c_splice_append : cover (splice_done && free_count != '0);
       c_pop_read : cover (u_allocator.pop_read);
       c_pop_last : cover (pop_list && !u_allocator.pop_read);
+      c_pair_size : cover (append_size && free_count != '0);
     end
   end
 

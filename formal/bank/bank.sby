@@ -21,13 +21,14 @@ reach: smtbmc yices
 !grep -q 'BankCells = 4;' akt_pkg_cells.sv && grep -q 'CellW = 2;' akt_pkg_cells.sv
 !sed -e 's/LinkRowW = 9;/LinkRowW = CellW;/' akt_cell_allocator.sv > akt_cell_allocator_cells.sv
 !grep -q 'LinkRowW = CellW;' akt_cell_allocator_cells.sv
-read_slang akt_pkg_cells.sv akt_net_if.sv akt_quota_if.sv akt_dir_wr_if.sv akt_walk_if.sv akt_splice_if.sv akt_stat_if.sv akt_ecc_if.sv akt_alloc_if.sv akt_ram_1rw.sv akt_secded_data_encode.sv akt_secded_data_decode.sv akt_secded_link_decode.sv akt_link_ram_cells.sv akt_bank_frontend.sv akt_cell_allocator_cells.sv akt_bank_formal.sv --top akt_bank_formal
+read_slang akt_pkg_cells.sv akt_cfg_if.sv akt_net_if.sv akt_quota_if.sv akt_dir_wr_if.sv akt_walk_if.sv akt_splice_if.sv akt_stat_if.sv akt_ecc_if.sv akt_alloc_if.sv akt_ram_1rw.sv akt_secded_data_encode.sv akt_secded_data_decode.sv akt_secded_link_decode.sv akt_link_ram_cells.sv akt_bank_frontend.sv akt_cell_allocator_cells.sv akt_bank_formal.sv --top akt_bank_formal
 prep -top akt_bank_formal
 memory_map
 opt_clean
 
 [files]
 ../../rtl/akt_pkg.sv
+../../rtl/if/akt_cfg_if.sv
 ../../rtl/if/akt_net_if.sv
 ../../rtl/if/akt_quota_if.sv
 ../../rtl/if/akt_dir_wr_if.sv
