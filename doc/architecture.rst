@@ -1251,6 +1251,16 @@ Interfaces
      - ``free_valid_pair`` (allocator out), ``append_pair`` (front end out)
      - 1, 1
      - Two confirmed cells are ready, and both are taken
+   * - akt_alloc_if
+     - ``free_pending_pair``, ``pair_valid``, ``pair_cell`` (allocator out),
+       ``append_size`` (front end out)
+     - 1, 1, cell_t, 1
+     - A second cell can still come, so a pair waits. The link's pair
+       register, and the size word written into its cell
+   * - akt_banks, akt_bank_frontend
+     - ``cfg`` (in), and the front end's ``NUM_LINKS`` parameter
+     - ``akt_cfg_if.unit``
+     - For ``cluster_enable``
 
 Protocol models
 ---------------

@@ -541,7 +541,10 @@ run that covers it.
      - low
      - A pair moves the link count, the block total and busy by two and the
        pool by the cells it gave, and the write-back bypass carries the +2.
-     - Not yet covered: top-level tests come with the downstream changes
+     - ``test_pair_quota_against_model``,
+       ``test_pair_refused_with_one_cell_left`` (bank unit, with
+       ``used_cells`` checked every cycle); the top level is not yet
+       covered: top-level tests come with the downstream changes
    * - 56
      - A lone hit with ToT 15 and all flags set is said to leave unchanged
        and also to leave with ToT 14.

@@ -658,6 +658,18 @@ Features
        ``no_link_clustered``, ``enable_changed_in_reset`` (cluster unit, at
        16 and 4 links); ``a_enable_stable`` (cluster finders checker)
      - ``akt_cluster_finders_checker.c_bypass_beside_cluster``
+   * - F68
+     - In a bank, a clustered link's origin word and its size word are
+       stored in two cells granted together or both dropped, the quota
+       tests both cells, and the cells of pair registers are counted as in
+       flight
+     - ``test_pairs_stored_together``, ``test_pair_refused_with_one_cell_left``,
+       ``test_pair_quota_against_model``, ``test_pair_waits_for_second_cell``,
+       ``test_pairs_across_closes``, ``test_reset_in_clustered_traffic``,
+       ``test_pair_errors`` (bank unit); ``a_pair_confirmed``,
+       ``a_pair_cells_placed`` (allocator checker); ``bank-cells`` (formal)
+     - ``akt_banks_cover.c_pair_granted``,
+       ``akt_banks_cover.c_pair_refused``
 
 Error cases
 -----------
