@@ -2,7 +2,7 @@
 
 import cocotb
 
-from test_directory import Config, drain, random_traffic, start, wrap
+from test_directory import Config, drain, random_traffic, sdiff, start, wrap
 from test_directory_stall import catch_up, lean_cycle, lean_start, resume
 
 
@@ -65,7 +65,7 @@ async def take_in_stall(bench, cls, want_expired):
     await bench.wait_commands()
     await bench.run(20)
     if trigger.hand_cycle is not None and not trigger.expired:
-        bench.error(f"{trigger} handed off live {trigger.last - bench.collect} crossings past g")
+        bench.error(f"{trigger} handed off live {sdiff(trigger.last, bench.collect)} crossings past g")
     return trigger
 
 
