@@ -89,8 +89,49 @@ one link's list per crossing.
 Deskewed traffic is a cyclic shift, which an omega network passes without
 internal conflict.
 
-Ingress queues
---------------
+Link ingress
+------------
+
+A lane per link takes each word through three registered stages. The
+sample stage holds the word as it came. The extension stage works out where
+a header would lock (see Lock and header extension in the interface
+specification). The check stage decides everything else against the
+registered horizon h: lock, successor and order, policer, the closes of
+every kind, and what leaves on the lane's entry register in the next cycle.
+
+The locking extension has one add in its stage, and we get there by
+registering everything that does not depend on the header. The crossing
+counter registers, in the same edge as NOW and the bcid, the low 13 bits of
+NOW less the bcid's low byte and less one page more (``page_terms``), and
+the same two values less the span of the orbit's last page, for a header
+that steps back into the previous orbit. It computes these for each
+possible next count (held, stepped, back to zero) and lets the strobe pick,
+so they are right in the first cycle after any strobe, whatever the strobe
+period. The ORBIT_LEN terms (``wrap_terms``) follow a cycle behind
+``orbit_last``, which is safe because ORBIT_LEN only changes while the
+block is idle. A header's compares with those terms are taken as it
+arrives, and only its compare with the bcid's low byte is left for the
+extension stage. That compare picks a base, and one 14-bit add of the
+header's low byte gives the crossing. Its sign takes the high bits from
+NOW or from NOW less one.
+
+For example, with ORBIT_LEN 3000 the orbit's last page holds bcids 2816 to
+2999, a span of 184. At bcid 5 a header with low bits 100 steps back into
+the previous orbit and locks on bcid 2916, 89 crossings back, and one with
+low bits 200 is past the last page's 183 and locks on bcid 2760, 245
+crossings back. Both come out of the wrap base for zero and one page.
+
+The alias test needs the crossing that the header's low bits would also
+match (256, r or r + 256 crossings further back, with r = ORBIT_LEN mod
+256). The extension stage only selects that distance. The check stage
+subtracts it inside its compare with h, as one three-input sum, and adds it
+to the steps back for the late-margin test.
+
+The successor and order test of the check stage is summed once per case
+and chosen at the end. The order test takes its own copy of each step, so
+that the sums that build the new crossing do not load its carries.
+
+
 
 Each link's queue (see Queue overflow in ``doc/interface.rst``) is a RAM FIFO
 whose four oldest entries sit in a head window of flops. A hit entry is one

@@ -68,6 +68,41 @@ package akt_pkg;
   typedef logic [MaxSlotW-1:0] slot_t;
   typedef logic [TrigIdxW-1:0] trig_idx_t;
 
+  // Header extension terms, shared by the lanes. The page of a bcid is its
+  // bits above the header's low bits. A locking header is extended back from
+  // the counter's page, or, before the first page of the orbit, from the
+  // orbit's last page. The extension steps back by at most one page more.
+  localparam int PageW = BcidW - HeaderBcidW;
+  localparam int PageOffsetW = XingStepW + 1;
+  localparam int PageBackW = HeaderBcidW + 2;
+  localparam int AliasStepW = HeaderBcidW + 1;
+  localparam int PageSteps = 2;
+
+  typedef logic [PageW-1:0] page_t;
+
+  // Follows the crossing counter. start[k] is the low XingStepW bits of now
+  // less the bcid's low bits and k pages, signed. wrap_start[k] is the same
+  // less the span of the orbit's last page (ORBIT_LEN mod 256, in 1 to 256),
+  // and wrap_back[k] is the bcid's low bits plus k pages plus that span.
+  typedef struct packed {
+    logic [PageSteps-1:0][PageOffsetW-1:0] start;
+    logic [PageSteps-1:0][PageOffsetW-1:0] wrap_start;
+    logic [PageSteps-1:0][PageBackW-1:0] wrap_back;
+    page_t page_down;
+    logic page_zero;
+    logic page_above_one;
+  } page_terms_t;
+
+  // Follows ORBIT_LEN. remainder is ORBIT_LEN mod 256.
+  typedef struct packed {
+    logic [HeaderBcidW-1:0] last_low;
+    page_t last_page;
+    page_t last_page_down;
+    logic last_page_zero;
+    logic last_page_above_one;
+    logic [HeaderBcidW-1:0] remainder;
+  } wrap_terms_t;
+
   // List flags, carried by markers, directory entries and link words
   typedef struct packed {
     logic lost;

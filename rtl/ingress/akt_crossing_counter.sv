@@ -2,7 +2,9 @@
 // crossing `now`, and keeps (orbit, bcid) once a BC0 strobe has loaded it.
 // While the block runs, a BC0 away from the orbit end is counted as an
 // orbit error and the counter runs on, so the linear count and the bcid
-// stay in step for every lane that has locked.
+// stay in step for every lane that has locked. The lanes' extension terms
+// are registered here too, those of the counter in the same edge as now and
+// bcid.
 module akt_crossing_counter
   import akt_pkg::*;
 (
@@ -22,14 +24,61 @@ module akt_crossing_counter
     output orbit_t orbit,
     output xing_t now,
     output logic [XingW-XingStepW-1:0] now_high_down,
+    output page_terms_t page_terms,
+    output wrap_terms_t wrap_terms,
     output logic orbit_error
 );
 
+  typedef logic [XingStepW-1:0] now_low_t;
+
+  function automatic page_terms_t page_terms_of(now_low_t now_low, bcid_t at,
+                                                logic [HeaderBcidW:0] last_span);
+    page_terms_t terms;
+    page_t page;
+    logic [PageBackW-1:0] back;
+
+    for (int step = 0; step < PageSteps; step++) begin
+      back = PageBackW'({step[0], at[HeaderBcidW-1:0]});
+      terms.start[step] = PageOffsetW'(now_low) - PageOffsetW'(back);
+      terms.wrap_start[step] = PageOffsetW'(now_low) - PageOffsetW'(back) - PageOffsetW'(last_span);
+      terms.wrap_back[step] = back + PageBackW'(last_span);
+    end
+    page = at[BcidW-1:HeaderBcidW];
+    terms.page_down = page - 1'b1;
+    terms.page_zero = page == '0;
+    terms.page_above_one = page > page_t'(1);
+    return terms;
+  endfunction
+
+  // Bcid move of this cycle
+  typedef enum logic [1:0] {
+    BCID_HOLD,
+    BCID_ZERO,
+    BCID_STEP
+  } bcid_move_e;
+
   logic orbit_end;
   logic reload;
+  bcid_move_e bcid_move;
+  bcid_t bcid_up;
+  xing_t now_up;
 
   assign orbit_end = bcid == orbit_last;
   assign reload = xing_bc0 && (!loaded || !run);
+  assign bcid_up = bcid + 1'b1;
+  assign now_up = now + 1'b1;
+
+  always_comb begin
+    if (orbit_len_written || !xing_strobe) begin
+      bcid_move = BCID_HOLD;
+    end else if (reload || (loaded && orbit_end)) begin
+      bcid_move = BCID_ZERO;
+    end else if (loaded) begin
+      bcid_move = BCID_STEP;
+    end else begin
+      bcid_move = BCID_HOLD;
+    end
+  end
 
   // The high bits of now less one follow now, so that the lanes can take a
   // short step back from the low bits alone
@@ -41,7 +90,7 @@ module akt_crossing_counter
     end else begin
       strobe <= xing_strobe;
       if (xing_strobe) begin
-        now <= now + 1'b1;
+        now <= now_up;
         if (&now[XingStepW-1:0]) begin
           now_high_down <= now[XingW-1:XingStepW];
         end
@@ -62,17 +111,64 @@ module akt_crossing_counter
         loaded <= 1'b0;
       end else if (xing_strobe && reload) begin
         loaded <= 1'b1;
-        bcid   <= '0;
         orbit  <= loaded ? orbit + 1'b1 : '0;
       end else if (xing_strobe && loaded) begin
         orbit_error <= xing_bc0 && !orbit_end;
         if (orbit_end) begin
-          bcid  <= '0;
           orbit <= orbit + 1'b1;
-        end else begin
-          bcid <= bcid + 1'b1;
         end
       end
+
+      case (bcid_move)
+        BCID_ZERO: bcid <= '0;
+        BCID_STEP: bcid <= bcid_up;
+        default:   bcid <= bcid;
+      endcase
+    end
+  end
+
+  // Wrap terms, a cycle behind orbit_last. The span is the orbit's last
+  // page, ORBIT_LEN mod 256 in 1 to 256.
+  page_t last_page;
+  logic [HeaderBcidW:0] span;
+
+  assign last_page = orbit_last[BcidW-1:HeaderBcidW];
+  assign span = {1'b0, orbit_last[HeaderBcidW-1:0]} + 1'b1;
+
+  always_ff @(posedge clk) begin
+    wrap_terms.last_low <= orbit_last[HeaderBcidW-1:0];
+    wrap_terms.last_page <= last_page;
+    wrap_terms.last_page_down <= last_page - 1'b1;
+    wrap_terms.last_page_zero <= last_page == '0;
+    wrap_terms.last_page_above_one <= last_page > page_t'(1);
+    wrap_terms.remainder <= span[HeaderBcidW-1:0];
+  end
+
+  // Page terms. Each possible next (now, bcid) gets its own terms and the
+  // move picks one, so that no sum waits on the strobe. Between strobes the
+  // terms are taken again from the registers, which also follows a change
+  // of orbit_last.
+  page_terms_t terms_idle;
+  page_terms_t terms_hold;
+  page_terms_t terms_zero;
+  page_terms_t terms_step;
+
+  assign terms_idle = page_terms_of(now[XingStepW-1:0], bcid, span);
+  assign terms_hold = page_terms_of(now_up[XingStepW-1:0], bcid, span);
+  assign terms_zero = page_terms_of(now_up[XingStepW-1:0], '0, span);
+  assign terms_step = page_terms_of(now_up[XingStepW-1:0], bcid_up, span);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      page_terms <= page_terms_of('0, '0, span);
+    end else if (!xing_strobe) begin
+      page_terms <= terms_idle;
+    end else begin
+      case (bcid_move)
+        BCID_ZERO: page_terms <= terms_zero;
+        BCID_STEP: page_terms <= terms_step;
+        default:   page_terms <= terms_hold;
+      endcase
     end
   end
 

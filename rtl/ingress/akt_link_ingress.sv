@@ -44,6 +44,8 @@ module akt_link_ingress
   bcid_t bcid;
   xing_t now;
   logic [XingW-XingStepW-1:0] now_high_down;
+  page_terms_t page_terms;
+  wrap_terms_t wrap_terms;
 
   akt_crossing_counter u_counter (
       .clk              (clk),
@@ -59,6 +61,8 @@ module akt_link_ingress
       .orbit            (xing.orbit),
       .now              (now),
       .now_high_down    (now_high_down),
+      .page_terms       (page_terms),
+      .wrap_terms       (wrap_terms),
       .orbit_error      (stat.orbit_error)
   );
 
@@ -106,11 +110,12 @@ module akt_link_ingress
         .now_step     (now_step),
         .loaded       (loaded),
         .bcid         (bcid),
-        .now          (now),
+        .now_high     (now[XingW-1:XingStepW]),
         .now_high_down(now_high_down),
+        .page_terms   (page_terms),
         .orbit_len    (cfg.orbit_len),
+        .wrap_terms   (wrap_terms),
         .late_margin  (cfg.late_margin),
-        .orbit_last   (orbit_last),
         .horizon      (horizon),
         .horizon_last (horizon_last),
         .enable_xing  (cfg.enable_xing),

@@ -23,6 +23,8 @@ module akt_link_ingress_checker
     input bcid_t bcid,
     input xing_t now,
     input logic [XingW-XingStepW-1:0] now_high_down,
+    input page_terms_t page_terms,
+    input wrap_terms_t wrap_terms,
     input xing_t horizon,
     input logic orbit_error,
 
@@ -62,6 +64,8 @@ module akt_link_ingress_checker
   xing_t now_last;
   xing_t horizon_last;
   bcid_t orbit_len_last;
+  bcid_t orbit_len_before;
+  logic [1:0] rst_history;
   logic horizon_seen;
   logic [NUM_LINKS-1:0] locked_last;
   logic [WordDelay-1:0] run_history;
@@ -72,6 +76,8 @@ module akt_link_ingress_checker
     now_last <= now;
     horizon_last <= horizon;
     orbit_len_last <= orbit_len;
+    orbit_len_before <= orbit_len_last;
+    rst_history <= {rst_history[0], rst};
     horizon_seen <= !datapath_rst;
     locked_last <= locked;
     run_history <= {run_history[WordDelay-2:0], run};
@@ -97,6 +103,47 @@ module akt_link_ingress_checker
 
   a_now_high_down :
   assert property (disable iff (rst) now_high_down == now[XingW-1:XingStepW] - 1'b1);
+
+  // Extension terms, from their definitions. Both sets take ORBIT_LEN two
+  // cycles late, or its reset value.
+  page_terms_t page_expected;
+  wrap_terms_t wrap_expected;
+
+  always_comb begin
+    int low;
+    int page;
+    int last;
+    int span;
+
+    low  = int'(bcid[HeaderBcidW-1:0]);
+    page = int'(bcid[BcidW-1:HeaderBcidW]);
+    last = rst_history[1] ? 0 : (int'(orbit_len_before) + 4095) % 4096;
+    span = last % 256 + 1;
+    for (int step = 0; step < PageSteps; step++) begin
+      page_expected.start[step] = PageOffsetW'(int'(now[XingStepW-1:0]) - low - 256 * step);
+      page_expected.wrap_start[step] = PageOffsetW'(int'(now[XingStepW-1:0]) - low - 256 * step
+          - span);
+      page_expected.wrap_back[step] = PageBackW'(low + 256 * step + span);
+    end
+    page_expected.page_down = page_t'(page + 15);
+    page_expected.page_zero = page == 0;
+    page_expected.page_above_one = page >= 2;
+
+    wrap_expected.last_low = HeaderBcidW'(last % 256);
+    wrap_expected.last_page = page_t'(last / 256);
+    wrap_expected.last_page_down = page_t'(last / 256 + 15);
+    wrap_expected.last_page_zero = last < 256;
+    wrap_expected.last_page_above_one = last >= 512;
+    wrap_expected.remainder = HeaderBcidW'(span % 256);
+  end
+
+  // From the second cycle after a reset, so that a testbench may set now in
+  // the first
+  a_page_terms :
+  assert property (disable iff (rst) !rst_history[0] |-> page_terms == page_expected);
+
+  a_wrap_terms :
+  assert property (disable iff (rst) wrap_terms == wrap_expected);
 
   a_strobe_follows :
   assert property (disable iff (rst) xing_strobe |=> strobe);
@@ -273,6 +320,8 @@ bind akt_link_ingress akt_link_ingress_checker #(
     .bcid             (xing.bcid),
     .now              (xing.now),
     .now_high_down    (now_high_down),
+    .page_terms       (page_terms),
+    .wrap_terms       (wrap_terms),
     .horizon          (xing.horizon),
     .orbit_error      (stat.orbit_error),
     .lane_valid       (lanes.valid),

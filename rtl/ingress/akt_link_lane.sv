@@ -22,10 +22,11 @@ module akt_link_lane
     input logic now_step,
     input logic loaded,
     input bcid_t bcid,
-    input xing_t now,
+    input logic [XingW-XingStepW-1:0] now_high,
     input logic [XingW-XingStepW-1:0] now_high_down,
+    input page_terms_t page_terms,
     input bcid_t orbit_len,
-    input bcid_t orbit_last,
+    input wrap_terms_t wrap_terms,
     input xing_t horizon,
     input xing_t horizon_last,
     input xing_t enable_xing,
@@ -47,7 +48,6 @@ module akt_link_lane
     output logic link_fault
 );
 
-  localparam int PageW = BcidW - HeaderBcidW;
   localparam int StepW = XingStepW;
   localparam int LagW = 16;
   localparam int TokenFracW = 8;
@@ -56,7 +56,6 @@ module akt_link_lane
 
   typedef logic [HeaderBcidW-1:0] low_t;
   typedef logic [XingW-StepW-1:0] high_t;
-  typedef logic [PageW-1:0] page_t;
   typedef logic [StepW-1:0] step_t;
   typedef logic [DropW-1:0] drop_t;
 
@@ -66,19 +65,29 @@ module akt_link_lane
     return difference[XingW-1];
   endfunction
 
+  // Whether a less an alias step precedes b, from one three-input sum
+  function automatic logic aliased_before(xing_t a, logic [AliasStepW-1:0] step, xing_t b);
+    xing_t difference;
+    difference = a - xing_t'(step) - b;
+    return difference[XingW-1];
+  endfunction
+
   function automatic drop_t drop_add(drop_t a, drop_t b);
     logic [DropW:0] sum;
     sum = a + b;
     return sum[DropW] ? '1 : sum[DropW-1:0];
   endfunction
 
-  // Sample stage
+  // Sample stage. The header's compares with the wrap terms, which only a
+  // disable changes, are taken as the word arrives.
   logic sample_valid;
   logic sample_header;
   logic sample_error;
   logic sample_resync;
   logic sample_run;
   hit_word_t sample_data;
+  logic sample_above_last;
+  logic sample_below_remainder;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -94,58 +103,43 @@ module akt_link_lane
 
   always_ff @(posedge clk) begin
     sample_header <= link_header;
-    sample_error  <= link_error;
-    sample_data   <= link_data;
+    sample_error <= link_error;
+    sample_data <= link_data;
+    sample_above_last <= link_data[HeaderBcidW-1:0] > wrap_terms.last_low;
+    sample_below_remainder <= link_data[HeaderBcidW-1:0] < wrap_terms.remainder;
   end
 
-  // Locking rule: the latest crossing not after now with the header's low
-  // bcid bits, stepping back into the previous orbit when needed
-  low_t  sample_low;
-  logic  lock_found;
-  logic  lock_wrap;
+  // Locking extension. The bcid compare and the selects come before the one
+  // add in this stage, because the next stage decides on the result and the
+  // word cannot wait a cycle.
+  logic lock_found;
   bcid_t lock_bcid;
   step_t lock_back;
-  step_t lock_alias;
-  step_t lock_reach;
-  step_t lock_beyond;
+  xing_t lock_xing;
+  xing_t lock_last;
+  logic [AliasStepW-1:0] alias_step;
 
-  assign sample_low = sample_data[HeaderBcidW-1:0];
-
-  always_comb begin
-    lock_found = loaded;
-    lock_wrap  = 1'b0;
-    if (sample_low <= bcid[HeaderBcidW-1:0]) begin
-      lock_bcid = {bcid[BcidW-1:HeaderBcidW], sample_low};
-    end else if (bcid[BcidW-1:HeaderBcidW] != '0) begin
-      lock_bcid = {bcid[BcidW-1:HeaderBcidW] - 1'b1, sample_low};
-    end else begin
-      lock_wrap = 1'b1;
-      if (sample_low <= orbit_last[HeaderBcidW-1:0]) begin
-        lock_bcid = {orbit_last[BcidW-1:HeaderBcidW], sample_low};
-      end else if (orbit_last[BcidW-1:HeaderBcidW] != '0) begin
-        lock_bcid = {orbit_last[BcidW-1:HeaderBcidW] - 1'b1, sample_low};
-      end else begin
-        lock_bcid  = {page_t'(0), sample_low};
-        lock_found = 1'b0;
-      end
-    end
-  end
-
-  assign lock_back = step_t'(bcid) - step_t'(lock_bcid) + (lock_wrap ? step_t'(orbit_len) : '0);
-
-  // Distance back to the previous crossing with the same low bits
-  always_comb begin
-    if (lock_bcid[BcidW-1:HeaderBcidW] != '0) begin
-      lock_alias = step_t'(PageSpan);
-    end else if (lock_bcid[HeaderBcidW-1:0] < orbit_len[HeaderBcidW-1:0]) begin
-      lock_alias = step_t'(orbit_len[HeaderBcidW-1:0]);
-    end else begin
-      lock_alias = step_t'(orbit_len[HeaderBcidW-1:0]) + step_t'(PageSpan);
-    end
-  end
-
-  assign lock_reach  = lock_back + lock_alias;
-  assign lock_beyond = lock_back + 1'b1;
+  akt_lock_extension u_lock (
+      .header_low            (sample_data[HeaderBcidW-1:0]),
+      .header_above_last     (sample_above_last),
+      .header_below_remainder(sample_below_remainder),
+      .loaded                (loaded),
+      .bcid                  (bcid),
+      .now_high              (now_high),
+      .now_high_down         (now_high_down),
+      .page_terms            (page_terms),
+      .last_page             (wrap_terms.last_page),
+      .last_page_down        (wrap_terms.last_page_down),
+      .last_page_zero        (wrap_terms.last_page_zero),
+      .last_page_above_one   (wrap_terms.last_page_above_one),
+      .remainder             (wrap_terms.remainder),
+      .found                 (lock_found),
+      .lock_bcid             (lock_bcid),
+      .back                  (lock_back),
+      .lock_xing             (lock_xing),
+      .lock_last             (lock_last),
+      .alias_step            (alias_step)
+  );
 
   // Late-check stage inputs
   logic check_valid;
@@ -159,8 +153,7 @@ module akt_link_lane
   step_t check_lock_back;
   xing_t check_lock_xing;
   xing_t check_lock_last;
-  xing_t check_lock_alias;
-  logic check_alias_far;
+  logic [AliasStepW-1:0] check_alias_step;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -174,24 +167,6 @@ module akt_link_lane
     end
   end
 
-  // The steps back are below 2^13, so only the low bits of now are
-  // subtracted, and a borrow takes the high bits from now_high_down.
-  high_t now_high;
-  step_t [2:0] lock_distance;
-  xing_t [2:0] lock_target;
-
-  assign now_high = now[XingW-1:StepW];
-  assign lock_distance = {lock_reach, lock_beyond, lock_back};
-
-  for (genvar target = 0; target < 3; target++) begin : g_lock_target
-    logic [StepW:0] low_difference;
-
-    assign low_difference = {1'b0, now[StepW-1:0]} - {1'b0, lock_distance[target]};
-    assign lock_target[target] = {
-      low_difference[StepW] ? now_high_down : now_high, low_difference[StepW-1:0]
-    };
-  end
-
   always_ff @(posedge clk) begin
     check_header     <= sample_header;
     check_error      <= sample_error;
@@ -199,10 +174,9 @@ module akt_link_lane
     check_lock_found <= lock_found;
     check_lock_bcid  <= lock_bcid;
     check_lock_back  <= lock_back;
-    check_lock_xing  <= lock_target[0];
-    check_lock_last  <= lock_target[1];
-    check_lock_alias <= lock_target[2];
-    check_alias_far  <= lock_reach > step_t'(late_margin);
+    check_lock_xing  <= lock_xing;
+    check_lock_last  <= lock_last;
+    check_alias_step <= alias_step;
   end
 
   // Lane state. The lag counts from the open crossing up to the `now` that
@@ -271,10 +245,24 @@ module akt_link_lane
 
   for (genvar near = 0; near < 2; near++) begin : g_near
     assign near_fits[near] = near_raw[near] < step_t'(orbit_len);
-    assign case_step[near] = near_raw[near] - step_t'(open_bcid);
   end
 
+  // Within the page the step is the header's low bits less the open bcid's,
+  // and a page more into the next page
+  logic [HeaderBcidW:0] page_step;
+
+  assign page_step = {1'b0, check_low} - {1'b0, open_bcid[HeaderBcidW-1:0]};
+  assign case_step[0] = step_t'(page_step[HeaderBcidW-1:0]);
+  assign case_step[1] = step_t'({~page_step[HeaderBcidW], page_step[HeaderBcidW-1:0]});
   assign case_step[2] = step_t'(orbit_len) - step_t'(open_bcid) + step_t'(check_low);
+
+  // The order test takes its own copy of the steps, so that the sums behind
+  // the crossings do not load the carries on its path
+  (* keep *) step_t [Cases-1:0] order_step;
+
+  assign order_step[0] = step_t'(page_step[HeaderBcidW-1:0]);
+  assign order_step[1] = step_t'({~page_step[HeaderBcidW], page_step[HeaderBcidW-1:0]});
+  assign order_step[2] = step_t'(orbit_len) - step_t'(open_bcid) + step_t'(check_low);
 
   // Every step is below 2^13, so each sum adds it to the low bits of the
   // open crossing alone and lets the carry choose between the high bits and
@@ -296,7 +284,7 @@ module akt_link_lane
     assign low_last = {1'b0, open_xing[StepW-1:0]} + {1'b0, span};
     assign case_xing[index] = {low_sum[StepW] ? open_high_up : open_high, low_sum[StepW-1:0]};
     assign case_last[index] = {low_last[StepW] ? open_high_up : open_high, low_last[StepW-1:0]};
-    assign case_in_lag[index] = LagW'(case_step[index]) <= lag;
+    assign case_in_lag[index] = LagW'(order_step[index]) <= lag;
   end
 
   always_comb begin
@@ -325,6 +313,7 @@ module akt_link_lane
   logic lock_recent;
   logic lock_enabled;
   logic lock_unclosed;
+  logic alias_far;
   logic lock_unique;
   logic lock_ok;
   logic lock_run;
@@ -334,8 +323,11 @@ module akt_link_lane
   assign lock_enabled = !precedes(check_lock_xing, enable_xing);
   assign lock_unclosed = !precedes(check_lock_xing, open_xing);
   // The alias must also lie beyond the late margin, because h sits at e just
-  // after enable and would let a late link's old header lock one orbit ahead
-  assign lock_unique = precedes(check_lock_alias, horizon) && check_alias_far;
+  // after enable and would let a late link's old header lock one orbit ahead.
+  // Both tests take the alias step into their one sum.
+  assign alias_far = (StepW + 1)'(check_lock_back) + (StepW + 1)'(check_alias_step)
+      > (StepW + 1)'(late_margin);
+  assign lock_unique = aliased_before(check_lock_xing, check_alias_step, horizon) && alias_far;
   assign lock_ok = check_lock_found && lock_recent && lock_enabled && lock_unclosed && lock_unique;
   assign lock_run = check_lock_xing != open_xing;
 

@@ -1,4 +1,5 @@
 akt_crossing_counter.sv
+akt_lock_extension.sv
 akt_link_lane.sv
 akt_close_horizon.sv
 akt_link_ingress.sv
