@@ -131,6 +131,15 @@ The successor and order test of the check stage is summed once per case
 and chosen at the end. The order test takes its own copy of each step, so
 that the sums that build the new crossing do not load its carries.
 
+A lane counts the hits it drops while unlocked and hands them to a close
+(see Closes, late hits and list flags in the interface specification). One
+bit a lane, set at its first lock or close after the enable, decides what a
+lock that closes no crossing does with them. Before the bit is set the lock
+clears them, since they belong to crossings before e. After it, the lock
+adds them to the open list, which takes the truncated and error flags but
+keeps storing its own hits, so a relock on e before the list of e is closed
+carries them as well.
+
 
 
 Each link's queue (see Queue overflow in ``doc/interface.rst``) is a RAM FIFO

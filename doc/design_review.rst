@@ -301,14 +301,17 @@ run that covers it.
      - high
      - The lock carries those drops into the link's next close, normally
        the list of the locking crossing, which gets the truncated and error
-       flags and stores its own hits as usual. A link that has closed
-       nothing since the enable carries nothing, because its drops belong
-       to crossings before e, so the first list after a skewed start stays
-       clean. One bit a lane, set at its first close, tells the two apart.
-       Once a link has closed a crossing, every dropped hit reaches exactly
-       one close, which the checker asserts.
+       flags and stores its own hits as usual. The link's first lock since
+       the enable carries nothing when it closes no crossing, because its
+       drops belong to crossings before e, so the first list after a skewed
+       start stays clean. Every later lock carries them, also a relock on e
+       before the list of e is closed. One bit a lane, set at its first lock
+       or close, tells the two apart. Once a link has locked or closed a
+       crossing, every dropped hit reaches exactly one close, which the
+       checker asserts.
      - ``test_relock_on_horizon_carries_drops``,
-       ``test_carry_needs_a_close_since_enable``,
+       ``test_relock_on_the_first_lock_carries_drops``,
+       ``test_carried_count_saturates``,
        ``test_lock_at_enable_with_skew`` (ingress unit);
        ``test_relock_on_h_carries_unlocked_drops`` (top); ``a_close_takes_drops``
        of the link ingress checker

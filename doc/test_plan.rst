@@ -188,11 +188,14 @@ Features
      - Relock close. The run below the locking crossing closes with error and
        truncated, and the first list carries the dropped count. A lock that
        closes no crossing carries the count to the list of the locking
-       crossing, unless the link has closed nothing since the enable
+       crossing, unless it is the link's first lock since the enable. A
+       relock on e before the list of e is closed carries it too, and the
+       sum with the list's own drops saturates at 4095
      - ``test_relock_after_link_error_carries_dropped_count``,
        ``test_clean_start_with_skew_keeps_first_lists_clean`` (top);
        ``test_link_error_relock``, ``test_relock_on_horizon_carries_drops``,
-       ``test_carry_needs_a_close_since_enable``,
+       ``test_relock_on_the_first_lock_carries_drops``,
+       ``test_carried_count_saturates``,
        ``test_lock_at_enable_with_skew`` (ingress unit)
      - ``akt_link_ingress_checker.c_relock_run``,
        ``akt_link_ingress_checker.c_run_dropped``,
@@ -988,7 +991,8 @@ Row R1 maps case 1 of ``doc/design_review.rst``, R2 maps case 2, and so on.
    * - R30
      - A relock that closes no crossing carries the hits dropped since the
        link's last close to its next close. A link's first lock after an
-       enable, made before it has closed any crossing, clears them instead
+       enable clears them instead when it closes no crossing, and a relock
+       on e before the list of e is closed carries them to that list
      - ``test_relock_on_h_carries_unlocked_drops`` (top, links16b, links8,
        links4 and small4_links), with relocks on h
        and on h + 1 after a link_error word and after an order error, and at
@@ -1002,7 +1006,9 @@ Row R1 maps case 1 of ``doc/design_review.rst``, R2 maps case 2, and so on.
        ``test_first_lock_after_closes_by_h_carries_the_drops`` (model);
        ``test_clean_start_with_skew_keeps_first_lists_clean`` (top, the same
        runs), with links skewed by up to 8 crossings
-       and most of them in the middle of a crossing at the enable
+       and most of them in the middle of a crossing at the enable;
+       ``test_relock_on_the_first_lock_carries_drops`` and
+       ``test_carried_count_saturates`` (ingress unit)
      - None
    * - R31
      - A chase from rsp_link is void unless the bank took a read of the same

@@ -185,7 +185,7 @@ module akt_link_ingress_checker
     logic hit_unlocked;
     logic [DropW-1:0] police_outstanding;
     logic [DropW-1:0] unlocked_outstanding;
-    logic closed_since_enable;
+    logic carries;
     logic lock_clears;
     logic [DropW-1:0] expected_dropped;
 
@@ -207,16 +207,17 @@ module akt_link_ingress_checker
 
     // Hits dropped by the policer or while unlocked and not yet counted by a
     // close. A drop in the cycle of a close belongs to the close after it.
-    // A lock that closes nothing before the lane's first close clears the
-    // unlocked drops, which belong to crossings before e.
+    // The lane's first lock since the enable clears the unlocked drops when
+    // it closes nothing, as they belong to crossings before e. Once the lane
+    // has locked or closed a crossing, every lock carries them.
     assign hit_unlocked = unlocked_drop[lane] && !header_history[WordDelay-1][lane];
-    assign lock_clears = locked[lane] && !locked_last[lane] && !entry_close && !closed_since_enable;
+    assign lock_clears  = locked[lane] && !locked_last[lane] && !entry_close && !carries;
 
     always_ff @(posedge clk) begin
       if (datapath_rst) begin
         police_outstanding   <= '0;
         unlocked_outstanding <= '0;
-        closed_since_enable  <= 1'b0;
+        carries              <= 1'b0;
       end else begin
         police_outstanding <= drop_add(
             entry_close ? '0 : police_outstanding, DropW'(police_drop[lane])
@@ -224,7 +225,7 @@ module akt_link_ingress_checker
         unlocked_outstanding <= drop_add(
             entry_close || lock_clears ? '0 : unlocked_outstanding, DropW'(hit_unlocked)
         );
-        closed_since_enable <= closed_since_enable || entry_close;
+        carries <= carries || entry_close || locked[lane];
       end
     end
 

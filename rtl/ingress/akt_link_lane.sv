@@ -190,7 +190,7 @@ module akt_link_lane
   list_flags_t list_flags;
   logic truncated;
   drop_t unlocked_dropped;
-  logic closed_since_enable;
+  logic carry_drops;
   logic [TokenW-1:0] tokens;
 
   logic locked_next;
@@ -461,11 +461,12 @@ module akt_link_lane
         list_dropped_next = '0;
         list_flags_next = '0;
         truncated_next = 1'b0;
-      end else if (unlocked_dropped != '0 && closed_since_enable) begin
-        // A lock on h closes nothing, so the list of L takes the drops.
-        // Its own hits are still stored, so truncated_next stays as it is.
-        // Before the lane's first close the drops belong to crossings
-        // before e, and the lock clears them.
+      end else if (unlocked_dropped != '0 && carry_drops) begin
+        // A lock on h, or on the crossing the lane unlocked in, closes
+        // nothing, so the list of L takes the drops. Its own hits are still
+        // stored, so truncated_next stays as it is. The lane's first lock
+        // since the enable clears them instead when it closes nothing,
+        // because they belong to crossings before e.
         list_dropped_next = run_dropped;
         list_flags_next.error = 1'b1;
         list_flags_next.truncated = 1'b1;
@@ -513,7 +514,7 @@ module akt_link_lane
       list_flags <= '0;
       truncated <= 1'b0;
       unlocked_dropped <= '0;
-      closed_since_enable <= 1'b0;
+      carry_drops <= 1'b0;
       tokens <= token_cap[TokenW-1:0];
     end else begin
       locked <= locked_next;
@@ -525,7 +526,7 @@ module akt_link_lane
       list_flags <= list_flags_next;
       truncated <= truncated_next;
       unlocked_dropped <= unlocked_dropped_next;
-      closed_since_enable <= closed_since_enable || close_valid;
+      carry_drops <= carry_drops || close_valid || locked_next;
       tokens <= tokens_next;
     end
   end

@@ -145,7 +145,7 @@ class Lane:
         self.list_flags = 0
         self.truncated = False
         self.unlocked_dropped = 0
-        self.closed_since_enable = False
+        self.carries = False
         self.tokens = police_burst * TOKEN_UNIT
         self.sample = Word(0, 0, 0, 0, 0, 0)
         self.check = Word(0, 0, 0, 0, 0, 0)
@@ -222,10 +222,10 @@ class Lane:
                     entry = Entry(LANE_CLOSE, (candidate - 1) & XING_MASK,
                                   close_info(run_dropped, flags | ERROR | TRUNCATED, 1))
                     self.clear_list()
-                elif self.unlocked_dropped and self.closed_since_enable:
+                elif self.unlocked_dropped and self.carries:
                     # Nothing closes, so the list of the lock takes the drops.
-                    # Before the first close they belong to crossings before
-                    # e and are cleared.
+                    # The first lock since the enable clears them instead, as
+                    # they belong to crossings before e.
                     self.list_dropped = run_dropped
                     self.list_flags |= ERROR | TRUNCATED
                 self.locked = True
@@ -256,8 +256,8 @@ class Lane:
 
         cap = inp.police_burst * TOKEN_UNIT
         self.tokens = min(self.tokens + inp.police_rate - (TOKEN_UNIT if take_token else 0), cap)
-        if entry is not None and entry.kind == LANE_CLOSE:
-            self.closed_since_enable = True
+        if self.locked or (entry is not None and entry.kind == LANE_CLOSE):
+            self.carries = True
         self.entry = entry
         self.events = events
 

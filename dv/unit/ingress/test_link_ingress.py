@@ -512,70 +512,136 @@ async def test_relock_on_horizon_carries_drops(dut):
     await bench.disable()
 
 
-async def relock_in_open_crossing(bench, lane, first):
-    """Resync the lane once it has locked on the link's first header of a
-    crossing from `first` on, let the link drop some of that crossing's
-    hits, then send that crossing's header again, which relocks the lane on
-    its open crossing. Returns the crossing and the hits dropped."""
+def made_up_hits(link, lane, tag, count):
+    """Put `count` hits that belong to no crossing at the head of the link's
+    queue, in the order they will be sent. Returns their words."""
+    words = [(lane << 28) | (tag << 20) | number for number in range(count)]
+    for word in reversed(words):
+        link.inject("hit", word)
+    return words
+
+
+async def until_sent(bench, lane, kind, count):
+    """Run until the link has sent `count` more words of this kind."""
+    log = bench.word_log[lane]
+    mark, seen = len(log), 0
+    while seen < count:
+        await bench.step()
+        seen += sum(1 for _, record, _ in log[mark:] if record and record[0] == kind)
+        mark = len(log)
+    assert seen == count, (kind, seen, count)
+
+
+async def relock_in_open_crossing(bench, lane, first, kept=0, dropped=3, unlock="resync",
+                                  extra=0):
+    """Once the lane has locked on the link's first header of a crossing from
+    `first` on, send `kept` made-up hits, unlock the lane by a resync or a
+    link_error word, send `dropped` made-up hits, then send that crossing's
+    header again, which relocks the lane on its open crossing, and `extra`
+    more made-up hits. The crossing's own hits follow. Returns the crossing
+    and the kept hits."""
     link = bench.links[lane]
     state = bench.model.lanes[lane]
-    while not (link.queue and link.queue[0][0] == "header" and not precedes(link.queue[0][2], first)):
+    log = bench.word_log[lane]
+    mark, xing = len(log), None
+    while xing is None:
         await bench.step()
-    xing = link.queue[0][2]
-    while link.queue and link.queue[0][0] == "header":
-        await bench.step()
-    # Hold the hits back until the lane has locked and the resync has acted
+        headers = [record[1] for _, record, _ in log[mark:]
+                   if record and record[0] == "header" and not precedes(record[1], first)]
+        xing = headers[0] if headers else None
+        mark = len(log)
+
+    # Hold the crossing's own hits back until the lane has locked
     link.paused = 1000
     for _ in range(20):
         await bench.step()
     assert state.locked and state.open == xing, (state.locked, state.open, xing)
-    resync_cycle = bench.cycle
-    bench.resync(lane)
+    closes = len(bench.closes(lane))
+    if unlock == "error":
+        link.inject("error")
+    kept_words = made_up_hits(link, lane, 0xF0, kept)
+    link.paused = 0
+    link.burst = True
+    await until_sent(bench, lane, "hit", kept)
+    if unlock == "error":
+        await until_sent(bench, lane, "error", 1)
+    else:
+        bench.resync(lane)
+    link.paused = 1000
     while state.locked:
         await bench.step()
-    link.paused = 0
-    dropped = 0
-    while dropped < 3 and link.queue and link.queue[0][0] == "hit":
-        await bench.step()
-        dropped = sum(1 for cycle, record, _ in bench.word_log[lane]
-                      if cycle >= resync_cycle and record and record[0] == "hit")
-    closes = len(bench.closes(lane))
+
+    made_up_hits(link, lane, 0xE0, extra)
     link.inject("bad_header", bench.history[xing] & 0xFF)
+    made_up_hits(link, lane, 0xD0, dropped)
+    link.paused = 0
+    link.burst = True
+    await until_sent(bench, lane, "hit", dropped)
+    assert not state.locked
     while not state.locked:
         await bench.step()
     assert state.open == xing and len(bench.closes(lane)) == closes, (state.open, xing)
-    assert dropped > 0
-    return xing, dropped
+    return xing, kept_words
 
 
 @cocotb.test()
-async def test_carry_needs_a_close_since_enable(dut):
-    """A lane locks on e, is resynced before its first close and relocks on
-    e, which h has not passed. The hits dropped in between are counted in
-    UNLOCKED_DROPS only, and the list of e closes with the error flag alone.
-    The same relock on a later crossing, once the lane has closed crossings,
-    carries the drops into that crossing's list with the truncated and error
-    flags."""
+async def test_relock_on_the_first_lock_carries_drops(dut):
+    """As in the specification's example, a lane locks on e with its first
+    header, stores three hits, takes a link_error word, drops hits while
+    unlocked and relocks on e before h reaches it. The list of e keeps the
+    three hits and those after the relock, gets the truncated and error flags
+    and counts the dropped hits. The same relock on a later crossing, once
+    the lane has closed crossings, carries the drops too."""
     bench = new_bench(dut)
     await bench.start()
     bench.add_machine()
-    bench.add_links(delays=[1] * bench.num_links, hits=6.0)
+    bench.add_links(delays=[1] * bench.num_links)
     await load_counter(bench)
     await bench.enable()
     enable_xing = bench.inp.enable_xing
     lane = 2
     drops_before = bench.event_counts["unlocked_drop"][lane]
-    xing, dropped = await relock_in_open_crossing(bench, lane, enable_xing)
+    xing, kept = await relock_in_open_crossing(bench, lane, enable_xing, kept=3, dropped=2,
+                                               unlock="error")
     assert xing == enable_xing and bench.model.horizon.horizon == enable_xing
+    assert bench.closes(lane) == []
     await drain(bench, lane, xing + 1)
-    assert bench.closes(lane)[0][1:] == (xing, xing, 0, ERROR, 0), bench.closes(lane)[0]
-    assert bench.event_counts["unlocked_drop"][lane] - drops_before >= dropped
+    assert bench.closes(lane)[0][1:] == (xing, xing, 2, RELOCK_FLAGS, 0), bench.closes(lane)[0]
+    assert bench.stored(lane, xing) == kept + bench.sent_hits(lane, xing)
+    assert bench.event_counts["unlocked_drop"][lane] - drops_before >= 2
 
     await bench.run_crossings(30)
-    xing, dropped = await relock_in_open_crossing(bench, lane, bench.model.counter.now)
+    xing, _ = await relock_in_open_crossing(bench, lane, bench.model.counter.now, dropped=5)
     await drain(bench, lane, xing + 1)
     close = close_at(bench, lane, xing)
-    assert close[1:] == (xing, xing, dropped, RELOCK_FLAGS, 0), (close, dropped)
+    assert close[1:] == (xing, xing, 5, RELOCK_FLAGS, 0), close
+    await bench.disable()
+
+
+@cocotb.test()
+async def test_carried_count_saturates(dut):
+    """A relock on the crossing of the first lock carries 4080 hits dropped
+    while unlocked, and the policer drops more of that list's hits after the
+    relock. The list of e closes with both flags and the sum held at 4095.
+    Strobes 400 cycles apart with a late margin of 24 keep h at e meanwhile."""
+    bench = new_bench(dut)
+    await bench.start(late_margin=24, police_rate=0, police_burst=2)
+    bench.add_machine()
+    bench.add_links(delays=[1] * bench.num_links, hits=2.0)
+    await load_counter(bench)
+    bench.machine.period = (400, 400)
+    await bench.enable()
+    enable_xing = bench.inp.enable_xing
+    lane = 1
+    bench.links[lane].backlog = 10000
+    police_before = bench.event_counts["police_drop"][lane]
+    xing, _ = await relock_in_open_crossing(bench, lane, enable_xing, kept=1, dropped=4080,
+                                            extra=30)
+    assert xing == enable_xing
+    await drain(bench, lane, xing + 1)
+    assert bench.closes(lane)[0][1:] == (xing, xing, 4095, RELOCK_FLAGS, 0), bench.closes(lane)[0]
+    assert bench.event_counts["police_drop"][lane] - police_before >= 4095 - 4080
+    bench.machine.period = (8, 12)
     await bench.disable()
 
 
