@@ -28,6 +28,7 @@
 #define AKT_LATE_MARGIN_OFFSET 0x04Cu
 #define AKT_LINK_RESERVE_OFFSET(n) (0x080u + 4u * (unsigned)(n))
 #define AKT_LINK_CAP_OFFSET(n) (0x0C0u + 4u * (unsigned)(n))
+#define AKT_CLUSTER_ENABLE_OFFSET 0x06Cu
 
 /* Written at any time */
 #define AKT_SPY_WEIGHT_OFFSET 0x050u
@@ -47,6 +48,9 @@
 
 #define AKT_BANK_COUNTER_OFFSET(bank, k) \
   (0x400u + 32u * (unsigned)(bank) + 4u * (unsigned)(k))
+
+#define AKT_CLUSTER_COUNTER_OFFSET(link, k) \
+  (0x600u + 32u * (unsigned)(link) + 4u * (unsigned)(k))
 
 /* Cells retired in a bank after an uncorrectable free-list pointer */
 #define AKT_RETIRED_CELLS_OFFSET(bank) (0x410u + 32u * (unsigned)(bank))
@@ -78,6 +82,12 @@
 #define AKT_BANK_CNT_POINTER_CORRECTED 2u
 #define AKT_BANK_CNT_POINTER_UNCORRECTABLE 3u
 #define AKT_NUM_BANK_COUNTERS 4u
+
+/* Cluster counter indices, per link */
+#define AKT_CLU_CNT_CLUSTERS_SENT 0u
+#define AKT_CLU_CNT_SPLITS_FULL 1u
+#define AKT_CLU_CNT_SPLITS_SIZE 2u
+#define AKT_NUM_CLUSTER_COUNTERS 3u
 
 /* Fields */
 #define AKT_BUILD_NUM_LINKS_SHIFT 0u
@@ -187,6 +197,7 @@
 #define AKT_LATE_MARGIN_RESET 16u
 #define AKT_LINK_RESERVE_RESET 1024u
 #define AKT_LINK_CAP_RESET 4096u
+#define AKT_CLUSTER_ENABLE_RESET 0u
 #define AKT_SPY_WEIGHT_RESET 2u
 #define AKT_POLICE_RATE_RESET 256u
 #define AKT_POLICE_BURST_RESET 64u

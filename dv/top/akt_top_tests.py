@@ -505,13 +505,14 @@ async def test_register_map_rules(dut):
             seen = await env.read(base + 4 * link)
             if seen != value:
                 env.problems.append(f"register {base + 4 * link:#05x} reads {seen} after reset, expected {value}")
-    for address in (0x100, 0x118, 0x11C, 0x200 + 32 * (links - 1) + 24, 0x400, 0x40C + 32 * (links - 1), 0x410,
-                    0x410 + 32 * (links - 1)):
+    for address in (0x06C, 0x100, 0x118, 0x11C, 0x200 + 32 * (links - 1) + 24, 0x400, 0x40C + 32 * (links - 1),
+                    0x410, 0x410 + 32 * (links - 1), 0x600, 0x608 + 32 * (links - 1)):
         seen = await env.read(address)
         if seen:
             env.problems.append(f"counter {address:#05x} reads {seen} after reset")
 
-    for address in (0x03C, 0x06C, 0x07C, 0x120, 0x41C, 0x400 + 32 * links):
+    for address in (0x03C, 0x070, 0x07C, 0x120, 0x41C, 0x400 + 32 * links, 0x60C, 0x61C + 32 * (links - 1),
+                    0x600 + 32 * links):
         seen = await env.read(address, expect_resp=SLVERR)
         if seen:
             env.problems.append(f"unmapped {address:#05x} read returned {seen:#x} with SLVERR")
@@ -551,6 +552,7 @@ async def test_register_map_rules(dut):
     outside = [("WINDOW", 0x113), ("WINDOW", 0x1103), ("CTRL", 0x4), ("SPY_WEIGHT", 1 << 31)]
     if links < 32:
         outside.append(("RESYNC", 1 << links))
+        outside.append((0x06C, 1 << links))
     for name, value in outside:
         await env.write(name, value, expect=SLVERR)
     seen = await env.read("WINDOW")

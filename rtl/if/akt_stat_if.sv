@@ -12,6 +12,11 @@ interface akt_stat_if #(
   logic [NUM_LINKS-1:0] locked;
   logic orbit_error;
 
+  // Cluster finders
+  logic [NUM_LINKS-1:0] cluster_sent;
+  logic [NUM_LINKS-1:0] split_full;
+  logic [NUM_LINKS-1:0] split_size;
+
   // Ingress queues
   logic [NUM_LINKS-1:0] overflow_drop;
 
@@ -44,6 +49,8 @@ interface akt_stat_if #(
       output orbit_error
   );
 
+  modport clusters(output cluster_sent, output split_full, output split_size);
+
   modport queues(output overflow_drop);
 
   modport banks(output stored, output stored_link, output quota_drop, output quota_drop_link);
@@ -68,6 +75,9 @@ interface akt_stat_if #(
       input link_error,
       input locked,
       input orbit_error,
+      input cluster_sent,
+      input split_full,
+      input split_size,
       input overflow_drop,
       input stored,
       input stored_link,

@@ -96,6 +96,7 @@ module akt_regs
   logic [NUM_LINKS-1:0][QuotaW:0] link_reserve_q;
   logic [NUM_LINKS-1:0][QuotaW:0] link_cap_q;
   logic [NUM_LINKS-1:0] resync_q;
+  logic [NUM_LINKS-1:0] cluster_enable_q;
   logic orbit_len_written_q;
 
   // Consistency check
@@ -120,6 +121,7 @@ module akt_regs
   logic counter_clear;
   logic [NumGlobalCounters-1:0][CounterW-1:0] global_count;
   logic [NUM_LINKS-1:0][NumLinkCounters-1:0][CounterW-1:0] link_count;
+  logic [NUM_LINKS-1:0][NumClusterCounters-1:0][CounterW-1:0] cluster_count;
   logic [NUM_LINKS-1:0][NumBankCounters-1:0][CounterW-1:0] bank_count;
   logic [NUM_LINKS-1:0][RetiredW-1:0] retired;
 
@@ -166,6 +168,7 @@ module akt_regs
   logic sel_buf_busy_level;
   logic sel_link_reserve;
   logic sel_link_cap;
+  logic sel_cluster_enable;
   logic write_geometry;
   logic write_value_ok;
   logic write_enable;
@@ -188,12 +191,13 @@ module akt_regs
   assign sel_buf_busy_level = write_addr == RegBufBusyLevel;
   assign sel_ecc_inject = write_addr == RegEccInject;
   assign sel_ecc_capture = write_addr == RegEccCapture;
+  assign sel_cluster_enable = write_addr == RegClusterEnable;
   assign sel_link_reserve = write_addr[RegAddrW-1:RegArrayLsb]
       == RegLinkReserveBase[RegAddrW-1:RegArrayLsb] && write_index_ok;
   assign sel_link_cap = write_addr[RegAddrW-1:RegArrayLsb] == RegLinkCapBase[RegAddrW-1:RegArrayLsb]
       && write_index_ok;
   assign write_geometry = sel_orbit_len || sel_latency || sel_window || sel_late_margin
-      || sel_link_reserve || sel_link_cap;
+      || sel_link_reserve || sel_link_cap || sel_cluster_enable;
   assign write_enable = w_data_q[CtrlEnableBit];
 
   // Value and state checks; anything not matched here is read-only or unmapped
@@ -207,7 +211,7 @@ module akt_regs
       if (write_enable && active_q && !run_q) begin
         write_value_ok = 1'b0;
       end
-    end else if (sel_resync) begin
+    end else if (sel_resync || sel_cluster_enable) begin
       write_value_ok = (w_data_q >> NUM_LINKS) == '0;
     end else if (sel_orbit_len) begin
       write_value_ok = in_range(w_data_q, 1, OrbitLenMax);
@@ -307,6 +311,7 @@ module akt_regs
       link_reserve_q <= {NUM_LINKS{(QuotaW + 1)'(LinkReserveReset)}};
       link_cap_q <= {NUM_LINKS{(QuotaW + 1)'(LinkCapReset)}};
       resync_q <= '0;
+      cluster_enable_q <= ClusterEnableReset[NUM_LINKS-1:0];
       orbit_len_written_q <= 1'b0;
     end else begin
       resync_q <= '0;
@@ -321,6 +326,9 @@ module akt_regs
         end
         if (sel_latency) begin
           latency_q <= w_data_q[LatencyW-1:0];
+        end
+        if (sel_cluster_enable) begin
+          cluster_enable_q <= w_data_q[NUM_LINKS-1:0];
         end
         if (sel_window) begin
           window_q <= w_data_q[WindowW-1:0];
@@ -434,7 +442,8 @@ module akt_regs
       .clear(counter_clear),
       .stat(stat),
       .global_count(global_count),
-      .link_count(link_count)
+      .link_count(link_count),
+      .cluster_count(cluster_count)
   );
 
   akt_ecc_regs #(
@@ -484,8 +493,10 @@ module akt_regs
       .buf_busy_level(buf_busy_level_q),
       .link_reserve(link_reserve_q),
       .link_cap(link_cap_q),
+      .cluster_enable(cluster_enable_q),
       .global_count(global_count),
       .link_count(link_count),
+      .cluster_count(cluster_count),
       .bank_count(bank_count),
       .retired(retired),
       .ecc_inject_word(ecc_inject_word),
@@ -513,5 +524,6 @@ module akt_regs
   assign cfg.link_reserve = link_reserve_q;
   assign cfg.link_cap = link_cap_q;
   assign cfg.resync = resync_q;
+  assign cfg.cluster_enable = cluster_enable_q;
 
 endmodule

@@ -27,7 +27,8 @@ module akt_regs_checker
     input logic                   active,
     input xing_t                  enable_xing,
     input logic  [TrigCountW-1:0] in_flight,
-    input logic  [NumClasses-1:0] port_idle
+    input logic  [NumClasses-1:0] port_idle,
+    input logic  [  MaxLinks-1:0] cluster_enable
 );
 
   // A write answer can wait for the consistency check, a read waits for its
@@ -177,6 +178,19 @@ module akt_regs_checker
   c_drain :
   cover property (@(posedge clk) disable iff (rst) $fell(active));
 
+  // The cluster enable holds from an enable to the end of its drain
+  logic [MaxLinks-1:0] cluster_enable_last;
+  logic active_last;
+
+  always_ff @(posedge clk) begin
+    cluster_enable_last <= cluster_enable;
+    active_last <= !rst && active;
+  end
+
+  a_cluster_enable_held :
+  assert property (@(posedge clk) disable iff (rst)
+      active_last && active |-> cluster_enable == cluster_enable_last);
+
 endmodule
 
 bind akt_regs akt_regs_checker u_akt_regs_checker (
@@ -203,5 +217,6 @@ bind akt_regs akt_regs_checker u_akt_regs_checker (
     .active(active_q),
     .enable_xing(enable_xing_q),
     .in_flight(stat.in_flight),
-    .port_idle(stat.port_idle)
+    .port_idle(stat.port_idle),
+    .cluster_enable(MaxLinks'(cluster_enable_q))
 );

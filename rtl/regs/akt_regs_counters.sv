@@ -15,7 +15,8 @@ module akt_regs_counters
     akt_stat_if.regs stat,
 
     output logic [NumGlobalCounters-1:0][CounterW-1:0] global_count,
-    output logic [NUM_LINKS-1:0][NumLinkCounters-1:0][CounterW-1:0] link_count
+    output logic [NUM_LINKS-1:0][NumLinkCounters-1:0][CounterW-1:0] link_count,
+    output logic [NUM_LINKS-1:0][NumClusterCounters-1:0][CounterW-1:0] cluster_count
 );
 
   // Several banks can report the same link in one cycle
@@ -27,6 +28,8 @@ module akt_regs_counters
   logic [NUM_LINKS-1:0][NumLinkCounters-1:0][IncW-1:0] link_event;
   logic [NumGlobalCounters-1:0] global_inc_q;
   logic [NUM_LINKS-1:0][NumLinkCounters-1:0][IncW-1:0] link_inc_q;
+  logic [NUM_LINKS-1:0][NumClusterCounters-1:0] cluster_event;
+  logic [NUM_LINKS-1:0][NumClusterCounters-1:0] cluster_inc_q;
 
   function automatic logic [CounterW-1:0] saturate_add(logic [CounterW-1:0] count,
                                                        logic [IncW-1:0] inc);
@@ -67,22 +70,38 @@ module akt_regs_counters
     end
   end
 
+  // Cluster events, one a link and counter
+  always_comb begin
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      cluster_event[link][CLU_CNT_SENT] = stat.cluster_sent[link];
+      cluster_event[link][CLU_CNT_SPLIT_FULL] = stat.split_full[link];
+      cluster_event[link][CLU_CNT_SPLIT_SIZE] = stat.split_size[link];
+    end
+  end
+
   // Stage and count
   always_ff @(posedge clk) begin
     if (rst || clear) begin
-      global_inc_q <= '0;
-      link_inc_q   <= '0;
-      global_count <= '0;
-      link_count   <= '0;
+      global_inc_q  <= '0;
+      link_inc_q    <= '0;
+      cluster_inc_q <= '0;
+      global_count  <= '0;
+      link_count    <= '0;
+      cluster_count <= '0;
     end else begin
-      global_inc_q <= global_event;
-      link_inc_q   <= link_event;
+      global_inc_q  <= global_event;
+      link_inc_q    <= link_event;
+      cluster_inc_q <= cluster_event;
       for (int index = 0; index < NumGlobalCounters; index++) begin
         global_count[index] <= saturate_add(global_count[index], IncW'(global_inc_q[index]));
       end
       for (int link = 0; link < NUM_LINKS; link++) begin
         for (int index = 0; index < NumLinkCounters; index++) begin
           link_count[link][index] <= saturate_add(link_count[link][index], link_inc_q[link][index]);
+        end
+        for (int index = 0; index < NumClusterCounters; index++) begin
+          cluster_count[link][index] <=
+              saturate_add(cluster_count[link][index], IncW'(cluster_inc_q[link][index]));
         end
       end
     end

@@ -1,6 +1,7 @@
 // Read side of the register block. A read is answered two cycles after its
 // address is taken. The first cycle samples every source and registers one
-// word per group of sources (link counters, bank counters, the rest), and
+// word per group of sources (link and cluster counters, bank counters, the
+// rest), and
 // the second merges the three words into RDATA.
 module akt_regs_read
   import akt_pkg::*;
@@ -36,9 +37,11 @@ module akt_regs_read
     input logic  [    UsedCellsW:0]           buf_busy_level,
     input logic  [   NUM_LINKS-1:0][QuotaW:0] link_reserve,
     input logic  [   NUM_LINKS-1:0][QuotaW:0] link_cap,
+    input logic  [   NUM_LINKS-1:0]           cluster_enable,
 
     input logic [NumGlobalCounters-1:0][CounterW-1:0] global_count,
     input logic [NUM_LINKS-1:0][NumLinkCounters-1:0][CounterW-1:0] link_count,
+    input logic [NUM_LINKS-1:0][NumClusterCounters-1:0][CounterW-1:0] cluster_count,
     input logic [NUM_LINKS-1:0][NumBankCounters-1:0][CounterW-1:0] bank_count,
     input logic [NUM_LINKS-1:0][RetiredW-1:0] retired,
     input logic [31:0] ecc_inject_word,
@@ -97,6 +100,7 @@ module akt_regs_read
   logic [BankBlockLsb-BankLsb-1:0] read_bank;
   logic [BankLsb-RegWordLsb-1:0] read_bank_word;
   logic read_link_block;
+  logic read_cluster_block;
   logic read_bank_block;
   logic read_global_block;
   logic read_reserve_block;
@@ -120,6 +124,8 @@ module akt_regs_read
   assign read_bank_word = read_addr[BankLsb-1:RegWordLsb];
   assign read_link_block = read_addr[RegAddrW-1:LinkBlockLsb]
       == RegLinkCounterBase[RegAddrW-1:LinkBlockLsb];
+  assign read_cluster_block = read_addr[RegAddrW-1:LinkBlockLsb]
+      == RegClusterCounterBase[RegAddrW-1:LinkBlockLsb];
   assign read_bank_block = read_addr[RegAddrW-1:BankBlockLsb]
       == RegBankCounterBase[RegAddrW-1:BankBlockLsb];
   assign read_global_block = read_addr[RegAddrW-1:GlobalLsb]
@@ -149,6 +155,10 @@ module akt_regs_read
       for (int index = 0; index < NumLinkCounters; index++) begin
         link_word |= {DataW{read_link_block && 32'(read_link) == link && 32'(read_counter) == index}}
             & link_count[link][index];
+      end
+      for (int index = 0; index < NumClusterCounters; index++) begin
+        link_word |= {DataW{read_cluster_block && 32'(read_link) == link
+            && 32'(read_counter) == index}} & cluster_count[link][index];
       end
     end
   end
@@ -209,6 +219,7 @@ module akt_regs_read
       RegBufBusyLevel: plain_word = DataW'(buf_busy_level);
       RegEccInject: plain_word = ecc_inject_word;
       RegEccCapture: plain_word = ecc_capture_word;
+      RegClusterEnable: plain_word = DataW'(cluster_enable);
       default: plain_hit = 1'b0;
     endcase
   end
@@ -217,6 +228,8 @@ module akt_regs_read
   always_comb begin
     if (read_link_block) begin
       read_error = 32'(read_link) >= NUM_LINKS || 32'(read_counter) >= NumLinkCounters;
+    end else if (read_cluster_block) begin
+      read_error = 32'(read_link) >= NUM_LINKS || 32'(read_counter) >= NumClusterCounters;
     end else if (read_bank_block) begin
       read_error = 32'(read_bank) >= NUM_LINKS || 32'(read_bank_word) > BankRetiredWord;
     end else if (read_global_block) begin

@@ -46,6 +46,9 @@ module akt_regs_tb
     input logic [         NUM_LINKS-1:0] stat_locked,
     input logic                          stat_orbit_error,
     input logic [         NUM_LINKS-1:0] stat_overflow_drop,
+    input logic [         NUM_LINKS-1:0] stat_cluster_sent,
+    input logic [         NUM_LINKS-1:0] stat_split_full,
+    input logic [         NUM_LINKS-1:0] stat_split_size,
     input logic [         NUM_LINKS-1:0] stat_stored,
     input logic [NUM_LINKS*LinkIdxW-1:0] stat_stored_link,
     input logic [         NUM_LINKS-1:0] stat_quota_drop,
@@ -93,7 +96,8 @@ module akt_regs_tb
     output logic [            UsedCellsW:0] cfg_buf_busy_level,
     output logic [NUM_LINKS*(QuotaW+1)-1:0] cfg_link_reserve,
     output logic [NUM_LINKS*(QuotaW+1)-1:0] cfg_link_cap,
-    output logic [           NUM_LINKS-1:0] cfg_resync
+    output logic [           NUM_LINKS-1:0] cfg_resync,
+    output logic [           NUM_LINKS-1:0] cfg_cluster_enable
 );
 
   akt_cfg_if #(.NUM_LINKS(NUM_LINKS)) cfg ();
@@ -131,6 +135,9 @@ module akt_regs_tb
   assign stat.locked = stat_locked;
   assign stat.orbit_error = stat_orbit_error;
   assign stat.overflow_drop = stat_overflow_drop;
+  assign stat.cluster_sent = stat_cluster_sent;
+  assign stat.split_full = stat_split_full;
+  assign stat.split_size = stat_split_size;
   assign stat.stored = stat_stored;
   assign stat.stored_link = stat_stored_link;
   assign stat.quota_drop = stat_quota_drop;
@@ -171,6 +178,7 @@ module akt_regs_tb
   assign cfg_link_reserve = cfg.link_reserve;
   assign cfg_link_cap = cfg.link_cap;
   assign cfg_resync = cfg.resync;
+  assign cfg_cluster_enable = cfg.cluster_enable;
 
   akt_regs #(
       .NUM_LINKS (NUM_LINKS),

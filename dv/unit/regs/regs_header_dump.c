@@ -50,6 +50,11 @@ int main(int argc, char **argv) {
       [AKT_BANK_CNT_POINTER_CORRECTED] = "POINTER_CORRECTED",
       [AKT_BANK_CNT_POINTER_UNCORRECTABLE] = "POINTER_UNCORRECTABLE",
   };
+  static const char *const cluster_names[AKT_NUM_CLUSTER_COUNTERS] = {
+      [AKT_CLU_CNT_CLUSTERS_SENT] = "CLUSTERS_SENT",
+      [AKT_CLU_CNT_SPLITS_FULL] = "SPLITS_FULL",
+      [AKT_CLU_CNT_SPLITS_SIZE] = "SPLITS_SIZE",
+  };
   char name[64];
   unsigned num_links;
   unsigned max_trig;
@@ -87,6 +92,8 @@ int main(int argc, char **argv) {
   plain("WINDOW", AKT_WINDOW_OFFSET, "IDLE", AKT_WINDOW_RESET, NONE, NONE);
   plain("LATE_MARGIN", AKT_LATE_MARGIN_OFFSET, "IDLE", AKT_LATE_MARGIN_RESET, 0,
         AKT_LATE_MARGIN_MAX);
+  plain("CLUSTER_ENABLE", AKT_CLUSTER_ENABLE_OFFSET, "IDLE", AKT_CLUSTER_ENABLE_RESET, 0,
+        (1L << num_links) - 1);
   for (unsigned link = 0; link < num_links; link++) {
     snprintf(name, sizeof name, "LINK_RESERVE%u", link);
     row("LINK_RESERVE", name, AKT_LINK_RESERVE_OFFSET(link), "IDLE", AKT_LINK_RESERVE_RESET, 0,
@@ -119,6 +126,13 @@ int main(int argc, char **argv) {
       snprintf(name, sizeof name, "LINK%u_CNT_%s", link, link_names[index]);
       row("LINK_COUNTER", name, AKT_LINK_COUNTER_OFFSET(link, index), "RO", AKT_COUNTER_RESET,
           NONE, NONE);
+    }
+  }
+  for (unsigned link = 0; link < num_links; link++) {
+    for (unsigned index = 0; index < AKT_NUM_CLUSTER_COUNTERS; index++) {
+      snprintf(name, sizeof name, "LINK%u_CNT_%s", link, cluster_names[index]);
+      row("CLUSTER_COUNTER", name, AKT_CLUSTER_COUNTER_OFFSET(link, index), "RO",
+          AKT_COUNTER_RESET, NONE, NONE);
     }
   }
   for (unsigned bank = 0; bank < num_links; bank++) {

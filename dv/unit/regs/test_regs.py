@@ -24,7 +24,8 @@ WORDS = 1024
 
 STAT_INPUTS = [
     "stat_late_hit", "stat_police_drop", "stat_unlocked_drop", "stat_link_error", "stat_locked",
-    "stat_orbit_error", "stat_overflow_drop", "stat_stored", "stat_stored_link", "stat_quota_drop",
+    "stat_orbit_error", "stat_overflow_drop", "stat_cluster_sent", "stat_split_full",
+    "stat_split_size", "stat_stored", "stat_stored_link", "stat_quota_drop",
     "stat_quota_drop_link", "stat_accept", "stat_roi_accept", "stat_expired", "stat_cmd_error",
     "stat_cmd_unknown", "stat_in_flight", "stat_busy", "stat_cmd_held", "stat_fragment", "quota_used_cells",
     "xing_loaded", "xing_bcid", "xing_orbit", "xing_now", "xing_horizon", "xing_sealed", "xing_collect",
@@ -723,6 +724,8 @@ GLOBAL_EVENTS = {
 LINK_EVENTS = {
     "POLICE_DROP": "stat_police_drop", "OVERFLOW_DROP": "stat_overflow_drop",
     "LATE": "stat_late_hit", "ERROR": "stat_link_error", "UNLOCKED_DROP": "stat_unlocked_drop",
+    "CLUSTERS_SENT": "stat_cluster_sent", "SPLITS_FULL": "stat_split_full",
+    "SPLITS_SIZE": "stat_split_size",
 }
 
 
@@ -798,6 +801,9 @@ async def counters_saturate(dut):
     per_link = env.h["AKT_NUM_LINK_COUNTERS"]
     counters.global_count.value = sum(near << (32 * index) for index in range(globals_count))
     counters.link_count.value = sum(near << (32 * index) for index in range(per_link * links))
+    per_cluster = env.h["AKT_NUM_CLUSTER_COUNTERS"]
+    counters.cluster_count.value = sum(near << (32 * index)
+                                       for index in range(per_cluster * links))
     await RisingEdge(dut.clk)
 
     dut.stat_accept.value = 1
@@ -819,13 +825,21 @@ async def counters_saturate(dut):
 
     dut.stat_accept.value = 1
     dut.stat_late_hit.value = (1 << links) - 1
+    dut.stat_cluster_sent.value = (1 << links) - 1
+    dut.stat_split_size.value = 1
     await ClockCycles(dut.clk, 10)
     dut.stat_accept.value = 0
     dut.stat_late_hit.value = 0
+    dut.stat_cluster_sent.value = 0
+    dut.stat_split_size.value = 0
     await ClockCycles(dut.clk, 3)
     assert await env.read_ok(env.offset("CNT_ACCEPT")) == 0xFFFFFFFF
     for link in range(links):
         assert await env.read_ok(env.offset(f"LINK{link}_CNT_LATE")) == 0xFFFFFFFF
+        assert await env.read_ok(env.offset(f"LINK{link}_CNT_CLUSTERS_SENT")) == 0xFFFFFFFF
+        assert await env.read_ok(env.offset(f"LINK{link}_CNT_SPLITS_FULL")) == near
+    assert await env.read_ok(env.offset("LINK0_CNT_SPLITS_SIZE")) == 0xFFFFFFFF
+    assert await env.read_ok(env.offset(f"LINK{links - 1}_CNT_SPLITS_SIZE")) == near
 
     await env.write_ok(env.offset("CTRL"), env.h["AKT_CTRL_COUNTER_CLEAR_MASK"])
     assert await env.read_ok(env.offset("CTRL")) == 0
@@ -1183,6 +1197,10 @@ async def reads_in_a_row(dut):
     link_values = [0x2000_0000 + 131 * index for index in range(per_link * links)]
     counters.global_count.value = sum(value << (32 * index) for index, value in enumerate(global_values))
     counters.link_count.value = sum(value << (32 * index) for index, value in enumerate(link_values))
+    per_cluster = env.h["AKT_NUM_CLUSTER_COUNTERS"]
+    cluster_values = [0x3000_0000 + 37 * index for index in range(per_cluster * links)]
+    counters.cluster_count.value = sum(value << (32 * index)
+                                       for index, value in enumerate(cluster_values))
     await RisingEdge(dut.clk)
 
     # The header lists the global counters in index order and the link counters link by link
@@ -1193,6 +1211,10 @@ async def reads_in_a_row(dut):
     for reg, value in zip(global_rows, global_values):
         expected[reg.offset] = (value, OKAY)
     for reg, value in zip(link_rows, link_values):
+        expected[reg.offset] = (value, OKAY)
+    cluster_rows = [reg for reg in env.table if reg.family == "CLUSTER_COUNTER"]
+    assert len(cluster_rows) == per_cluster * links
+    for reg, value in zip(cluster_rows, cluster_values):
         expected[reg.offset] = (value, OKAY)
     for reg in env.table:
         if reg.family in ("BANK_COUNTER", "RETIRED_CELLS"):
@@ -1302,3 +1324,51 @@ async def cmd_held_read_sample(dut):
         assert answer is not None, "no read answer"
         expected = 1 if shift == 1 else 0
         assert bool(answer & mask) == bool(expected), f"flag in cycle {shift}: read {answer:#x}"
+
+
+@cocotb.test()
+async def cluster_enable_through_a_disable(dut):
+    """CLUSTER_ENABLE leaves reset at 0, is taken only while idle and reaches
+    the units unchanged from the enable to the end of the drain."""
+    env = Env(dut)
+    await env.start()
+    links = env.num_links
+    offset = env.offset("CLUSTER_ENABLE")
+    rng = random.Random(61)
+    assert int(dut.cfg_cluster_enable.value) == 0
+    await consistent_geometry(env)
+
+    for _ in range(3):
+        value = rng.getrandbits(links) | 1
+        await env.write_ok(offset, value)
+        assert await env.read_ok(offset) == value
+        assert int(dut.cfg_cluster_enable.value) == value
+
+        assert await env.enable() == OKAY
+        assert await env.write(offset, value ^ 1) == SLVERR
+        assert await env.write(offset, 0) == SLVERR
+        assert int(dut.cfg_cluster_enable.value) == value
+
+        dut.stat_in_flight.value = 1
+        await env.write_ok(env.offset("CTRL"), 0)
+        assert field(await env.status(), env.h, "STATUS_DRAINING") == 1
+        assert await env.write(offset, 0) == SLVERR
+        assert int(dut.cfg_cluster_enable.value) == value
+        dut.stat_in_flight.value = 0
+        for _ in range(50):
+            if field(await env.status(), env.h, "STATUS_IDLE"):
+                break
+        assert int(dut.cfg_active.value) == 0
+        assert int(dut.cfg_cluster_enable.value) == value
+        await env.write_ok(offset, 0)
+        assert int(dut.cfg_cluster_enable.value) == 0
+
+    if links < 32:
+        assert await env.write(offset, 1 << links) == SLVERR
+    await env.write_ok(offset, (1 << links) - 1)
+    dut.rst.value = 1
+    await ClockCycles(dut.clk, 2)
+    dut.rst.value = 0
+    await RisingEdge(dut.clk)
+    assert int(dut.cfg_cluster_enable.value) == 0
+    assert await env.read_ok(offset) == 0
