@@ -13,6 +13,7 @@ module akt_queue_formal
 ) (
     input logic                    clk,
     input logic                    rst,
+    input logic                    cluster_enable,
     input xing_t                   enable_xing,
     input xing_t                   horizon,
     input xing_t                   collect,
@@ -47,6 +48,7 @@ module akt_queue_formal
   ) u_queue (
       .clk(clk),
       .rst(rst),
+      .cluster_enable(cluster_enable),
       .enable_xing(enable_xing),
       .horizon(horizon),
       .collect(collect),
@@ -76,6 +78,17 @@ module akt_queue_formal
 
   always_ff @(posedge clk) begin
     started <= 1'b1;
+  end
+
+  // Origin word of a clustered lane taken in the cycle before
+  logic origin_taken_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      origin_taken_q <= 1'b0;
+    end else begin
+      origin_taken_q <= u_queue.in_origin && u_queue.hit_accept;
+    end
   end
 
   // Lane stream: hits in the open crossing, each close ending a run that
@@ -297,6 +310,10 @@ module akt_queue_formal
         8'(window_count);
     behind_holds &= u_queue.occupancy <= 8'(QueueDepth);
     behind_holds &= u_queue.full == (u_queue.occupancy == 8'(QueueDepth));
+    behind_holds &= u_queue.room_two == (u_queue.occupancy <= 8'(QueueDepth - 2));
+    behind_holds &= !u_queue.in_origin || u_queue.in_valid;
+    behind_holds &= !origin_taken_q ||
+        (!u_queue.full && !u_queue.pending_valid && !u_queue.open_truncated);
     behind_holds &= u_queue.pending_write == (u_queue.pending_valid && !u_queue.full);
     behind_holds &= u_queue.write_pick_pending == u_queue.pending_write;
     behind_holds &= u_queue.span_pick_pending == u_queue.pending_write;
@@ -387,6 +404,7 @@ module akt_queue_formal
       c_look_ahead : cover (send && choice != '0 && chosen.kind == LANE_CLOSE);
       c_long_run : cover (send && chosen.span >= xing_t'(NUM_LINKS));
       c_merge : cover (u_queue.in_close && u_queue.pending_valid && u_queue.full);
+      c_origin_refused : cover (u_queue.in_origin && !u_queue.full && !u_queue.room_two);
     end
   end
 

@@ -6,6 +6,8 @@
 // next cycle's window both for the case that the offered word leaves and for
 // the case that it stays. A close leaves as one marker per crossing of its
 // run, and a full queue drops hits and parks closes in a pending register.
+// On a clustered lane an origin word is taken only with room for its size
+// word too, which follows it in the next cycle.
 module akt_ingress_queue
   import akt_pkg::*;
 #(
@@ -17,6 +19,8 @@ module akt_ingress_queue
 ) (
     input logic clk,
     input logic rst,
+
+    input logic cluster_enable,
 
     input xing_t enable_xing,
     input xing_t horizon,
@@ -149,16 +153,27 @@ module akt_ingress_queue
     end
   end
 
-  // Input register
+  // Input register. The origin flag is worked out from the lane, so that
+  // the code compare stays out of the admission. The word after an origin
+  // word is its size word, whatever its code.
   logic in_valid;
   lane_entry_t in_entry;
   xing_t in_stop;
+  logic in_origin;
+  logic lane_code;
+  logic lane_origin;
+
+  assign lane_code = cluster_origin(lane_entry.data[ClusterCodeW-1:0]);
+  assign lane_origin = cluster_enable && lane_valid && lane_entry.kind == LANE_HIT && lane_code &&
+      !in_origin;
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      in_valid <= 1'b0;
+      in_valid  <= 1'b0;
+      in_origin <= 1'b0;
     end else begin
-      in_valid <= lane_valid;
+      in_valid  <= lane_valid;
+      in_origin <= lane_origin;
     end
   end
 
@@ -175,6 +190,10 @@ module akt_ingress_queue
   logic almost_full;
   logic full_kept;
   logic full_next;
+  logic room_two;
+  logic room_two_kept;
+  logic room_two_next;
+  logic hit_room;
   logic in_hit;
   logic in_close;
   logic hit_accept;
@@ -201,7 +220,8 @@ module akt_ingress_queue
 
   assign in_hit = in_valid && in_entry.kind == LANE_HIT;
   assign in_close = in_valid && in_entry.kind == LANE_CLOSE;
-  assign hit_accept = in_hit && !full && !pending_valid && !open_truncated;
+  assign hit_room = in_origin ? room_two : !full;
+  assign hit_accept = in_hit && hit_room && !pending_valid && !open_truncated;
   assign close_write = in_close && !full && !pending_valid;
   assign write_valid = pending_write || hit_accept || close_write;
 
@@ -240,6 +260,8 @@ module akt_ingress_queue
   assign almost_full = occupancy == OccupancyW'(QueueDepth - 1);
   assign full_kept = full || (write_valid && almost_full);
   assign full_next = full_kept && !pop;
+  assign room_two_kept = room_two && !(write_valid && occupancy == OccupancyW'(QueueDepth - 2));
+  assign room_two_next = pop ? !full_kept : room_two_kept;
   assign pending_valid_next = (in_close && (pending_valid || full)) ||
       (pending_valid && !pending_write);
   assign pending_write_next = pending_valid_next && !full_next;
@@ -247,11 +269,13 @@ module akt_ingress_queue
   always_ff @(posedge clk) begin
     if (rst) begin
       full <= 1'b0;
+      room_two <= 1'b1;
       pending_valid <= 1'b0;
       pending_write <= 1'b0;
       write_pick_pending <= 1'b0;
     end else begin
       full <= full_next;
+      room_two <= room_two_next;
       pending_valid <= pending_valid_next;
       pending_write <= pending_write_next;
       write_pick_pending <= pending_write_next;
@@ -618,8 +642,8 @@ module akt_ingress_queue
   logic room_popped;
 
   assign ram_empty_next = ram_count + OccupancyW'(ram_we) - OccupancyW'(ram_re) == '0;
-  assign lane_write_next = pending_valid_next ||
-      (lane_valid && (lane_entry.kind == LANE_CLOSE || !open_truncated_next));
+  assign lane_write_next = pending_valid_next || (lane_valid && (lane_entry.kind == LANE_CLOSE ||
+      (!open_truncated_next && (!lane_origin || room_two_next))));
   assign room_kept = window_count + WindowCountW'(load) < WindowCountW'(WINDOW_DEPTH);
   assign room_popped = window_count + WindowCountW'(load) <= WindowCountW'(WINDOW_DEPTH);
   assign view_load_next = ram_re || (ram_empty_next && lane_write_next &&

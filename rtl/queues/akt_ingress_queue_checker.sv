@@ -25,6 +25,10 @@ module akt_ingress_queue_checker
     input logic [       AddrW-1:0] read_addr,
 
     input logic full,
+    input logic room_two,
+    input logic cluster_enable,
+    input logic in_origin,
+    input logic open_truncated,
     input logic pending_write,
     input logic write_pick_pending,
     input logic in_hit,
@@ -95,6 +99,10 @@ module akt_ingress_queue_checker
   // Registered flags and their copies
   a_full_flag :
   assert property (@(posedge clk) disable iff (rst) full == (occupancy == OccupancyW'(QueueDepth)));
+
+  a_room_two_flag :
+  assert property (@(posedge clk) disable iff (rst)
+      room_two == (occupancy <= OccupancyW'(QueueDepth - 2)));
 
   a_pending_write_flag :
   assert property (@(posedge clk) disable iff (rst)
@@ -172,6 +180,44 @@ module akt_ingress_queue_checker
   a_drop_reported :
   assert property (@(posedge clk) disable iff (rst)
       !rst && in_hit && !hit_accept |=> overflow_drop);
+
+  // Cluster pairs. The word in the cycle after a taken origin word finds
+  // room, and the one after a dropped origin word finds the list truncated.
+  logic origin_taken_q;
+  logic origin_dropped_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      origin_taken_q   <= 1'b0;
+      origin_dropped_q <= 1'b0;
+    end else begin
+      origin_taken_q   <= in_origin && in_hit && hit_accept;
+      origin_dropped_q <= in_origin && in_hit && !hit_accept;
+    end
+  end
+
+  a_origin_only_clustered :
+  assert property (@(posedge clk) disable iff (rst) in_origin |-> cluster_enable && in_hit);
+
+  a_origin_taken_with_room :
+  assert property (@(posedge clk) disable iff (rst) in_origin && hit_accept |-> room_two);
+
+  a_origin_then_size :
+  assert property (@(posedge clk) disable iff (rst) !(in_origin && (origin_taken_q || origin_dropped_q)));
+
+  a_size_word_taken :
+  assert property (@(posedge clk) disable iff (rst)
+      origin_taken_q |-> !full && !pending_valid && !open_truncated);
+
+  a_size_word_dropped :
+  assert property (@(posedge clk) disable iff (rst) origin_dropped_q |-> open_truncated);
+
+  c_origin_without_room :
+  cover property (@(posedge clk) disable iff (rst) in_origin && in_hit && !full && !room_two);
+
+  c_pair_at_last_room :
+  cover property (@(posedge clk) disable iff (rst)
+      in_origin && hit_accept && occupancy == OccupancyW'(QueueDepth - 2));
 
   c_overflow :
   cover property (@(posedge clk) disable iff (rst) in_hit && full);
@@ -264,6 +310,10 @@ bind akt_ingress_queue akt_ingress_queue_checker #(
     .write_addr(write_addr),
     .read_addr(read_addr),
     .full(full),
+    .room_two(room_two),
+    .cluster_enable(cluster_enable),
+    .in_origin(in_origin),
+    .open_truncated(open_truncated),
     .pending_write(pending_write),
     .write_pick_pending(write_pick_pending),
     .in_hit(in_hit),

@@ -39,6 +39,7 @@ module akt_ingress_queues
     ) u_queue (
         .clk(clk),
         .rst(rst),
+        .cluster_enable(cfg.cluster_enable[lane]),
         .enable_xing(cfg.enable_xing),
         .horizon(xing.horizon),
         .collect(xing.collect),

@@ -15,6 +15,8 @@ module akt_ingress_queues_tb
     input xing_t collect,
     input xing_t sealed,
 
+    input logic [NUM_LINKS-1:0] cluster_enable,
+
     input logic [NUM_LINKS-1:0] lane_valid,
     input logic [NUM_LINKS*EntryW-1:0] lane_entry,
 
@@ -31,7 +33,7 @@ module akt_ingress_queues_tb
   akt_net_if #(.NUM_PORTS(NUM_LINKS)) net ();
   akt_stat_if #(.NUM_LINKS(NUM_LINKS)) stat ();
 
-  // Only the enable crossing is used by the queues
+  // Only the enable crossing and the cluster enable are used by the queues
   assign cfg.run = 1'b1;
   assign cfg.active = 1'b1;
   assign cfg.enable_xing = enable_xing;
@@ -49,6 +51,7 @@ module akt_ingress_queues_tb
   assign cfg.link_reserve = '0;
   assign cfg.link_cap = '0;
   assign cfg.resync = '0;
+  assign cfg.cluster_enable = cluster_enable;
 
   assign xing.strobe = 1'b0;
   assign xing.loaded = 1'b1;

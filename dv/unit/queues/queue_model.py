@@ -16,6 +16,8 @@ FLAG_LOST = 8
 KIND_HIT = 0
 KIND_CLOSE = 1
 
+CLUSTER_CODE = 0x1FF
+
 
 def wrap(value):
     return value & XING_MASK
@@ -79,9 +81,10 @@ class LaneModel:
     not yet sent to the end). Its overflow event is seen in cycle t + 2.
     """
 
-    def __init__(self, lane, num_links, enable_xing):
+    def __init__(self, lane, num_links, enable_xing, clustered=False):
         self.lane = lane
         self.num_links = num_links
+        self.clustered = clustered
         self.reset(enable_xing)
 
     def reset(self, enable_xing):
@@ -98,6 +101,11 @@ class LaneModel:
         self.pending_count = 0
         self.accepted_this_cycle = 0
         self.popped_this_cycle = 0
+        self.after_origin = False
+        self.origins = 0
+        self.origin_drops = 0
+        self.origins_refused_with_room = 0
+        self.size_drops = 0
 
     # Admission of the staged entry, first step of a cycle
     def admit(self):
@@ -111,14 +119,29 @@ class LaneModel:
             accepted = 1
         entry = self.staged
         self.staged = None
+        # On a clustered lane an origin word needs room for its size word as
+        # well, and the word right after it is its size word, whatever its code
+        size_word = self.after_origin
+        origin = (self.clustered and entry is not None and entry.kind == KIND_HIT
+                  and (entry.data & CLUSTER_CODE) == CLUSTER_CODE and not size_word)
+        self.after_origin = origin
         if entry is not None and entry.kind == KIND_HIT:
             if entry.xing != self.close_cursor:
                 raise AssertionError(f"lane {self.lane}: stimulus hit of {entry.xing:#x} "
                                      f"outside open crossing {self.close_cursor:#x}")
-            if not full and not pending_before and not self.open_truncated:
+            room = self.held <= QUEUE_DEPTH - 2 if origin else not full
+            if origin:
+                self.origins += 1
+            if room and not pending_before and not self.open_truncated:
                 self.entries.append(Hit(entry.xing, entry.data))
                 accepted = 1
             else:
+                if origin:
+                    self.origin_drops += 1
+                    if not full and not pending_before and not self.open_truncated:
+                        self.origins_refused_with_room += 1
+                if size_word:
+                    self.size_drops += 1
                 drop = True
                 self.drops += 1
                 self.open_dropped = min(DROP_MAX, self.open_dropped + 1)

@@ -5,8 +5,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from queue_model import (DROP_MAX, FLAG_LOST, FLAG_TRUNCATED, KIND_CLOSE, KIND_HIT, SEAL_SPAN,
-                         WINDOW_DEPTH, Hit, LaneEntry, LaneModel, distance, wrap)
+from queue_model import (CLUSTER_CODE, DROP_MAX, FLAG_LOST, FLAG_TRUNCATED, KIND_CLOSE, KIND_HIT,
+                         SEAL_SPAN, WINDOW_DEPTH, Hit, LaneEntry, LaneModel, distance, wrap)
 
 ENTRY_W = 65
 WORD_W = 60
@@ -41,9 +41,16 @@ class LaneSource:
         self.silent_until = 0
         self.serial = None
         self.flag_mask = 0xF
+        self.clustered = False
+        self.size_word = None
 
     def next_entry(self, now, horizon, cycle, rate, close_prob, run_prob, flag_prob):
         rng = self.rng
+        # A cluster's size word always comes in the cycle after its origin word
+        if self.size_word is not None:
+            entry = self.size_word
+            self.size_word = None
+            return entry
         if distance(horizon, self.open) > 0:
             # Forced close of every crossing the horizon has passed
             return self.close(wrap(horizon - 1), flag_prob)
@@ -57,8 +64,25 @@ class LaneSource:
                 length = rng.randint(1, min(span - 1, 70))
             return self.close(wrap(self.open + length), flag_prob)
         if span >= 0:
+            if self.clustered:
+                return self.cluster_word()
             return LaneEntry(KIND_HIT, self.open, self.hit_data())
         return None
+
+    def cluster_word(self):
+        """A lone hit, or an origin word with its size word queued behind it.
+        A few size words carry the code, which must not make them origins."""
+        rng = self.rng
+        if rng.random() < 0.5:
+            data = rng.getrandbits(32)
+            while data & CLUSTER_CODE == CLUSTER_CODE:
+                data = rng.getrandbits(32)
+            return LaneEntry(KIND_HIT, self.open, data)
+        size = (rng.getrandbits(26) << 6) | rng.randint(0, 62)
+        if rng.random() < 0.05:
+            size |= CLUSTER_CODE
+        self.size_word = LaneEntry(KIND_HIT, self.open, size)
+        return LaneEntry(KIND_HIT, self.open, (rng.getrandbits(23) << 9) | CLUSTER_CODE)
 
     def hit_data(self):
         if self.serial is None:
@@ -96,8 +120,9 @@ class Phase:
 
 
 class Bench:
-    def __init__(self, dut, seed, enable_xing=None):
+    def __init__(self, dut, seed, enable_xing=None, cluster_mask=0):
         self.dut = dut
+        self.cluster_mask = cluster_mask
         self.rng = random.Random(seed)
         self.num_links = len(dut.net_valid)
         self.ring_depth = int(dut.RING_DEPTH.value)
@@ -121,9 +146,11 @@ class Bench:
         self.sealed = enable_xing
         self.strobe_count = 0
         self.sources = [LaneSource(self.rng, enable_xing) for _ in range(self.num_links)]
-        for source in self.sources:
+        for lane, source in enumerate(self.sources):
             source.skew = self.rng.randint(0, MAX_SKEW)
-        self.models = [LaneModel(lane, self.num_links, enable_xing)
+            source.clustered = bool(self.cluster_mask >> lane & 1)
+        self.models = [LaneModel(lane, self.num_links, enable_xing,
+                                 bool(self.cluster_mask >> lane & 1))
                        for lane in range(self.num_links)]
         self.lane_entries = [None] * self.num_links
         self.ready = 0
@@ -134,6 +161,7 @@ class Bench:
         dut = self.dut
         dut.rst.value = self.rst
         dut.enable_xing.value = self.enable_xing
+        dut.cluster_enable.value = self.cluster_mask
         dut.horizon.value = self.horizon
         dut.collect.value = self.collect
         dut.sealed.value = self.sealed
@@ -302,6 +330,11 @@ class Bench:
         # Hits of the current crossing can be queued, and they leave only once
         # the horizon reaches them, so the current crossing is closed too.
         last = self.now
+        if any(source.size_word is not None for source in self.sources):
+            self.lane_entries = [source.size_word for source in self.sources]
+            for source in self.sources:
+                source.size_word = None
+            await self.step()
         self.now = wrap(self.now + 1)
         for lane, source in enumerate(self.sources):
             source.silent_until = 0
@@ -498,9 +531,9 @@ class Ledger:
                 f"{self.exact_truncated} unmerged lists with overflow drops")
 
 
-async def setup(dut, enable_xing=None):
+async def setup(dut, enable_xing=None, cluster_mask=0):
     seed = cocotb.RANDOM_SEED if hasattr(cocotb, "RANDOM_SEED") else 1
-    bench = Bench(dut, seed, enable_xing)
+    bench = Bench(dut, seed, enable_xing, cluster_mask)
     cocotb.start_soon(Clock(dut.clk, 2500, unit="ps").start())
     await bench.reset(4, bench.enable_xing)
     return bench
@@ -950,3 +983,55 @@ async def close_then_hit_rate(dut):
     bench.lane_entries = [None] * bench.num_links
     bench.now = bench.sources[0].open
     await bench.drain()
+
+
+def cluster_summary(bench):
+    models = bench.models
+    return (f"{sum(m.origins for m in models)} origin words, "
+            f"{sum(m.origin_drops for m in models)} dropped, "
+            f"{sum(m.origins_refused_with_room for m in models)} of them with one word of room, "
+            f"{sum(m.size_drops for m in models)} size words dropped")
+
+
+def mixed_mask(rng, num_links):
+    """Some lanes clustered and some not, in both halves of the pairs."""
+    mask = rng.getrandbits(num_links)
+    mask |= 1
+    mask &= ~(1 << (num_links - 1))
+    return mask
+
+
+@cocotb.test()
+async def clustered_random_traffic(dut):
+    """Clustered lanes beside plain ones under random traffic. The pair rule
+    is checked by the model, whose word order includes every size word."""
+    seed = cocotb.RANDOM_SEED if hasattr(cocotb, "RANDOM_SEED") else 1
+    mask = mixed_mask(random.Random(seed + 7), len(dut.net_valid))
+    bench = await setup(dut, cluster_mask=mask)
+    for _ in range(6):
+        await bench.run_phase(random_phase(bench.rng))
+    await bench.drain()
+    dut._log.info(f"clustered lanes {mask:#x}: {bench.summary()}; {cluster_summary(bench)}")
+    assert sum(m.origins for m in bench.models) > 0, "no origin word reached the queues"
+
+
+@cocotb.test()
+async def clustered_overflow(dut):
+    """Full queues on clustered lanes: an origin word that finds room for one
+    word only is dropped with its size word, and the list stays truncated."""
+    num_links = len(dut.net_valid)
+    bench = await setup(dut, cluster_mask=(1 << num_links) - 1 - (1 << (num_links // 2)))
+    await bench.run_phase(Phase(cycles=200, rate=0.4))
+    for _ in range(3):
+        await bench.run_phase(Phase(cycles=800, rate=1.0, close_prob=0.05, run_prob=0.3,
+                                    flag_prob=0.5, strobe_period=3, horizon="hold"))
+        await bench.run_phase(Phase(cycles=150, rate=0.9, close_prob=0.3, strobe_period=2,
+                                    horizon="follow", ready_prob=0.3))
+    await bench.run_phase(Phase(cycles=600, rate=0.6, ready_prob=0.5))
+    await bench.drain()
+    dut._log.info(f"{bench.summary()}; {cluster_summary(bench)}")
+    models = bench.models
+    assert sum(m.origin_drops for m in models) > 0, "no origin word was dropped"
+    assert sum(m.origins_refused_with_room for m in models) > 0, (
+        "no origin word met a queue with room for one word only")
+    assert sum(m.size_drops for m in models) > 0, "no size word was dropped"
