@@ -1,5 +1,6 @@
 -F akt_common.f
 -F ingress/files.f
+-F cluster/files.f
 -F queues/files.f
 -F network/files.f
 -F bank/files.f

@@ -90,7 +90,8 @@ module akt_top #(
   akt_cfg_if #(.NUM_LINKS(NUM_LINKS)) cfg ();
   akt_xing_if xing ();
   akt_stat_if #(.NUM_LINKS(NUM_LINKS)) stat ();
-  akt_lane_if #(.NUM_LINKS(NUM_LINKS)) lanes ();
+  akt_lane_if #(.NUM_LINKS(NUM_LINKS)) ingress_lanes ();
+  akt_lane_if #(.NUM_LINKS(NUM_LINKS)) queue_lanes ();
   akt_net_if #(.NUM_PORTS(NUM_LINKS)) queue_net ();
   akt_net_if #(.NUM_PORTS(NUM_LINKS)) bank_net ();
   akt_quota_if #(.NUM_BANKS(NUM_LINKS)) quota ();
@@ -157,8 +158,20 @@ module akt_top #(
       .link_data(link_data),
       .cfg(cfg.unit),
       .xing(xing.ingress),
-      .lanes(lanes.source),
+      .lanes(ingress_lanes.source),
       .stat(stat.ingress)
+  );
+
+  // Cluster finders, bypassed on links that are not clustered
+  akt_cluster_finders #(
+      .NUM_LINKS(NUM_LINKS)
+  ) u_cluster_finders (
+      .clk(clk),
+      .rst(datapath_rst),
+      .cfg(cfg.unit),
+      .lane_in(ingress_lanes.sink),
+      .lane_out(queue_lanes.source),
+      .stat(stat.clusters)
   );
 
   // Ingress queues and steering
@@ -170,7 +183,7 @@ module akt_top #(
       .rst  (datapath_rst),
       .cfg  (cfg.unit),
       .xing (xing.reader),
-      .lanes(lanes.sink),
+      .lanes(queue_lanes.sink),
       .net  (queue_net.source),
       .stat (stat.queues)
   );

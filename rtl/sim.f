@@ -1,5 +1,6 @@
 -F macro_models/models.f
 -F ingress/checkers.f
+-F cluster/checkers.f
 -F queues/checkers.f
 -F network/checkers.f
 -F bank/checkers.f

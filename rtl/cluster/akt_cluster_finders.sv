@@ -9,15 +9,15 @@ module akt_cluster_finders
     input logic clk,
     input logic rst,
 
-    input logic [NUM_LINKS-1:0] cluster_enable,
-
-    akt_lane_if.sink   lane_in,
-    akt_lane_if.source lane_out,
-
-    output logic [NUM_LINKS-1:0] cluster_sent,
-    output logic [NUM_LINKS-1:0] split_full,
-    output logic [NUM_LINKS-1:0] split_size
+    akt_cfg_if.unit      cfg,
+    akt_lane_if.sink     lane_in,
+    akt_lane_if.source   lane_out,
+    akt_stat_if.clusters stat
 );
+
+  logic [NUM_LINKS-1:0] cluster_enable;
+
+  assign cluster_enable = cfg.cluster_enable;
 
   for (genvar link = 0; link < NUM_LINKS; link++) begin : g_link
     logic        finder_valid;
@@ -46,9 +46,9 @@ module akt_cluster_finders
     assign lane_out.valid[link] = cluster_enable[link] ? finder_valid : lane_in.valid[link];
     assign lane_out.entry[link] = cluster_enable[link] ? finder_entry : lane_in.entry[link];
 
-    assign cluster_sent[link] = cluster_enable[link] && finder_sent;
-    assign split_full[link] = cluster_enable[link] && finder_split_full;
-    assign split_size[link] = cluster_enable[link] && finder_split_size;
+    assign stat.cluster_sent[link] = cluster_enable[link] && finder_sent;
+    assign stat.split_full[link] = cluster_enable[link] && finder_split_full;
+    assign stat.split_size[link] = cluster_enable[link] && finder_split_size;
   end
 
 endmodule

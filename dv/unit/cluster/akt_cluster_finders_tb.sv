@@ -23,8 +23,30 @@ module akt_cluster_finders_tb
     output logic [NUM_LINKS-1:0] split_size
 );
 
+  akt_cfg_if #(.NUM_LINKS(NUM_LINKS)) cfg ();
   akt_lane_if #(.NUM_LINKS(NUM_LINKS)) lane_in ();
   akt_lane_if #(.NUM_LINKS(NUM_LINKS)) lane_out ();
+  akt_stat_if #(.NUM_LINKS(NUM_LINKS)) stat ();
+
+  // Only the enable is read by the finders
+  assign cfg.run = 1'b1;
+  assign cfg.active = 1'b1;
+  assign cfg.enable_xing = '0;
+  assign cfg.orbit_len = '0;
+  assign cfg.orbit_len_written = 1'b0;
+  assign cfg.latency = '0;
+  assign cfg.window = '0;
+  assign cfg.offset = '0;
+  assign cfg.late_margin = '0;
+  assign cfg.spy_weight = '0;
+  assign cfg.police_rate = '0;
+  assign cfg.police_burst = '0;
+  assign cfg.trig_busy_level = '0;
+  assign cfg.buf_busy_level = '0;
+  assign cfg.link_reserve = '0;
+  assign cfg.link_cap = '0;
+  assign cfg.resync = '0;
+  assign cfg.cluster_enable = cluster_enable;
 
   assign lane_in.valid = in_valid;
   assign lane_in.entry = in_entry;
@@ -32,19 +54,21 @@ module akt_cluster_finders_tb
   assign out_valid = lane_out.valid;
   assign out_entry = lane_out.entry;
 
+  assign cluster_sent = stat.cluster_sent;
+  assign split_full = stat.split_full;
+  assign split_size = stat.split_size;
+
   akt_cluster_finders #(
       .NUM_LINKS    (NUM_LINKS),
       .OPEN_CLUSTERS(OPEN_CLUSTERS),
       .PIXELS_MAX   (PIXELS_MAX)
   ) u_finders (
-      .clk           (clk),
-      .rst           (rst),
-      .cluster_enable(cluster_enable),
-      .lane_in       (lane_in.sink),
-      .lane_out      (lane_out.source),
-      .cluster_sent  (cluster_sent),
-      .split_full    (split_full),
-      .split_size    (split_size)
+      .clk     (clk),
+      .rst     (rst),
+      .cfg     (cfg.unit),
+      .lane_in (lane_in.sink),
+      .lane_out(lane_out.source),
+      .stat    (stat.clusters)
   );
 
 endmodule
