@@ -883,27 +883,25 @@ policer and the late check therefore act on hits, and the queues, markers,
 directory and collector see the stream they see today, in the same crossing
 order.
 
-The finders are built, with a checker, a unit testbench and a proof, but
-they are not yet wired into ``akt_top`` or listed in ``rtl/akt.f``, and the
-register block does not yet have ``CLUSTER_ENABLE`` or the cluster counters,
-because the queue, bank, quota and matcher changes that keep a cluster's two
-words together come later.
+The finders sit in ``akt_top`` between the link ingress and the ingress
+queues, on two ``akt_lane_if`` instances (``ingress_lanes`` and
+``queue_lanes``). The register block has ``CLUSTER_ENABLE`` and the cluster
+counters, and the ingress queue keeps a cluster's two words together. The
+bank, quota and matcher changes that do the same further on come later, so
+until then a clustered link can lose the pairing after the queue.
 
 A link that is not clustered bypasses its finder through a multiplexer with
 no register. The entry comes from the lane's entry register and goes into the
 queue's input register, so the bypass adds a select to that path and the
-link keeps its timing. ``CLUSTER_ENABLE`` will reach the finders, queues,
-banks and matcher as a level on ``akt_cfg_if``. It changes only while the
+link keeps its timing. ``CLUSTER_ENABLE`` reaches the finders and queues as
+the level ``cluster_enable`` on ``akt_cfg_if``, and the banks and matcher
+will take it from there too. It changes only while the
 block is idle, when the data path is held in reset, so no unit has to handle
 a change in mid-stream. The finders' checker asserts that the level is
 stable while the data path is out of reset.
 
 Ports
 ~~~~~
-
-Until the finders are wired into the top level, ``akt_cluster_finders``
-takes the enable and gives the counter events as plain vectors. They move to
-``akt_cfg_if`` and ``akt_stat_if`` with the wiring.
 
 .. list-table:: akt_cluster_finder (one link)
    :header-rows: 1
@@ -963,10 +961,10 @@ takes the enable and gives the counter events as plain vectors. They move to
      - in
      - 1, 1
      - Clock and the data path's reset
-   * - cluster_enable
-     - in
-     - NUM_LINKS
-     - ``CLUSTER_ENABLE``, a level
+   * - cfg
+     - 
+     - ``akt_cfg_if.unit``
+     - ``cluster_enable`` alone is read, a level
    * - lane_in
      - 
      - ``akt_lane_if.sink``
@@ -976,10 +974,11 @@ takes the enable and gives the counter events as plain vectors. They move to
      - ``akt_lane_if.source``
      - Lanes to the ingress queues. A link whose enable bit is clear gets
        ``lane_in`` in the same cycle
-   * - cluster_sent, split_full, split_size
-     - out
-     - NUM_LINKS each
-     - The finders' events, zero for a link whose enable bit is clear
+   * - stat
+     - 
+     - ``akt_stat_if.clusters``
+     - ``cluster_sent``, ``split_full`` and ``split_size``, the finders'
+       events, zero for a link whose enable bit is clear
 
 The finder relies on the lane's order. Every hit between two closes has the
 same crossing, a close's last crossing is not before the crossing of the
@@ -1143,7 +1142,9 @@ never carries the code, so the two tests agree on words read without errors.
        marks the size word. Both are dropped otherwise, and the sticky
        truncation drops the size word without a new rule. The pending close
        and its merge do not change, because a close never comes between the
-       two words.
+       two words. The origin flag is registered beside the input register,
+       from the lane's word and the flag of the word before it, which acts
+       as the pair flag. This keeps the code compare out of the admission.
    * - Network
      - None. The head window's same-bank rule keeps a link's words for one
        bank in stream order, and the two words go to the same bank.
@@ -1273,12 +1274,12 @@ Interfaces
      - ``lane_entry_t``
      - Unchanged
    * - akt_cfg_if
-     - ``cluster_enable`` (regs out), with the wiring
+     - ``cluster_enable`` (regs out)
      - NUM_LINKS
      - ``CLUSTER_ENABLE``, a level
    * - akt_stat_if
-     - ``cluster_sent``, ``split_full``, ``split_size`` (finders out), with
-       the wiring
+     - ``cluster_sent``, ``split_full``, ``split_size`` (finders out, modport
+       ``clusters``)
      - NUM_LINKS each
      - One-cycle events for the cluster counters
    * - akt_quota_if

@@ -403,8 +403,12 @@ Buffer quota
 Clustering
 ~~~~~~~~~~
 
-Clustering is specified here ahead of its build, and the block as built does
-not yet have ``CLUSTER_ENABLE`` or the cluster counters.
+Clustering is specified here ahead of part of its build. The block as built
+has ``CLUSTER_ENABLE``, the cluster counters, the finders and the queue's
+rule for a cluster's two words. The banks, the buffer quota and the matcher
+do not yet take the two words as a pair, and fragments do not yet carry the
+cluster mask word, so a clustered link does not yet give the fragments
+specified here.
 
 A link whose bit is set in ``CLUSTER_ENABLE`` is clustered. Its hits, once
 they have passed the lock, the order check, the policer and the late check,
@@ -602,42 +606,8 @@ close reaches the link's queue at most 10 cycles later than it would on a
 link that is not clustered, and the crossing's clusters reach the queue
 before it.
 
-The registers of clustering are these. They are listed here and not in
-Registers until the register block has them.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Offset
-     - Name
-     - Access
-     - Reset
-     - Fields and range
-   * - 0x06C
-     - CLUSTER_ENABLE
-     - geometry
-     - 0
-     - Bits NUM_LINKS - 1 to 0. Bit l clusters link l
-   * - 0x600 + 32l
-     - CLUSTERS_SENT[l]
-     - RO
-     - 0
-     - Clusters of one pixel or more that left link l's finder
-   * - 0x604 + 32l
-     - SPLITS_FULL[l]
-     - RO
-     - 0
-     - Open clusters pushed out by a new cluster while four were held
-   * - 0x608 + 32l
-     - SPLITS_SIZE[l]
-     - RO
-     - 0
-     - Clusters that reached 63 pixels
-
-The three cluster counters of a link behave like the other counters (see
-Counters). The words 0x60C + 32l to 0x61C + 32l, and the blocks of links at
-or above NUM_LINKS, are unmapped. A link that is not clustered counts
-nothing in them.
+Its registers are ``CLUSTER_ENABLE`` and the cluster counters of each link
+(see Registers and Counters).
 
 Buffer retention and collection
 -------------------------------
@@ -1294,6 +1264,11 @@ before or after the write.
      - RO, W1C (VALID)
      - 0
      - See Error registers
+   * - 0x06C
+     - CLUSTER_ENABLE
+     - geometry
+     - 0
+     - Bits NUM_LINKS - 1 to 0. Bit l clusters link l (see Clustering)
    * - 0x080 + 4l
      - LINK_RESERVE[l]
      - geometry
@@ -1324,6 +1299,11 @@ before or after the write.
      - RO
      - 0
      - 0 to 2048, cells retired in bank b (see Free cells and retired cells)
+   * - 0x600 + 32l + 4k
+     - link l cluster counter k, k = 0 to 2
+     - RO
+     - 0
+     - See below
 
 LATE_MARGIN is limited to 24 because a lane at full rate must hold
 LATE_MARGIN + 1 crossings of hits in its queue (see Queue overflow) while a
@@ -1489,6 +1469,26 @@ and not the others.
    * - 6
      - UNLOCKED_DROPS
      - Words dropped while unlocked
+
+.. list-table:: Cluster counters (0x600 + 32l + 4k)
+   :header-rows: 1
+
+   * - k
+     - Name
+     - Counts
+   * - 0
+     - CLUSTERS_SENT
+     - Clusters of one pixel or more that left link l's finder
+   * - 1
+     - SPLITS_FULL
+     - Open clusters pushed out by a new cluster while four were held
+   * - 2
+     - SPLITS_SIZE
+     - Clusters that reached 63 pixels
+
+The words 0x60C + 32l to 0x61C + 32l, and the blocks of links at or above
+NUM_LINKS, are unmapped. A link that is not clustered counts nothing in its
+cluster counters.
 
 .. list-table:: Bank counters (0x400 + 32b + 4k)
    :header-rows: 1

@@ -757,6 +757,30 @@ Features
        ``no_link_clustered``, ``enable_changed_in_reset`` (cluster unit, at
        16 and 4 links); ``a_enable_stable`` (cluster finders checker)
      - ``akt_cluster_finders_checker.c_bypass_beside_cluster``
+   * - F70
+     - Ingress queue on a clustered lane: an origin word is taken only with
+       room for two words, its size word is taken exactly when it was, and a
+       dropped origin word truncates the list so that its size word is
+       dropped and counted too. The word after an origin word is never an
+       origin word, whatever its code
+     - ``clustered_random_traffic``, ``clustered_overflow`` (queues unit,
+       against the lane model); ``a_room_two_flag``,
+       ``a_origin_taken_with_room``, ``a_size_word_taken``,
+       ``a_size_word_dropped`` (ingress queue checker); ``queue-behind``
+       (formal, the room flag and the state after a taken origin word)
+     - ``akt_ingress_queue_checker.c_origin_without_room``,
+       ``akt_ingress_queue_checker.c_pair_at_last_room``
+   * - F71
+     - ``CLUSTER_ENABLE`` at 0x06C, reset 0, refused while not idle and held
+       from the enable to the end of the drain, and the three cluster
+       counters of each link at 0x600 + 32l, counted, saturated and cleared
+       like the link counters
+     - ``cluster_enable_through_a_disable``, ``counters_follow_events``,
+       ``counters_saturate``, ``reads_in_a_row``,
+       ``geometry_blocked_while_not_idle``, ``error_responses`` (regs unit,
+       from the header's register table); ``test_register_map_rules`` (top);
+       ``a_cluster_enable_held`` (regs checker)
+     - None
 
 Error cases
 -----------
