@@ -116,6 +116,7 @@ module tb_directory
   assign cfg.link_reserve = '0;
   assign cfg.link_cap = '0;
   assign cfg.resync = '0;
+  assign cfg.cluster_enable = '0;
 
   assign xing.strobe = xing_strobe;
   assign xing.loaded = xing_loaded;

@@ -67,6 +67,7 @@ module akt_link_ingress_tb
   assign cfg.police_rate = cfg_police_rate;
   assign cfg.police_burst = cfg_police_burst;
   assign cfg.resync = cfg_resync;
+  assign cfg.cluster_enable = '0;
 
   // Configuration of other units, held at reset values
   assign cfg.latency = LatencyW'(LatencyReset);

@@ -107,6 +107,7 @@ module tb_matcher
   assign cfg.link_reserve = '0;
   assign cfg.link_cap = '0;
   assign cfg.resync = '0;
+  assign cfg.cluster_enable = '0;
 
   assign trig.valid = trig_valid;
   assign trig.rec = trig_rec;
