@@ -511,8 +511,11 @@ async def test_register_map_rules(dut):
         if seen:
             env.problems.append(f"counter {address:#05x} reads {seen} after reset")
 
-    for address in (0x03C, 0x070, 0x07C, 0x120, 0x41C, 0x400 + 32 * links, 0x60C, 0x61C + 32 * (links - 1),
-                    0x600 + 32 * links):
+    unmapped = [0x03C, 0x070, 0x07C, 0x120, 0x41C, 0x60C, 0x61C + 32 * (links - 1), 0x600 + 32 * links]
+    if links < 16:
+        # at 16 links the bank blocks end where the cluster counters begin
+        unmapped.append(0x400 + 32 * links)
+    for address in unmapped:
         seen = await env.read(address, expect_resp=SLVERR)
         if seen:
             env.problems.append(f"unmapped {address:#05x} read returned {seen:#x} with SLVERR")
