@@ -235,3 +235,62 @@ def link_part(lists, take_counts, errors, bank_of):
     total = sum(take_counts)
     left_out = total - len(hits) if cut is not None else 0
     return hits, cut, left_out, data_error, trailer, reads
+
+
+def cluster_link_part(lists, take_counts, errors, bank_of):
+    """link_part for a clustered link, whose lists hold cluster words. Each list is framed from its first word:
+    the word after an origin word is its size word, and any other word whose bits 8:0 are all ones (as
+    corrected, or as read when uncorrectable) is an origin word. A cluster's two words are early or late by the
+    place of the origin word. An uncorrectable pointer in an origin word's cell cuts before that word when it
+    is early, and makes it a filler word in place as well when it is late. Returns what link_part returns."""
+    reads = Reads()
+    words = []
+    data_error = False
+    trailer = False
+    cut = None
+    for position, (stored, take, cell_errors) in enumerate(zip(lists, take_counts, errors)):
+        bank = bank_of[position]
+        cell_errors = cell_errors or CellErrors()
+        certain = cut is None
+        size_next = False
+        origin_place = None
+        for index in range(take):
+            outcome, value, _ = DATA_CODE.decode(DATA_CODE.encode(stored[index]) ^ cell_errors.data.get(index, 0))
+            reads.add(bank, DATA, outcome, certain)
+            last = index == take - 1
+            link_mask = cell_errors.pointer.get(index, 0)
+            pointer_outcome = POINTER_CODE.decode(POINTER_CODE.encode(0) ^ link_mask)[0] if link_mask else CLEAN
+            reads.add(bank, POINTER, pointer_outcome, certain)
+            if cut is not None:
+                if pointer_outcome == UNCORRECTABLE and not last:
+                    break
+                continue
+            if size_next:
+                origin = False
+                place = origin_place
+                size_next = False
+            else:
+                origin = value & 0x1FF == 0x1FF
+                place = len(words)
+                if origin:
+                    origin_place = place
+                    size_next = True
+            early = place < EARLY_WORDS
+            if outcome == UNCORRECTABLE:
+                trailer = True
+                if early:
+                    data_error = True
+            if pointer_outcome == UNCORRECTABLE and not last:
+                trailer = True
+                if not origin:
+                    words.append(value)
+                if early:
+                    cut = len(words)
+                    data_error = True
+                    break
+                words += [FILLER] * (take - index - (0 if origin else 1))
+                break
+            words.append(value)
+    total = sum(take_counts)
+    left_out = total - len(words) if cut is not None else 0
+    return words, cut, left_out, data_error, trailer, reads

@@ -2,9 +2,9 @@
 
 import bisect
 
-from akt_cluster import OPEN_CLUSTERS, PIXELS_MAX, cluster_words
+from akt_cluster import OPEN_CLUSTERS, PIXELS_MAX, ClusterFinder, cluster_words
 from akt_ecc import (CAPTURE_VALID, CORRECTED, DATA, INJECT_ARM, POINTER, POINTER_CODE, UNCORRECTABLE, CellErrors,
-                     inject_mask, inject_refused, link_part, split_inject)
+                     cluster_link_part, inject_mask, inject_refused, link_part, split_inject)
 from akt_regs import (ADDR, BANK_COUNTERS, CTRL_COUNTER_CLEAR, CTRL_ENABLE, ERROR, FIELD_MAX, GLOBAL_COUNTERS, LATE,
                       LINK_CAP_BASE, LINK_COUNTERS, LINK_DROP_MAX, LINK_RESERVE_BASE, LOST, OKAY, OPCODE_ACCEPT,
                       OPCODE_ROI_ACCEPT, PHYS, SLVERR, SPY, TRUNCATED, header_word0, header_word3, link_word,
@@ -41,6 +41,16 @@ DRAIN_SLACK = 16
 # that is certainly the first after the arm.
 WRITE_REACH = 48
 BANK_CELLS_PREFETCH = 4
+
+# The clustering registers, taken from the specification until the register header has them
+CLUSTER_ENABLE_ADDR = 0x06C
+CLUSTER_COUNTER_BASE = 0x600
+CLUSTER_COUNTER_STRIDE = 32
+CLUSTER_COUNTERS = ["CLUSTERS_SENT", "SPLITS_FULL", "SPLITS_SIZE"]
+
+# A finder sends a close at most 10 cycles after it takes it, so a list closed this long before the data path
+# resets has certainly sent its clusters.
+CLUSTER_SEND_CYCLES = 24
 
 READ_ONLY = {"ID", "BUILD", "STATUS", "LOCKED", "BCID", "ORBIT", "NOW", "HORIZON", "SEALED", "COLLECT",
              "USED_CELLS", "IN_FLIGHT", "ENABLE_XING"}
@@ -93,7 +103,7 @@ class HitList:
     __slots__ = ("link", "xing", "sent", "stored", "stored_cycles", "min_stored", "max_stored", "hits_exact",
                  "dropped", "dropped_exact", "dropped_alt", "flags", "flags_opt", "closed", "maybe_truncating",
                  "drop_reasons", "cut", "quota_drops", "share", "carried", "note", "errors",
-                 "close_cycle")
+                 "close_cycle", "words")
 
     def __init__(self, link, xing):
         self.link = link
@@ -119,6 +129,11 @@ class HitList:
         self.note = ""
         self.errors = None
         self.close_cycle = None
+        self.words = None
+
+    def cells(self):
+        """Cells of the list: its words on a clustered link, its hits otherwise."""
+        return len(self.words) if self.words is not None else len(self.stored)
 
     @property
     def exact(self):
@@ -411,11 +426,18 @@ class Model:
     quota drop words after it, which the model leaves to the whole-cluster prefix rule."""
 
     def __init__(self, num_links=16, ring_depth=512, max_trig=16, arrival_xings=12, wild_links=(), cluster_links=(),
-                 open_clusters=OPEN_CLUSTERS, pixels_max=PIXELS_MAX):
+                 open_clusters=OPEN_CLUSTERS, pixels_max=PIXELS_MAX, cluster_register=False):
         self.num_links = num_links
         self.wild_links = set(wild_links)
         self.cluster_links = frozenset(cluster_links)
         self.cluster_size = (open_clusters, pixels_max)
+        # With cluster_register, CLUSTER_ENABLE and the cluster counters are mapped, and the value in force at
+        # each enable must name exactly cluster_links.
+        self.cluster_register = cluster_register
+        self.cluster_enable = 0
+        self.cluster_counts = [{name: Counter() for name in CLUSTER_COUNTERS} for _ in range(num_links)]
+        self.cluster_counts_loose = False
+        self.cluster_folded = set()
         self.ring_depth = ring_depth
         self.max_trig = max_trig
         self.arrival_xings = arrival_xings
@@ -509,6 +531,12 @@ class Model:
         for base, name in ((LINK_RESERVE_BASE, "LINK_RESERVE"), (LINK_CAP_BASE, "LINK_CAP")):
             if base <= addr < base + 4 * self.num_links:
                 return name, (addr - base) // 4
+        if self.cluster_register:
+            if addr == CLUSTER_ENABLE_ADDR:
+                return "CLUSTER_ENABLE", None
+            offset = addr - CLUSTER_COUNTER_BASE
+            if 0 <= offset < CLUSTER_COUNTER_STRIDE * self.num_links and offset % CLUSTER_COUNTER_STRIDE < 12:
+                return "CLUSTER_COUNTER", offset // CLUSTER_COUNTER_STRIDE
         name = next((key for key, value in ADDR.items() if value == addr), None)
         return name, None
 
@@ -522,7 +550,12 @@ class Model:
                 return SLVERR
             (self.reserve if name == "LINK_RESERVE" else self.cap)[link] = data
             return OKAY
-        if name is None or name in READ_ONLY:
+        if name == "CLUSTER_ENABLE":
+            if not self.idle() or data >> self.num_links:
+                return SLVERR
+            self.cluster_enable = data
+            return OKAY
+        if name is None or name in READ_ONLY or name == "CLUSTER_COUNTER":
             return SLVERR
         if name == "CTRL":
             return self.write_ctrl(cycle, data, b_cycle)
@@ -640,10 +673,10 @@ class Model:
             if self.injection is injection:
                 self.injection = None
 
-    def bank_store(self, hit_list, cycle, certain):
-        """The writes of a stored hit: its data, and the link of the cell before it."""
+    def bank_store(self, hit_list, cycle, certain, index=None):
+        """The writes of a stored hit or word: its data, and the link of the cell before it."""
         bank = (hit_list.xing + hit_list.link) % self.num_links
-        index = len(hit_list.stored) - 1
+        index = len(hit_list.stored) - 1 if index is None else index
         self.bank_write(bank, DATA, hit_list, index, cycle, certain)
         if index:
             self.bank_write(bank, POINTER, hit_list, index - 1, cycle, certain)
@@ -698,10 +731,23 @@ class Model:
 
     def close_write(self, hit_list, cycle):
         """A close of a non-empty list points its last cell at itself."""
-        if hit_list.stored:
+        hit_list.close_cycle = cycle
+        certain = hit_list.hits_exact
+        if hit_list.link in self.cluster_links:
+            certain = self.store_cluster_words(hit_list, cycle)
+        if hit_list.cells():
             bank = (hit_list.xing + hit_list.link) % self.num_links
-            self.bank_write(bank, POINTER, hit_list, len(hit_list.stored) - 1, cycle,
-                            certain=hit_list.hits_exact)
+            self.bank_write(bank, POINTER, hit_list, hit_list.cells() - 1, cycle, certain=certain)
+
+    def store_cluster_words(self, hit_list, cycle):
+        """The bank writes of a clustered list's words. Its clusters leave at its close (or before, when pushed out
+        of the table), so we place every write at the close. Returns whether the words are certain."""
+        open_clusters, pixels_max = self.cluster_size
+        hit_list.words = cluster_words(hit_list.stored, open_clusters, pixels_max) if hit_list.stored else []
+        certain = hit_list.hits_exact and hit_list.dropped_exact
+        for index in range(len(hit_list.words)):
+            self.bank_store(hit_list, cycle, certain, index)
+        return certain
 
     def allocate(self, bank, hit_list, index, cycle):
         """Follow the bank's cells. The free list is the collected lists of the bank in crossing order, and a
@@ -732,7 +778,7 @@ class Model:
                 return
             for index, mask in (owner.errors.pointer.items() if owner.errors else ()):
                 key = (id(owner), index)
-                if index == len(owner.stored) - 1 or position + index >= reach or key in state.possible_pops:
+                if index == owner.cells() - 1 or position + index >= reach or key in state.possible_pops:
                     continue
                 outcome = POINTER_CODE.decode(POINTER_CODE.encode(0) ^ mask)[0]
                 name = "POINTER_UNCORRECTABLE" if outcome == UNCORRECTABLE else "POINTER_CORRECTED"
@@ -741,13 +787,13 @@ class Model:
                 if outcome == UNCORRECTABLE and state.retired_from is None:
                     state.retired_from = cycle
                     state.retired = (0, BANK_CELLS)
-            position += len(owner.stored)
+            position += owner.cells()
 
     def free_pop(self, bank, position, cycle, certain):
         state = self.banks[bank]
         offset = position
         for owner in state.lists:
-            size = len(owner.stored)
+            size = owner.cells()
             if offset >= size:
                 offset -= size
                 continue
@@ -807,6 +853,13 @@ class Model:
 
     def clear_counters(self, cycle):
         self.clear_cycles.append(cycle)
+        if self.idle():
+            self.fold_cluster_counts(None)
+        else:
+            self.cluster_counts_loose = True
+        for counters in self.cluster_counts:
+            for counter in counters.values():
+                counter.clear()
         for counters in self.bank_counters:
             for counter in counters.values():
                 counter.clear()
@@ -829,6 +882,12 @@ class Model:
             action(effect_cycle, *arguments)
 
     def start(self, cycle, e):
+        self.fold_cluster_counts(None)
+        if self.cluster_register:
+            wanted = sum(1 << link for link in self.cluster_links if link < self.num_links)
+            if self.cluster_enable != wanted:
+                self.expect.errors.append(f"CLUSTER_ENABLE is {self.cluster_enable:#x} at the enable in cycle "
+                                          f"{cycle}, the model was given {wanted:#x}")
         self.enable_pending = False
         self.e = e
         self.expect.enable_xings.append(self.e)
@@ -1226,8 +1285,7 @@ class Model:
             hit_list.annotate("words after the finder")
         hit_list.stored.append(hit)
         hit_list.stored_cycles.append(cycle)
-        # the bank's cells hold words, which the model does not count
-        self.bank_store(hit_list, cycle, certain=False)
+        # the bank's cells take the list's words, written at its close
         if hit_list.xing >= self.held_floor:
             self.held[lane.link][(hit_list.xing + lane.link) % self.num_links] += 1
 
@@ -1666,6 +1724,14 @@ class Model:
                                          f"{injection.description} in about cycle {injection.target_cycle}")
         self.expect.hits_sent = self.hits_sent
         self.expect.cluster_links = self.cluster_links
+        # an epoch that ends enabled reads its counters after its last strobe
+        self.fold_cluster_counts(None if not self.enabled else self.strobe_cycles[-1] or 0)
+        if self.cluster_counts_loose:
+            for counters in self.cluster_counts:
+                for counter in counters.values():
+                    counter.lo = 0
+                    counter.hi = 1 << 40
+        self.expect.cluster_counters = self.cluster_counts
         self.expect.headers_dropped = self.headers_dropped
         self.expect.uncounted = self.uncounted
         self.expect.counters_loose = self.counters_loose
@@ -1703,7 +1769,8 @@ class Model:
             for xing, hit_list in lane.lists.items():
                 if xing < floor:
                     continue
-                certain = hit_list.low_count()
+                # a clustered list holds fewer words than hits
+                certain = 0 if lane.link in self.cluster_links else hit_list.low_count()
                 for index, cycle in enumerate(hit_list.stored_cycles):
                     if cycle > end:
                         break
@@ -1711,6 +1778,32 @@ class Model:
                     if index < certain and xing >= kept_from and cycle <= start - arrival_cycles:
                         low += 1
         return low, high
+
+    def fold_cluster_counts(self, end_cycle):
+        """Add the finder counts of the current lanes' clustered lists. A list closed CLUSTER_SEND_CYCLES before
+        end_cycle (the end of the period, or None once it is over) has certainly sent its clusters, and a list
+        whose hits the model lost track of counts from its fewest to its most."""
+        periods = [period for period in self.periods if period[1] is not None]
+        stop = periods[-1][1] if periods and end_cycle is None else end_cycle
+        open_clusters, pixels_max = self.cluster_size
+        for lane in self.lanes:
+            if lane.link not in self.cluster_links:
+                continue
+            counters = self.cluster_counts[lane.link]
+            for hit_list in lane.lists.values():
+                if id(hit_list) in self.cluster_folded or not hit_list.stored:
+                    continue
+                self.cluster_folded.add(id(hit_list))
+                certain = (hit_list.closed and hit_list.close_cycle is not None and stop is not None
+                           and hit_list.close_cycle + CLUSTER_SEND_CYCLES <= stop)
+                fewest = finder_counts(hit_list.stored[:hit_list.low_count()], open_clusters, pixels_max)
+                most = finder_counts(hit_list.stored, open_clusters, pixels_max)
+                for name in CLUSTER_COUNTERS:
+                    if certain:
+                        counters[name].add(fewest[name])
+                        counters[name].maybe(most[name] - fewest[name])
+                    else:
+                        counters[name].maybe(most[name])
 
     def fragment(self, trigger):
         fragment = FragmentExpectation(trigger)
@@ -1890,8 +1983,10 @@ class Model:
         lists = self.window_lists(link, trigger)
         expectation.sent = [hit for hit_list in lists for hit in hit_list.sent]
         open_clusters, pixels_max = self.cluster_size
-        if all(hit_list.exact for hit_list in lists) and not any(hit_list.errors for hit_list in lists):
+        if all(hit_list.exact for hit_list in lists):
             words = []
+            word_lists = []
+            takes = []
             dropped = {0}
             flags = 0
             added = 0
@@ -1900,17 +1995,32 @@ class Model:
                 flags |= hit_list.flags
                 dropped = {total + more for total in dropped for more in options}
                 list_words = cluster_words(hit_list.stored, open_clusters, pixels_max)
+                word_lists.append(list_words)
                 if ended or len(words) + len(list_words) > FIELD_MAX:
                     added += len(list_words)
+                    takes.append(0)
                     ended = True
                     continue
                 words += list_words
+                takes.append(len(list_words))
                 if hit_list.flags:
                     ended = True
+            data_error = False
+            if any(hit_list.errors for hit_list in lists):
+                expected = words
+                words, _, left_out, data_error, trailer, reads = cluster_link_part(
+                    word_lists, takes, [hit_list.errors for hit_list in lists],
+                    [(hit_list.xing + link) % self.num_links for hit_list in lists])
+                expectation.fillers = left_out
+                expectation.trailer = trailer
+                expectation.reads = reads
+                expectation.corrupted = {index for index, (word, want) in enumerate(zip(words, expected))
+                                         if word != want}
+                added += left_out
             if added:
                 flags |= TRUNCATED
             expectation.hits = words
-            expectation.words = [link_word(link, flags, min(LINK_DROP_MAX, total + added), len(words))
+            expectation.words = [link_word(link, flags, min(LINK_DROP_MAX, total + added), len(words), data_error)
                                  for total in sorted(dropped)]
             expectation.word = expectation.words[0]
             return expectation
@@ -1930,6 +2040,16 @@ class Model:
         expectation.note = "; ".join(f"crossing {hit_list.xing}: {hit_list.note}" for hit_list in lists
                                      if hit_list.note)
         return expectation
+
+def finder_counts(hits, open_clusters=OPEN_CLUSTERS, pixels_max=PIXELS_MAX):
+    """The cluster counters one list's hits give once its close has made every cluster leave."""
+    finder = ClusterFinder(open_clusters, pixels_max)
+    for hit in hits:
+        finder.hit(0, hit)
+    finder.close(0, 0)
+    return {"CLUSTERS_SENT": finder.counts["sent"], "SPLITS_FULL": finder.counts["split_full"],
+            "SPLITS_SIZE": finder.counts["split_size"]}
+
 
 def clustered_part(link, trigger, lists):
     """Per list of the window: its hits, whether the model lost track of which reached the finder, and whether
