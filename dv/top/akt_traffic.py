@@ -79,6 +79,8 @@ class LinkPlan:
         self.errors = {}
         self.headers_skipped = set()
         self.header_bits = {}
+        # With a ClusterTraffic here, the counts are clusters and the hits are their pixels
+        self.clusters = None
 
     def silence(self, first_xing, last_xing):
         self.silent.append((first_xing, last_xing))
@@ -180,8 +182,11 @@ def build_links(stimulus, timeline, plans, rng, first_xing, last_xing, hits_unti
                 junk = rng.getrandbits(24) << 8
                 low_bits = plan.header_bits.get(xing, timeline.bcid(xing) & 0xFF)
                 words.append((1, 0, junk | low_bits))
-            for sequence in range(count):
-                words.append((0, 0, hit_word(plan.link, xing, sequence, rng.getrandbits(9))))
+            if plan.clusters is not None:
+                words += [(0, 0, hit) for hit in plan.clusters.crossing(rng, count)]
+            else:
+                for sequence in range(count):
+                    words.append((0, 0, hit_word(plan.link, xing, sequence, rng.getrandbits(9))))
             for position in plan.errors.get(xing, ()):
                 words.insert(position, (rng.getrandbits(1), 1, rng.getrandbits(32)))
             cycle = max(free, ready)
@@ -322,3 +327,71 @@ def plans_for(num_links, rng, max_delay=8, mean_hits=2.0, gap_probability=0.05):
     return [LinkPlan(link, delay=delays[link], mean_hits=mean_hits, gap_probability=gap_probability,
                      phase=rng.randint(1, 3)) for link in range(num_links)]
 
+
+
+# Cluster sizes of 1 to 6 pixels, mean 2.58
+CLUSTER_SIZE_WEIGHTS = (30, 25, 20, 12, 8, 5)
+MEAN_CLUSTER_PIXELS = sum((size + 1) * weight for size, weight in enumerate(CLUSTER_SIZE_WEIGHTS)) / sum(
+    CLUSTER_SIZE_WEIGHTS)
+NEIGHBOURS = ((1, 0), (-1, 0), (0, 1), (0, -1), (1, 1), (1, -1), (-1, 1), (-1, -1))
+COLUMNS = 512
+ROWS = 1024
+
+
+def pixel_hit(chip, column, row, tot, flags=0):
+    return ((chip & 0xF) << 28) | ((column & 0x1FF) << 19) | ((row & 0x3FF) << 9) | ((tot & 0xF) << 5) | (flags & 0x1F)
+
+
+def cluster_pixels(rng, size):
+    """Distinct touching pixels, each a neighbour of one before it, so that the finder joins them in this order."""
+    pixels = [(rng.randrange(COLUMNS), rng.randrange(ROWS))]
+    while len(pixels) < size:
+        column, row = rng.choice(pixels)
+        step = rng.choice(NEIGHBOURS)
+        pixel = (min(COLUMNS - 1, max(0, column + step[0])), min(ROWS - 1, max(0, row + step[1])))
+        if pixel not in pixels:
+            pixels.append(pixel)
+    return pixels
+
+
+class ClusterTraffic:
+    """Clusters of 1 to 6 touching pixels on one chip each. The hits of a crossing's clusters come one cluster
+    after the other, or with probability interleave mixed, each cluster's own order kept."""
+
+    def __init__(self, interleave=0.25, flag_probability=0.1, max_clusters=6):
+        self.interleave = interleave
+        self.flag_probability = flag_probability
+        self.max_clusters = max_clusters
+
+    def cluster(self, rng, size=None):
+        if size is None:
+            size = rng.choices(range(1, len(CLUSTER_SIZE_WEIGHTS) + 1), CLUSTER_SIZE_WEIGHTS)[0]
+        chip = rng.randrange(16)
+        hits = []
+        for column, row in cluster_pixels(rng, size):
+            flags = rng.getrandbits(5) if rng.random() < self.flag_probability else 0
+            hits.append(pixel_hit(chip, column, row, rng.randint(1, 15), flags))
+        return hits
+
+    def crossing(self, rng, count):
+        clusters = [self.cluster(rng) for _ in range(min(count, self.max_clusters))]
+        if len(clusters) < 2 or rng.random() >= self.interleave:
+            return [hit for cluster in clusters for hit in cluster]
+        hits = []
+        while clusters:
+            cluster = rng.choice(clusters)
+            hits.append(cluster.pop(0))
+            if not cluster:
+                clusters.remove(cluster)
+        return hits
+
+
+def cluster_plans(plans, links, mean_hits=2.0, traffic=None):
+    """Give the links cluster traffic with mean_hits pixels a crossing."""
+    traffic = traffic or ClusterTraffic()
+    for plan in plans:
+        if plan.link in links:
+            plan.clusters = traffic
+            plan.mean_hits = mean_hits / MEAN_CLUSTER_PIXELS
+            plan.fixed_hits = None
+    return traffic
