@@ -1,5 +1,6 @@
 """Long top-level runs, outside CI."""
 
+from akt_top_cluster_tests import test_cluster_readout_100k_cycles  # noqa: F401
 from akt_top_drop_tests import test_spy_stall_alone  # noqa: F401
 from akt_top_measure_tests import (  # noqa: F401
     test_fair_sharing_pool_exhausted,
