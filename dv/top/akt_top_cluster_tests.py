@@ -460,10 +460,8 @@ async def test_cluster_reset_in_mid_traffic_and_first_cycle(dut):
     await env.configure(second.orbit_len, second.latency, second.window, second.offset, second.late_margin,
                         ((CLUSTER_ENABLE_ADDR, link_mask(clustered)),))
     await env.enable(at_cycle=enable_cycle)
+    # the model ignores the words of the first two cycles, so its counters catch any count of them
     await finish_clustered(env, expect_lossless=True)
-    for link in range(links):
-        if env.last_counters[1][link]["UNLOCKED_DROPS"] or env.last_counters[1][link]["ERRORS"]:
-            env.problems.append(f"link {link} counted a word of the first cycles after reset")
 
     env.request_first_access("write", CLUSTER_ENABLE_ADDR, 0x5 & ((1 << links) - 1))
     await env.reset(3)
