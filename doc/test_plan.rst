@@ -667,6 +667,33 @@ Features
        ``no_link_clustered``, ``enable_changed_in_reset`` (cluster unit, at
        16 and 4 links); ``a_enable_stable`` (cluster finders checker)
      - ``akt_cluster_finders_checker.c_bypass_beside_cluster``
+   * - F68
+     - Clustered links at the top level: cluster words beside plain hits in
+       fragments of accepts and region-of-interest accepts, header bit 24 and
+       the cluster mask word, a cluster's two words kept together by the
+       quota, a full queue and bank errors, CLUSTER_ENABLE as a geometry
+       register, the three cluster counters of every link, and for every
+       clustered list the delivered pixels plus the pixels of its dropped
+       words plus the hits dropped before the finder equal the hits it took
+     - ``test_cluster_mixed_links_with_roi_accepts``,
+       ``test_cluster_quota_drops_and_truncation``,
+       ``test_cluster_queue_overflow_behind_stalled_port``,
+       ``test_cluster_babbling_link``, ``test_cluster_bank_errors_on_pairs``,
+       ``test_cluster_reset_in_mid_traffic_and_first_cycle``,
+       ``test_cluster_disable_with_clusters_open``,
+       ``test_cluster_counters_and_register`` (top, cluster16, cluster8 and
+       cluster4, known failures until the block has clustering at the top
+       level); ``test_akt_model_cluster_top.py`` (model)
+     - None at the top level yet
+   * - F69
+     - With every link clustered and clusters of 1 to 6 pixels (mean 2.58)
+       at the lossless run's load, nothing is lost and the readout time's
+       99.9th percentile stays under 600 cycles
+     - ``test_cluster_readout_shortened`` (top, targets_cluster, about
+       10,000 cycles), ``test_cluster_readout_100k_cycles`` (long,
+       cluster100k), both known failures until the block has clustering at
+       the top level
+     - None
 
 Error cases
 -----------
