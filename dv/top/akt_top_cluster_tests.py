@@ -591,23 +591,24 @@ async def test_cluster_counters_and_register(dut):
 
 def cluster_readout_scenario(links, cycles, seed):
     """The lossless run with clustering on every link: clusters of 1 to 6 pixels at two pixels a crossing, latency
-    400, window 3, up to 8 crossings of skew, accepts at 1 MHz."""
+    400, window 3, up to 8 crossings of skew, and accepts at 1 MHz for the given cycles from the first crossing
+    that a window can reach. Returns the scenario, the enable cycle and the end of the accepts."""
     scenario = Scenario(links, cycles + 9000, seed, orbit_len=3564, latency=400, bc0_xing=12)
     cluster_plans(scenario.plans, set(range(links)))
     enable_cycle = scenario.bc0_cycle + 20
-    scenario.next_id = poisson_triggers(scenario.triggers, scenario.timeline, scenario.rng,
-                                        scenario.trigger_start(enable_cycle, margin=2), enable_cycle + cycles,
+    start = scenario.trigger_start(enable_cycle, margin=2)
+    scenario.next_id = poisson_triggers(scenario.triggers, scenario.timeline, scenario.rng, start, start + cycles,
                                         mean_spacing=400, latency=scenario.latency, spy_fraction=0.25,
                                         id_base=scenario.next_id, spread=0)
-    scenario.build(hits_until_cycle=enable_cycle + cycles + 600)
-    return scenario, enable_cycle
+    scenario.build(hits_until_cycle=start + cycles + 600)
+    return scenario, enable_cycle, start + cycles
 
 
 async def cluster_readout(dut, cycles, name):
     links = len(dut.link_valid)
-    scenario, enable_cycle = cluster_readout_scenario(links, cycles, seed_of(80))
+    scenario, enable_cycle, last_accept = cluster_readout_scenario(links, cycles, seed_of(80))
     env = await configured_clusters(dut, name, scenario, enable_cycle, range(links))
-    await env.wait_until_cycle(enable_cycle + cycles)
+    await env.wait_until_cycle(last_accept)
     await finish_clustered(env, expect_lossless=True)
     readout = env.last_report["readout"]
     pixels = sum(scenario.stimulus.sent_hits)
@@ -626,8 +627,8 @@ async def cluster_readout(dut, cycles, name):
 
 @cocotb.test()
 async def test_cluster_readout_shortened(dut):
-    """Clustering on every link at the lossless run's load for about 10,000 cycles: no loss, every fragment as
-    the model gives it, readout p99.9 under 600 cycles."""
+    """Clustering on every link at the lossless run's load, with accepts over about 10,000 cycles: no loss, every
+    fragment as the model gives it, readout p99.9 under 600 cycles."""
     await cluster_readout(dut, knob("AKT_CLUSTER_SHORT_CYCLES", 10000), "cluster_readout_shortened")
 
 
