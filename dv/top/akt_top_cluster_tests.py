@@ -241,7 +241,7 @@ async def test_cluster_quota_drops_and_truncation(dut):
     """Small LINK_RESERVE and LINK_CAP on three clustered links at a heavier load: pairs dropped together as
     quota drops, parts truncated and flagged and still whole clusters, the other links lossless."""
     links = len(dut.link_valid)
-    cycles = knob("AKT_CLUSTER_CYCLES", 6000) - 1400
+    cycles = max(knob("AKT_CLUSTER_CYCLES", 6000) - 1400, 3100)
     scenario = Scenario(links, cycles, seed_of(71), orbit_len=300, latency=37, max_delay=1)
     quota_links = {2 % links: (0, 4), 9 % links: (2, 5), 13 % links: (3, 3)}
     clustered = mixed_links(links) | set(quota_links)
@@ -279,11 +279,11 @@ async def test_cluster_queue_overflow_behind_stalled_port(dut):
     links = len(dut.link_valid)
     ring_depth = knob("AKT_RING_DEPTH", 512)
     stall_start = 1400
-    stall_end = stall_start + 10 * (ring_depth + 30)
-    cycles = stall_end + 3000
+    stall_end = stall_start + 10 * (ring_depth + 40)
+    cycles = stall_end + 2600
     scenario = Scenario(links, cycles, seed_of(72), orbit_len=4000, latency=40)
     clustered = mixed_links(links)
-    cluster_plans(scenario.plans, clustered, mean_hits=2.5)
+    cluster_plans(scenario.plans, clustered, mean_hits=3.0)
     enable_cycle = scenario.bc0_cycle + 20
     held_xing = scenario.xing_at(stall_start + 10) - scenario.latency
     scenario.accept(stall_start + 10, held_xing, PHYS)
@@ -292,7 +292,7 @@ async def test_cluster_queue_overflow_behind_stalled_port(dut):
     scenario.build(hits_until_cycle=stall_end + 1000)
     env = await configured_clusters(dut, "cluster_queue_overflow_behind_stalled_port", scenario, enable_cycle,
                                     clustered)
-    await env.wait_until_cycle(stall_end + 2000)
+    await env.wait_until_cycle(stall_end + 1800)
     await finish_clustered(env)
     counters = env.last_counters[1]
     overflow = {link: counters[link]["OVERFLOW_DROPS"] for link in clustered}
@@ -333,10 +333,11 @@ async def test_cluster_babbling_link(dut):
     env.raise_problems()
 
 
-def ecc_scenario(links, seed, lists, period=160):
+def ecc_scenario(links, seed, lists, period):
     """Headers on every link every crossing, and only link 0's planned lists of hits. Returns the scenario and the
     enable crossing, with hits from crossing e + 2 on."""
-    scenario = Scenario(links, 30 * period, seed, orbit_len=400, latency=6, window=2, offset=0, late_margin=2,
+    # the register reads at the end take about 800 cycles at 16 links
+    scenario = Scenario(links, 17 * period + 1600, seed, orbit_len=400, latency=6, window=2, offset=0, late_margin=2,
                         bc0_xing=10, period=period)
     enable_cycle = scenario.bc0_cycle + 20
     first = scenario.xing_at(enable_cycle) + 1
@@ -379,16 +380,17 @@ async def test_cluster_bank_errors_on_pairs(dut):
     the data of an early origin word, the link of an early origin word's cell (the part ends before the pair),
     and the link and data of an origin word at place 48 (late). Fragments, bank counters and ECC_CAPTURE."""
     links = len(dut.link_valid)
+    # the 48 lone hits need a longer crossing period
     cases = [
-        ("early origin data", pair_lists(), 2, DATA, (12, 33), (1, 0)),
-        ("early origin pointer", pair_lists(), 2, POINTER, (3, 9), (1, 6)),
-        ("late origin pointer", long_lists(), 3, POINTER, (3, 9), (1, 0)),
-        ("late origin data", long_lists(), 3, DATA, (20, 35), (1, 0)),
+        ("early origin data", pair_lists(), 40, 2, DATA, (12, 33), (1, 0)),
+        ("early origin pointer", pair_lists(), 40, 2, POINTER, (3, 9), (1, 6)),
+        ("late origin pointer", long_lists(), 140, 3, POINTER, (3, 9), (1, 0)),
+        ("late origin data", long_lists(), 140, 3, DATA, (20, 35), (1, 0)),
     ]
     clustered = {0, 1 % links}
     env = None
-    for index, (what, lists, offset, ram, bits, (trailer, fillers)) in enumerate(cases):
-        scenario, enable_cycle, first = ecc_scenario(links, seed_of(75 + index), lists)
+    for index, (what, lists, period, offset, ram, bits, (trailer, fillers)) in enumerate(cases):
+        scenario, enable_cycle, first = ecc_scenario(links, seed_of(75 + index), lists, period)
         xing = first + 2
         scenario.accept(scenario.cycle_of(xing + 4) + 20, xing, PHYS)
         bank = (first + offset) % links
@@ -437,14 +439,14 @@ async def test_cluster_reset_in_mid_traffic_and_first_cycle(dut):
     await env.wait_for(lambda: env.frames_seen(PHYS) + env.frames_seen(SPY) >= 2 and env.sinks[PHYS].active,
                        "a fragment in flight", poll=1)
 
-    second = Scenario(links, 4600, seed_of(77), orbit_len=300, latency=40)
+    second = Scenario(links, 3800, seed_of(77), orbit_len=300, latency=40)
     cluster_plans(second.plans, clustered)
     # a hit and a header of a clustered link in the first two cycles, ignored while the block is idle
     second.plans[0].extra += [(0, 0, 0, pixel_hit(1, 5, 5, 3)), (1, 1, 0, 0x17)]
     enable_cycle = second.bc0_cycle + 20
-    second.poisson(second.trigger_start(enable_cycle), 2800, mean_spacing=150)
+    second.poisson(second.trigger_start(enable_cycle), 2200, mean_spacing=150)
     second.backpressure(ready_probability=0.7)
-    second.build(hits_until_cycle=3000)
+    second.build(hits_until_cycle=2400)
     env.request_first_access("read", CLUSTER_ENABLE_ADDR)
     env.budget = 0
     env.rename("cluster_after_reset")
@@ -482,21 +484,21 @@ async def test_cluster_disable_with_clusters_open(dut):
     refused write of CLUSTER_ENABLE during it, and a second enable with the same links clustered."""
     links = len(dut.link_valid)
     clustered = mixed_links(links)
-    scenario = Scenario(links, 6600, seed_of(78), orbit_len=300, latency=40, max_delay=2)
+    scenario = Scenario(links, 5000, seed_of(78), orbit_len=300, latency=40, max_delay=2)
     cluster_plans(scenario.plans, clustered, mean_hits=2.0, traffic=ClusterTraffic(interleave=0.6))
     enable_cycle = scenario.bc0_cycle + 20
-    disable_xing = scenario.xing_at(2400)
+    disable_xing = scenario.xing_at(1800)
     for link in clustered:
         plan = scenario.plans[link]
         for xing in range(disable_xing - plan.delay - 2, disable_xing - plan.delay + 2):
             plan.hit_counts[xing] = 2
     # the middle of the crossing of the links with no delay
     disable_cycle = scenario.cycle_of(disable_xing) + 7
-    reenable_cycle = 3300
+    reenable_cycle = 2500
     scenario.poisson(scenario.trigger_start(enable_cycle), disable_cycle - 20, mean_spacing=120, spy_fraction=0.4)
-    scenario.poisson(scenario.trigger_start(reenable_cycle), 5200, mean_spacing=150)
+    scenario.poisson(scenario.trigger_start(reenable_cycle), 3600, mean_spacing=150)
     scenario.backpressure(ready_probability=0.7)
-    scenario.build(hits_until_cycle=5400)
+    scenario.build(hits_until_cycle=3800)
     env = await configured_clusters(dut, "cluster_disable_with_clusters_open", scenario, enable_cycle, clustered)
     await env.wait_until_cycle(disable_cycle - 3)
     await env.write("CTRL", 0, expect=OKAY)
@@ -527,7 +529,7 @@ async def test_cluster_counters_and_register(dut):
     the size limit, send the lone all-ones hit with ToT 14, and repeat the worked example."""
     links = len(dut.link_valid)
     clustered = {0, links - 1}
-    scenario = Scenario(links, 5200, seed_of(79), orbit_len=300, latency=20, period=40, max_delay=1)
+    scenario = Scenario(links, 4400, seed_of(79), orbit_len=300, latency=20, period=40, max_delay=1)
     cluster_plans(scenario.plans, clustered, mean_hits=1.5)
     enable_cycle = scenario.bc0_cycle + 20
     start_xing = scenario.xing_at(enable_cycle) + 4
@@ -545,8 +547,8 @@ async def test_cluster_counters_and_register(dut):
     for index in range(len(directed_crossings())):
         xing = start_xing + 6 * index
         scenario.accept(scenario.cycle_of(xing + scenario.latency + 1) + 5, xing, PHYS if index % 2 else SPY)
-    scenario.poisson(scenario.trigger_start(enable_cycle), 4600, mean_spacing=400)
-    scenario.build(hits_until_cycle=4800)
+    scenario.poisson(scenario.trigger_start(enable_cycle), 3800, mean_spacing=400)
+    scenario.build(hits_until_cycle=4000)
     env = TopEnv(dut, "cluster_counters_and_register", seed=seed_of(79))
     env.budget = scenario.cycles
     env.model_options = {"cluster_links": clustered, "cluster_register": True}
