@@ -770,6 +770,56 @@ Features
        ``a_pair_cells_placed`` (allocator checker); ``bank-cells`` (formal)
      - ``akt_banks_cover.c_pair_granted``,
        ``akt_banks_cover.c_pair_refused``
+   * - F69
+     - Clustered links at the top level: cluster words beside plain hits in
+       fragments of accepts and region-of-interest accepts, header bit 24 and
+       the cluster mask word, a cluster's two words kept together by the
+       quota, a full queue and bank errors, CLUSTER_ENABLE as a geometry
+       register, the three cluster counters of every link, and for every
+       clustered list the delivered pixels plus the pixels of its dropped
+       words plus the hits dropped before the finder equal the hits it took
+     - ``test_cluster_mixed_links_with_roi_accepts``,
+       ``test_cluster_quota_drops_and_truncation``,
+       ``test_cluster_queue_overflow_behind_stalled_port``,
+       ``test_cluster_babbling_link``, ``test_cluster_bank_errors_on_pairs``,
+       ``test_cluster_reset_in_mid_traffic_and_first_cycle``,
+       ``test_cluster_disable_with_clusters_open``,
+       ``test_cluster_counters_and_register`` (top, cluster16, cluster8 and
+       cluster4, known failures until the block has clustering at the top
+       level); ``test_akt_model_cluster_top.py`` (model)
+     - None at the top level yet
+   * - F70
+     - With every link clustered and clusters of 1 to 6 pixels (mean 2.58)
+       at the lossless run's load, nothing is lost and the readout time's
+       99.9th percentile stays under 600 cycles
+     - ``test_cluster_readout_shortened`` (top, targets_cluster, about
+       10,000 cycles), ``test_cluster_readout_100k_cycles`` (long,
+       cluster100k), both known failures until the block has clustering at
+       the top level
+   * - F71
+     - Ingress queue on a clustered lane: an origin word is taken only with
+       room for two words, its size word is taken exactly when it was, and a
+       dropped origin word truncates the list so that its size word is
+       dropped and counted too. The word after an origin word is never an
+       origin word, whatever its code
+     - ``clustered_random_traffic``, ``clustered_overflow`` (queues unit,
+       against the lane model); ``a_room_two_flag``,
+       ``a_origin_taken_with_room``, ``a_size_word_taken``,
+       ``a_size_word_dropped`` (ingress queue checker); ``queue-behind``
+       (formal, the room flag and the state after a taken origin word)
+     - ``akt_ingress_queue_checker.c_origin_without_room``,
+       ``akt_ingress_queue_checker.c_pair_at_last_room``
+   * - F72
+     - ``CLUSTER_ENABLE`` at 0x06C, reset 0, refused while not idle and held
+       from the enable to the end of the drain, and the three cluster
+       counters of each link at 0x600 + 32l, counted, saturated and cleared
+       like the link counters
+     - ``cluster_enable_through_a_disable``, ``counters_follow_events``,
+       ``counters_saturate``, ``reads_in_a_row``,
+       ``geometry_blocked_while_not_idle``, ``error_responses`` (regs unit,
+       from the header's register table); ``test_register_map_rules`` (top);
+       ``a_cluster_enable_held`` (regs checker)
+     - None
 
 Error cases
 -----------
