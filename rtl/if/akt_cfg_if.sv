@@ -21,6 +21,7 @@ interface akt_cfg_if #(
   logic [NUM_LINKS-1:0][QuotaW:0] link_reserve;
   logic [NUM_LINKS-1:0][QuotaW:0] link_cap;
   logic [NUM_LINKS-1:0] resync;
+  logic [NUM_LINKS-1:0] cluster_enable;
 
   modport regs(
       output run,
@@ -39,7 +40,8 @@ interface akt_cfg_if #(
       output buf_busy_level,
       output link_reserve,
       output link_cap,
-      output resync
+      output resync,
+      output cluster_enable
   );
 
   modport unit(
@@ -59,6 +61,7 @@ interface akt_cfg_if #(
       input buf_busy_level,
       input link_reserve,
       input link_cap,
-      input resync
+      input resync,
+      input cluster_enable
   );
 endinterface

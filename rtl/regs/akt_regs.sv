@@ -514,4 +514,7 @@ module akt_regs
   assign cfg.link_cap = link_cap_q;
   assign cfg.resync = resync_q;
 
+  // Held at zero until the register block gets CLUSTER_ENABLE
+  assign cfg.cluster_enable = '0;
+
 endmodule
