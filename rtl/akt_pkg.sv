@@ -257,7 +257,8 @@ package akt_pkg;
 
   typedef struct packed {
     logic [3:0] magic;
-    logic [3:0] reserved;
+    logic [2:0] reserved;
+    logic clustered;
     logic roi;
     logic cmd_error;
     logic expired;

@@ -5,7 +5,8 @@
 // read. The sequencer turns a full buffer into items (header and link words,
 // each with the number of lists after it) and gives every list a walk slot.
 // A region-of-interest trigger adds the mask word to the header, and only the
-// links in its mask get link words, lists and a share of the hit total.
+// links in its mask get link words, lists and a share of the hit total. When a
+// link of the fragment is clustered, the cluster mask word follows.
 module akt_match_frontend
   import akt_pkg::*;
 #(
@@ -22,6 +23,9 @@ module akt_match_frontend
     input  logic      trig_valid,
     output logic      trig_ready,
     input  trig_rec_t trig_rec,
+
+    // CLUSTER_ENABLE, stable while the data path is out of reset
+    input logic [NUM_LINKS-1:0] cluster_enable,
 
     // Directory reads, answered in order with the entries by link
     output logic                       dir_req_valid,
@@ -43,6 +47,7 @@ module akt_match_frontend
     output cell_t                  alloc_head,
     output logic  [ListCountW-1:0] alloc_count,
     output logic                   alloc_first,
+    output logic                   alloc_clustered,
 
     // Last list of a trigger
     output logic      trig_end_valid,
@@ -79,10 +84,11 @@ module akt_match_frontend
     FE_STORE
   } fe_state_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     SEQ_HEAD0,
     SEQ_HEAD1,
     SEQ_MASK,
+    SEQ_CLUSTER,
     SEQ_LINKS
   } seq_phase_e;
 
@@ -144,6 +150,7 @@ module akt_match_frontend
 
   // Truncation rule
   for (genvar link = 0; link < NUM_LINKS; link++) begin : g_link
+    logic                  clustered;
     logic [ListCountW-1:0] room;
     logic [ListCountW-1:0] count;
     logic [  ListCountW:0] count_sum;
@@ -158,14 +165,18 @@ module akt_match_frontend
 
     // The list overflows the part when count + taken reaches 4096, and the
     // part then holds 4095. The flags and the list mask follow the carry
-    // rather than the take, so no compare waits for the take's select.
+    // rather than the take, so no compare waits for the take's select. A
+    // clustered list that overflows is not taken at all, because a cut inside
+    // it could split a cluster.
+    assign clustered = cluster_enable[link];
     assign count = list_entry[link].count;
     assign room = ~acc_count[link];
     assign count_sum = (ListCountW + 1)'(count) + (ListCountW + 1)'(acc_count[link]);
     assign over = count_sum[ListCountW];
-    assign list_take[link] = acc_ended[link] ? '0 : (over ? room : count);
+    assign list_take[link] = acc_ended[link] || (over && clustered) ? '0 : (over ? room : count);
     assign cut = acc_ended[link] ? count != '0 : over;
-    assign list_takes[link] = !acc_ended[link] && (over ? acc_count[link] != '1 : count != '0);
+    assign list_takes[link] = !acc_ended[link] &&
+        (over ? !clustered && acc_count[link] != '1 : count != '0);
 
     // The dropped count and the cut hits saturate together, as one sum. The
     // three cases (part ended, cut, whole list taken) are summed and
@@ -185,10 +196,11 @@ module akt_match_frontend
         acc_ended[link] <= 1'b0;
         acc_truncated[link] <= 1'b0;
       end else if (list_write) begin
-        if (!acc_ended[link]) begin
+        if (!acc_ended[link] && !(over && clustered)) begin
           acc_count[link] <= over ? '1 : count_sum[ListCountW-1:0];
         end
-        acc_dropped[link] <= acc_ended[link] ? ended_capped : (over ? over_capped : base_capped);
+        acc_dropped[link] <= acc_ended[link] || (over && clustered) ? ended_capped :
+            (over ? over_capped : base_capped);
         acc_flags[link] <= acc_flags[link] | list_entry[link].flags;
         acc_ended[link] <= acc_ended[link] || list_entry[link].flags != '0 || cut;
         acc_truncated[link] <= acc_truncated[link] || cut;
@@ -337,6 +349,7 @@ module akt_match_frontend
   frag_size_t seq_size;
   link_word_t seq_word;
   logic [HitW-1:0] seq_mask_word;
+  logic seq_clustered;
   logic room_two;
   logic room_one;
   logic slot_room;
@@ -406,10 +419,15 @@ module akt_match_frontend
     end
   end
 
+  // An expired fragment carries no part, so it is never marked clustered
+  assign seq_clustered = !seq_meta.expired &&
+      (seq_meta.links[NUM_LINKS-1:0] & cluster_enable) != '0;
+
   always_comb begin
     seq_info = '{
         magic: FragMagic,
         reserved: '0,
+        clustered: seq_clustered,
         roi: seq_meta.roi,
         cmd_error: seq_meta.cmd_error,
         expired: seq_meta.expired,
@@ -453,7 +471,7 @@ module akt_match_frontend
           next_data = {HitW'(seq_size), HitW'(seq_meta.orbit)};
           next_end[1] = seq_meta.expired && !seq_meta.roi;
           seq_trig_end = seq_meta.expired && !seq_meta.roi;
-          next_link = !seq_meta.expired && !seq_meta.roi;
+          next_link = !seq_meta.expired && !seq_meta.roi && !seq_clustered;
         end
       end
       SEQ_MASK: begin
@@ -463,7 +481,17 @@ module akt_match_frontend
           next_data[0] = seq_mask_word;
           next_end[0] = seq_meta.expired || last_link;
           seq_trig_end = seq_meta.expired || last_link;
-          next_link = !seq_trig_end;
+          next_link = !seq_trig_end && !seq_clustered;
+        end
+      end
+      SEQ_CLUSTER: begin
+        if (room_one) begin
+          step = 1'b1;
+          next_valid = 2'b01;
+          next_data[0] = HitW'(cluster_enable);
+          next_end[0] = last_link;
+          seq_trig_end = last_link;
+          next_link = !last_link;
         end
       end
       default: begin
@@ -522,8 +550,15 @@ module akt_match_frontend
             links_left <= seq_meta.links[NUM_LINKS-1:0];
             last_link  <= seq_meta.links[NUM_LINKS-1:0] == '0;
           end
-          SEQ_HEAD1: seq_phase <= seq_meta.roi ? SEQ_MASK : SEQ_LINKS;
-          SEQ_MASK:  seq_phase <= SEQ_LINKS;
+          SEQ_HEAD1: begin
+            if (seq_meta.roi) begin
+              seq_phase <= SEQ_MASK;
+            end else begin
+              seq_phase <= seq_clustered ? SEQ_CLUSTER : SEQ_LINKS;
+            end
+          end
+          SEQ_MASK: seq_phase <= seq_clustered ? SEQ_CLUSTER : SEQ_LINKS;
+          SEQ_CLUSTER: seq_phase <= SEQ_LINKS;
           default: begin
             if (!link_done) begin
               link_started <= 1'b1;
@@ -577,6 +612,7 @@ module akt_match_frontend
   // Stage B: slot and trigger end leave with the table data
   logic b_alloc;
   logic b_first;
+  logic b_clustered;
   logic [SlotW-1:0] b_slot;
   logic [LinkW-1:0] b_bank;
   logic [LinkW-1:0] b_link;
@@ -600,6 +636,7 @@ module akt_match_frontend
     item_end <= next_end;
     b_slot <= alloc_pointer;
     b_first <= !link_started;
+    b_clustered <= cluster_enable[seq_link];
     b_bank <= seq_meta.first[LinkW-1:0] + LinkW'(pick_index) + seq_link;
     b_link <= seq_link;
     b_trig_slot <= seq_meta.slot;
@@ -613,6 +650,7 @@ module akt_match_frontend
   assign alloc_head = b_entry[EntryW-1-:CellW];
   assign alloc_count = b_entry[ListCountW-1:0];
   assign alloc_first = b_first;
+  assign alloc_clustered = b_clustered;
   assign trig_end_valid = b_trig_end;
   assign trig_end_slot = b_trig_slot;
   assign trig_end_expired = b_expired;

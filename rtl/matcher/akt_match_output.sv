@@ -40,6 +40,7 @@ module akt_match_output
     input  logic [LIST_SLOTS-1:0]                 slot_covers,
     input  logic [LIST_SLOTS-1:0]                 slot_early_cut,
     input  logic [LIST_SLOTS-1:0][ListCountW-1:0] slot_cut_place,
+    input  logic [LIST_SLOTS-1:0]                 slot_cut_empty,
     input  logic [LIST_SLOTS-1:0]                 slot_early_hit,
     input  logic [LIST_SLOTS-1:0]                 slot_error,
 
@@ -106,6 +107,7 @@ module akt_match_output
   logic [HitW-1:0] patch_word_now;
   logic [ListCountW-1:0] patch_pad_now;
   logic [WindowW-1:0] patch_drop_now;
+  logic patch_empty_now;
   logic head0_link;
   logic head0_ok_now;
   logic head1_plain;
@@ -268,11 +270,13 @@ module akt_match_output
       .slot_covers(slot_covers),
       .slot_early_cut(slot_early_cut),
       .slot_cut_place(slot_cut_place),
+      .slot_cut_empty(slot_cut_empty),
       .slot_early_hit(slot_early_hit),
       .head_found(patch_found),
       .head_word(patch_word_now),
       .head_pad(patch_pad_now),
-      .head_drop(patch_drop_now)
+      .head_drop(patch_drop_now),
+      .head_empty(patch_empty_now)
   );
 
   // The head item can go now: a word without lists as it is, a link word
@@ -439,6 +443,9 @@ module akt_match_output
     // Errors of the lists ending now, into the trailer. The first row of an
     // item's first list belongs to the item just taken.
     next_trailer_mask = trailer_mask;
+    if (take_link_pad && patch_empty_now) begin
+      next_trailer_mask[next_item_link] = 1'b1;
+    end
     if (a_valid && a_row && a_ends_list && !a_drop && slot_error[a_slot]) begin
       next_trailer_mask[item_link] = 1'b1;
     end

@@ -3,7 +3,8 @@
 // behind it, so that neither the rotation nor the scan and its arithmetic
 // meet the fetch decision, and an item whose lists are read finds its patch
 // ready as soon as it becomes the head. A list that reaches the part's held
-// words, or cuts them early, ends the hold.
+// words, or cuts them early, ends the hold. A list cut before its first word
+// is dropped whole, with its link's trailer bit set when the word leaves.
 module akt_match_patch
   import akt_pkg::*;
 #(
@@ -28,13 +29,15 @@ module akt_match_patch
     input logic [LIST_SLOTS-1:0]                 slot_covers,
     input logic [LIST_SLOTS-1:0]                 slot_early_cut,
     input logic [LIST_SLOTS-1:0][ListCountW-1:0] slot_cut_place,
+    input logic [LIST_SLOTS-1:0]                 slot_cut_empty,
     input logic [LIST_SLOTS-1:0]                 slot_early_hit,
 
     // Patch of the head item, once one is ready for its place and first slot
     output logic                  head_found,
     output logic [      HitW-1:0] head_word,
     output logic [ListCountW-1:0] head_pad,
-    output logic [   WindowW-1:0] head_drop
+    output logic [   WindowW-1:0] head_drop,
+    output logic                  head_empty
 );
 
   localparam int Candidates = 2;
@@ -44,6 +47,7 @@ module akt_match_patch
   logic [Candidates-1:0][HitW-1:0] patch_word_q;
   logic [Candidates-1:0][ListCountW-1:0] patch_pad_q;
   logic [Candidates-1:0][WindowW-1:0] patch_drop_q;
+  logic [Candidates-1:0] patch_empty_q;
   logic [Candidates-1:0][ItemPtrW-1:0] patch_ptr_q;
   logic [Candidates-1:0][SlotW-1:0] patch_base_q;
   logic [Candidates-1:0] patch_match;
@@ -58,6 +62,7 @@ module akt_match_patch
     logic [LIST_SLOTS-1:0] rot_ok_q;
     logic [LIST_SLOTS-2:0] rot_stop_q;
     logic [LIST_SLOTS-1:0] rot_cut_q;
+    logic [LIST_SLOTS-1:0] rot_empty_q;
     logic [LIST_SLOTS-1:0] rot_hit_q;
     logic [LIST_SLOTS-1:0] rot_in_q;
     logic [LIST_SLOTS-1:0][PlaceW-1:0] rot_place_q;
@@ -66,6 +71,7 @@ module akt_match_patch
     logic [HitW-1:0] patch_word;
     logic [ListCountW-1:0] patch_pad;
     logic [WindowW-1:0] patch_drop;
+    logic patch_empty;
 
     // Stage one: the item's slots, rotated so that its first list is at 0
     always_ff @(posedge clk) begin
@@ -88,6 +94,7 @@ module akt_match_patch
           rot_stop_q[index] <= slot_active[slot] && (slot_covers[slot] || slot_early_cut[slot]);
         end
         rot_cut_q[index] <= slot_active[slot] && slot_early_cut[slot];
+        rot_empty_q[index] <= slot_cut_empty[slot];
         rot_hit_q[index] <= slot_active[slot] && slot_early_hit[slot];
         rot_place_q[index] <= PlaceW'(slot_cut_place[slot]);
         rot_in_q[index] <= index < 32'(item_lists[candidate]);
@@ -124,9 +131,11 @@ module akt_match_patch
       hit_found   = (live & rot_hit_q) != '0;
       cut_place   = '0;
       cut_lists   = '0;
+      patch_empty = (live_cut & rot_empty_q) != '0;
       for (int index = 0; index < LIST_SLOTS; index++) begin
         cut_place = cut_place | (live_cut[index] ? rot_place_q[index] : '0);
-        cut_lists = cut_lists | (live_cut[index] ? WindowW'(index + 1) : '0);
+        cut_lists = cut_lists |
+            (live_cut[index] ? WindowW'(index) + WindowW'(!rot_empty_q[index]) : '0);
       end
 
       // The dropped count takes the hits left out, count - place, from the
@@ -154,11 +163,12 @@ module akt_match_patch
       end else begin
         patch_ready_q[candidate] <= patch_ready;
       end
-      patch_word_q[candidate] <= patch_word;
-      patch_pad_q[candidate]  <= patch_pad;
-      patch_drop_q[candidate] <= patch_drop;
-      patch_ptr_q[candidate]  <= rot_ptr_q;
-      patch_base_q[candidate] <= rot_base_q;
+      patch_word_q[candidate]  <= patch_word;
+      patch_pad_q[candidate]   <= patch_pad;
+      patch_drop_q[candidate]  <= patch_drop;
+      patch_empty_q[candidate] <= patch_empty;
+      patch_ptr_q[candidate]   <= rot_ptr_q;
+      patch_base_q[candidate]  <= rot_base_q;
     end
 
     assign patch_match[candidate] = patch_ready_q[candidate] &&
@@ -170,5 +180,6 @@ module akt_match_patch
   assign head_word  = patch_match[1] ? patch_word_q[1] : patch_word_q[0];
   assign head_pad   = patch_match[1] ? patch_pad_q[1] : patch_pad_q[0];
   assign head_drop  = patch_match[1] ? patch_drop_q[1] : patch_drop_q[0];
+  assign head_empty = patch_match[1] ? patch_empty_q[1] : patch_empty_q[0];
 
 endmodule

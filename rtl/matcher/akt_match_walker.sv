@@ -7,7 +7,8 @@
 // free. The bank checks the pointer beside the raw chase, so a read chased
 // from a pointer that then fails its check comes back void: the slot drops it,
 // pauses after a corrected pointer and reads again from its own register, and
-// stops at an uncorrectable one.
+// stops at an uncorrectable one. On a clustered link each slot frames its list
+// from the first word, so that a pointer error never splits a cluster.
 module akt_match_walker
   import akt_pkg::*;
 #(
@@ -34,6 +35,7 @@ module akt_match_walker
     input cell_t                  alloc_head,
     input logic  [ListCountW-1:0] alloc_count,
     input logic                   alloc_first,
+    input logic                   alloc_clustered,
 
     // Last list of a trigger
     input logic      trig_end_valid,
@@ -67,6 +69,7 @@ module akt_match_walker
     output logic [LIST_SLOTS-1:0]                 slot_covers,
     output logic [LIST_SLOTS-1:0]                 slot_early_cut,
     output logic [LIST_SLOTS-1:0][ListCountW-1:0] slot_cut_place,
+    output logic [LIST_SLOTS-1:0]                 slot_cut_empty,
     output logic [LIST_SLOTS-1:0]                 slot_early_hit,
     output logic [LIST_SLOTS-1:0]                 slot_error,
 
@@ -131,6 +134,13 @@ module akt_match_walker
   logic [NUM_LINKS-1:0] bank_cut;
   logic [LIST_SLOTS-1:0] slot_late_cut_flags;
 
+  // Cluster framing of each slot
+  logic [LIST_SLOTS-1:0] slot_clustered;
+  logic [LIST_SLOTS-1:0] slot_size_next;
+  logic [LIST_SLOTS-1:0] slot_size_early;
+  logic [LIST_SLOTS-1:0] origin_arrive;
+  logic [LIST_SLOTS-1:0] origin_filler;
+
   logic [LIST_SLOTS-1:0] want_next;
   logic [LIST_SLOTS-1:0] slot_offered;
   logic [LIST_SLOTS-1:0] slot_left_some;
@@ -161,6 +171,10 @@ module akt_match_walker
     logic cut;
     logic cut_early;
     logic hit_early;
+    logic place_early;
+    logic origin;
+    logic cut_origin;
+    logic size_pending;
     logic [ListCountW-1:0] index_next;
     logic [ListCountW-1:0] cut_remaining;
 
@@ -184,12 +198,26 @@ module akt_match_walker
         slot_index[slot] != slot_last_index[slot];
     assign pointer_fixed = good_arrive[slot] && rsp_next_status[bank] == ECC_CORRECTED &&
         slot_index[slot] != slot_last_index[slot];
-    assign hit_early = 32'(slot_index[slot]) < 32'(slot_early_room[slot]);
+    // A size word is never classified by its own code, and it is early or
+    // late with its origin word
+    assign origin = slot_clustered[slot] && !slot_size_next[slot] && cluster_origin(
+        rsp_hit[bank][ClusterCodeW-1:0]
+    );
+    assign origin_arrive[slot] = good_arrive[slot] && origin;
+    assign size_pending = good_arrive[slot] ? origin : slot_size_next[slot];
+    assign place_early = 32'(slot_index[slot]) < 32'(slot_early_room[slot]);
+    assign hit_early = slot_size_next[slot] ? slot_size_early[slot] : place_early;
     assign slot_cut[slot] = cut;
     assign slot_late_hit_error[slot] = good_arrive[slot] && rsp_hit_error[bank] && !hit_early;
     assign slot_last_pointer_error[slot] = good_arrive[slot] &&
         rsp_next_status[bank] == ECC_UNCORRECTABLE && slot_index[slot] == slot_last_index[slot];
     assign cut_early = cut && hit_early;
+
+    // An early cut in an origin word's cell ends the list before that word.
+    // When the origin word is the list's first, it is still written and the
+    // patch drops the whole list, because the output cannot end an empty one.
+    assign cut_origin = cut_early && origin && slot_index[slot] != '0;
+    assign origin_filler[slot] = cut && !hit_early && origin;
     assign index_next = slot_index[slot] + ListCountW'(good_arrive[slot]);
     assign cut_remaining = slot_remaining[slot] + slot_index[slot] - slot_last_index[slot];
 
@@ -260,16 +288,18 @@ module akt_match_walker
     logic [1:0] fill_gain;
     logic [FetchSteps-1:0][ListCountW-1:0] remaining_after;
     logic [FetchSteps-1:0][ListCountW-1:0] cut_after;
+    logic [FetchSteps-1:0][ListCountW-1:0] origin_cut_after;
     logic [FillGains-1:0][FetchSteps-1:0][HitPtrW:0] fill_after;
     logic [FetchSteps-1:0] remaining_ends;
 
     // An answer and a filler word can each add one hit
-    assign fill_gain = 2'(good_arrive[slot]) + 2'(filler_write[slot]);
+    assign fill_gain = 2'(good_arrive[slot] && !cut_origin) + 2'(filler_write[slot]);
     assign slot_gain[slot] = fill_gain;
 
     for (genvar step = 0; step < FetchSteps; step++) begin : g_step
       assign remaining_after[step] = slot_remaining[slot] - ListCountW'(step);
       assign cut_after[step] = cut_remaining - ListCountW'(step);
+      assign origin_cut_after[step] = cut_remaining - ListCountW'(step + 1);
       assign remaining_ends[step] = step != 0 && slot_remaining[slot] == ListCountW'(step);
 
       for (genvar gain = 0; gain < FillGains; gain++) begin : g_gain
@@ -289,7 +319,9 @@ module akt_match_walker
       fill_picked = '0;
       for (int step = 0; step < FetchSteps; step++) begin
         remaining_picked = remaining_picked |
-            ({ListCountW{slot_fetch[slot] == 2'(step) && cut_early}} & cut_after[step]) |
+            ({ListCountW{slot_fetch[slot] == 2'(step) && cut_origin}} & origin_cut_after[step]) |
+            ({ListCountW{slot_fetch[slot] == 2'(step) && cut_early && !cut_origin}} &
+            cut_after[step]) |
             ({ListCountW{slot_fetch[slot] == 2'(step) && !cut_early}} & remaining_after[step]);
         for (int gain = 0; gain < FillGains; gain++) begin
           fill_picked = fill_picked |
@@ -354,11 +386,16 @@ module akt_match_walker
         slot_pause[slot] <= '0;
         slot_stopped[slot] <= 1'b0;
         slot_filler_left[slot] <= '0;
+        slot_size_next[slot] <= 1'b0;
       end else if (allocate) begin
         slot_pause[slot] <= '0;
         slot_stopped[slot] <= 1'b0;
         slot_filler_left[slot] <= '0;
+        slot_size_next[slot] <= 1'b0;
       end else begin
+        if (good_arrive[slot]) begin
+          slot_size_next[slot] <= origin;
+        end
         if (pointer_fixed) begin
           slot_pause[slot] <= PauseW'(PauseCycles);
         end else if (slot_pause[slot] != '0) begin
@@ -386,13 +423,20 @@ module akt_match_walker
         slot_settled[slot] <= alloc_place >= ListCountW'(EarlyHits);
         slot_early_cut[slot] <= 1'b0;
         slot_cut_place[slot] <= '0;
+        slot_cut_empty[slot] <= 1'b0;
         slot_early_hit[slot] <= 1'b0;
         slot_error[slot] <= 1'b0;
+        slot_clustered[slot] <= alloc_clustered;
+        slot_size_early[slot] <= 1'b0;
       end else begin
         slot_index[slot] <= index_next;
+        if (origin_arrive[slot]) begin
+          slot_size_early[slot] <= place_early;
+        end
 
-        // Settled once the cells of the part's first words have answered
-        if (cut_early || 32'(index_next) >= 32'(slot_early_room[slot]) ||
+        // Settled once the cells of the part's first words have answered,
+        // and the size word of an origin word among them
+        if (cut_early || (32'(index_next) >= 32'(slot_early_room[slot]) && !size_pending) ||
             index_next == slot_last_index[slot] + 1'b1) begin
           slot_settled[slot] <= 1'b1;
         end
@@ -401,7 +445,8 @@ module akt_match_walker
         if (cut_early) begin
           slot_early_cut[slot] <= 1'b1;
           slot_cut_place[slot] <= ListCountW'(EarlyHits) - ListCountW'(slot_early_room[slot]) +
-              slot_index[slot] + 1'b1;
+              slot_index[slot] + ListCountW'(!origin);
+          slot_cut_empty[slot] <= origin && slot_index[slot] == '0;
         end
         if (good_arrive[slot] && rsp_hit_error[bank] && hit_early) begin
           slot_early_hit[slot] <= 1'b1;
@@ -578,7 +623,7 @@ module akt_match_walker
           hit_waddr[group] = HitAddrW'({
             (SlotW - GroupW)'(member), slot_write_ptr[member*SlotGroups+group][HitPtrW-1:1]
           });
-          hit_wdata[group] = member_answer[member] ?
+          hit_wdata[group] = member_answer[member] && !origin_filler[member*SlotGroups+group] ?
               {2{rsp_hit[slot_bank[member*SlotGroups+group]]}} : {2{FragFiller}};
           hit_wmask[group] = slot_write_ptr[member*SlotGroups+group][0] ?
               {{HitW{1'b1}}, {HitW{1'b0}}} : {{HitW{1'b0}}, {HitW{1'b1}}};

@@ -79,6 +79,8 @@ module akt_matcher
   logic [NumClasses-1:0][ListSlots-1:0] slot_covers;
   logic [NumClasses-1:0][ListSlots-1:0] slot_early_cut;
   logic [NumClasses-1:0][ListSlots-1:0][ListCountW-1:0] slot_cut_place;
+  logic [NumClasses-1:0][ListSlots-1:0] slot_cut_empty;
+  logic [NumClasses-1:0] alloc_clustered;
   logic [NumClasses-1:0][ListSlots-1:0] slot_early_hit;
   logic [NumClasses-1:0][ListSlots-1:0] slot_error;
   logic [NumClasses-1:0][NUM_LINKS-1:0] bank_accept;
@@ -118,6 +120,7 @@ module akt_matcher
         .trig_valid(trig.valid[context_index]),
         .trig_ready(trig.ready[context_index]),
         .trig_rec(trig.rec[context_index]),
+        .cluster_enable(cfg.cluster_enable),
         .dir_req_valid(fe_dir_req_valid[context_index]),
         .dir_req_xing(fe_dir_req_xing[context_index]),
         .dir_req_accept(fe_dir_accept[context_index]),
@@ -133,6 +136,7 @@ module akt_matcher
         .alloc_head(alloc_head[context_index]),
         .alloc_count(alloc_count[context_index]),
         .alloc_first(alloc_first[context_index]),
+        .alloc_clustered(alloc_clustered[context_index]),
         .trig_end_valid(trig_end_valid[context_index]),
         .trig_end_slot(trig_end_slot[context_index]),
         .trig_end_expired(trig_end_expired[context_index]),
@@ -156,6 +160,7 @@ module akt_matcher
         .alloc_head(alloc_head[context_index]),
         .alloc_count(alloc_count[context_index]),
         .alloc_first(alloc_first[context_index]),
+        .alloc_clustered(alloc_clustered[context_index]),
         .trig_end_valid(trig_end_valid[context_index]),
         .trig_end_slot(trig_end_slot[context_index]),
         .trig_end_expired(trig_end_expired[context_index]),
@@ -181,6 +186,7 @@ module akt_matcher
         .slot_covers(slot_covers[context_index]),
         .slot_early_cut(slot_early_cut[context_index]),
         .slot_cut_place(slot_cut_place[context_index]),
+        .slot_cut_empty(slot_cut_empty[context_index]),
         .slot_early_hit(slot_early_hit[context_index]),
         .slot_error(slot_error[context_index]),
         .hit_re(hit_re[context_index]),
@@ -215,6 +221,7 @@ module akt_matcher
         .slot_covers(slot_covers[context_index]),
         .slot_early_cut(slot_early_cut[context_index]),
         .slot_cut_place(slot_cut_place[context_index]),
+        .slot_cut_empty(slot_cut_empty[context_index]),
         .slot_early_hit(slot_early_hit[context_index]),
         .slot_error(slot_error[context_index]),
         .hit_re(hit_re[context_index]),
