@@ -14,17 +14,21 @@ module akt_match_frontend_checker
     input trig_rec_t trig_rec,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    input logic [NUM_LINKS-1:0] cluster_enable,
+
     input logic [1:0]           item_valid,
     input logic [1:0][HitW-1:0] item_data,
     input logic [1:0]           item_end,
 
     input logic alloc_valid,
     input logic alloc_first,
+    input logic alloc_clustered,
     input logic trig_end_valid,
 
-    input logic                                 list_write,
-    input logic [NUM_LINKS-1:0][ListCountW-1:0] list_take,
-    input logic [NUM_LINKS-1:0]                 pass_links
+    input logic                                       list_write,
+    input dir_entry_t [NUM_LINKS-1:0]                 list_entry,
+    input logic       [NUM_LINKS-1:0][ListCountW-1:0] list_take,
+    input logic       [NUM_LINKS-1:0]                 pass_links
 );
 
   localparam int LinkW = $clog2(NUM_LINKS);
@@ -45,12 +49,16 @@ module akt_match_frontend_checker
   logic head_expired;
   logic [NUM_LINKS-1:0] head_links;
   logic [NUM_LINKS-1:0] head_mask;
+  logic head_clustered;
+  int header_words;
 
   assign trig_fire = trig_valid && trig_ready;
   assign head_roi = queue_roi[queue_read];
   assign head_expired = queue_expired[queue_read];
   assign head_links = queue_links[queue_read];
   assign head_mask = head_roi ? head_links : '1;
+  assign head_clustered = !head_expired && (head_mask & cluster_enable) != '0;
+  assign header_words = 4 + int'(head_roi) + int'(head_clustered);
 
   // Only the flag of header word 0 is checked here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -74,6 +82,7 @@ module akt_match_frontend_checker
   // link word and the hit total of header word 3 are used.
   logic fragment_end;
   logic [1:0] is_mask;
+  logic [1:0] is_cluster_mask;
   logic [1:0] is_link;
   logic [1:0] is_total;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -99,7 +108,8 @@ module akt_match_frontend_checker
       item_size[index] = frag_size_t'(item_data[index]);
       is_total[index] = item_valid[index] && place == 3;
       is_mask[index] = item_valid[index] && head_roi && place == 4;
-      is_link[index] = item_valid[index] && place >= (head_roi ? 5 : 4);
+      is_cluster_mask[index] = item_valid[index] && head_clustered && place == (head_roi ? 5 : 4);
+      is_link[index] = item_valid[index] && place >= header_words;
       if (is_total[index]) begin
         total_now = int'(item_size[index].hits);
       end
@@ -192,8 +202,35 @@ module akt_match_frontend_checker
   assert property (@(posedge clk) disable iff (rst)
       is_mask[0] |-> item_data[0] == HitW'(head_links));
 
+  // Clustering: header word 0 bit 24 when a link of the fragment is
+  // clustered, and the cluster mask word after the header and mask word
+  a_clustered_flag :
+  assert property (@(posedge clk) disable iff (rst)
+      item_valid[0] && position == 0 |-> head_info.clustered == head_clustered);
+
+  a_cluster_mask_word :
+  assert property (@(posedge clk) disable iff (rst)
+      is_cluster_mask[0] |-> item_data[0] == HitW'(cluster_enable));
+
   a_one_item_word_a_cycle :
-  assert property (@(posedge clk) disable iff (rst) !is_mask[1] && !is_link[1]);
+  assert property (@(posedge clk) disable iff (rst)
+      !is_mask[1] && !is_cluster_mask[1] && !is_link[1]);
+
+  // The enable changes only while the data path is held in reset
+  logic running;
+  logic [NUM_LINKS-1:0] enable_last;
+
+  always_ff @(posedge clk) begin
+    running <= !rst;
+    enable_last <= cluster_enable;
+  end
+
+  a_enable_stable :
+  assert property (@(posedge clk) disable iff (rst) !running || cluster_enable == enable_last);
+
+  a_alloc_clustered :
+  assert property (@(posedge clk) disable iff (rst)
+      alloc_valid |-> alloc_clustered == cluster_enable[is_link[0] ? item_link : last_item_link]);
 
   // Link words: only links of the mask, in rising order, none for an expired trigger
   a_link_in_mask :
@@ -208,7 +245,7 @@ module akt_match_frontend_checker
       fragment_end |->
       links_now == (head_expired ? 0 : $countones(
       head_mask
-  )) && position + items_now >= (head_roi ? 5 : 4));
+  )) && position + items_now >= header_words);
 
   a_hit_total :
   assert property (@(posedge clk) disable iff (rst)
@@ -244,12 +281,31 @@ module akt_match_frontend_checker
     assign link_takes[link] = list_take[link] != '0;
   end
 
+  // A clustered list is taken whole or not at all
+  for (genvar link = 0; link < NUM_LINKS; link++) begin : g_whole
+    a_clustered_list_whole :
+    assert property (@(posedge clk) disable iff (rst)
+        list_write && cluster_enable[link] |->
+        list_take[link] == '0 || list_take[link] == list_entry[link].count);
+
+    c_clustered_list_left_out :
+    cover property (@(posedge clk) disable iff (rst)
+        list_write && cluster_enable[link] && pass_links[link] &&
+        list_entry[link].count != '0 && list_take[link] == '0);
+  end
+
   c_roi_lists_left_out :
   cover property (@(posedge clk) disable iff (rst) list_write && (link_takes & ~pass_links) != '0);
 
   c_roi_last_link_alone :
   cover property (@(posedge clk) disable iff (rst)
       fragment_end && head_roi && !head_expired && head_links == NUM_LINKS'(1 << (NUM_LINKS - 1)));
+
+  c_clustered_roi_fragment :
+  cover property (@(posedge clk) disable iff (rst) fragment_end && head_roi && head_clustered);
+
+  c_clustered_fragment :
+  cover property (@(posedge clk) disable iff (rst) fragment_end && !head_roi && head_clustered);
 
   c_link_words_skip :
   cover property (@(posedge clk) disable iff (rst)
@@ -265,13 +321,16 @@ bind akt_match_frontend akt_match_frontend_checker #(
     .trig_valid(trig_valid),
     .trig_ready(trig_ready),
     .trig_rec(trig_rec),
+    .cluster_enable(cluster_enable),
     .item_valid(item_valid),
     .item_data(item_data),
     .item_end(item_end),
     .alloc_valid(alloc_valid),
     .alloc_first(alloc_first),
+    .alloc_clustered(alloc_clustered),
     .trig_end_valid(trig_end_valid),
     .list_write(list_write),
+    .list_entry(list_entry),
     .list_take(list_take),
     .pass_links(pass_links)
 );

@@ -36,6 +36,16 @@ module akt_match_walker_checker #(
     input logic [LIST_SLOTS-1:0]              last_pointer_error,
     input logic [LIST_SLOTS-1:0][COUNT_W-1:0] slot_cut_place,
 
+    input logic [LIST_SLOTS-1:0]                           slot_clustered,
+    input logic [LIST_SLOTS-1:0]                           slot_size_next,
+    input logic [LIST_SLOTS-1:0]                           origin_arrive,
+    input logic [LIST_SLOTS-1:0]                           origin_filler,
+    input logic [LIST_SLOTS-1:0]                           slot_cut_empty,
+    input logic [LIST_SLOTS-1:0]                           cut,
+    input logic [LIST_SLOTS-1:0][             COUNT_W-1:0] slot_index,
+    input logic [LIST_SLOTS-1:0][             COUNT_W-1:0] slot_last_index,
+    input logic [LIST_SLOTS-1:0][$clog2(EARLY_HITS+1)-1:0] slot_early_room,
+
     input logic [SLOT_GROUPS-1:0]             hit_re,
     input logic [SLOT_GROUPS-1:0][ADDR_W-1:0] hit_raddr,
     input logic [SLOT_GROUPS-1:0]             hit_we,
@@ -85,11 +95,59 @@ module akt_match_walker_checker #(
     assert property (@(posedge clk) disable iff (rst)
         filler_write[slot] |-> !good_arrive[slot] && !void_arrive[slot] && slot_stopped[slot]);
 
-    // An early cut settles the slot and lies in the held words
+    // An early cut settles the slot and lies in the held words, one more on
+    // a clustered link for a size word at place EARLY_HITS
     a_early_cut_settled :
     assert property (@(posedge clk) disable iff (rst)
         slot_active[slot] && slot_early_cut[slot] |->
-        slot_settled[slot] && slot_stopped[slot] && int'(slot_cut_place[slot]) <= EARLY_HITS);
+        slot_settled[slot] && slot_stopped[slot] &&
+        int'(slot_cut_place[slot]) <= EARLY_HITS + int'(slot_clustered[slot]));
+
+    // Cluster framing: only a clustered slot finds origin words, the word
+    // after one is its size word, and a list cut before its first word is
+    // an early cut
+    a_origin_clustered :
+    assert property (@(posedge clk) disable iff (rst)
+        origin_arrive[slot] |-> slot_clustered[slot] && !slot_size_next[slot]);
+
+    a_size_after_origin :
+    assert property (@(posedge clk) disable iff (rst)
+        origin_arrive[slot] && !cut[slot] |=>
+        slot_size_next[slot] || (alloc_valid && alloc_slot == $clog2(
+        LIST_SLOTS
+    )'(slot)));
+
+    a_origin_filler_late :
+    assert property (@(posedge clk) disable iff (rst)
+        origin_filler[slot] |-> origin_arrive[slot] && cut[slot] && !slot_early_cut[slot]);
+
+    a_cut_empty_early :
+    assert property (@(posedge clk) disable iff (rst)
+        slot_active[slot] && slot_cut_empty[slot] |-> slot_early_cut[slot]);
+
+    // The hold waits for the size word of an origin word at the last held
+    // place
+    a_hold_waits_for_size :
+    assert property (@(posedge clk) disable iff (rst)
+        origin_arrive[slot] && !cut[slot] && slot_index[slot] != slot_last_index[slot] &&
+        int'(slot_index[slot]) + 1 == int'(slot_early_room[slot]) &&
+        !(alloc_valid && alloc_slot == $clog2(
+        LIST_SLOTS
+    )'(slot)) |=> !slot_settled[slot]);
+
+    c_origin_at_last_held_place :
+    cover property (@(posedge clk) disable iff (rst)
+        origin_arrive[slot] && int'(slot_index[slot]) + 1 == int'(slot_early_room[slot]));
+
+    c_origin_early_cut :
+    cover property (@(posedge clk) disable iff (rst)
+        origin_arrive[slot] && cut[slot] && !origin_filler[slot]);
+
+    c_origin_late_cut :
+    cover property (@(posedge clk) disable iff (rst) origin_filler[slot]);
+
+    c_cut_empty :
+    cover property (@(posedge clk) disable iff (rst) slot_active[slot] && slot_cut_empty[slot]);
 
     c_void_answer :
     cover property (@(posedge clk) disable iff (rst) void_arrive[slot]);
@@ -181,6 +239,15 @@ bind akt_match_walker akt_match_walker_checker #(
     .late_hit_error(slot_late_hit_error),
     .last_pointer_error(slot_last_pointer_error),
     .slot_cut_place(slot_cut_place),
+    .slot_clustered(slot_clustered),
+    .slot_size_next(slot_size_next),
+    .origin_arrive(origin_arrive),
+    .origin_filler(origin_filler),
+    .slot_cut_empty(slot_cut_empty),
+    .cut(slot_cut),
+    .slot_index(slot_index),
+    .slot_last_index(slot_last_index),
+    .slot_early_room(slot_early_room),
     .hit_re(hit_re),
     .hit_raddr(hit_raddr),
     .hit_we(hit_we),
