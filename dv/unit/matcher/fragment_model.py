@@ -24,6 +24,10 @@ FILLER = 0xFFFFFFFF
 TRAILER_MAGIC = 0xE
 DATA_ERROR_BIT = 23
 
+# Clustering: header word 0 flag, and the code of an origin word in bits 8:0
+CLUSTERED_BIT = 24
+CLUSTER_CODE = 0x1FF
+
 
 class DirEntry:
     """One list as the directory holds it."""
@@ -107,6 +111,8 @@ class BufferImage:
         self.ring_depth = ring_depth
         self.entries = {}
         self.cells = [dict() for _ in range(num_links)]
+        # CLUSTER_ENABLE: links whose lists hold cluster words
+        self.cluster_enable = 0
         # (bank, cell): (hit uncorrectable, check outcome of the cell's link)
         self.faults = {}
 
@@ -133,9 +139,22 @@ class BufferImage:
         return self.faults.get((bank, cell), (False, CLEAN))
 
 
+def origin_flags(hits):
+    """Framing of a clustered list from its first word: True for each origin
+    word. The word after an origin word is its size word, whatever it holds."""
+    result = []
+    size_next = False
+    for hit in hits:
+        origin = not size_next and (hit & CLUSTER_CODE) == CLUSTER_CODE
+        result.append(origin)
+        size_next = origin
+    return result
+
+
 def link_part(image, trigger, link):
     """Link word, words that follow it, and the bank errors that act on them:
     (word, words, pad, error, reads)."""
+    clustered = bool((image.cluster_enable >> link) & 1)
     taken_lists = []
     dropped = 0
     added = 0
@@ -157,7 +176,8 @@ def link_part(image, trigger, link):
             added += len(cells)
             continue
         room = MAX_HITS - taken_total
-        taken = cells[:room]
+        # A clustered list that does not fit is left out whole
+        taken = [] if clustered and len(cells) > room else cells[:room]
         taken_total += len(taken)
         if taken:
             taken_lists.append((bank, taken))
@@ -183,16 +203,24 @@ def link_part(image, trigger, link):
         reads += stop
         if cut:
             continue
+        origins = origin_flags([hit for hit, _ in taken]) if clustered else [False] * len(taken)
+        early = False
         for index, (hit, cell) in enumerate(taken):
             place = len(words)
             hit_bad, pointer = image.fault(bank, cell)
-            words.append(hit)
+            # A size word is early or late with its origin word
+            if index == 0 or not origins[index - 1]:
+                early = place < EARLY_WORDS
+            origin = origins[index]
+            if not (origin and early and index + 1 == stop and stop < len(taken)):
+                words.append(FILLER if origin and index + 1 == stop and stop < len(taken)
+                             else hit)
             if hit_bad:
                 error = True
-                data_error = data_error or place < EARLY_WORDS
+                data_error = data_error or early
             if index + 1 == stop and stop < len(taken):
                 error = True
-                if place < EARLY_WORDS:
+                if early:
                     cut = True
                     pad = taken_total - len(words)
                     dropped += pad
@@ -208,7 +236,10 @@ def link_part(image, trigger, link):
 
 
 def fragment_words(image, trigger):
-    info = (MAGIC << 28) | (int(trigger.roi) << ROI_BIT) | (int(trigger.cmd_error) << 22) \
+    parts = 0 if trigger.expired else trigger.links & ((1 << image.num_links) - 1)
+    clustered = (parts & image.cluster_enable) != 0
+    info = (MAGIC << 28) | (int(clustered) << CLUSTERED_BIT) | (int(trigger.roi) << ROI_BIT) \
+        | (int(trigger.cmd_error) << 22) \
         | (int(trigger.expired) << 21) | (trigger.trig_class << 20) \
         | ((trigger.offset & 0xF) << 16) | ((trigger.window & 0xF) << 12) | (trigger.bcid & 0xFFF)
     body = []
@@ -218,6 +249,8 @@ def fragment_words(image, trigger):
     mask = 0
     if trigger.roi:
         body.append(trigger.links & ((1 << image.num_links) - 1))
+    if clustered:
+        body.append(image.cluster_enable & ((1 << image.num_links) - 1))
     if not trigger.expired:
         for link in trigger.fragment_links(image.num_links):
             word, words, link_pad, error, link_reads = link_part(image, trigger, link)

@@ -74,8 +74,11 @@ class ImageBuilder:
             rng.shuffle(cells)
             self.free.append(cells)
 
-    def put_list(self, xing, link, count, dropped=0, flags=0, stale=False):
+    def put_list(self, xing, link, count, dropped=0, flags=0, stale=False, hits=None):
+        """A list of count random hits, or of the given hit words."""
         image = self.image
+        if hits is not None:
+            count = len(hits)
         xing &= model.XING_MASK
         bank = (xing + link) % image.num_links
         old = image.entries.get((xing, bank))
@@ -84,7 +87,8 @@ class ImageBuilder:
         cells = [self.free[bank].pop() for _ in range(count)]
         for index, cell in enumerate(cells):
             following = cells[index + 1] if index + 1 < count else self.rng.randrange(BANK_CELLS)
-            image.cells[bank][cell] = (self.rng.getrandbits(32), following)
+            hit = self.rng.getrandbits(32) if hits is None else hits[index]
+            image.cells[bank][cell] = (hit, following)
         tag = model.ring_tag(xing, image.ring_depth)
         if stale:
             tag = (tag + self.rng.randrange(1, 256)) & 0xFF
@@ -203,6 +207,7 @@ class MatcherEnv:
         dut = self.dut
         self.put("rst", 1)
         self.put("spy_weight", self.spy_weight)
+        self.put("cluster_enable", self.image.cluster_enable)
         self.drive_idle()
         for _ in range(reset_cycles):
             await FallingEdge(dut.clk)

@@ -12,7 +12,8 @@ module tb_matcher
     input logic clk,
     input logic rst,
 
-    input logic [WeightW-1:0] spy_weight,
+    input logic [  WeightW-1:0] spy_weight,
+    input logic [NUM_LINKS-1:0] cluster_enable,
 
     // Handshake inputs in one word, so the testbench writes them at once
     /* verilator lint_off UNUSEDSIGNAL */
@@ -107,6 +108,7 @@ module tb_matcher
   assign cfg.link_reserve = '0;
   assign cfg.link_cap = '0;
   assign cfg.resync = '0;
+  assign cfg.cluster_enable = cluster_enable;
 
   assign trig.valid = trig_valid;
   assign trig.rec = trig_rec;

@@ -802,3 +802,281 @@ async def test_roi_reset_in_traffic(dut):
     check_clean(env)
     assert [trigger.trig_id for trigger, _, _, _ in env.done[-2:]] in ([500, 501], [501, 500])
     assert first.accepted == env.reset_end + 1, "trigger not taken in the first cycle"
+
+
+# Clustered links
+
+
+def single_hit(rng):
+    while True:
+        hit = rng.getrandbits(32)
+        if hit & model.CLUSTER_CODE != model.CLUSTER_CODE:
+            return hit
+
+
+def cluster_pair(rng):
+    """An origin word and its size word. A third of the size words carry the
+    code in bits 8:0, which the finder never sends, so that a matcher that
+    framed by code rather than by place would be caught."""
+    size = rng.getrandbits(32)
+    if rng.random() < 0.33:
+        size |= model.CLUSTER_CODE
+    return [rng.getrandbits(32) | model.CLUSTER_CODE, size]
+
+
+def clustered_hits(rng, length, origins=(), pair_rate=0.3):
+    """Words of a clustered list of the given length, with an origin word at
+    each index in origins and others at random."""
+    origins = set(origins)
+    words = []
+    while len(words) < length:
+        index = len(words)
+        forced = index in origins
+        pair = forced or (rng.random() < pair_rate and index + 1 not in origins
+                          and index + 1 < length)
+        words += cluster_pair(rng) if pair else [single_hit(rng)]
+    assert len(words) == length, "an origin word at the last index"
+    return words
+
+
+def fill_clustered(builder, rng, base, span, enable, mean_hits=2.0, big_rate=0.0):
+    """Lists for every link, in cluster words on the links set in enable."""
+    image = builder.image
+    for index in range(span):
+        xing = (base + index) & model.XING_MASK
+        for link in range(image.num_links):
+            count = poisson(rng, mean_hits)
+            if rng.random() < big_rate:
+                count = rng.randrange(8, 40)
+            bank = (xing + link) % image.num_links
+            count = max(min(count, builder.cells_left(bank) - 64), 0)
+            if (enable >> link) & 1:
+                # A list ends between clusters
+                builder.put_list(xing, link, 0, hits=clustered_hits(rng, count, pair_rate=0.4)
+                                 if count != 1 else [single_hit(rng)])
+            else:
+                builder.put_list(xing, link, count)
+
+
+def list_cells(image, xing, link):
+    bank = (xing + link) % image.num_links
+    return bank, image.entries[(xing & model.XING_MASK, bank)].cells
+
+
+@cocotb.test()
+async def test_cluster_pointer_errors(dut):
+    """Pairs across the 48-word place, early and late pointer errors in an
+    origin word's cell, errors in a size word's cell, and a list cut before
+    its first word."""
+    rng = make_rng(20)
+    num_links, ring_depth = geometry(dut)
+    image = model.BufferImage(num_links, ring_depth)
+    builder = ImageBuilder(image, rng)
+    base = 9000
+    image.cluster_enable = ((1 << num_links) - 1) & 0x7F
+    bad_pointer = (False, model.UNCORRECTABLE)
+
+    # Link 0: origin word at place 47 with a bad pointer, cut before it
+    builder.put_list(base, 0, 0, hits=clustered_hits(rng, 40, origins=[38]))
+    builder.put_list(base + 1, 0, 0, hits=clustered_hits(rng, 30, origins=[7]))
+    bank, cells = list_cells(image, base + 1, 0)
+    image.faults[(bank, cells[7])] = bad_pointer
+
+    # Link 1: the second list starts at place 47 with an origin word whose
+    # pointer is bad, so the list is dropped whole
+    builder.put_list(base, 1, 0, hits=clustered_hits(rng, 47, origins=[45]))
+    builder.put_list(base + 1, 1, 0, hits=clustered_hits(rng, 20, origins=[0]))
+    bank, cells = list_cells(image, base + 1, 1)
+    image.faults[(bank, cells[0])] = bad_pointer
+
+    # Link 2: bad pointer in the size word at place 48, early with its origin
+    builder.put_list(base, 2, 0, hits=clustered_hits(rng, 80, origins=[47]))
+    bank, cells = list_cells(image, base, 2)
+    image.faults[(bank, cells[48])] = bad_pointer
+
+    # Link 3: bad hit in the size word at place 48, and a late bad pointer in
+    # the origin word at place 60
+    builder.put_list(base, 3, 0, hits=clustered_hits(rng, 80, origins=[47, 60]))
+    bank, cells = list_cells(image, base, 3)
+    image.faults[(bank, cells[48])] = (True, model.CLEAN)
+    image.faults[(bank, cells[60])] = bad_pointer
+
+    expected = {
+        0: (47, 23, model.TRUNCATED, 1),
+        1: (47, 20, model.TRUNCATED, 1),
+        2: (49, 31, model.TRUNCATED, 1),
+        3: (80, 0, 0, 1),
+    }
+    if num_links >= 8:
+        # Link 4: origin word at place 46, bad pointer there
+        builder.put_list(base, 4, 0, hits=clustered_hits(rng, 60, origins=[46]))
+        bank, cells = list_cells(image, base, 4)
+        image.faults[(bank, cells[46])] = bad_pointer
+        # Link 5: origin word inside the first list, bad pointer there
+        builder.put_list(base, 5, 0, hits=clustered_hits(rng, 10, origins=[3]))
+        builder.put_list(base + 1, 5, 0, hits=clustered_hits(rng, 12))
+        bank, cells = list_cells(image, base, 5)
+        image.faults[(bank, cells[3])] = bad_pointer
+        # Link 6: a clean pair across place 47, read while banks refuse reads
+        builder.put_list(base, 6, 0, hits=clustered_hits(rng, 70, origins=[47]))
+        # Link 7 is not clustered: a word with the code at place 47 is a hit,
+        # and a bad pointer there cuts after it
+        builder.put_list(base, 7, 0, hits=clustered_hits(rng, 70, origins=[47]))
+        bank, cells = list_cells(image, base, 7)
+        image.faults[(bank, cells[47])] = bad_pointer
+        expected.update({
+            4: (46, 14, model.TRUNCATED, 1),
+            5: (3, 7 + 12, model.TRUNCATED, 1),
+            6: (70, 0, 0, 0),
+            7: (48, 22, model.TRUNCATED, 1),
+        })
+
+    triggers = [
+        model.Trigger(1, 0, base, 2, offset=1, bcid=30, orbit=5),
+        model.Trigger(2, 1, base, 2, offset=1, bcid=31, orbit=5),
+        model.Trigger(3, 0, base, 1, offset=0, bcid=32, orbit=5),
+        model.Trigger(4, 1, base, 2, offset=0, bcid=33, orbit=5, roi=True, links=0b1011),
+    ]
+
+    # The model's own view, against counts worked out by hand
+    words, _ = model.fragment_words(image, triggers[0])
+    assert (words[0] >> model.CLUSTERED_BIT) & 1
+    assert words[4] == image.cluster_enable
+    found = link_words(words[1:], num_links)
+    for link, (count, pad, flags, data_error) in expected.items():
+        word = found[link]
+        assert word & 0xFFF == count, f"link {link}: count {word & 0xFFF}, not {count}"
+        assert (word >> 12) & 0x7FF == pad, f"link {link}: dropped {(word >> 12) & 0x7FF}"
+        assert (word >> 24) & model.TRUNCATED == flags, f"link {link}: flags"
+        assert (word >> model.DATA_ERROR_BIT) & 1 == data_error, f"link {link}: data error"
+    trailer = words[-1]
+    assert trailer >> 28 == model.TRAILER_MAGIC
+    assert trailer & 0xF == 0xF
+
+    env = MatcherEnv(dut, image, rng, dir_latency=3, dir_ready=0.8, bank_ready=0.5,
+                     port_ready=(0.8, 0.7), spy_weight=4)
+    await env.start()
+    for trigger in triggers:
+        env.add_trigger(trigger)
+    await env.run(40000)
+    check_clean(env)
+    assert len(env.done) == len(triggers)
+
+
+@cocotb.test()
+async def test_cluster_list_boundary(dut):
+    """A clustered list that would take the part past 4095 words is left out
+    whole, where a list of a link that is not clustered is cut to the room."""
+    rng = make_rng(21)
+    num_links, ring_depth = geometry(dut)
+    image = model.BufferImage(num_links, ring_depth)
+    builder = ImageBuilder(image, rng)
+    base = 72000
+    image.cluster_enable = 0b0010 | (0b110000 if num_links >= 8 else 0)
+    fill_clustered(builder, rng, base, 4, image.cluster_enable, mean_hits=1.0)
+    for link in (0, 1):
+        builder.put_list(base, link, 0, hits=clustered_hits(rng, 2000))
+        builder.put_list(base + 1, link, 0, hits=clustered_hits(rng, 2000), dropped=3)
+        builder.put_list(base + 2, link, 0, hits=clustered_hits(rng, 500))
+    if num_links >= 8:
+        # Exactly 4095 words fit, and one more leaves the third list out
+        builder.put_list(base + 1, 4, 0, hits=clustered_hits(rng, 1900))
+        builder.put_list(base + 2, 4, 0, hits=clustered_hits(rng, 1900))
+        builder.put_list(base + 3, 4, 0, hits=clustered_hits(rng, 295))
+        builder.put_list(base + 1, 5, 0, hits=clustered_hits(rng, 1900))
+        builder.put_list(base + 2, 5, 0, hits=clustered_hits(rng, 1900))
+        builder.put_list(base + 3, 5, 0, hits=clustered_hits(rng, 296))
+
+    words, _ = model.fragment_words(image, model.Trigger(21, 0, base, 3))
+    found = link_words(words[1:], num_links)
+    assert found[0] & 0xFFF == 4095 and (found[0] >> 12) & 0x7FF == 405 + 3
+    assert found[1] & 0xFFF == 4000 and (found[1] >> 12) & 0x7FF == 500 + 3
+    assert (found[1] >> 24) & model.TRUNCATED
+    if num_links >= 8:
+        words, _ = model.fragment_words(image, model.Trigger(24, 0, base + 1, 3))
+        found = link_words(words[1:], num_links)
+        assert found[4] & 0xFFF == 4095 and not (found[4] >> 24) & model.TRUNCATED
+        assert found[5] & 0xFFF == 3800 and (found[5] >> 12) & 0x7FF == 296
+        assert (found[5] >> 24) & model.TRUNCATED
+
+    env = MatcherEnv(dut, image, rng, dir_latency=1, bank_ready=0.9, port_ready=(0.9, 0.9))
+    await env.start()
+    env.add_trigger(model.Trigger(21, 0, base, 3, offset=1, bcid=200))
+    env.add_trigger(model.Trigger(22, 1, base + 1, 3, offset=1, bcid=201))
+    env.add_trigger(model.Trigger(23, 0, base, 4, offset=0, bcid=202, roi=True, links=0b11))
+    await env.run(60000)
+    check_clean(env)
+    if num_links >= 8:
+        env.add_trigger(model.Trigger(24, 0, base + 1, 3, offset=0, bcid=203))
+        await env.run(40000)
+        check_clean(env)
+
+
+@cocotb.test()
+async def test_cluster_mask_word(dut):
+    """Header bit 24 and the cluster mask word, with and without a
+    region-of-interest mask word, and none for an expired fragment or a mask
+    without a clustered link."""
+    rng = make_rng(22)
+    num_links, ring_depth = geometry(dut)
+    image = model.BufferImage(num_links, ring_depth)
+    builder = ImageBuilder(image, rng)
+    base = 12000
+    clustered = 1 << (num_links - 1) | 0b0100
+    image.cluster_enable = clustered
+    fill_clustered(builder, rng, base, 12, clustered, mean_hits=3.0)
+    others = ((1 << num_links) - 1) & ~clustered
+    triggers = [
+        model.Trigger(1, 0, base, 3, bcid=1, orbit=2),
+        model.Trigger(2, 1, base + 1, 2, bcid=2, orbit=2, roi=True, links=0b0110),
+        model.Trigger(3, 0, base + 2, 2, bcid=3, orbit=2, roi=True, links=others),
+        model.Trigger(4, 1, base + 3, 1, bcid=4, orbit=2, roi=True, links=0b0100),
+        model.Trigger(5, 0, base + 4, 3, bcid=5, expired=True),
+        model.Trigger(6, 1, base + 4, 3, bcid=6, expired=True, cmd_error=True, roi=True,
+                      links=0),
+        model.Trigger(7, 0, base + 5, 2, bcid=7, expired=True, roi=True, links=clustered),
+        model.Trigger(8, 1, base + 6, 0, bcid=8),
+    ]
+    expected_bits = [1, 1, 0, 1, 0, 0, 0, 1]
+    for trigger, bit in zip(triggers, expected_bits):
+        words, _ = model.fragment_words(image, trigger)
+        assert (words[0] >> model.CLUSTERED_BIT) & 1 == bit
+        if bit:
+            assert words[5 if trigger.roi else 4] == clustered
+    env = MatcherEnv(dut, image, rng, dir_latency=2, port_ready=(0.7, 0.9))
+    await env.start()
+    release = 0
+    for trigger in triggers:
+        env.add_trigger(trigger, release)
+        release += rng.choice([0, 20])
+    await env.run(20000)
+    check_clean(env)
+    assert len(env.done) == len(triggers)
+
+
+@cocotb.test()
+async def test_cluster_random_errors(dut):
+    """Clustered and plain links side by side under random bank errors, with
+    pairs across place 47 in the long lists, and mixed region-of-interest
+    triggers."""
+    rng = make_rng(23)
+    num_links, ring_depth = geometry(dut)
+    image = model.BufferImage(num_links, ring_depth)
+    builder = ImageBuilder(image, rng)
+    base = 15000
+    span = 24
+    image.cluster_enable = rng.randrange(1, 1 << num_links) | 1
+    fill_clustered(builder, rng, base, span, image.cluster_enable, mean_hits=4.0,
+                   big_rate=0.1)
+    for link in range(0, num_links, 2):
+        xing = base + rng.randrange(span)
+        length = rng.randrange(60, 130)
+        if (image.cluster_enable >> link) & 1:
+            builder.put_list(xing, link, 0, hits=clustered_hits(
+                rng, length, origins=[rng.choice([45, 46, 47])]))
+        else:
+            builder.put_list(xing, link, length)
+    add_faults(image, rng, 0.04)
+    triggers = mixed_triggers(rng, 60, 4000, base, span, num_links, roi_rate=0.3,
+                              max_window=4, expired_rate=0.05)
+    await run_error_triggers(dut, image, rng, triggers)
