@@ -72,3 +72,15 @@ synth-cluster:
 	@echo "worst register-to-register endpoint:"
 	@grep -m 1 '^Endpoint' $(SYNTH_CLUSTER_BUILD)/register_paths.txt || \
 	  { echo "synth-cluster: no register-to-register path in the report"; exit 1; }
+
+# The matcher alone, for the timing of its own register-to-register paths
+SYNTH_MATCHER_BUILD = $(BUILD)/synth-matcher
+
+.PHONY: synth-matcher
+synth-matcher:
+	@$(MAKE) --no-print-directory synth SYNTH_TOP=akt_matcher SYNTH_LIST=syn/matcher.f \
+	  SYNTH_SDC=syn/akt_matcher.sdc SYNTH_PARAMS= SYNTH_UNITS=top \
+	  SYNTH_BUILD=$(SYNTH_MATCHER_BUILD) SYNTH_THREADS=$(SYNTH_THREADS)
+	@echo "worst register-to-register endpoint:"
+	@grep -m 1 '^Endpoint' $(SYNTH_MATCHER_BUILD)/register_paths.txt || \
+	  { echo "synth-matcher: no register-to-register path in the report"; exit 1; }
