@@ -58,32 +58,36 @@ module akt_fragment_builder_checker
     ) && fragment[port] == frag_done[port]);
 
     // Fragment length from its own header: four words, the mask word of a
-    // region-of-interest fragment, then for a fragment that is not expired
-    // one word a link of the fragment and the hits. Until the words that give
-    // it have passed, the length is -1.
+    // region-of-interest fragment and the cluster mask word of a clustered
+    // one, then for a fragment that is not expired one word a link of the
+    // fragment and the hits. Until the words that give it have passed, the
+    // length is -1.
     logic roi;
+    logic clustered;
     logic [15:0] roi_hits;
     int expected_words;
 
     always_ff @(posedge clk) begin
       if (rst) begin
-        beat  <= 0;
+        beat <= 0;
         words <= 4;
-        roi   <= 1'b0;
+        roi <= 1'b0;
+        clustered <= 1'b0;
       end else if (fire) begin
         beat <= tlast[port] ? 0 : beat + 1;
         if (beat == 0) begin
-          roi   <= info.roi;
+          roi <= info.roi;
+          clustered <= info.clustered;
           words <= info.expired ? (info.roi ? 5 : 4) : -1;
         end
         if (beat == 1 && words == -1) begin
           roi_hits <= size.hits;
           if (!roi) begin
-            words <= 4 + int'(size.num_links) + int'(size.hits);
+            words <= 4 + int'(clustered) + int'(size.num_links) + int'(size.hits);
           end
         end
         if (beat == 2 && words == -1) begin
-          words <= 5 + $countones(tdata[port][HitW-1:0]) + int'(roi_hits);
+          words <= 5 + int'(clustered) + $countones(tdata[port][HitW-1:0]) + int'(roi_hits);
         end
       end
     end
@@ -91,10 +95,10 @@ module akt_fragment_builder_checker
     always_comb begin
       expected_words = words;
       if (beat == 1 && words == -1 && !roi) begin
-        expected_words = 4 + int'(size.num_links) + int'(size.hits);
+        expected_words = 4 + int'(clustered) + int'(size.num_links) + int'(size.hits);
       end
       if (beat == 2 && words == -1) begin
-        expected_words = 5 + $countones(tdata[port][HitW-1:0]) + int'(roi_hits);
+        expected_words = 5 + int'(clustered) + $countones(tdata[port][HitW-1:0]) + int'(roi_hits);
       end
     end
 
