@@ -971,45 +971,60 @@ async def test_cluster_list_boundary(dut):
     num_links, ring_depth = geometry(dut)
     image = model.BufferImage(num_links, ring_depth)
     builder = ImageBuilder(image, rng)
-    base = 72000
-    image.cluster_enable = 0b0010 | (0b110000 if num_links >= 8 else 0)
-    fill_clustered(builder, rng, base, 4, image.cluster_enable, mean_hits=1.0)
-    for link in (0, 1):
-        builder.put_list(base, link, 0, hits=clustered_hits(rng, 2000))
-        builder.put_list(base + 1, link, 0, hits=clustered_hits(rng, 2000), dropped=3)
-        builder.put_list(base + 2, link, 0, hits=clustered_hits(rng, 500))
+    base = 72000 - 72000 % num_links
+    # A bank holds one long list, so each link's long lists go to banks of
+    # their own: link l's list of crossing base + x is in bank l + x
+    image.cluster_enable = 0b10 | (0b110000 if num_links >= 8 else 0)
+    fill_clustered(builder, rng, base, 8, image.cluster_enable, mean_hits=1.0)
+    builder.put_list(base, 1, 0, hits=clustered_hits(rng, 2000))
+    builder.put_list(base + 1, 1, 0, hits=clustered_hits(rng, 2000), dropped=3)
+    builder.put_list(base + 2, 1, 0, hits=clustered_hits(rng, 500))
     if num_links >= 8:
-        # Exactly 4095 words fit, and one more leaves the third list out
+        # Exactly 4095 words fit
         builder.put_list(base + 1, 4, 0, hits=clustered_hits(rng, 1900))
         builder.put_list(base + 2, 4, 0, hits=clustered_hits(rng, 1900))
         builder.put_list(base + 3, 4, 0, hits=clustered_hits(rng, 295))
-        builder.put_list(base + 1, 5, 0, hits=clustered_hits(rng, 1900))
-        builder.put_list(base + 2, 5, 0, hits=clustered_hits(rng, 1900))
-        builder.put_list(base + 3, 5, 0, hits=clustered_hits(rng, 296))
+    if num_links >= 16:
+        # One word more leaves the third list out, and the same lists on a
+        # link that is not clustered are cut to the room
+        builder.put_list(base + 4, 5, 0, hits=clustered_hits(rng, 1900))
+        builder.put_list(base + 5, 5, 0, hits=clustered_hits(rng, 1900))
+        builder.put_list(base + 6, 5, 0, hits=clustered_hits(rng, 296))
+        builder.put_list(base, 12, 0, hits=clustered_hits(rng, 2000))
+        builder.put_list(base + 1, 12, 0, hits=clustered_hits(rng, 2000), dropped=3)
+        builder.put_list(base + 2, 12, 0, hits=clustered_hits(rng, 500))
 
-    words, _ = model.fragment_words(image, model.Trigger(21, 0, base, 3))
+    triggers = [
+        model.Trigger(21, 0, base, 3, offset=1, bcid=200),
+        model.Trigger(22, 1, base + 1, 3, offset=1, bcid=201),
+        model.Trigger(23, 0, base, 4, offset=0, bcid=202, roi=True, links=0b11),
+    ]
+    words, _ = model.fragment_words(image, triggers[0])
     found = link_words(words[1:], num_links)
-    assert found[0] & 0xFFF == 4095 and (found[0] >> 12) & 0x7FF == 405 + 3
     assert found[1] & 0xFFF == 4000 and (found[1] >> 12) & 0x7FF == 500 + 3
     assert (found[1] >> 24) & model.TRUNCATED
     if num_links >= 8:
-        words, _ = model.fragment_words(image, model.Trigger(24, 0, base + 1, 3))
+        triggers.append(model.Trigger(24, 1, base + 1, 3, offset=0, bcid=203))
+        words, _ = model.fragment_words(image, triggers[-1])
         found = link_words(words[1:], num_links)
         assert found[4] & 0xFFF == 4095 and not (found[4] >> 24) & model.TRUNCATED
+    if num_links >= 16:
+        words, _ = model.fragment_words(image, triggers[0])
+        found = link_words(words[1:], num_links)
+        assert found[12] & 0xFFF == 4095 and (found[12] >> 12) & 0x7FF == 405 + 3
+        triggers.append(model.Trigger(25, 0, base + 4, 3, offset=0, bcid=204))
+        words, _ = model.fragment_words(image, triggers[-1])
+        found = link_words(words[1:], num_links)
         assert found[5] & 0xFFF == 3800 and (found[5] >> 12) & 0x7FF == 296
         assert (found[5] >> 24) & model.TRUNCATED
 
     env = MatcherEnv(dut, image, rng, dir_latency=1, bank_ready=0.9, port_ready=(0.9, 0.9))
     await env.start()
-    env.add_trigger(model.Trigger(21, 0, base, 3, offset=1, bcid=200))
-    env.add_trigger(model.Trigger(22, 1, base + 1, 3, offset=1, bcid=201))
-    env.add_trigger(model.Trigger(23, 0, base, 4, offset=0, bcid=202, roi=True, links=0b11))
-    await env.run(60000)
+    for trigger in triggers:
+        env.add_trigger(trigger)
+    await env.run(120000)
     check_clean(env)
-    if num_links >= 8:
-        env.add_trigger(model.Trigger(24, 0, base + 1, 3, offset=0, bcid=203))
-        await env.run(40000)
-        check_clean(env)
+    assert len(env.done) == len(triggers)
 
 
 @cocotb.test()
