@@ -1177,15 +1177,24 @@ never carries the code, so the two tests agree on words read without errors.
        cluster mask word after header word 3 and the mask word.
    * - Matcher walker
      - A slot frames its list from the first word, so it knows of each
-       answer whether the word is an origin word of a clustered link. The
-       hold of a slot whose word at place 47 is an origin word waits for
-       place 48 as well. An uncorrectable pointer in an origin word's cell
-       cuts before that word when it is early. When it is late, the slot
-       writes a filler word instead of the origin word at that same answer,
-       so the output stage never fetches it.
+       answer whether the word is an origin word of a clustered link. A size
+       word takes the early or late of its origin word, so an error in the
+       cell of a size word at place 48 acts as an early one. The hold of a
+       slot whose word at place 47 is an origin word waits for place 48 as
+       well. An uncorrectable pointer in an origin word's cell cuts before
+       that word when it is early, and the slot's cut place leaves the word
+       out. When it is late, the slot writes a filler word instead of the
+       origin word at that same answer, so the output stage never fetches
+       it. The front end gives each slot its link's enable bit with the
+       list.
    * - Matcher output stage
      - The patch counts an origin word left out by an early cut in the
-       dropped count and the pad count.
+       dropped count and the pad count, through the cut place. An origin
+       word cut before at the head of its list would leave the list with no
+       words, which the fetch cannot end. The slot then writes the word as
+       usual and the patch counts the list among the dropped lists, so the
+       word is fetched and dropped, and the link's trailer bit is set as
+       its link word leaves.
    * - Registers
      - ``CLUSTER_ENABLE`` (geometry) and three counters a link, fed by
        one-cycle events from the finders on ``akt_stat_if``.

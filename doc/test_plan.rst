@@ -757,6 +757,34 @@ Features
        ``no_link_clustered``, ``enable_changed_in_reset`` (cluster unit, at
        16 and 4 links); ``a_enable_stable`` (cluster finders checker)
      - ``akt_cluster_finders_checker.c_bypass_beside_cluster``
+   * - F72
+     - The matcher marks a fragment that carries a clustered link's part with
+       header word 0 bit 24 and the cluster mask word, after the mask word
+       when there is one, and leaves both out of an expired fragment. A
+       clustered list that would take the part past 4095 words is left out
+       whole
+     - ``test_cluster_mask_word``, ``test_cluster_list_boundary`` (matcher
+       unit, at 16 and 4 links); ``a_clustered_flag``,
+       ``a_cluster_mask_word``, ``a_clustered_list_whole`` (matcher front end
+       checker)
+     - ``akt_match_frontend_checker.c_clustered_fragment``,
+       ``akt_match_frontend_checker.c_clustered_roi_fragment``,
+       ``akt_match_frontend_checker.c_clustered_list_left_out``
+   * - F73
+     - Bank errors on a clustered link keep a cluster's two words together:
+       the size word is early or late with its origin word, the link word
+       waits for the size word of an origin word at place 47, an early bad
+       pointer in an origin word's cell ends the part before it (a list cut
+       before its first word is dropped whole), and a late one makes the
+       origin word a filler word in place
+     - ``test_cluster_pointer_errors``, ``test_cluster_random_errors``
+       (matcher unit, at 16 and 4 links, size words that carry the code
+       among them); ``a_size_after_origin``, ``a_origin_filler_late``,
+       ``a_hold_waits_for_size`` (matcher walker checker)
+     - ``akt_match_walker_checker.c_origin_at_last_held_place``,
+       ``akt_match_walker_checker.c_origin_early_cut``,
+       ``akt_match_walker_checker.c_origin_late_cut``,
+       ``akt_match_walker_checker.c_cut_empty``
 
 Error cases
 -----------
