@@ -483,8 +483,9 @@ run that covers it.
        its code.
      - ``a_size_word_without_code`` (cluster finder checker, in every
        cluster unit test); ``test_size_word_never_carries_the_code``
-       (model); a pointer error in a size word's cell is not yet covered:
-       top-level tests come with the downstream changes
+       (model); ``test_cluster_pointer_errors`` (matcher unit, pointer and
+       hit errors in a size word's cell, size words that carry the code);
+       the top level is not yet covered
    * - 49
      - Policer, lock and late drops happen before the finder, so the stored
        words of a list are not a prefix of the clusters of the hits the link
@@ -514,7 +515,8 @@ run that covers it.
      - Header word 0 bit 24 says that a cluster mask word with the
        ``CLUSTER_ENABLE`` bits in force follows header word 3 and the mask
        word.
-     - Not yet covered: top-level tests come with the downstream changes
+     - ``test_cluster_mask_word`` (matcher unit); the top level is not yet
+       covered
    * - 52
      - A double error in bits 8:0 of an origin word or a hit changes its
        kind, so one data error can spoil the framing of two or three words,
@@ -522,7 +524,10 @@ run that covers it.
      - low
      - Listed as a limit of the specification. The matcher frames by the
        pair's place, not by the code of an uncorrectable size word.
-     - Not yet covered: top-level tests come with the downstream changes
+     - ``test_cluster_pointer_errors``, ``test_cluster_random_errors``
+       (matcher unit, size words that carry the code are framed by place). A
+       word whose kind a double error changes is not tested, and neither is
+       the top level
    * - 53
      - The compare highest column >= column - 1 fails at column 0 and row 0
        when the wider value is unsigned, so no hit there would ever join a
