@@ -458,7 +458,7 @@ module akt_match_walker
     assign request = want_next & bank_match[bank];
     // The first request at or after the oldest slot and the first of all
     // are both found before the choice between them, so that no carry
-    // waits for the choice
+    // waits for the choice.
     assign request_upper = request & oldest_upper;
     assign first_upper = request_upper & (~request_upper + 1'b1);
     assign first_any = request & (~request + 1'b1);

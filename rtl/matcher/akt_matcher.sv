@@ -283,9 +283,9 @@ module akt_matcher
   // does not match is taken as an empty list with the error flag, so the
   // link's part ends there rather than walk a list of another lap. Each
   // bank's entry is checked before the rotation to links, and the rotated
-  // entries are registered before the front ends add them up. That register
-  // is not free: it adds a cycle to every directory pass, which shows only
-  // when a trigger reaches an idle context.
+  // entries are registered before the front ends add them up. The register
+  // is not free, as it adds a cycle to every directory pass, which shows
+  // only when a trigger reaches an idle context.
   dir_entry_t [NUM_LINKS-1:0] checked_entry;
   dir_entry_t [NUM_LINKS-1:0] rotated_entry;
 
