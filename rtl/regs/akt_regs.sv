@@ -526,7 +526,4 @@ module akt_regs
   assign cfg.resync = resync_q;
   assign cfg.cluster_enable = cluster_enable_q;
 
-  // Held at zero until the register block gets CLUSTER_ENABLE
-  assign cfg.cluster_enable = '0;
-
 endmodule
