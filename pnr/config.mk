@@ -43,6 +43,10 @@ export PLACE_DENSITY ?= 0.40
 export PRE_FLOORPLAN_TCL = $(PNR_DIR)/floorplan_pre.tcl
 export POST_FLOORPLAN_TCL = $(PNR_DIR)/floorplan_post.tcl
 
+# The constraints' setup uncertainty holds skew only until the clock tree
+# exists
+export POST_CTS_TCL = $(PNR_DIR)/clock_tree_post.tcl
+
 # Slack per corner after global routing, and at the end with the unrouted
 # nets, for the report
 export POST_GLOBAL_ROUTE_TCL = $(PNR_DIR)/global_route_checks.tcl

@@ -5,11 +5,16 @@
 set clock_period 2500
 create_clock -name clk -period $clock_period [get_ports clk]
 
-# Clock jitter. The same figure holds before and after the clock tree, so it
-# stays in layout too, where skew is timed on the real tree. Skew before the
-# tree exists is left out of it, because synthesis already counts a tree of
-# its own in its estimate.
-set_clock_uncertainty -setup 50 [get_clocks clk]
+# Clock uncertainty
+#
+# Before the clock tree exists we allow 150 ps of skew and 50 ps of jitter.
+# Synthesis estimates a tree of about 270 ps latency for this block, and
+# unbalanced branches of such a tree differ by about half of that. The
+# margin also covers the difference between synthesis's wire estimate, for
+# which it builds, and the fan-out wires of its timing report. Once the
+# tree is built, layout times the real skew and keeps the jitter alone
+# (pnr/clock_tree_post.tcl).
+set_clock_uncertainty -setup 200 [get_clocks clk]
 
 # Design rules
 #
