@@ -403,12 +403,10 @@ Buffer quota
 Clustering
 ~~~~~~~~~~
 
-Clustering is specified here ahead of part of its build. The block as built
-has ``CLUSTER_ENABLE``, the cluster counters, the finders and the queue's
-rule for a cluster's two words. The banks, the buffer quota and the matcher
-do not yet take the two words as a pair, and fragments do not yet carry the
-cluster mask word, so a clustered link does not yet give the fragments
-specified here.
+Every part of clustering described here is built, but the block does not
+yet give the fragments specified here in every case (see the known issues
+in the README), so ``CLUSTER_ENABLE`` should stay at its reset value of 0
+outside tests.
 
 A link whose bit is set in ``CLUSTER_ENABLE`` is clustered. Its hits, once
 they have passed the lock, the order check, the policer and the late check,

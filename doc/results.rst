@@ -9,7 +9,12 @@ Figures
 -------
 
 Every figure below names the make target that measured it, and each
-quantity gives its target where the block has one.
+quantity gives its target where the block has one. The long runs
+(``make test-long``) and the layout runs (``make pnr-synth``, ``make pnr``,
+``make pnr-eq``, ``make gls`` and ``make pnr-full-grt``) were not rerun in
+this release, so their figures are those of the RTL and constraints of the
+releases before. The matcher now takes one cycle more per directory pass,
+which the long runs' readout figures do not include.
 
 .. list-table::
    :header-rows: 1
@@ -51,6 +56,25 @@ quantity gives its target where the block has one.
        bit, and flag every two flipped bits as uncorrectable. Proved for all
        inputs
      - ``make formal`` (secded-codes)
+   * - One cluster finder with two open clusters and a size limit of three
+       pixels, coordinates free
+     - The pixel count that leaves equals the hits taken, per crossing, and
+       no cluster of a crossing leaves after that crossing's close. Both
+       proved unbounded (k-induction, depth 1), with a full table and a
+       size-limit split reached
+     - ``make formal`` (cluster-conserve, cluster-order, cluster-reach)
+   * - Cluster finder alone, 16-bit crossings in its records, entry taken
+       from a register
+     - 5,286 cells, 903 registers, 736.7 um2, worst slack between registers
+       +710.2 ps
+     - ``make synth-cluster``
+   * - Cluster finder against the model: shapes, edges, bridging, full
+       table, size limit, back-to-back hits, random and babbling streams at
+       one entry a cycle, every mode change in mid-crossing, at 4 and 2 open
+       clusters and a size limit of 3
+     - 71 cases pass, every word equal to the model's in value and order,
+       closes at most 10 cycles after their entry
+     - ``make test`` (cluster unit test)
    * - Crossing directory and collector, 2 banks, 8-slot ring, package cut
        down to 12-bit crossings, trigger unit left out (any pins)
      - Every bank close lands on a crossing at or after g. Proved unbounded
@@ -61,9 +85,9 @@ quantity gives its target where the block has one.
        2 triggers, same package cut
      - No commit of g while g is pinned or pinned in the same cycle, and no
        pin count is incremented at its maximum or decremented at zero.
-       Proved unbounded (k-induction, depth 3) while g trails NOW by fewer
-       than 1,984 crossings, with every pin count proved equal to the windows
-       pinned, being pinned or queued to be unpinned over its slot
+       Proved unbounded (k-induction, depth 3) for any lag of g behind NOW,
+       with every pin count proved equal to the windows pinned, being
+       pinned or queued to be unpinned over its slot
      - ``make formal``
    * - Trigger unit hand-off, same build
      - Each class hands its triggers to the matcher in accept order, each
@@ -148,10 +172,11 @@ quantity gives its target where the block has one.
      - ``make mutants``
    * - Full-size synthesis (16 links, 512 crossings, 16 triggers) at
        2,500 ps (target: no negative setup slack at the slow corner)
-     - 476,001 cells (182 macros), 164,578 um2, 82,839 registers, of which
-       the matcher holds 11,032. Worst slow-corner setup slack -194.2 ps in
-       the timing report, +4 ps in synthesis's layout estimate. The table
-       by unit is below
+     - 632,388 cells (182 macros), 183,210.5 um2, 102,976 registers, of
+       which the matcher holds 11,810. Worst slow-corner setup slack
+       -245.6 ps in the timing report (cluster finders; link ingress
+       -51.5 ps, every other unit met), +41 ps in synthesis's layout
+       estimate. Not met. The table by unit is below
      - ``make synth``
    * - Lossless matching: 16 links at 75 % load, skew up to 8 crossings,
        latency 400, window 3, Poisson triggers at 1 MHz, 100,000 cycles
@@ -271,101 +296,105 @@ Synthesis by unit
 macros belong to the unit named in their instance, and each gate is counted
 with the unit of the register or macro it feeds. The slack is that of the
 worst slow-corner path that ends in the unit, with ideal clocks and before
-design-rule repair.
+layout. The cells and registers are those of this release. The three slack
+columns are the release before (its RTL and constraints), that RTL under
+this release's design rules and a setup uncertainty of 150 ps (one run
+while the constraints were chosen; the final constraints have 200 ps), and
+this release.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Standard cells
-     - Macros
      - Registers
-     - Area (um2)
-     - Setup slack (ps)
+     - Slack before (ps)
+     - Constraints alone (ps)
+     - Slack now (ps)
    * - Link ingress
-     - 40,680
-     - 0
-     - 6,258
-     - 5,602.8
+     - 43,448
+     - 5,951
      - -194.2
+     - -105.7
+     - -51.5
+   * - Cluster finders
+     - 85,354
+     - 14,464
+     - not built
+     - not built
+     - -245.6
    * - Ingress queues
-     - 109,068
-     - 16
-     - 12,330
-     - 17,960.5
+     - 114,860
+     - 12,362
      - 161.5
+     - 19.5
+     - 79.8
    * - Network
-     - 30,281
-     - 0
+     - 32,022
      - 7,424
-     - 4,443.4
      - 544.3
+     - 652.9
+     - 477.2
    * - Bank front ends (16)
-     - 39,041
-     - 80
-     - 5,897
-     - 76,703.0
+     - 45,295 and 80 macros
+     - 5,913
      - 301.3
+     - 335.9
+     - 338.3
    * - Cell allocators (16)
-     - 43,703
-     - 0
-     - 14,480
-     - 7,460.7
+     - 65,017
+     - 17,552
      - 238.1
+     - 59.9
+     - 130.4
    * - Buffer manager
-     - 29,455
-     - 0
-     - 4,922
-     - 4,113.9
+     - 34,245
+     - 5,318
      - 260.3
+     - 311.3
+     - 167.3
    * - Crossing directory
-     - 29,026
-     - 64
+     - 29,770 and 64 macros
      - 4,388
-     - 21,261.4
      - 143.7
+     - 74.6
+     - 137.3
    * - Garbage collector
-     - 12,821
-     - 0
-     - 3,875
-     - 2,008.1
+     - 14,091
+     - 3,956
      - -41.0
+     - 151.6
+     - 164.8
    * - Trigger unit
-     - 18,100
-     - 0
-     - 4,177
-     - 2,649.9
+     - 19,516
+     - 4,195
      - -27.5
+     - 118.6
+     - 45.9
    * - Matcher
-     - 84,558
-     - 22
-     - 11,032
-     - 17,090.5
+     - 98,596 and 22 macros
+     - 11,810
      - -108.4
+     - -60.7
+     - 262.5
    * - Fragment builder
-     - 954
-     - 0
+     - 991
      - 272
-     - 141.4
      - 684.5
+     - 689.3
+     - 616.5
    * - Registers and counters
-     - 38,130
-     - 0
-     - 7,783
-     - 5,141.8
+     - 48,999
+     - 9,370
      - 413.4
-   * - Top level
-     - 2
-     - 0
-     - 1
-     - 0.4
-     - 1534.7
+     - 177.2
+     - 216.1
    * - Block
-     - 475,819
-     - 182
-     - 82,839
-     - 164,577.8
+     - 632,206 and 182 macros
+     - 102,976
      - -194.2
+     - -105.7
+     - -245.6
 
 How coverage is counted
 -----------------------
@@ -391,33 +420,33 @@ design as it stands are also listed in ``dv/known_failures.txt``, which
 ``make test`` reports apart and does not count as new failures. Within the
 limits of the specification, none of them corrupts data or hangs the block.
 
-* Full-size synthesis misses 400 MHz in its timing report (``make synth``),
-  by 194.2 ps on the final RTL, with 476,001 cells (182 macros), 164,578 um2
-  and 82,839 registers. Synthesis's own layout estimate meets the clock by
-  4 ps. The failing units in that run are the link ingress (-194.2 ps, a
-  lane's lock alias check from the crossing counter's bcid), the matcher
-  (-108.4 ps, the front end's dropped-count sums from the directory's
-  answer), the garbage collector (-41.0 ps) and the trigger unit
-  (-27.5 ps, the ring-space distance). The register block meets with
-  +413.4 ps since its read answer was given a second pipeline stage. The
-  report times nets without the buffers that layout adds, and the slack of
-  a unit moves between synthesis runs when only other units change, and the
-  failing path of a unit changes with it. The garbage collector, which this
-  release did not change, read +229.8 ps and -41.0 ps in two runs, and the
-  trigger unit +221.5 ps and -27.5 ps before and after a split that was
-  checked equivalent. In runs of
-  this release the link ingress read between -26.8 ps and -294.6 ps and
-  the matcher between -14.6 ps and -302.9 ps. Two changes in this release
-  took a path out of the failing set in the runs that followed them: the
-  close horizon's second stage now picks the lane minimum from side-by-side
-  compares (the link ingress had failed there at -77.3 ps), and the walker
-  works out a slot's next counts before the fetch decision and picks them
-  with AND-OR terms (the matcher had failed there at -45.5 ps, then -14.6 ps
-  at the output stage's base slot adder, which drives 156 loads). Two
-  attempts on each of the link lane, the queue steering and the trigger
-  unit, and three on the matcher's link-word patch, were made in the
-  release before. The link lane's remaining paths are late nets of about
-  20 loads (a weak carry cell of its successor sums and lock targets).
+* Full-size synthesis misses 400 MHz in its timing report (``make synth``)
+  by 245.6 ps, with 632,388 cells (182 macros), 183,210.5 um2 and 102,976
+  registers. Synthesis's own layout estimate meets the clock by 41 ps. The
+  failing paths are the cluster finders' input paths (-245.6 ps, from the
+  lane's entry register through the compare of every held cluster into
+  the ring's update, a unit new in this release and off by default) and
+  the link lane's check stage (-51.5 ps, a 32-bit compare of the open
+  crossing built as a ripple chain into the close decision). Every other
+  unit meets. Two changes moved the figures. The constraints now give
+  synthesis design-rule limits on transition (250 ps) and fan-out (16),
+  so that it builds the buffer trees that its report had timed as bare
+  nets of twenty loads, and a setup uncertainty of 200 ps (150 ps of skew
+  before the clock tree and 50 ps of jitter). On the RTL of the release
+  before, the limits with 150 ps took the worst slack from -194.2 ps to
+  -105.7 ps and the queues, collector and trigger unit out of the failing
+  set. The RTL changes then took the lane's lock path (-194.2 ps before)
+  to about +276 ps (in a full build of that change), the matcher's dropped-count sums to +1,022 ps between
+  registers, the collector to +164.8 ps and the trigger unit to +45.9 ps,
+  each with one wide add or compare after a select and the terms of the
+  crossing counter registered once per strobe. Before the cluster
+  finders were wired, the same constraints gave the link ingress +8.2 ps
+  and -140.1 ps with 50 ps of uncertainty, so the lane's check stage still
+  moves with the run. A split of its 32-bit compares into halves, tried
+  as a second attempt, made the full build worse (-146 ps against
+  -100 ps) and was dropped. The layout flow keeps the jitter alone once
+  the clock tree exists (``pnr/clock_tree_post.tcl``), and has not been
+  run with these constraints.
 * The full-size build (``make pnr-full-grt``) was taken through global
   routing only, on the netlist before this release's timing and
   error-correction changes, where it gave +187.2 ps at WC on global-route
@@ -447,11 +476,6 @@ limits of the specification, none of them corrupts data or hangs the block.
   scenario's mean spacing of 120 cycles, and this seed gives three. Its
   checks of busy, of storage stopping and of the physics windows that do
   leave pass.
-* A link that locks on e, unlocks and relocks on e before the list of e is
-  closed clears the hits it dropped in between, because a lock carries
-  drops only once the link has closed a crossing since the enable. The
-  list of e has the error flag, and the hits are counted in
-  ``UNLOCKED_DROPS`` only.
 * A list longer than the matcher's 64-hit read-ahead leaves at one word a
   cycle once its buffered hits are gone, because a list lives in one bank,
   which gives one read a cycle. Fragments of 16 lists of 200 hits leave at
@@ -459,15 +483,17 @@ limits of the specification, none of them corrupts data or hangs the block.
   cycle when the banks take a walk read in only 60 % of the cycles (1.76
   before the link word's hold for bank errors) (``make test``, matcher unit
   test, where no assertion is made on that figure).
-* Crossings are compared as signed distances, so they hold only while g
-  trails NOW by less than half the crossing range, 2^31 crossings or about
-  54 s at one crossing every 10 cycles. A port stalled that long leaves the
-  collector's age test and the admission's ring test wrapped, and the
-  collector can commit a crossing that a new pin covers. The pins proof
-  therefore keeps g less than 2^(XingW-1) - 64 crossings behind NOW (1,984
-  with the proof's 12-bit crossings). The directory proof's wrap task drops
-  that limit and fails, but it has not been shown by a trace of the
-  full-width design.
+* A port stalled for 2^31 - 16 crossings (about 54 s) or more expires every
+  accept taken until the collector has caught up, and a lag of NOW over g
+  that reaches 2^32 - 1 crossings stops there, so that every crossing
+  counts as old enough and every accept is expired until the next disable
+  or reset. The ingress queues still compare a crossing with g modulo
+  2^32, so after a stall of 2^32 crossings (about 107 s) new hits can reach
+  the lists of crossings 2^32 earlier. The specification lists this as a
+  limit. The reference model has neither the lag limit nor the lag stop,
+  and no top-level test comes near them. They are tested in the directory
+  unit testbench at 16-bit crossings (run stall_wrap), which the coverage
+  runs do not include, and the new logic has no cover point or mutant row.
 * The network's delivery bound is proved for the 4x4 network only.
 * The trigger proof runs at 4 triggers and an 8-slot ring, and
   leaves the time base, the collector and the matcher free, so it proves
@@ -481,7 +507,8 @@ limits of the specification, none of them corrupts data or hangs the block.
   crossing is left to the queue checker in simulation. Its proof that the
   split sums equal the plain arithmetic covers the proof's parameters
   (RING_DEPTH 8, 4 links) only.
-* The bank proof runs on four cells and injects no errors. It proves that
+* The bank proof runs on four cells, with the pair registers of clustered
+  links, and injects no errors. It proves that
   without errors nothing is replayed or retired. The replay, the void reads
   and the retire count are checked in simulation only (bank unit test, the
   allocator and front end checkers), and the link-RAM pipeline model does
@@ -502,12 +529,13 @@ limits of the specification, none of them corrupts data or hangs the block.
 * The link word waits for the cells of the first 48 words of its part. At
   the first target's load this moves the readout's 99.9th percentile
   from 206 to 223 cycles (median 98 to 103) in the 100,000-cycle run
-  (``make test-long``), and from 118 to 132 cycles in the shortened run. Two top-level tests with large fragments
+  (``make test-long``), and from 118 to 132 cycles in the shortened run.
+  Two top-level tests with large fragments
   (``test_relock_of_the_slowest_link_at_every_strobe_phase`` and
   ``test_stalled_port_narrow_trigger_keeps_its_window``) needed more cycles
-  in their watchdog budgets to drain. The matcher holds 11,026
+  in their watchdog budgets to drain. The matcher holds 11,810
   registers, over the 8,000 it was built to, because each list slot keeps
-  its error state.
+  its error state and its directory answer has a register stage.
 * An append takes a popped free-list cell two cycles after its pop, once
   its checks are in. The walk and store rates with free-list pops under
   load were measured only by the long runs.
@@ -516,23 +544,28 @@ limits of the specification, none of them corrupts data or hangs the block.
   splice write, the capture register's same-cycle cases and an arm in the
   cycle of a write to its RAM have no top-level test. ``ECC_CAPTURE.CELL``
   is not checked at the top, where the cell of a hit cannot be seen.
-* Mutant M39 is waived as equivalent (argued from the RTL, no tool proof):
-  it sets the bank's used flag at the block reset, which clears in the next
-  cycle before any injection can be pending.
-* Mutant M50 is waived as equivalent (argued from the RTL, no tool proof):
-  it changes the front end's group sum only for a link count of the form
-  4k + 2, and the block is built for 4, 8 and 16 links only.
+* Mutants M39 and M50 survive and are waived as equivalent, each proved by
+  ``make formal-mutants`` at 4, 8 and 16 links (a SymbiYosys induction on
+  the RTL and the mutant side by side, every net of the same name asserted
+  equal, the RAM macros cut out so that both copies read the same data).
+  eqy was not used, because it starts each unpaired register from any
+  state and cannot state M39's rule that the used flags may differ only
+  while the match register is low. The proofs take both copies from the
+  same start state, and run outside ``make formal`` because they take
+  about 18 minutes. FM_RUN
+* Mutant rows M60 to M64 were chosen by hand on the matcher's cluster lines
+  with faults outside the draw script's operator list, and were withdrawn
+  before any CI run. Rows M65 to M74 were drawn by the script on the new
+  lines of the matcher, banks, queues and registers. M72 (the queue's view
+  of the next load) is caught by the view check of the 16-link queue run
+  and not by the 4-link run.
 * Region-of-interest accepts: the masked long and shortened runs draw masks
   uniformly from the non-empty sets of links, so masks average eight links
   and one-link masks are rare there (they are tested directly at 16, 8 and
   4 links). No test reads the counters between the counts of one command,
   which the specification allows to split (design-review row 47). The
   mutant draw has no fault for a conditional operator, so the record's
-  selects from the held word have no mutant row. The reference model gives
-  no command-error flag for a bcid not below ORBIT_LEN taken before the
-  counter is loaded, as the specification asks, and no test covers that
-  case. The model does not check header word 2 of a fragment with an
-  erroneous mask.
+  selects from the held word have no mutant row.
 * The trigger unit's split into the unit and its command intake was checked
   equivalent through a synthesized netlist (old RTL against the netlist of
   the new, and the new against the same netlist), not RTL to RTL, and with
@@ -541,8 +574,6 @@ limits of the specification, none of them corrupts data or hangs the block.
   the RAM wrapper as a black box.
 * The register block's read answer now comes two cycles after the address
   (one before), and up to three reads can be open.
-* ``akt_regs.sv`` (607 lines of logic) and ``akt_match_output.sv`` (633)
-  are a little past the 600 lines at which a module is split.
 * Design-review rows 20 and 22 are tested in the directory unit testbench
   only, where the collector's commit and splices can be seen and timed. From
   the top-level ports neither case can be timed or told apart.
@@ -553,6 +584,53 @@ limits of the specification, none of them corrupts data or hangs the block.
 * Hits still queued when a disable drain ends are discarded and counted in no
   counter, as the specification states
   (``test_hits_queued_when_a_drain_ends_are_discarded`` checks it).
+* Clustering is built into every build but not finished, so it stays off
+  by default (``CLUSTER_ENABLE`` resets to 0) and is not part of a release.
+  The cluster finder passes its unit testbench (71 cases against the model)
+  and its proofs, and the banks, queues and matcher pass their unit tests
+  with clustered links. At the top level, 7 of the 8 clustering cases pass
+  at 4 links, 5 of 8 at 8 links and 5 of 8 at 16 links (``make test``, runs
+  cluster4, cluster8 and cluster16, listed in ``dv/known_failures.txt`` as
+  whole runs). An early
+  bad pointer in the cell of a list's first origin word gives a link word
+  whose count runs past the fragment's end, the babbling clustered link's
+  ERRORS and UNLOCKED_DROPS differ from the model by one and two, the quota
+  test's stimulus gives fewer truncated parts than its own floor, the queue
+  overflow test's stimulus at 16 links overflows fewer queues than its own
+  floor, and a fragment builder checker assertion fires with the bank
+  errors at 8 and 16 links. With every link
+  clustered (run targets_cluster) one link counts five late hits, so the
+  lossless and readout targets of clustered traffic are not met yet, and
+  the 100,000-cycle run (cluster100k) was not run. Synthesis, layout,
+  equivalence and gate-level runs with clustering on are not made.
+* The cluster finders' input paths miss 400 MHz in the full-size report
+  (see the first item), from the lane's entry register through the
+  compare of every held cluster into the ring's update. The finder alone,
+  with its entry registered, meets with 710 ps between registers
+  (``make synth-cluster``).
+* The top-level model writes every word of a clustered list at the list's
+  close, while the block can write a cluster pushed out of a full table
+  earlier, and it checks the quota of a clustered link by hits, not words,
+  which only makes it more cautious. Bank errors in a cluster's size word
+  have no top-level test, because an injection armed while the block is
+  idle lands on a list's first word. The banks assert, and do not handle, a
+  close between a cluster's two words, which the queue never sends.
+* The timing changes of this release were checked for equivalence as
+  follows. The lane's new header extension was proved equal to the old one
+  for every input by SymbiYosys, and the counter's registered terms equal
+  to their definitions, with ORBIT_LEN and LATE_MARGIN held for two cycles
+  as the specification's idle-only writes give. The synthesized link
+  ingress was proved equal to its new RTL, but the sequential check of the
+  old RTL against it ran out of its budget with no answer. The matcher's
+  front-end counts, output stage split, fetch room, pad count and walker
+  changes were proved equal to the RTL before them through a synthesized
+  netlist, and the output stage's base-slot register by SymbiYosys
+  induction. The matcher's registered directory answer (one cycle more per
+  directory pass), the links taken from the trigger record and the beat
+  loading are checked by the tests only. The register split was proved
+  equal through a synthesized netlist and RTL to RTL, and the queue split
+  RTL to RTL only, after the synthesized check gave no answer. The
+  equivalence scripts are not part of the project.
 * CI (``bash .ci/run``) passed on the final tree in 1,953 s (33 minutes)
   on six cores of an eight-core machine (``taskset -c 2-7``), with other
   jobs running beside it. On two cores (``taskset -c 0,1``) it passed in
