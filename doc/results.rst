@@ -13,8 +13,9 @@ quantity gives its target where the block has one. The long runs
 (``make test-long``) and the layout runs (``make pnr-synth``, ``make pnr``,
 ``make pnr-eq``, ``make gls`` and ``make pnr-full-grt``) were not rerun in
 this release, so their figures are those of the RTL and constraints of the
-releases before. The matcher now takes one cycle more per directory pass,
-which the long runs' readout figures do not include.
+releases before, except the synthesis of the layout build. The matcher now
+takes one cycle more per directory pass, which the long runs' readout
+figures do not include.
 
 .. list-table::
    :header-rows: 1
@@ -125,10 +126,12 @@ which the long runs' readout figures do not include.
        region-of-interest accept whose command word was held through a
        disable. Proved unbounded (k-induction, depth 4)
      - ``make formal`` (trigger-held)
-   * - Formal proofs, wall time on 2 jobs (target about 5 minutes)
-     - 5 min 7 s, all 24 tasks pass (on an eight-core machine shared with
-       other jobs, load average about 5)
-     - ``make formal -j2``
+   * - Formal proofs (target about 5 minutes)
+     - All 27 tasks pass (24 of them seen passing in the CI pre-check on
+       eight cores before this page was written, the three cluster tasks
+       in their own runs). The wall time on two jobs was not measured in
+       this release
+     - ``make formal``
    * - Network throughput, deskewed (cyclic-shift) traffic, 4 to 16 ports
      - 1.00 word per port per cycle, no blocking
      - ``make test`` (network unit test)
@@ -166,9 +169,13 @@ which the long runs' readout figures do not include.
      - 465,499 states, no error, all 11 cover points reached, 63 s
      - ``make model``
    * - Mutants (deliberate one-line faults, 30 drawn across the units, 10
-       more on the lines of error correction and 8 on those of
-       region-of-interest accepts)
-     - 48 rows: 46 killed, 2 waived as equivalent with their reasons
+       more on the lines of error correction, 8 on those of
+       region-of-interest accepts, 5 on the cluster finder's and 10 on the
+       other new lines of clustering)
+     - 63 rows, 2 waived as equivalent with their proofs. The 15 rows new
+       in this release and the rows on every line this release moved were
+       killed in their own runs. The whole table was not run in one pass
+       before this page was written
      - ``make mutants``
    * - Full-size synthesis (16 links, 512 crossings, 16 triggers) at
        2,500 ps (target: no negative setup slack at the slow corner)
@@ -226,9 +233,9 @@ which the long runs' readout figures do not include.
    * - Lossless matching and readout time with region-of-interest accepts,
        shortened for CI to 20,000 cycles at the same load, half of the
        accepts masked with random non-empty masks (target under 600 cycles)
-     - 43 fragments, 23 of them masked, over 21,005 cycles. No hit lost,
+     - 43 fragments, 23 of them masked, over 21,214 cycles. No hit lost,
        every fragment matches the model. 99.9th percentile 122 cycles, the
-       largest of the run (median 91). Masked fragments alone have median 73
+       largest of the run (median 91). Masked fragments alone have median 74
        and largest 120, the others median 102 and largest 122. The unmasked
        shortened run gives 132 cycles (median 99) on the same RTL. The run
        takes about 2 minutes
@@ -241,19 +248,26 @@ which the long runs' readout figures do not include.
      - ``make test`` (targets)
    * - Fair sharing, shortened for CI to 20,000 cycles, measured from cycle
        9,953 to 18,500 once the pool has run out
-     - Stored hits per link 1880 to 1883 (spread 0.16 %)
+     - Stored hits per link 1882 to 1882 (spread 0.00 %)
      - ``make test`` (fairshort)
    * - Coverage of the shipped RTL on Verilator, from random start values
        (target: 90 % of lines, 90 % of branches, every cover point of the
        test plan hit)
-     - 96.8 % of lines (1,268 of 1,310), 98.2 % of branches (825 of 840),
-       169 of 169 cover points hit, no exclusion
+     - 99.5 % of lines (1,464 of 1,471), 99.3 % of branches (947 of 954),
+       200 of 200 cover points hit, no exclusion. The runs of the CI
+       pre-check and the two runs added after it (matcher_cluster and
+       queues_cluster) were reported together
      - ``make coverage``
    * - Synthesis of the layout build (8 links, 128 crossings, 16 triggers)
-     - 240,114 cells (72 macros), 77,135 um2, 42,001 registers. Worst
-       slow-corner setup slack -157.6 ps in the timing report, +2 ps in
-       synthesis's layout estimate
+     - 317,703 cells (72 macros), 86,565.1 um2, 51,790 registers, with
+       the cluster finders and this release's constraints. Worst
+       slow-corner setup slack -139.8 ps in the timing report, +23 ps in
+       synthesis's layout estimate. The layout of this netlist was started
+       and stopped unfinished
      - ``make pnr-synth``
+   * - Layout of the build of the release before (the rows below)
+     - Not rerun with this release's RTL and constraints
+     - ``make pnr``
    * - Layout of the same build at 2,500 ps, slow (WC) and fast (BC) corners
        (target: every net routed, no router DRC violation, no negative setup
        or hold slack at either corner)
@@ -552,7 +566,11 @@ limits of the specification, none of them corrupts data or hangs the block.
   state and cannot state M39's rule that the used flags may differ only
   while the match register is low. The proofs take both copies from the
   same start state, and run outside ``make formal`` because they take
-  about 18 minutes. FM_RUN
+  about 18 minutes. On the final RTL, M39 was proved again at 4 and 8 links
+  (190 s and 584 s), and its 16-link run was stopped unfinished. The
+  16-link proof of M39 and the proofs of M50 were made before the bank's
+  pair handling and the matcher's timing and clustering changes moved
+  their lines, with the same text.
 * Mutant rows M60 to M64 were chosen by hand on the matcher's cluster lines
   with faults outside the draw script's operator list, and were withdrawn
   before any CI run. Rows M65 to M74 were drawn by the script on the new
@@ -631,9 +649,12 @@ limits of the specification, none of them corrupts data or hangs the block.
   equal through a synthesized netlist and RTL to RTL, and the queue split
   RTL to RTL only, after the synthesized check gave no answer. The
   equivalence scripts are not part of the project.
-* CI (``bash .ci/run``) passed on the final tree in 1,953 s (33 minutes)
-  on six cores of an eight-core machine (``taskset -c 2-7``), with other
-  jobs running beside it. On two cores (``taskset -c 0,1``) it passed in
-  4,109 s (68 minutes), on the tree before the last changes to the close
-  horizon and the walker for timing, which add no tests. ``make test`` runs
-  431 test cases and four listed known failures.
+* CI (``bash .ci/run``) was run once on a clean clone of this tree on
+  eight cores, beside a layout run and the mutant proofs for its first
+  25 minutes. Its tests passed (610 passed, 0 failed, 15 listed known
+  failures) and its formal tasks passed. Its coverage step failed on the
+  cover points of the clustered matcher and queue rules, which no coverage
+  run reached; the two runs added after it reach them (see Coverage). The
+  mutant step had not ended when this page was written. The two-core time
+  was not measured in this release, and ``make test`` now runs 610 cases
+  against 431 before.
