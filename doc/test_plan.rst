@@ -420,7 +420,8 @@ Features
        lag limit one crossing short and at the limit, scaled to 16-bit
        crossings)
      - ``akt_trigger_unit_cover.c_expired_at_admission``,
-       ``akt_matcher_cover.c_take_expired``
+       ``akt_matcher_cover.c_take_expired``,
+       ``akt_trigger_intake_cover.c_expired_by_lag``
    * - F33
      - Pinning in trigger order when the window fits below g + RING_DEPTH,
        and a younger trigger passed by g expiring at admission
@@ -1202,8 +1203,12 @@ Row R1 maps case 1 of ``doc/design_review.rst``, R2 maps case 2, and so on.
        crossing 65,536. Run stall_wrap builds the directory unit with 16-bit
        crossings: ``stall_past_the_lag_limit`` holds g to a lag of
        2\ :sup:`15` - 16 and ``stall_past_the_crossing_wrap`` past the wrap,
-       where the lag stops; ``pins`` (formal) holds for any lag
-     - None
+       where the lag stops; ``strobe_in_the_first_cycles_after_reset``
+       (directory unit) strobes in each of the first three cycles out of
+       reset; ``pins`` (formal) holds for any lag
+     - ``akt_garbage_collector_cover.c_lag_far_with_strobe``,
+       ``akt_garbage_collector_cover.c_commit_while_far``,
+       ``akt_garbage_collector_cover.c_lag_stopped``
    * - R19
      - No lock on low bits that match two crossings between h and NOW
      - ``test_lock_refused_while_header_bits_are_ambiguous``,

@@ -12,7 +12,11 @@ module akt_trigger_intake_cover
     input logic [BcidW-1:0] stall,
     input logic [BcidW-1:0] stall_limit,
     input logic [BcidW-1:0] hold_stall,
-    input logic             hold_stale
+    input logic             hold_stale,
+    input logic             s2_valid,
+    input logic             s2_expired,
+    input logic             s2_error,
+    input logic             s2_far
 );
 
   logic take;
@@ -37,6 +41,9 @@ module akt_trigger_intake_cover
   c_roi_stale_word :
   cover property (@(posedge clk) disable iff (rst) take_mask && hold_stale);
 
+  c_expired_by_lag :
+  cover property (@(posedge clk) disable iff (rst) s2_valid && s2_far && !s2_expired && !s2_error);
+
 endmodule
 
 bind akt_trigger_intake akt_trigger_intake_cover u_cover (
@@ -49,5 +56,9 @@ bind akt_trigger_intake akt_trigger_intake_cover u_cover (
     .stall      (stall),
     .stall_limit(stall_limit),
     .hold_stall (hold_stall),
-    .hold_stale (hold_stale)
+    .hold_stale (hold_stale),
+    .s2_valid   (s2_valid),
+    .s2_expired (s2_expired),
+    .s2_error   (s2_error),
+    .s2_far     (s2_far)
 );

@@ -280,8 +280,8 @@ module akt_trigger_unit
   logic  far_after_step;
 
   assign collect_step = xing.collect[0] != collect_low[1];
-  assign far_still = $signed(reach_distance) >= RING_DEPTH;
-  assign far_after_step = $signed(reach_distance) > RING_DEPTH;
+  assign far_still = $signed(reach_distance) >= $signed(xing_t'(RING_DEPTH));
+  assign far_after_step = $signed(reach_distance) > $signed(xing_t'(RING_DEPTH));
   assign reach_far = collect_step ? far_after_step : far_still;
 
   always_ff @(posedge clk) begin

@@ -1054,8 +1054,9 @@ class Bench:
             self.error("first crossing freed is not the enable crossing")
 
 
-async def start(dut, cfg, seed, clock=True):
-    """A new bench from the block reset. Without clock the running clock is kept, for a restart."""
+async def start(dut, cfg, seed, clock=True, first_strobe=3):
+    """A new bench from the block reset. Without clock the running clock is kept, for a restart. The first strobe
+    comes first_strobe cycles after the reset ends, 0 being the first cycle out of it."""
     rng = random.Random(seed)
     bench = Bench(dut, cfg, rng)
     if not clock:
@@ -1080,7 +1081,7 @@ async def start(dut, cfg, seed, clock=True):
     await bench.run(6)
     bench.rst = False
     bench.block_rst = False
-    bench.next_strobe = bench.cycle + 3
+    bench.next_strobe = bench.cycle + first_strobe
     return bench
 
 
@@ -1518,6 +1519,22 @@ async def slot_reused_while_the_collector_frees(dut):
     bench.final_checks()
     dut._log.info("slot written while freeing: %d", bench.counts["slot_written_while_freeing"])
     assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
+
+
+@cocotb.test()
+async def strobe_in_the_first_cycles_after_reset(dut):
+    """The first strobe in the first, second or third cycle out of reset, then traffic past the first collection.
+    The collector's lag must step with each of them."""
+    cfg = Config(dut)
+    for first_strobe in (0, 1, 2):
+        bench = await start(dut, cfg, cocotb.RANDOM_SEED + 400 + first_strobe, clock=first_strobe == 0,
+                            first_strobe=first_strobe)
+        bench.bc0_pending = True
+        await bench.wait_until(lambda: bench.loaded, 200, "BC0")
+        await random_traffic(bench, cfg.retention + 8)
+        await drain(bench)
+        bench.final_checks()
+        assert not bench.errors, f"first strobe {first_strobe}: {len(bench.errors)} errors, first: {bench.errors[0]}"
 
 
 async def run_smoke(dut):
