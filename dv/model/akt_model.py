@@ -423,10 +423,11 @@ class Model:
     filed each hit under, so that link's later parts are checked for their count and flags only.
     cluster_links are the links clustered by CLUSTER_ENABLE, given here until the register block has it. Their
     hits go through the cluster rule, and their lists are followed up to the finder only: the queue and the
-    quota drop words after it, which the model leaves to the whole-cluster prefix rule."""
+    quota drop words after it, which the model leaves to the whole-cluster prefix rule.
+    xing_width is the width of a crossing in the build (AKT_XING_W), which sets the lag limits."""
 
     def __init__(self, num_links=16, ring_depth=512, max_trig=16, arrival_xings=12, wild_links=(), cluster_links=(),
-                 open_clusters=OPEN_CLUSTERS, pixels_max=PIXELS_MAX, cluster_register=False):
+                 open_clusters=OPEN_CLUSTERS, pixels_max=PIXELS_MAX, cluster_register=False, xing_width=32):
         self.num_links = num_links
         self.wild_links = set(wild_links)
         self.cluster_links = frozenset(cluster_links)
@@ -490,6 +491,12 @@ class Model:
         self.held = [[0] * num_links for _ in range(num_links)]
         self.held_floor = 0
 
+        # lag of g behind NOW
+        self.xing_width = xing_width
+        self.lag_expiry = (1 << (xing_width - 1)) - 16
+        self.lag_limit = (1 << xing_width) - 1
+        self.lag_periods = []
+
         self.expect = Expectation()
         self.glb = {name: Counter() for name in GLOBAL_COUNTERS}
         self.lnk = [{name: Counter() for name in LINK_COUNTERS} for _ in range(num_links)]
@@ -507,6 +514,10 @@ class Model:
     @property
     def retention(self):
         return self.regs["LATENCY"] + self.regs["WINDOW"] + self.regs["LATE_MARGIN"]
+
+    def age_retention(self, cycle=None):
+        """The retention that the age test applies. Once the lag may have stopped it passes every crossing."""
+        return 0 if self.lag_state(cycle) is not None else self.retention
 
     def idle(self):
         return not self.enabled and not self.draining and not self.enable_pending
@@ -691,7 +702,7 @@ class Model:
 
     def splice_span(self, hit_list):
         """Cycles in which the collector may return a list to the free list."""
-        retention = self.retention
+        retention = self.age_retention()
         strobes = self.all_strobes
         index = hit_list.xing + retention - 1
         if index >= len(strobes):
@@ -724,7 +735,7 @@ class Model:
         for bank, state in enumerate(self.banks):
             if not state.lists:
                 continue
-            if state.first_collect_allocs is None and state.lists[0].xing + self.retention <= self.now:
+            if state.first_collect_allocs is None and state.lists[0].xing + self.age_retention() <= self.now:
                 state.first_collect_allocs = state.allocs
             if state.known and state.pointer_errors:
                 self.possible_free_pops(bank, cycle)
@@ -767,7 +778,7 @@ class Model:
 
     def possible_free_pops(self, bank, cycle):
         state = self.banks[bank]
-        collected = sorted((owner for owner in state.lists if owner.xing + self.retention <= self.now),
+        collected = sorted((owner for owner in state.lists if owner.xing + self.age_retention() <= self.now),
                            key=lambda owner: owner.xing)
         if not collected or state.first_collect_allocs is None:
             return
@@ -903,6 +914,7 @@ class Model:
             lane.start_police(cycle, self.regs["POLICE_BURST"])
         self.held = [[0] * self.num_links for _ in range(self.num_links)]
         self.held_floor = self.e
+        self.lag_periods.append([cycle, None, None, None])
         # the data path left reset with every cell never-used and none retired
         for state in self.banks:
             state.allocs = 0
@@ -920,6 +932,8 @@ class Model:
         self.enabled = False
         self.draining = True
         self.disable_cycle = cycle
+        if self.lag_periods:
+            self.lag_periods[-1][3] = cycle
         if self.held_word is not None:
             self.word_stale = True
         if self.periods:
@@ -970,6 +984,7 @@ class Model:
         self.bcid_of.append(self.bcid if self.loaded else None)
         self.update_h(cycle + 1)
         if self.enabled:
+            self.follow_lag(cycle)
             self.free_list_errors(cycle)
 
     def latest_with_low_bits(self, low):
@@ -1154,6 +1169,8 @@ class Model:
     def held_low(self, link, bank):
         """Hits of a link in a bank that are certainly stored and certainly not yet collected."""
         lane = self.lanes[link]
+        if self.lag_state() is not None:
+            return 0
         first = max(self.now + self.arrival_xings - self.retention + 1, self.e)
         first += (bank - link - first) % self.num_links
         total = 0
@@ -1587,6 +1604,8 @@ class Model:
                 trigger.notes.append("window before e")
             else:
                 self.classify_collection(trigger, cycle)
+            if not trigger.expired:
+                self.classify_lag(trigger, cycle)
         if trigger.expired:
             self.glb["EXPIRED"].add()
         else:
@@ -1594,6 +1613,64 @@ class Model:
                 self.glb["EXPIRED"].maybe()
             self.active_triggers.append(trigger)
         return trigger
+
+    # Lag of g behind NOW
+    def collector_ceiling(self, after):
+        """A crossing that g is certainly not above in cycle after."""
+        if self.lag_state(after) is not None:
+            ceiling = self.h
+        else:
+            ceiling = max(self.now - self.retention + 1, self.e)
+        for trigger in self.active_triggers:
+            if trigger.expired_either or trigger.first is None or trigger.cycle >= after:
+                continue
+            if trigger.end_cycle is None or trigger.end_cycle >= after:
+                ceiling = min(ceiling, trigger.first)
+        return ceiling
+
+    def lag_bounds(self, cycle, after):
+        """The least and greatest lag of NOW in this cycle over g in cycle after."""
+        return self.now - self.collector_ceiling(after), self.now - self.collector_floor(cycle)
+
+    def lag_state(self, cycle=None):
+        """Whether the lag has stopped by this cycle, or by the latest strobe when None: None, "maybe" or
+        "certain". A disable starts the count again."""
+        for start, maybe, certain, disable in reversed(self.lag_periods):
+            if cycle is not None and cycle < start:
+                continue
+            if disable is not None and (cycle is None or cycle >= disable):
+                return None
+            if certain is not None and (cycle is None or cycle >= certain):
+                return "certain"
+            if maybe is not None and (cycle is None or cycle >= maybe):
+                return "maybe"
+            return None
+        return None
+
+    def follow_lag(self, cycle):
+        """A strobe raises the lag, which reads it two cycles later, and the lag stops for good at lag_limit."""
+        if not self.lag_periods or self.lag_periods[-1][2] is not None:
+            return
+        period = self.lag_periods[-1]
+        if self.now - self.collector_floor(cycle) < self.lag_limit:
+            return
+        if period[1] is None:
+            period[1] = cycle + 2
+            self.expect.notes.append(f"the lag of g behind NOW may stop in cycle {cycle + 2}")
+        if self.now - self.collector_ceiling(cycle + 2) >= self.lag_limit:
+            period[2] = cycle + 2
+
+    def classify_lag(self, trigger, cycle):
+        """The lag in the cycle after the transfer is NOW at the transfer less g right after it."""
+        stopped = self.lag_state(cycle + 1)
+        low, high = self.lag_bounds(cycle, cycle + 1)
+        if stopped == "certain" or low >= self.lag_expiry:
+            trigger.expired = True
+            trigger.expired_either = False
+            trigger.notes.append("lag stopped" if stopped == "certain" else f"lag of {low} or more")
+        elif stopped is not None or high >= self.lag_expiry:
+            trigger.expired_either = True
+            trigger.notes.append(f"lag of {low} to {high}, at its limit")
 
     def classify_collection(self, trigger, cycle):
         first = trigger.first
@@ -1759,6 +1836,8 @@ class Model:
         now_start = self.now_at(start)
         now_end = self.now_at(end + 1)
         kept_from = now_end + self.arrival_xings - self.retention + 1
+        if self.lag_state(end + 1) is not None:
+            kept_from = 1 << 40
         floor = now_start - self.retention - RETENTION_SLACK
         for trigger in self.triggers:
             if trigger.first is not None and not trigger.expired and trigger.cycle <= end and (
