@@ -107,6 +107,7 @@ module akt_match_output
   logic [HitW-1:0] patch_word_now;
   logic [ListCountW-1:0] patch_pad_now;
   logic [WindowW-1:0] patch_drop_now;
+  logic patch_drop_all_now;
   logic patch_empty_now;
   logic head0_link;
   logic head0_ok_now;
@@ -276,6 +277,7 @@ module akt_match_output
       .head_word(patch_word_now),
       .head_pad(patch_pad_now),
       .head_drop(patch_drop_now),
+      .head_drop_all(patch_drop_all_now),
       .head_empty(patch_empty_now)
   );
 
@@ -417,9 +419,12 @@ module akt_match_output
         next_item_link = LinkIdW'(head0_word[HitW-1-:LinkIdW]);
         take_link_pad = head0_link;
         if (head0_link) begin
+          // The first row goes with its link word, so it takes the patch's
+          // drop directly rather than from drop_lists, which loads only now
           if (head_row_ok) begin
             b_valid = 1'b1;
             b_row = 1'b1;
+            b_drop = patch_drop_all_now;
             b_count = head_need;
             b_ends_list = head_row_ends;
             b_last = head_row_ends && head0_lists == WindowW'(1) && head0_end;

@@ -5,6 +5,7 @@
 // ready as soon as it becomes the head. A list that reaches the part's held
 // words, or cuts them early, ends the hold. A list cut before its first word
 // is dropped whole, with its link's trailer bit set when the word leaves.
+// When that list is the item's first, every list of the item is dropped.
 module akt_match_patch
   import akt_pkg::*;
 #(
@@ -37,6 +38,7 @@ module akt_match_patch
     output logic [      HitW-1:0] head_word,
     output logic [ListCountW-1:0] head_pad,
     output logic [   WindowW-1:0] head_drop,
+    output logic                  head_drop_all,
     output logic                  head_empty
 );
 
@@ -47,6 +49,7 @@ module akt_match_patch
   logic [Candidates-1:0][HitW-1:0] patch_word_q;
   logic [Candidates-1:0][ListCountW-1:0] patch_pad_q;
   logic [Candidates-1:0][WindowW-1:0] patch_drop_q;
+  logic [Candidates-1:0] patch_drop_all_q;
   logic [Candidates-1:0] patch_empty_q;
   logic [Candidates-1:0][ItemPtrW-1:0] patch_ptr_q;
   logic [Candidates-1:0][SlotW-1:0] patch_base_q;
@@ -71,6 +74,7 @@ module akt_match_patch
     logic [HitW-1:0] patch_word;
     logic [ListCountW-1:0] patch_pad;
     logic [WindowW-1:0] patch_drop;
+    logic patch_drop_all;
     logic patch_empty;
 
     // Stage one: the item's slots, rotated so that its first list is at 0
@@ -132,6 +136,7 @@ module akt_match_patch
       cut_place   = '0;
       cut_lists   = '0;
       patch_empty = (live_cut & rot_empty_q) != '0;
+      patch_drop_all = live_cut[0] && rot_empty_q[0];
       for (int index = 0; index < LIST_SLOTS; index++) begin
         cut_place = cut_place | (live_cut[index] ? rot_place_q[index] : '0);
         cut_lists = cut_lists |
@@ -166,6 +171,7 @@ module akt_match_patch
       patch_word_q[candidate]  <= patch_word;
       patch_pad_q[candidate]   <= patch_pad;
       patch_drop_q[candidate]  <= patch_drop;
+      patch_drop_all_q[candidate] <= patch_drop_all;
       patch_empty_q[candidate] <= patch_empty;
       patch_ptr_q[candidate]   <= rot_ptr_q;
       patch_base_q[candidate]  <= rot_base_q;
@@ -180,6 +186,7 @@ module akt_match_patch
   assign head_word  = patch_match[1] ? patch_word_q[1] : patch_word_q[0];
   assign head_pad   = patch_match[1] ? patch_pad_q[1] : patch_pad_q[0];
   assign head_drop  = patch_match[1] ? patch_drop_q[1] : patch_drop_q[0];
+  assign head_drop_all = patch_match[1] ? patch_drop_all_q[1] : patch_drop_all_q[0];
   assign head_empty = patch_match[1] ? patch_empty_q[1] : patch_empty_q[0];
 
 endmodule

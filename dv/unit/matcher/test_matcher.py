@@ -1095,3 +1095,112 @@ async def test_cluster_random_errors(dut):
     triggers = mixed_triggers(rng, 60, 4000, base, span, num_links, roi_rate=0.3,
                               max_window=4, expired_rate=0.05)
     await run_error_triggers(dut, image, rng, triggers)
+
+
+@cocotb.test()
+async def test_cluster_first_origin_pointer_errors(dut):
+    """A bad pointer in the cell of an origin word that opens its list: at the
+    part's first place and at place 47 (early, the list and those after it
+    are dropped) and at place 48 (late, the list becomes filler words)."""
+    rng = make_rng(24)
+    num_links, ring_depth = geometry(dut)
+    image = model.BufferImage(num_links, ring_depth)
+    builder = ImageBuilder(image, rng)
+    base = 20000
+    image.cluster_enable = 0b1111 | (0b1100000 if num_links >= 8 else 0)
+    bad_pointer = (False, model.UNCORRECTABLE)
+
+    def fault_first(xing, link, fault=bad_pointer):
+        bank, cells = list_cells(image, xing, link)
+        image.faults[(bank, cells[0])] = fault
+
+    # Link 0: the first list opens with a bad origin at place 0
+    builder.put_list(base, 0, 0, hits=clustered_hits(rng, 12, origins=[0]))
+    builder.put_list(base + 1, 0, 0, hits=clustered_hits(rng, 5))
+    fault_first(base, 0)
+
+    # Link 1: the second list opens with a bad origin at place 47
+    builder.put_list(base, 1, 0, hits=clustered_hits(rng, 47, origins=[20]))
+    builder.put_list(base + 1, 1, 0, hits=clustered_hits(rng, 10, origins=[0]))
+    builder.put_list(base + 2, 1, 0, hits=clustered_hits(rng, 6))
+    fault_first(base + 1, 1)
+
+    # Link 2: the second list opens with a bad origin at place 48
+    builder.put_list(base, 2, 0, hits=clustered_hits(rng, 48, origins=[46]))
+    builder.put_list(base + 1, 2, 0, hits=clustered_hits(rng, 9, origins=[0]))
+    builder.put_list(base + 2, 2, 0, hits=clustered_hits(rng, 4))
+    fault_first(base + 1, 2)
+
+    # Link 3: an empty list, then a lone pair at place 0 with a bad origin
+    builder.put_list(base, 3, 0)
+    builder.put_list(base + 1, 3, 0, hits=clustered_hits(rng, 2, origins=[0]))
+    builder.put_list(base + 2, 3, 0, hits=clustered_hits(rng, 3))
+    fault_first(base + 1, 3)
+
+    # Link word, count, dropped, truncated and data error, and filler words
+    # in place after the first 48 words
+    expected = {
+        0: (0, 17, model.TRUNCATED, 1, 0),
+        1: (47, 16, model.TRUNCATED, 1, 0),
+        2: (61, 0, 0, 0, 9),
+        3: (0, 5, model.TRUNCATED, 1, 0),
+    }
+    trailer_mask = 0b1111
+    if num_links >= 8:
+        # Link 4 is not clustered: a word with the code at place 0 is a hit,
+        # and the cut comes after it
+        builder.put_list(base, 4, 0, hits=clustered_hits(rng, 8, origins=[0]))
+        fault_first(base, 4)
+        # Link 5: a bad origin word, not pointer, at place 0 is delivered
+        builder.put_list(base, 5, 0, hits=clustered_hits(rng, 6, origins=[0]))
+        fault_first(base, 5, (True, model.CLEAN))
+        # Link 6: a bad origin at place 0 of the window's only list, a pair
+        builder.put_list(base + 2, 6, 0, hits=clustered_hits(rng, 2, origins=[0]))
+        fault_first(base + 2, 6)
+        expected.update({
+            4: (1, 7, model.TRUNCATED, 1, 0),
+            5: (6, 0, 0, 1, 0),
+            6: (0, 2, model.TRUNCATED, 1, 0),
+        })
+        trailer_mask |= 0b1110000
+
+    triggers = [
+        model.Trigger(1, 0, base, 3, offset=1, bcid=40, orbit=6),
+        model.Trigger(2, 1, base, 3, offset=0, bcid=41, orbit=6),
+        model.Trigger(3, 0, base + 1, 2, offset=0, bcid=42, orbit=6),
+        model.Trigger(4, 1, base, 3, offset=2, bcid=43, orbit=6, roi=True, links=0b1101),
+        model.Trigger(5, 0, base, 1, offset=0, bcid=44, orbit=6, roi=True, links=0b0001),
+        model.Trigger(6, 1, base + 2, 1, offset=0, bcid=45, orbit=6),
+    ]
+
+    # The model against counts worked out by hand
+    words, _ = model.fragment_words(image, triggers[0])
+    found = link_words(words[1:], num_links)
+    index = 5
+    for link in range(num_links):
+        word = found[link]
+        part = words[index + 1:index + 1 + (word & 0xFFF)]
+        index += 1 + (word & 0xFFF)
+        if link not in expected:
+            continue
+        count, dropped, flags, data_error, fillers = expected[link]
+        assert word & 0xFFF == count, f"link {link}: count {word & 0xFFF}, not {count}"
+        assert (word >> 12) & 0x7FF == dropped, f"link {link}: dropped {(word >> 12) & 0x7FF}"
+        assert (word >> 24) & model.TRUNCATED == flags, f"link {link}: flags"
+        assert (word >> model.DATA_ERROR_BIT) & 1 == data_error, f"link {link}: data error"
+        assert part[model.EARLY_WORDS:].count(model.FILLER) == fillers, f"link {link}: fillers"
+    # Every drop here comes from an early cut, so it is padded
+    pad = sum(dropped for _, dropped, flags, _, _ in expected.values() if flags)
+    assert words[-1] == (model.TRAILER_MAGIC << 28) | trailer_mask
+    assert words[-1 - pad:-1] == [model.FILLER] * pad
+
+    env = MatcherEnv(dut, image, rng, dir_latency=3, dir_ready=0.8, bank_ready=0.6,
+                     port_ready=(0.8, 0.7), spy_weight=4)
+    await env.start()
+    release = 0
+    for trigger in triggers:
+        env.add_trigger(trigger, release)
+        release += rng.choice([0, 40])
+    await env.run(40000)
+    check_clean(env)
+    assert len(env.done) == len(triggers)
