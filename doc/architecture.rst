@@ -1245,7 +1245,11 @@ never carries the code, so the two tests agree on words read without errors.
        words, which the fetch cannot end. The slot then writes the word as
        usual and the patch counts the list among the dropped lists, so the
        word is fetched and dropped, and the link's trailer bit is set as
-       its link word leaves.
+       its link word leaves. When that list is the part's first, its row
+       can be fetched in the cycle that takes the link word, before the
+       dropped lists are loaded, so the patch also gives a registered flag
+       that drops every list of the item and the fetch applies it to that
+       row.
    * - Registers
      - ``CLUSTER_ENABLE`` (geometry) and three counters a link, fed by
        one-cycle events from the finders on ``akt_stat_if``.

@@ -606,17 +606,14 @@ limits of the specification, none of them corrupts data or hangs the block.
   by default (``CLUSTER_ENABLE`` resets to 0) and is not part of a release.
   The cluster finder passes its unit testbench (71 cases against the model)
   and its proofs, and the banks, queues and matcher pass their unit tests
-  with clustered links. At the top level, 7 of the 8 clustering cases pass
-  at 4 links, 5 of 8 at 8 links and 5 of 8 at 16 links (``make test``, runs
-  cluster4, cluster8 and cluster16, listed in ``dv/known_failures.txt`` as
-  whole runs). An early
-  bad pointer in the cell of a list's first origin word gives a link word
-  whose count runs past the fragment's end, the babbling clustered link's
-  ERRORS and UNLOCKED_DROPS differ from the model by one and two, the quota
-  test's stimulus gives fewer truncated parts than its own floor, the queue
-  overflow test's stimulus at 16 links overflows fewer queues than its own
-  floor, and a fragment builder checker assertion fires with the bank
-  errors at 8 and 16 links. With every link
+  with clustered links. At the top level, all 8 clustering cases pass at
+  4 links, 6 of 8 at 8 links and 6 of 8 at 16 links (``make test``, runs
+  cluster4, cluster8 and cluster16, with the failing cases listed in
+  ``dv/known_failures.txt``). The babbling clustered link's ERRORS and
+  UNLOCKED_DROPS differ from the model by one and two at 8 links, the quota
+  test's stimulus gives fewer truncated parts than its own floor at 8 and
+  16 links, and the queue overflow test's stimulus at 16 links overflows
+  fewer queues than its own floor. With every link
   clustered (run targets_cluster) one link counts five late hits, so the
   lossless and readout targets of clustered traffic are not met yet, and
   the 100,000-cycle run (cluster100k) was not run. Synthesis, layout,

@@ -840,9 +840,12 @@ Features
        pointer in an origin word's cell ends the part before it (a list cut
        before its first word is dropped whole), and a late one makes the
        origin word a filler word in place
-     - ``test_cluster_pointer_errors``, ``test_cluster_random_errors``
-       (matcher unit, at 16 and 4 links, size words that carry the code
-       among them); ``a_size_after_origin``, ``a_origin_filler_late``,
+     - ``test_cluster_pointer_errors``, ``test_cluster_random_errors``,
+       ``test_cluster_first_origin_pointer_errors`` (matcher unit, at 16
+       and 4 links, size words that carry the code among them, and bad
+       pointers in the cell of an origin word that opens its list at places
+       0, 47 and 48); ``test_cluster_bank_errors_on_pairs`` (top, cluster4,
+       cluster8 and cluster16); ``a_size_after_origin``, ``a_origin_filler_late``,
        ``a_hold_waits_for_size`` (matcher walker checker)
      - ``akt_match_walker_checker.c_origin_at_last_held_place``,
        ``akt_match_walker_checker.c_origin_early_cut``,
