@@ -131,10 +131,10 @@ module akt_match_patch
       link_word_t word;
 
       patch_ready = rot_valid_q && (rot_ok_q | ~live) == '1;
-      cut_found   = live_cut != '0;
-      hit_found   = (live & rot_hit_q) != '0;
-      cut_place   = '0;
-      cut_lists   = '0;
+      cut_found = live_cut != '0;
+      hit_found = (live & rot_hit_q) != '0;
+      cut_place = '0;
+      cut_lists = '0;
       patch_empty = (live_cut & rot_empty_q) != '0;
       patch_drop_all = live_cut[0] && rot_empty_q[0];
       for (int index = 0; index < LIST_SLOTS; index++) begin
@@ -168,13 +168,13 @@ module akt_match_patch
       end else begin
         patch_ready_q[candidate] <= patch_ready;
       end
-      patch_word_q[candidate]  <= patch_word;
-      patch_pad_q[candidate]   <= patch_pad;
-      patch_drop_q[candidate]  <= patch_drop;
+      patch_word_q[candidate] <= patch_word;
+      patch_pad_q[candidate] <= patch_pad;
+      patch_drop_q[candidate] <= patch_drop;
       patch_drop_all_q[candidate] <= patch_drop_all;
       patch_empty_q[candidate] <= patch_empty;
-      patch_ptr_q[candidate]   <= rot_ptr_q;
-      patch_base_q[candidate]  <= rot_base_q;
+      patch_ptr_q[candidate] <= rot_ptr_q;
+      patch_base_q[candidate] <= rot_base_q;
     end
 
     assign patch_match[candidate] = patch_ready_q[candidate] &&
@@ -183,9 +183,9 @@ module akt_match_patch
 
   // Either candidate may hold the head item's patch; both agree when both do
   assign head_found = patch_match != '0;
-  assign head_word  = patch_match[1] ? patch_word_q[1] : patch_word_q[0];
-  assign head_pad   = patch_match[1] ? patch_pad_q[1] : patch_pad_q[0];
-  assign head_drop  = patch_match[1] ? patch_drop_q[1] : patch_drop_q[0];
+  assign head_word = patch_match[1] ? patch_word_q[1] : patch_word_q[0];
+  assign head_pad = patch_match[1] ? patch_pad_q[1] : patch_pad_q[0];
+  assign head_drop = patch_match[1] ? patch_drop_q[1] : patch_drop_q[0];
   assign head_drop_all = patch_match[1] ? patch_drop_all_q[1] : patch_drop_all_q[0];
   assign head_empty = patch_match[1] ? patch_empty_q[1] : patch_empty_q[0];
 
