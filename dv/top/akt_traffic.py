@@ -81,6 +81,9 @@ class LinkPlan:
         self.header_bits = {}
         # With a ClusterTraffic here, the counts are clusters and the hits are their pixels
         self.clusters = None
+        # With a bound here, a crossing's hits that would put the next header more than max_lag crossings
+        # behind NOW are not sent, so the link never falls behind h
+        self.max_lag = None
 
     def silence(self, first_xing, last_xing):
         self.silent.append((first_xing, last_xing))
@@ -103,6 +106,7 @@ class Stimulus:
         self.data = [0] * cycles
         self.words = []
         self.sent_hits = [0] * num_links
+        self.held_back = [0] * num_links
         self.last_word_cycle = 0
 
     def add_word(self, cycle, link, header, error, data):
@@ -190,9 +194,16 @@ def build_links(stimulus, timeline, plans, rng, first_xing, last_xing, hits_unti
             for position in plan.errors.get(xing, ()):
                 words.insert(position, (rng.getrandbits(1), 1, rng.getrandbits(32)))
             cycle = max(free, ready)
+            deadline = None
+            if plan.max_lag is not None:
+                # the next header must come by the strobe that takes NOW past xing + 1 + max_lag
+                deadline = timeline.strobe_cycle(xing + 2 + plan.max_lag)
             for header, error, data in words:
                 if cycle >= stimulus.cycles:
                     break
+                if deadline is not None and not header and not error and cycle + 4 > deadline:
+                    stimulus.held_back[plan.link] += 1
+                    continue
                 stimulus.add_word(cycle, plan.link, header, error, data)
                 if not header and not error:
                     stimulus.sent_hits[plan.link] += 1
