@@ -247,8 +247,11 @@ async def test_cluster_quota_drops_and_truncation(dut):
     clustered = mixed_links(links) | set(quota_links)
     cluster_plans(scenario.plans, clustered)
     cluster_plans(scenario.plans, quota_links, mean_hits=3.5, traffic=ClusterTraffic(interleave=0.5))
+    # The quota links run at the full word rate of a link. What would put a header past LATE_MARGIN is held back,
+    # because a link that falls behind h unlocks and drops its hits before they reach the quota.
     for link in quota_links:
         scenario.plans[link].gap_probability = 0.0
+        scenario.plans[link].max_lag = scenario.late_margin - 2
     enable_cycle = scenario.bc0_cycle + 20
     scenario.poisson(scenario.trigger_start(enable_cycle), cycles - 800, mean_spacing=150, lead=3)
     scenario.backpressure(ready_probability=0.9)
