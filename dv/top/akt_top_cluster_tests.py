@@ -9,8 +9,8 @@ from akt_cluster import LANE_HIT, ClusterFinder, is_origin, split_size
 from akt_ecc import DATA, DATA_CODE, POINTER, POINTER_CODE, inject_word
 from akt_env import OKAY, PHYS, SLVERR, SPY, TestFailure, TopEnv
 from akt_model import CLUSTER_COUNTER_BASE, CLUSTER_COUNTER_STRIDE, CLUSTER_COUNTERS, CLUSTER_ENABLE_ADDR
-from akt_regs import (CLUSTER_BIT, ERROR, LATE, LINK_CAP_BASE, LINK_RESERVE_BASE, LOST, ROI_BIT, STATUS_IDLE,
-                      split_link_word)
+from akt_regs import (CLUSTER_BIT, ERROR, LATE, LINK_CAP_BASE, LINK_COUNTERS, LINK_RESERVE_BASE, LOST, ROI_BIT,
+                      STATUS_IDLE, split_link_word)
 from akt_scenario import Scenario
 from akt_top_ecc_tests import check_capture, expected_capture, wait_used
 from akt_top_measure_tests import write_measure
@@ -261,6 +261,8 @@ async def test_cluster_quota_drops_and_truncation(dut):
         extra += [(LINK_RESERVE_BASE + 4 * link, reserve * links), (LINK_CAP_BASE + 4 * link, cap * links)]
     env = await configured_clusters(dut, "cluster_quota_drops_and_truncation", scenario, enable_cycle, clustered,
                                     extra=extra, model_options={"arrival_xings": 4})
+    # the link counter reads at the end take about 600 cycles at 16 links
+    env.budget += 6 * len(LINK_COUNTERS) * links
     await finish_clustered(env, expect_lossless=[link for link in range(links) if link not in quota_links])
     counters = env.last_counters[1]
     for link in quota_links:
