@@ -284,14 +284,25 @@ async def test_cluster_queue_overflow_behind_stalled_port(dut):
     links = len(dut.link_valid)
     ring_depth = knob("AKT_RING_DEPTH", 512)
     stall_start = 1400
-    stall_end = stall_start + 10 * (ring_depth + 40)
+    # The queues start to fill once NOW is RING_DEPTH crossings past the held window, about 470 crossings into
+    # the stall. At this load a queue with its finder and network takes 60 to 80 crossings to fill, so the stall
+    # runs 100 crossings past RING_DEPTH.
+    stall_end = stall_start + 10 * (ring_depth + 100)
     cycles = stall_end + 2600
     scenario = Scenario(links, cycles, seed_of(72), orbit_len=4000, latency=40)
     clustered = mixed_links(links)
     cluster_plans(scenario.plans, clustered, mean_hits=3.0)
+    # At 3 pixels a crossing the clustered links run at a link's full word rate. The hits that would put them
+    # past LATE_MARGIN are held back, so that the links stay locked and their hits reach the full queues.
+    for link in clustered:
+        scenario.plans[link].max_lag = scenario.late_margin - 2
     enable_cycle = scenario.bc0_cycle + 20
     held_xing = scenario.xing_at(stall_start + 10) - scenario.latency
     scenario.accept(stall_start + 10, held_xing, PHYS)
+    # spy accepts over the last crossings of the stall, when the queues are full
+    for back in (50, 30, 10):
+        xing = scenario.xing_at(stall_end) - back
+        scenario.accept(scenario.cycle_of(xing + scenario.latency) + 5, xing, SPY)
     scenario.poisson(scenario.trigger_start(enable_cycle), stall_end + 800, mean_spacing=600, spy_fraction=0.7)
     scenario.backpressure(ready_probability=0.9, phys_stalls=[(stall_start, stall_end)])
     scenario.build(hits_until_cycle=stall_end + 1000)
