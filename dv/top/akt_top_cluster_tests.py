@@ -10,7 +10,7 @@ from akt_ecc import DATA, DATA_CODE, POINTER, POINTER_CODE, inject_word
 from akt_env import OKAY, PHYS, SLVERR, SPY, TestFailure, TopEnv
 from akt_model import CLUSTER_COUNTER_BASE, CLUSTER_COUNTER_STRIDE, CLUSTER_COUNTERS, CLUSTER_ENABLE_ADDR
 from akt_regs import (CLUSTER_BIT, ERROR, LATE, LINK_CAP_BASE, LINK_COUNTERS, LINK_RESERVE_BASE, LOST, ROI_BIT,
-                      STATUS_IDLE, split_link_word)
+                      STATUS_IDLE, TRUNCATED, split_link_word)
 from akt_scenario import Scenario
 from akt_top_ecc_tests import check_capture, expected_capture, wait_used
 from akt_top_measure_tests import write_measure
@@ -346,6 +346,42 @@ async def test_cluster_babbling_link(dut):
     env.log.info("babbling link %d: %s, %s", babbler, counters, values)
     if counters["ERRORS"] < 3 or counters["UNLOCKED_DROPS"] < 20 or values["CLUSTERS_SENT"] < 20:
         env.problems.append(f"link {babbler} did not babble as planned: {counters}, {values}")
+    env.raise_problems()
+
+
+@cocotb.test()
+async def test_cluster_order_error_in_strobe_cycle(dut):
+    """A locked link's header in the cycle of a strobe, naming the crossing that strobe starts, on a clustered link
+    and on one that is not: NOW as it stands in that cycle is the crossing before, so both count an order error,
+    unlock, and relock on the next header."""
+    links = len(dut.link_valid)
+    scenario = Scenario(links, 2600, seed_of(81), orbit_len=300, latency=40, max_delay=0)
+    clustered = {0}
+    for plan in scenario.plans:
+        plan.fixed_hits = 0
+    enable_cycle = scenario.bc0_cycle + 20
+    xing = scenario.xing_at(enable_cycle) + 20
+    for link in (0, 1):
+        plan = scenario.plans[link]
+        # the strobe of this cycle takes NOW from xing - 1 to xing
+        plan.extra.append((scenario.cycle_of(xing), 1, 0, 0x5A5A00 << 8 | (scenario.bcid(xing) & 0xFF)))
+        plan.headers_skipped.add(xing)
+    scenario.accept(scenario.cycle_of(xing + scenario.latency) + 5, xing, PHYS)
+    scenario.build(hits_until_cycle=2000)
+    env = await configured_clusters(dut, "cluster_order_error_in_strobe_cycle", scenario, enable_cycle, clustered)
+    await finish_clustered(env, accounting=False)
+    counters = env.last_counters[1]
+    for link in (0, 1):
+        values = {name: counters[link][name] for name in ("ERRORS", "UNLOCKED_DROPS")}
+        if values != {"ERRORS": 1, "UNLOCKED_DROPS": 0}:
+            env.problems.append(f"link {link} counts {values}, the order error gives ERRORS 1 and UNLOCKED_DROPS 0")
+    parts = None
+    if env.epoch.frames[PHYS]:
+        _, parts, _ = split_fragment(beats_to_words(env.epoch.frames[PHYS][0][0])[0], links)
+    for link in (0, 1):
+        flags = split_link_word(parts[link][0])["flags"] if parts else None
+        if flags != ERROR | TRUNCATED:
+            env.problems.append(f"link {link} word flags {flags}, the unlock and relock give error and truncated")
     env.raise_problems()
 
 
