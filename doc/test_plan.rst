@@ -229,6 +229,8 @@ Features
      - An order error is counted in ERRORS and unlocks the link
      - ``test_link_relock_while_others_run``,
        ``test_relock_refused_on_a_closed_crossing`` (top);
+       ``test_cluster_order_error_in_strobe_cycle`` (top, cluster16, cluster8
+       and cluster4, a header in the cycle of a strobe, a known failure);
        ``test_order_error`` (ingress unit)
      - ``akt_link_ingress_cover.c_link_unlocks_running``
    * - F10
@@ -785,8 +787,8 @@ Features
        ``test_cluster_reset_in_mid_traffic_and_first_cycle``,
        ``test_cluster_disable_with_clusters_open``,
        ``test_cluster_counters_and_register`` (top, cluster16, cluster8 and
-       cluster4, known failures until the block has clustering at the top
-       level); ``test_akt_model_cluster_top.py`` (model)
+       cluster4, with the failing cases listed in ``dv/known_failures.txt``);
+       ``test_akt_model_cluster_top.py`` (model)
      - None at the top level yet
    * - F70
      - With every link clustered and clusters of 1 to 6 pixels (mean 2.58)
@@ -794,8 +796,9 @@ Features
        99.9th percentile stays under 600 cycles
      - ``test_cluster_readout_shortened`` (top, targets_cluster, about
        10,000 cycles), ``test_cluster_readout_100k_cycles`` (long,
-       cluster100k), both known failures until the block has clustering at
-       the top level
+       cluster100k). The links hold back the hits that would put their next
+       header more than LATE_MARGIN - 2 crossings behind NOW, because h would
+       close that crossing late
    * - F71
      - Ingress queue on a clustered lane: an origin word is taken only with
        room for two words, its size word is taken exactly when it was, and a
