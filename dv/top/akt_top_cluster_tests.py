@@ -9,8 +9,8 @@ from akt_cluster import LANE_HIT, ClusterFinder, is_origin, split_size
 from akt_ecc import DATA, DATA_CODE, POINTER, POINTER_CODE, inject_word
 from akt_env import OKAY, PHYS, SLVERR, SPY, TestFailure, TopEnv
 from akt_model import CLUSTER_COUNTER_BASE, CLUSTER_COUNTER_STRIDE, CLUSTER_COUNTERS, CLUSTER_ENABLE_ADDR
-from akt_regs import (CLUSTER_BIT, ERROR, LATE, LINK_CAP_BASE, LINK_RESERVE_BASE, LOST, ROI_BIT, STATUS_IDLE,
-                      split_link_word)
+from akt_regs import (CLUSTER_BIT, ERROR, LATE, LINK_CAP_BASE, LINK_COUNTERS, LINK_RESERVE_BASE, LOST, ROI_BIT,
+                      STATUS_IDLE, TRUNCATED, split_link_word)
 from akt_scenario import Scenario
 from akt_top_ecc_tests import check_capture, expected_capture, wait_used
 from akt_top_measure_tests import write_measure
@@ -247,8 +247,11 @@ async def test_cluster_quota_drops_and_truncation(dut):
     clustered = mixed_links(links) | set(quota_links)
     cluster_plans(scenario.plans, clustered)
     cluster_plans(scenario.plans, quota_links, mean_hits=3.5, traffic=ClusterTraffic(interleave=0.5))
+    # The quota links run at the full word rate of a link. What would put a header past LATE_MARGIN is held back,
+    # because a link that falls behind h unlocks and drops its hits before they reach the quota.
     for link in quota_links:
         scenario.plans[link].gap_probability = 0.0
+        scenario.plans[link].max_lag = scenario.late_margin - 2
     enable_cycle = scenario.bc0_cycle + 20
     scenario.poisson(scenario.trigger_start(enable_cycle), cycles - 800, mean_spacing=150, lead=3)
     scenario.backpressure(ready_probability=0.9)
@@ -258,6 +261,8 @@ async def test_cluster_quota_drops_and_truncation(dut):
         extra += [(LINK_RESERVE_BASE + 4 * link, reserve * links), (LINK_CAP_BASE + 4 * link, cap * links)]
     env = await configured_clusters(dut, "cluster_quota_drops_and_truncation", scenario, enable_cycle, clustered,
                                     extra=extra, model_options={"arrival_xings": 4})
+    # the link counter reads at the end take about 600 cycles at 16 links
+    env.budget += 6 * len(LINK_COUNTERS) * links
     await finish_clustered(env, expect_lossless=[link for link in range(links) if link not in quota_links])
     counters = env.last_counters[1]
     for link in quota_links:
@@ -279,14 +284,25 @@ async def test_cluster_queue_overflow_behind_stalled_port(dut):
     links = len(dut.link_valid)
     ring_depth = knob("AKT_RING_DEPTH", 512)
     stall_start = 1400
-    stall_end = stall_start + 10 * (ring_depth + 40)
+    # The queues start to fill once NOW is RING_DEPTH crossings past the held window, about 470 crossings into
+    # the stall. At this load a queue with its finder and network takes 60 to 80 crossings to fill, so the stall
+    # runs 100 crossings past RING_DEPTH.
+    stall_end = stall_start + 10 * (ring_depth + 100)
     cycles = stall_end + 2600
     scenario = Scenario(links, cycles, seed_of(72), orbit_len=4000, latency=40)
     clustered = mixed_links(links)
     cluster_plans(scenario.plans, clustered, mean_hits=3.0)
+    # At 3 pixels a crossing the clustered links run at a link's full word rate. The hits that would put them
+    # past LATE_MARGIN are held back, so that the links stay locked and their hits reach the full queues.
+    for link in clustered:
+        scenario.plans[link].max_lag = scenario.late_margin - 2
     enable_cycle = scenario.bc0_cycle + 20
     held_xing = scenario.xing_at(stall_start + 10) - scenario.latency
     scenario.accept(stall_start + 10, held_xing, PHYS)
+    # spy accepts over the last crossings of the stall, when the queues are full
+    for back in (50, 30, 10):
+        xing = scenario.xing_at(stall_end) - back
+        scenario.accept(scenario.cycle_of(xing + scenario.latency) + 5, xing, SPY)
     scenario.poisson(scenario.trigger_start(enable_cycle), stall_end + 800, mean_spacing=600, spy_fraction=0.7)
     scenario.backpressure(ready_probability=0.9, phys_stalls=[(stall_start, stall_end)])
     scenario.build(hits_until_cycle=stall_end + 1000)
@@ -330,6 +346,42 @@ async def test_cluster_babbling_link(dut):
     env.log.info("babbling link %d: %s, %s", babbler, counters, values)
     if counters["ERRORS"] < 3 or counters["UNLOCKED_DROPS"] < 20 or values["CLUSTERS_SENT"] < 20:
         env.problems.append(f"link {babbler} did not babble as planned: {counters}, {values}")
+    env.raise_problems()
+
+
+@cocotb.test()
+async def test_cluster_order_error_in_strobe_cycle(dut):
+    """A locked link's header in the cycle of a strobe, naming the crossing that strobe starts, on a clustered link
+    and on one that is not: NOW as it stands in that cycle is the crossing before, so both count an order error,
+    unlock, and relock on the next header."""
+    links = len(dut.link_valid)
+    scenario = Scenario(links, 2600, seed_of(81), orbit_len=300, latency=40, max_delay=0)
+    clustered = {0}
+    for plan in scenario.plans:
+        plan.fixed_hits = 0
+    enable_cycle = scenario.bc0_cycle + 20
+    xing = scenario.xing_at(enable_cycle) + 20
+    for link in (0, 1):
+        plan = scenario.plans[link]
+        # the strobe of this cycle takes NOW from xing - 1 to xing
+        plan.extra.append((scenario.cycle_of(xing), 1, 0, 0x5A5A00 << 8 | (scenario.bcid(xing) & 0xFF)))
+        plan.headers_skipped.add(xing)
+    scenario.accept(scenario.cycle_of(xing + scenario.latency) + 5, xing, PHYS)
+    scenario.build(hits_until_cycle=2000)
+    env = await configured_clusters(dut, "cluster_order_error_in_strobe_cycle", scenario, enable_cycle, clustered)
+    await finish_clustered(env, accounting=False)
+    counters = env.last_counters[1]
+    for link in (0, 1):
+        values = {name: counters[link][name] for name in ("ERRORS", "UNLOCKED_DROPS")}
+        if values != {"ERRORS": 1, "UNLOCKED_DROPS": 0}:
+            env.problems.append(f"link {link} counts {values}, the order error gives ERRORS 1 and UNLOCKED_DROPS 0")
+    parts = None
+    if env.epoch.frames[PHYS]:
+        _, parts, _ = split_fragment(beats_to_words(env.epoch.frames[PHYS][0][0])[0], links)
+    for link in (0, 1):
+        flags = split_link_word(parts[link][0])["flags"] if parts else None
+        if flags != ERROR | TRUNCATED:
+            env.problems.append(f"link {link} word flags {flags}, the unlock and relock give error and truncated")
     env.raise_problems()
 
 
@@ -597,6 +649,10 @@ def cluster_readout_scenario(links, cycles, seed):
     that a window can reach. Returns the scenario, the enable cycle and the end of the accepts."""
     scenario = Scenario(links, cycles + 9000, seed, orbit_len=3564, latency=400, bc0_xing=12)
     cluster_plans(scenario.plans, set(range(links)))
+    # A burst of large clusters on a link with 8 crossings of skew can put its next header past LATE_MARGIN, and
+    # h then closes the crossing late. The hits that would do so are held back at the link to keep the run lossless.
+    for plan in scenario.plans:
+        plan.max_lag = scenario.late_margin - 2
     enable_cycle = scenario.bc0_cycle + 20
     start = scenario.trigger_start(enable_cycle, margin=2)
     scenario.next_id = poisson_triggers(scenario.triggers, scenario.timeline, scenario.rng, start, start + cycles,
@@ -616,7 +672,8 @@ async def cluster_readout(dut, cycles, name):
     pixels = sum(scenario.stimulus.sent_hits)
     sent = sum(values["CLUSTERS_SENT"] for values in env.cluster_values)
     write_measure(env, f"clustered readout ({cycles} cycles, every link clustered): {env.last_report['fragments']} "
-                       f"fragments, {pixels} pixels in {sent} clusters ({pixels / max(sent, 1):.2f} a cluster), hits "
+                       f"fragments, {pixels} pixels in {sent} clusters ({pixels / max(sent, 1):.2f} a cluster), "
+                       f"{sum(scenario.stimulus.held_back)} pixels held back at the links to stay on time, hits "
                        f"lost {sum(env.last_report['hits_lost'].values())}, readout p50 {readout.get('p50')} p99.9 "
                        f"{readout.get('p99.9')} max {readout.get('max')} cycles (target under 600)")
     if env.last_report["expired"]:
