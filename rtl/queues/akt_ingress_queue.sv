@@ -44,7 +44,10 @@ module akt_ingress_queue
   localparam int AddrW = $clog2(QueueDepth);
   localparam int OccupancyW = $clog2(QueueDepth + 1);
   localparam int InfoW = $bits(close_info_t);
-  localparam int BodyW = XingW + InfoW;
+  localparam int CloseW = XingW + InfoW;
+  // A hit carries only the low crossing bits, so at narrow crossing counts it
+  // is the wider word. It keeps one spare bit at least.
+  localparam int BodyW = CloseW > XingLowW + HitW ? CloseW : XingLowW + HitW + 1;
 
   // Queue word, a hit or a close behind one kind bit
   typedef struct packed {
@@ -247,11 +250,11 @@ module akt_ingress_queue
 
   always_comb begin
     if (write_pick_pending) begin
-      write_entry = '{kind: LANE_CLOSE, body: pending_close};
+      write_entry = '{kind: LANE_CLOSE, body: BodyW'(pending_close)};
     end else if (in_hit) begin
       write_entry = '{kind: LANE_HIT, body: incoming_hit};
     end else begin
-      write_entry = '{kind: LANE_CLOSE, body: incoming_close};
+      write_entry = '{kind: LANE_CLOSE, body: BodyW'(incoming_close)};
     end
   end
 
@@ -483,8 +486,8 @@ module akt_ingress_queue
 
   assign load_entry = load_pick_ram ? ram_rdata : write_entry;
   assign load_hit = load_entry.body;
-  assign load_close = load_entry.body;
-  assign read_stop = ram_rdata.body[BodyW-1-:XingW];
+  assign load_close = load_entry.body[CloseW-1:0];
+  assign read_stop = ram_rdata.body[InfoW+:XingW];
   assign source_stop[0] = read_stop;
   assign source_stop[1] = pending_close.stop;
   assign source_stop[2] = in_stop;
