@@ -1,8 +1,8 @@
 // Close horizon. We take the earliest open crossing over the locked lanes
-// in a two-stage minimum tree, floor it at the enable crossing and at
-// now - LATE_MARGIN, and let the registered horizon only move forward. An
-// unlocked lane, or every lane while the block is stopped or the counter is
-// not loaded, stands at now - LATE_MARGIN.
+// in a two-stage minimum tree, floor it at now - LATE_MARGIN, and let the
+// registered horizon, which starts at the enable crossing, only move
+// forward. An unlocked lane, or every lane while the block is stopped or the
+// counter is not loaded, stands at now - LATE_MARGIN.
 module akt_close_horizon
   import akt_pkg::*;
 #(
@@ -35,10 +35,6 @@ module akt_close_horizon
 
   function automatic xing_t earliest(xing_t a, xing_t b);
     return precedes(a, b) ? a : b;
-  endfunction
-
-  function automatic xing_t latest(xing_t a, xing_t b);
-    return precedes(a, b) ? b : a;
   endfunction
 
   // Margin floor
@@ -111,8 +107,11 @@ module akt_close_horizon
     end
   end
 
+  // The floor leaves e out. The horizon starts at e and never moves back, so
+  // e can never win the maximum, and a compare with e would alias once NOW
+  // is half the crossing range past it.
   always_ff @(posedge clk) begin
-    floor_first <= latest(enable_xing, margin_floor);
+    floor_first <= margin_floor;
   end
 
   // Second stage: up to four groups. Missing groups repeat group 0, which

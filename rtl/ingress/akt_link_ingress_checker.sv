@@ -92,8 +92,34 @@ module akt_link_ingress_checker
     orbit_error_cause <= xing_strobe && xing_bc0 && loaded && run;
   end
 
+  // NOW and h counted from e on twice the crossing width, so that the floor
+  // and the ceiling hold however far NOW runs past e. The horizon is at e in
+  // the first cycle out of reset, and after that each count takes the step
+  // from the cycle before.
+  localparam int WideW = 2 * XingW;
+
+  logic signed [WideW-1:0] now_gap;
+  logic signed [WideW-1:0] now_gap_last;
+  logic signed [WideW-1:0] horizon_gap;
+  logic signed [WideW-1:0] horizon_gap_last;
+
+  always_comb begin
+    if (horizon_seen) begin
+      now_gap = now_gap_last + WideW'($signed(now - now_last));
+      horizon_gap = horizon_gap_last + WideW'($signed(horizon - horizon_last));
+    end else begin
+      now_gap = WideW'($signed(now - enable_xing));
+      horizon_gap = WideW'($signed(horizon - enable_xing));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    now_gap_last <= now_gap;
+    horizon_gap_last <= horizon_gap;
+  end
+
   assign bcid_checked  = loaded && !orbit_len_written && orbit_len == orbit_len_last;
-  assign horizon_ahead = precedes(now, horizon) && precedes(enable_xing, horizon);
+  assign horizon_ahead = horizon_gap > now_gap && horizon_gap > 0;
 
   a_now_step :
   assert property (disable iff (rst) xing_strobe |=> now == now_last + 1'b1);
@@ -163,8 +189,14 @@ module akt_link_ingress_checker
 
   // The disable condition is not sampled, so the first edge after the reset
   // would see the horizon from before it; horizon_seen skips that edge.
+  // The antecedent also needs datapath_rst low, as the disable condition is
+  // not sampled and misses the last cycle of a reset, where e may be new.
+  a_horizon_start :
+  assert property (disable iff (datapath_rst)
+      !datapath_rst && !horizon_seen |-> horizon == enable_xing);
+
   a_horizon_floor :
-  assert property (disable iff (datapath_rst) horizon_seen |-> !precedes(horizon, enable_xing));
+  assert property (disable iff (datapath_rst) horizon_seen |-> horizon_gap >= 0);
 
   a_horizon_ceiling :
   assert property (disable iff (datapath_rst) !horizon_ahead);

@@ -311,7 +311,6 @@ module akt_link_lane
   // Horizon tests
   logic behind;
   logic lock_recent;
-  logic lock_enabled;
   logic lock_unclosed;
   logic alias_far;
   logic lock_unique;
@@ -319,8 +318,10 @@ module akt_link_lane
   logic lock_run;
 
   assign behind = precedes(open_xing, horizon);
+  // A lock at or after h is never before e, because h starts at e and only
+  // moves forward. We leave out the compare with e, which would alias once
+  // NOW is half the crossing range past it.
   assign lock_recent = !precedes(check_lock_xing, horizon);
-  assign lock_enabled = !precedes(check_lock_xing, enable_xing);
   assign lock_unclosed = !precedes(check_lock_xing, open_xing);
   // The alias must also lie beyond the late margin, because h sits at e just
   // after enable and would let a late link's old header lock one orbit ahead.
@@ -328,7 +329,7 @@ module akt_link_lane
   assign alias_far = (StepW + 1)'(check_lock_back) + (StepW + 1)'(check_alias_step)
       > (StepW + 1)'(late_margin);
   assign lock_unique = aliased_before(check_lock_xing, check_alias_step, horizon) && alias_far;
-  assign lock_ok = check_lock_found && lock_recent && lock_enabled && lock_unclosed && lock_unique;
+  assign lock_ok = check_lock_found && lock_recent && lock_unclosed && lock_unique;
   assign lock_run = check_lock_xing != open_xing;
 
   // Policer
