@@ -94,6 +94,13 @@ one link's list per crossing.
 Deskewed traffic is a cyclic shift, which an omega network passes without
 internal conflict.
 
+No running unit compares a crossing with the enable crossing e, because NOW
+runs past e for as long as the block stays enabled, and a modular compare
+with e turns over once NOW is 2\ :sup:`31` crossings past it (about 54 s at
+a strobe every 10 cycles). The horizon is set to e by the reset and only
+moves forward, so the horizon's floor is NOW - LATE_MARGIN alone and the
+lock test needs only h, since a lock at or after h is never before e.
+
 Link ingress
 ------------
 
@@ -149,7 +156,12 @@ carries them as well.
 
 Each link's queue (see Queue overflow in ``doc/interface.rst``) is a RAM FIFO
 whose four oldest entries sit in a head window of flops. A hit entry is one
-word, and a close entry is a run that leaves as one marker per crossing. The
+word, and a close entry is a run that leaves as one marker per crossing.
+A queue word holds a hit (the low 16 crossing bits and the data) or a close
+(the full crossing after its run and the close information), and is as wide
+as the wider of the two. At 32-bit crossings that is the close, 49 bits. A
+build with 16-bit crossings (``AKT_XING_W``) has the hit as the wider one,
+with one spare bit. The
 window entry carries the crossing and bank of its next word, and a word is
 eligible when no older entry of the window has a word for the same bank and
 its crossing passes three send tests: deskew (not after the horizon h), ring

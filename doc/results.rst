@@ -508,21 +508,11 @@ limits of the specification, none of them corrupts data or hangs the block.
   its own cases at both limits (``make test``, model/pytest). The directory
   unit testbench runs them at 16-bit crossings (run stall_wrap), which the
   coverage runs do not include, and the new logic has no cover point or
-  mutant row.
-* The top-level run lag16 builds the block with 16-bit crossings
-  (``AKT_XING_W``) at 4 links and a 64-crossing ring, and stalls the
-  physics port until the lag passes 2^15 - 16 (100,772 cycles with a strobe
-  every three cycles, about 3 minutes). It fails and is listed as a known
-  failure. The four accepts at the limit and past it come back expired,
-  COLLECT stays on the pinned window and that window's fragment carries
-  every hit, all as the model gives. What fails is elsewhere. The ingress
-  queue checker's ``a_head_hit_in_send_crossing`` fires on every link at
-  16-bit crossings as soon as hits flow (it also fires in a 16-bit build of
-  ``test_trigger_after_collection_expires``, which passes otherwise, and
-  never at 32 bits). After the stall each link's ``UNLOCKED_DROPS`` reads
-  667 to 673, against 1 to 7 in the model and more than the 103 hits each
-  link sent. The cause was not looked for, so whether the queues at narrow
-  crossings or the checker are at fault is open.
+  mutant row. The top-level run lag16 (``make run/top/lag16``) builds the
+  whole block with 16-bit crossings at 4 links and a 64-crossing ring and
+  stalls the physics port until the lag passes 2^15 - 16 (100,772 cycles),
+  and passes with no assertion failure. It is not among the coverage runs
+  either.
 * The network's delivery bound is proved for the 4x4 network only.
 * The trigger proof runs at 4 triggers and an 8-slot ring, and
   leaves the time base, the collector and the matcher free, so it proves

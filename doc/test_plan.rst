@@ -1202,7 +1202,10 @@ Row R1 maps case 1 of ``doc/design_review.rst``, R2 maps case 2, and so on.
        crossing 65,536. Run stall_wrap builds the directory unit with 16-bit
        crossings: ``stall_past_the_lag_limit`` holds g to a lag of
        2\ :sup:`15` - 16 and ``stall_past_the_crossing_wrap`` past the wrap,
-       where the lag stops; ``pins`` (formal) holds for any lag
+       where the lag stops; ``pins`` (formal) holds for any lag. Run lag16
+       (top) builds the whole block with 16-bit crossings and stalls the
+       physics port to a lag of 2\ :sup:`15` - 16, which also takes NOW more
+       than 2\ :sup:`15` crossings past e
      - None
    * - R19
      - No lock on low bits that match two crossings between h and NOW
