@@ -1211,7 +1211,10 @@ Row R1 maps case 1 of ``doc/design_review.rst``, R2 maps case 2, and so on.
        2\ :sup:`15` - 16 and ``stall_past_the_crossing_wrap`` past the wrap,
        where the lag stops; ``strobe_in_the_first_cycles_after_reset``
        (directory unit) strobes in each of the first three cycles out of
-       reset; ``pins`` (formal) holds for any lag
+       reset; ``pins`` (formal) holds for any lag. Run lag16
+       (top) builds the whole block with 16-bit crossings and stalls the
+       physics port to a lag of 2\ :sup:`15` - 16, which also takes NOW more
+       than 2\ :sup:`15` crossings past e
      - ``akt_garbage_collector_cover.c_lag_far_with_strobe``,
        ``akt_garbage_collector_cover.c_commit_while_far``,
        ``akt_garbage_collector_cover.c_lag_stopped``
