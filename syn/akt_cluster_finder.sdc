@@ -3,11 +3,11 @@
 set clock_period 2500
 create_clock -name clk -period $clock_period [get_ports clk]
 
-# The lane entry comes straight from the link lane's entry register, and the
-# outputs are registers that feed the ingress queue's input register through
-# the bypass select. We give the register and its wire 150 ps on the way in,
-# and the select and wire 30% of the cycle on the way out. rst keeps the
-# block's port budget.
+# The lane entry comes from the link lane's entry register into the finder's
+# own, and the outputs are registers that feed the ingress queue's input
+# register through the bypass select. We give the lane's register and its
+# wire 150 ps on the way in, and the select and wire 30% of the cycle on the
+# way out. rst keeps the block's port budget.
 set entry_inputs [get_ports {in_valid in_entry*}]
 set_input_delay -clock clk -max 150 $entry_inputs
 set_input_delay -clock clk -min 25 $entry_inputs

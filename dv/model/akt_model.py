@@ -48,9 +48,9 @@ CLUSTER_COUNTER_BASE = 0x600
 CLUSTER_COUNTER_STRIDE = 32
 CLUSTER_COUNTERS = ["CLUSTERS_SENT", "SPLITS_FULL", "SPLITS_SIZE"]
 
-# A finder sends a close at most 10 cycles after it takes it, so a list closed this long before the data path
+# A finder sends a close at most 11 cycles after it takes it, so a list closed this long before the data path
 # resets has certainly sent its clusters.
-CLUSTER_SEND_CYCLES = 24
+CLUSTER_SEND_CYCLES = 25
 
 READ_ONLY = {"ID", "BUILD", "STATUS", "LOCKED", "BCID", "ORBIT", "NOW", "HORIZON", "SEALED", "COLLECT",
              "USED_CELLS", "IN_FLIGHT", "ENABLE_XING"}

@@ -13,7 +13,7 @@ module akt_cluster_formal
 
   localparam int Slots = 2 * OPEN_CLUSTERS + 2;
   localparam int SlotW = $clog2(Slots);
-  localparam int Depth = Slots + 1;
+  localparam int Depth = Slots + 2;
   localparam int DepthW = $clog2(Depth + 1);
   localparam int CountW = 16;
 
@@ -144,8 +144,8 @@ module akt_cluster_formal
   end
 
 `ifdef LEMMAS
-  // Lemmas of the finder: its ring, its output register, and the records
-  // of each run of hits
+  // Lemmas of the finder: its entry register, its ring, its output register,
+  // and the records of each run of hits
   typedef logic [SlotW-1:0] slot_index_t;
 
   function automatic int distance(slot_index_t from, slot_index_t to);
@@ -157,6 +157,8 @@ module akt_cluster_formal
   int ring_closes;
   int ring_words;
   logic out_has_close;
+  logic entry_hit;
+  logic entry_close;
   count_t out_word_pixels;
   count_t [Slots:0] run_pixels;
   logic ring_right;
@@ -168,6 +170,8 @@ module akt_cluster_formal
   assign used = distance(u_finder.head, u_finder.tail);
   assign waiting = distance(u_finder.head, u_finder.boundary);
   assign out_has_close = out_close;
+  assign entry_hit = u_finder.entry_valid && u_finder.entry.kind == LANE_HIT;
+  assign entry_close = u_finder.entry_valid && u_finder.entry.kind == LANE_CLOSE;
   assign out_word_pixels = word_pixels;
 
   always_comb begin
@@ -203,7 +207,7 @@ module akt_cluster_formal
               record.full == (int'(record.pixels) == PIXELS_MAX) &&
               (k < waiting || !record.split || record.full);
           run_pixels[run] = run_pixels[run] + count_t'(record.pixels);
-          if (run < ring_closes) begin
+          if (run < ring_closes + int'(entry_close)) begin
             crossings_right = crossings_right &&
                 record.xing == closed_xing[run+int'(out_has_close)];
           end else begin
@@ -231,7 +235,7 @@ module akt_cluster_formal
   // Every run of the ring against the close it waits for, the first run
   // with the words already sent
   always_comb begin
-    runs_right = int'(closed_count) == ring_closes + int'(out_has_close) &&
+    runs_right = int'(closed_count) == ring_closes + int'(out_has_close) + int'(entry_close) &&
         int'(closed_count) <= Depth && (!out_has_close || closed_hits[0] == out_pixels);
     for (int j = 0; j < Depth; j++) begin
       int run;
@@ -242,9 +246,18 @@ module akt_cluster_formal
         runs_right = runs_right && closed_hits[j] == run_pixels[run] + sent;
       end
     end
-    runs_right = runs_right && segment_hits == run_pixels[ring_closes] +
-        (closed_count == '0 ? out_pixels + out_word_pixels : '0);
+    if (entry_close) begin
+      runs_right = runs_right && segment_hits == '0;
+    end else begin
+      runs_right = runs_right && segment_hits == run_pixels[ring_closes] +
+          (closed_count == '0 ? out_pixels + out_word_pixels : '0) + count_t'(entry_hit);
+    end
   end
+
+  // The entry register holds a hit of the open run
+  logic entry_right;
+
+  assign entry_right = !entry_hit || u_finder.entry.xing == XingW'(segment_xing);
 
   // The output register holds the origin exactly while the finder owes its
   // size word, and every hit word carries the crossing of its run
@@ -261,6 +274,7 @@ module akt_cluster_formal
       l_crossings : assert (crossings_right);
       l_runs : assert (runs_right);
       l_out : assert (out_right);
+      l_entry : assert (entry_right);
     end
   end
 `endif

@@ -1,8 +1,8 @@
-// Cluster finder of one link. Hits of the open crossing join or open
-// clusters in a ring of slots, and a close turns the held clusters into
-// records waiting to leave, followed by the close itself. The head of the
-// ring leaves one word a cycle: a close, a lone hit, or the origin and then
-// the size word of a larger cluster.
+// Cluster finder of one link. Each lane entry is registered first. Hits of
+// the open crossing then join or open clusters in a ring of slots, and a
+// close turns the held clusters into records waiting to leave, followed by
+// the close itself. The head of the ring leaves one word a cycle: a close, a
+// lone hit, or the origin and then the size word of a larger cluster.
 module akt_cluster_finder
   import akt_pkg::*;
 #(
@@ -71,6 +71,29 @@ module akt_cluster_finder
     return bits & ~(bits - 1'b1);
   endfunction
 
+  // Slots of the held part that starts at first
+  function automatic logic [Slots-1:0] held_mask(input slot_index_t first,
+                                                 input held_count_t count);
+    logic [Slots-1:0] mask;
+    for (int i = 0; i < Slots; i++) begin
+      int distance;
+      distance = i - int'(first);
+      if (distance < 0) begin
+        distance = distance + Slots;
+      end
+      mask[i] = distance < int'(count);
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [Slots-1:0] from_mask(input slot_index_t first);
+    logic [Slots-1:0] mask;
+    for (int i = 0; i < Slots; i++) begin
+      mask[i] = i >= int'(first);
+    end
+    return mask;
+  endfunction
+
   // Ring. From the head: records waiting to leave up to the boundary, then
   // the held clusters up to the tail.
   cluster_slot_kind_e [Slots-1:0] slot_kind;
@@ -83,24 +106,44 @@ module akt_cluster_finder
   logic [Slots-1:0] from_boundary;
   logic second;
 
-  // Entry
+  // Entry register. The lane's entry arrives behind the lane's reset mask and
+  // fans out to the compare of every slot, so we register it here first at
+  // the cost of a cycle.
+  logic entry_valid;
+  lane_entry_t entry;
   hit_t hit;
-  logic in_hit;
-  logic in_close;
-
-  assign hit = hit_t'(in_entry.data);
-  assign in_hit = in_valid && in_entry.kind == LANE_HIT;
-  assign in_close = in_valid && in_entry.kind == LANE_CLOSE;
-
-  // Compare and update of every slot
+  logic entry_hit;
+  logic entry_close;
   logic [ColumnW:0] column_up;
   logic [RowW:0] row_up;
+  /* verilator lint_off UNUSEDSIGNAL */
+  hit_t in_hit;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign in_hit = hit_t'(in_entry.data);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      entry_valid <= 1'b0;
+    end else begin
+      entry_valid <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    entry <= in_entry;
+    column_up <= {1'b0, in_hit.column} + 1'b1;
+    row_up <= {1'b0, in_hit.row} + 1'b1;
+  end
+
+  assign hit = hit_t'(entry.data);
+  assign entry_hit = entry_valid && entry.kind == LANE_HIT;
+  assign entry_close = entry_valid && entry.kind == LANE_CLOSE;
+
+  // Compare and update of every slot
   logic [Slots-1:0] match;
   logic [Slots-1:0] fills;
   cluster_record_t [Slots-1:0] joined;
-
-  assign column_up = {1'b0, hit.column} + 1'b1;
-  assign row_up = {1'b0, hit.row} + 1'b1;
 
   for (genvar i = 0; i < Slots; i++) begin : g_slot
     cluster_record_t record;
@@ -142,13 +185,15 @@ module akt_cluster_finder
   logic [Slots-1:0] pick;
   logic hit_joins;
   logic hit_opens;
+  logic table_full;
   logic push_out;
 
   assign match_late = match & from_boundary;
   assign pick = match_late != '0 ? lowest_one(match_late) : lowest_one(match);
-  assign hit_joins = in_hit && match != '0;
-  assign hit_opens = in_hit && match == '0;
-  assign push_out = hit_opens && held_count == held_count_t'(OPEN_CLUSTERS);
+  assign hit_joins = entry_hit && match != '0;
+  assign hit_opens = entry_hit && match == '0;
+  assign table_full = held_count == held_count_t'(OPEN_CLUSTERS);
+  assign push_out = hit_opens && table_full;
 
   // Full clusters at the boundary, from registers alone
   logic [OPEN_CLUSTERS-1:0] held_full;
@@ -171,36 +216,60 @@ module akt_cluster_finder
   assign lead_full_behind = full_run(held_full, 1);
   assign oldest_full = held_full[0];
 
-  // Boundary and held part
+  // Boundary and held part. Every outcome of the entry is worked out from
+  // registers, and the late hit_opens only picks one at the end, to keep the
+  // adds and compares of the held mask out of the compare path.
   slot_index_t tail_next;
+  slot_index_t boundary_stay;
+  slot_index_t boundary_push;
+  slot_index_t boundary_close;
+  held_count_t count_stay;
+  held_count_t count_open;
+  held_count_t count_push;
+  logic [Slots-1:0] held_stay;
+  logic [Slots-1:0] held_open;
+  logic [Slots-1:0] held_push;
+  logic [Slots-1:0] from_stay;
+  logic [Slots-1:0] from_push;
+  logic [Slots-1:0] from_close;
   slot_index_t boundary_next;
   held_count_t held_count_next;
   logic [Slots-1:0] held_next;
   logic [Slots-1:0] from_boundary_next;
 
-  assign tail_next = hit_opens || in_close ? slot_add(tail, 1) : tail;
+  assign tail_next = hit_opens || entry_close ? slot_add(tail, 1) : tail;
+
+  assign boundary_stay = slot_add(boundary, int'(lead_full));
+  assign boundary_push = slot_add(boundary, 1 + int'(lead_full_behind));
+  assign boundary_close = slot_add(tail, 1);
+  assign count_stay = held_count - lead_full;
+  assign count_open = count_stay + 1'b1;
+  assign count_push = held_count - lead_full_behind;
+  assign held_stay = held_mask(boundary_stay, count_stay);
+  assign held_open = held_mask(boundary_stay, count_open);
+  assign held_push = held_mask(boundary_push, count_push);
+  assign from_stay = from_mask(boundary_stay);
+  assign from_push = from_mask(boundary_push);
+  assign from_close = from_mask(boundary_close);
 
   always_comb begin
-    boundary_next   = slot_add(boundary, int'(lead_full));
-    held_count_next = held_count - lead_full + held_count_t'(hit_opens);
-    if (in_close) begin
-      boundary_next   = slot_add(tail, 1);
+    boundary_next = boundary_stay;
+    held_count_next = count_stay;
+    held_next = held_stay;
+    from_boundary_next = from_stay;
+    if (entry_close) begin
+      boundary_next = boundary_close;
       held_count_next = '0;
-    end else if (push_out) begin
-      boundary_next   = slot_add(boundary, 1 + int'(lead_full_behind));
-      held_count_next = held_count - lead_full_behind;
-    end
-  end
-
-  always_comb begin
-    for (int i = 0; i < Slots; i++) begin
-      int distance;
-      distance = i - int'(boundary_next);
-      if (distance < 0) begin
-        distance = distance + Slots;
-      end
-      held_next[i] = distance < int'(held_count_next);
-      from_boundary_next[i] = i >= int'(boundary_next);
+      held_next = '0;
+      from_boundary_next = from_close;
+    end else if (hit_opens && table_full) begin
+      boundary_next = boundary_push;
+      held_count_next = count_push;
+      held_next = held_push;
+      from_boundary_next = from_push;
+    end else if (hit_opens) begin
+      held_count_next = count_open;
+      held_next = held_open;
     end
   end
 
@@ -218,13 +287,13 @@ module akt_cluster_finder
     opened.pixels = pixels_t'(1);
     opened.tot = tot_t'(hit.tot);
     opened.flags = hit.flags;
-    opened.xing = in_entry.xing[XingLowW-1:0];
+    opened.xing = entry.xing[XingLowW-1:0];
   end
 
   always_comb begin
     closing = '0;
-    closing.last = in_entry.xing;
-    closing.data = in_entry.data;
+    closing.last = entry.xing;
+    closing.data = entry.data;
   end
 
   // Slot writes. A pushed cluster sits at the boundary and is never the
@@ -234,7 +303,7 @@ module akt_cluster_finder
       if (tail == slot_index_t'(i) && hit_opens) begin
         slot_kind[i] <= SLOT_CLUSTER;
         slot_body[i].cluster <= opened;
-      end else if (tail == slot_index_t'(i) && in_close) begin
+      end else if (tail == slot_index_t'(i) && entry_close) begin
         slot_kind[i] <= SLOT_CLOSE;
         slot_body[i].close <= closing;
       end else if (hit_joins && pick[i]) begin

@@ -29,14 +29,14 @@ module akt_cluster_finder_checker
     input logic                           second
 );
 
-  // Closes between the finder's input and its output. One more than the
-  // ring holds, for the close in the output register.
-  localparam int Depth = Slots + 1;
+  // Closes between the finder's input and its output. Two more than the
+  // ring holds, for the closes in the entry and output registers.
+  localparam int Depth = Slots + 2;
   localparam int DepthW = $clog2(Depth + 1);
   localparam int CountW = 16;
   localparam int AgeW = 8;
   localparam int WordsW = 8;
-  localparam int LatencyMax = Slots;
+  localparam int LatencyMax = Slots + 1;
 
   typedef logic [CountW-1:0] count_t;
 

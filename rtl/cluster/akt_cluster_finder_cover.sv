@@ -10,8 +10,8 @@ module akt_cluster_finder_cover
     input logic clk,
     input logic rst,
 
-    input logic        in_valid,
-    input lane_entry_t in_entry,
+    input logic        entry_valid,
+    input lane_entry_t entry,
     input logic        out_valid,
     input lane_entry_t out_entry,
     input logic        split_full,
@@ -48,7 +48,7 @@ module akt_cluster_finder_cover
   logic origin_out;
   int ring_words;
 
-  assign hit = hit_t'(in_entry.data);
+  assign hit = hit_t'(entry.data);
   assign at_boundary = Slots'(1) << boundary;
   assign origin_out = out_valid && out_entry.kind == LANE_HIT && cluster_origin(
       out_entry.data[ClusterCodeW-1:0]
@@ -130,11 +130,11 @@ module akt_cluster_finder_cover
   // Closes
   c_close_full_table :
   cover property (@(posedge clk) disable iff (rst)
-      in_valid && in_entry.kind == LANE_CLOSE && int'(held_count) == OPEN_CLUSTERS);
+      entry_valid && entry.kind == LANE_CLOSE && int'(held_count) == OPEN_CLUSTERS);
 
   c_close_ring_empty :
   cover property (@(posedge clk) disable iff (rst)
-      in_valid && in_entry.kind == LANE_CLOSE && head == tail);
+      entry_valid && entry.kind == LANE_CLOSE && head == tail);
 
   // Words out
   c_pair_out :
@@ -145,8 +145,8 @@ module akt_cluster_finder_cover
 
   c_words_while_hits :
   cover property (@(posedge clk) disable iff (rst)
-      out_valid && out_entry.kind == LANE_HIT && in_valid && in_entry.kind == LANE_HIT &&
-      out_entry.xing[XingLowW-1:0] != in_entry.xing[XingLowW-1:0]);
+      out_valid && out_entry.kind == LANE_HIT && entry_valid && entry.kind == LANE_HIT &&
+      out_entry.xing[XingLowW-1:0] != entry.xing[XingLowW-1:0]);
 
   c_ring_peak :
   cover property (@(posedge clk) disable iff (rst) ring_words == 2 * OPEN_CLUSTERS + 1);
@@ -162,8 +162,8 @@ bind akt_cluster_finder akt_cluster_finder_cover #(
 ) u_cover (
     .clk(clk),
     .rst(rst),
-    .in_valid(in_valid),
-    .in_entry(in_entry),
+    .entry_valid(entry_valid),
+    .entry(entry),
     .out_valid(out_valid),
     .out_entry(out_entry),
     .split_full(split_full),

@@ -12,10 +12,13 @@ ENTRY_W = 65
 XING_MASK = 0xFFFF_FFFF
 XING_LOW_MASK = 0xFFFF
 
-# A close taken in cycle t is on out_entry by cycle t + 10. Words of a
-# cluster that a join filled leave a cycle later than the rule says, because
-# the finder moves past a full oldest cluster in the cycle after the join.
-CLOSE_BOUND = 10
+# A close taken in cycle t is on out_entry by cycle t + 11, and the split
+# pulses of a hit taken in cycle t are in cycle t + 2, behind the finder's
+# entry register. Words of a cluster that a join filled leave a cycle later
+# than the rule says, because the finder moves past a full oldest cluster in
+# the cycle after the join.
+CLOSE_BOUND = 11
+EVENT_DELAY = 2
 FULL_DELAY = 1
 
 FLAG_TRUNCATED = 1
@@ -90,7 +93,7 @@ class Port:
             self.segments.append(Segment())
         self.expected.extend(self.model.take(kind, xing, data, cycle))
         for stamp, name in self.model.events[self.events_taken:]:
-            self.due[stamp + 1].add(name)
+            self.due[stamp + EVENT_DELAY].add(name)
         self.events_taken = len(self.model.events)
 
     def check_lane_order(self, cycle, kind, xing, segment):
