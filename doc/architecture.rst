@@ -976,7 +976,8 @@ Ports
    * - in_valid, in_entry
      - in
      - 1, ``lane_entry_t``
-     - Lane entry from the link ingress, at most one a cycle
+     - Lane entry from the link ingress, at most one a cycle, taken into
+       the finder's entry register
    * - out_valid, out_entry
      - out
      - 1, ``lane_entry_t``
@@ -1099,7 +1100,12 @@ just changed. The loop is a 10-bit compare, an AND of the slot's terms, the
 pick and the select into the slot's register. We expect it to fit in the
 2,500 ps cycle with room, since a 32-bit add takes about 1,100 ps. The full
 flags are registered, so the run of full clusters at the boundary is known
-before the hit arrives, and a boundary move needs no search in the loop.
+before the hit arrives, and a boundary move needs no search in the loop. The
+new boundary, held count and held slots are worked out from registers for
+each outcome of the entry (no open, an open, an open that pushes out the
+oldest, a close), and whether the hit opens a cluster only picks one of them
+at the end. The adds and compares of the held part therefore stay off the
+compare path.
 
 A close writes its record at the tail and moves the boundary behind it. A hit
 that opens a cluster while four are held moves the boundary past the oldest
@@ -1140,34 +1146,43 @@ cycle. The finder's checker asserts the bound of 9.
 
 For example, a crossing whose hits form clusters of 3, 3, 1 and 1 pixels has
 F = 6 when its header arrives. The close makes P = 7 (four clusters and the
-close), and the queue takes the close 8 cycles after it would have without
+close), and the queue takes the close 9 cycles after it would have without
 the finder.
 
 Latency
 ~~~~~~~
 
 A cluster's words wait in the ring until its crossing closes, which is at the
-link's next header at the nominal rate. After that, the close entered in cycle
-t is written into the ring at the end of t with at most P <= 9 words ahead of
-it and including it. The output register takes one word a cycle from t + 1
-on, so the close is in it at the end of t + P and in the queue's input
-register at the end of t + P + 1. Without the finder the queue would have
-taken it at the end of t, so the finder adds at most P + 1 = 10 cycles to a
-close, and a crossing's clusters are ahead of it. At the finder's ports, a
-close taken in cycle t is on ``out_entry`` in cycle t + 10 at the latest.
+link's next header at the nominal rate. After that, the close taken in cycle
+t is in the finder's entry register at the end of t and is written into the
+ring at the end of t + 1, with at most P <= 9 words ahead of it and
+including it. The output register takes one word a cycle from t + 2 on, so
+the close is in it at the end of t + P + 1 and in the queue's input register
+at the end of t + P + 2. Without the finder the queue would have taken it at
+the end of t, so the finder adds at most P + 2 = 11 cycles to a close, and a
+crossing's clusters are ahead of it. At the finder's ports, a close taken in
+cycle t is on ``out_entry`` in cycle t + 11 at the latest.
 
-The finder adds up to 10 cycles to readout, and only where the window
+The entry register costs one of those cycles. We need it because the lane's
+entry reaches the finder through the lane's reset mask and then fans out to
+the compare of every slot, which is too long for one cycle in the full build.
+The register also holds column + 1 and row + 1 of the hit, so the compares
+need no add. A link that is not clustered still bypasses the finder with no
+register, so its timing does not change.
+
+The finder adds up to 11 cycles to readout, and only where the window
 completes after the accept. A window completes at the strobe at which
 NOW - LATE_MARGIN passes its last crossing, plus up to 8 cycles of horizon
-lag, the queue's delivery and the finder's 10 cycles. At the nominal strobe
+lag, the finder's 11 cycles and the queue's delivery. At the nominal strobe
 period of 10 cycles the accept leads that strobe by at least
 10 x (LATENCY - LATE_MARGIN - WINDOW + OFFSET) cycles, so with
-LATENCY >= LATE_MARGIN + WINDOW - OFFSET + 3 the lead is 30 cycles or more,
-the window completes before the accept and the finder adds nothing. The
-shipped reset values (LATENCY 400) are far inside this. With LATENCY 20,
-WINDOW 3, OFFSET 0 and LATE_MARGIN 16 the lead is only 10 cycles, and the
-finder's delay shows in the readout time. A clustered link's lists are
-shorter, which makes the walk and the output faster.
+LATENCY >= LATE_MARGIN + WINDOW - OFFSET + 3 the lead is 30 cycles or more.
+That covers the 19 cycles of horizon lag and finder and leaves 11 for the
+queue, so the window completes before the accept and the finder adds
+nothing. The shipped reset values (LATENCY 400) are far inside this. With
+LATENCY 20, WINDOW 3, OFFSET 0 and LATE_MARGIN 16 the lead is only 10
+cycles, and the finder's delay shows in the readout time. A clustered link's
+lists are shorter, which makes the walk and the output faster.
 
 Downstream units
 ~~~~~~~~~~~~~~~~

@@ -600,7 +600,7 @@ a change of the link's state acts on clusters through the closes alone:
 
 The finder takes one word a cycle per link, at any load, with no
 backpressure on the link and without dropping anything. A clustered link's
-close reaches the link's queue at most 10 cycles later than it would on a
+close reaches the link's queue at most 11 cycles later than it would on a
 link that is not clustered, and the crossing's clusters reach the queue
 before it.
 
@@ -783,7 +783,7 @@ Window-complete and readout time
 A trigger's window is complete when its last crossing is sealed. In port
 terms, this is no later than the first strobe at which NOW - LATE_MARGIN
 passes the window's last crossing, plus the time for the link queues to
-deliver their closes, which a clustered link extends by up to 10 cycles (see
+deliver their closes, which takes longer on a clustered link (see
 Clustering). For measurement, the readout time of a trigger is the
 number of cycles from the later of its accept's transfer and that strobe to
 the transfer of its fragment's last beat. With LATENCY above LATE_MARGIN +

@@ -744,7 +744,7 @@ Features
    * - F66
      - The finder takes an entry every cycle with no backpressure, sends a
        crossing's words while the next crossing's hits come in, keeps at
-       most nine words in its ring and delays a close by 10 cycles at most
+       most nine words in its ring and delays a close by 11 cycles at most
      - ``back_to_back_one_cluster``, ``ring_peak``, ``random_streams``,
        ``babbling_link`` (cluster unit, every word checked against its
        latency bound); ``a_ring_bound``, ``a_close_latency`` (cluster finder
@@ -1388,7 +1388,7 @@ Row R1 maps case 1 of ``doc/design_review.rst``, R2 maps case 2, and so on.
      - ``akt_cluster_finder_cover.c_edge_low``,
        ``akt_cluster_finder_cover.c_edge_high``
    * - R54
-     - The finder adds up to 10 cycles to readout only where the window
+     - The finder adds up to 11 cycles to readout only where the window
        completes after the accept
      - Not yet covered: top-level tests come with the downstream changes
      - None
