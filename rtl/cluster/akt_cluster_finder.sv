@@ -217,8 +217,9 @@ module akt_cluster_finder
   assign oldest_full = held_full[0];
 
   // Boundary and held part. Every outcome of the entry is worked out from
-  // registers, and the late hit_opens only picks one at the end, to keep the
-  // adds and compares of the held mask out of the compare path.
+  // registers, and the late hit_opens and push_out only gate bits at the end.
+  // The held slots are built with gates rather than a select, so that
+  // synthesis cannot share the two masks' compares behind the late select.
   slot_index_t tail_next;
   slot_index_t boundary_stay;
   slot_index_t boundary_push;
@@ -227,8 +228,9 @@ module akt_cluster_finder
   held_count_t count_open;
   held_count_t count_push;
   logic [Slots-1:0] held_stay;
-  logic [Slots-1:0] held_open;
   logic [Slots-1:0] held_push;
+  logic [Slots-1:0] leave_push;
+  logic [Slots-1:0] tail_slot;
   logic [Slots-1:0] from_stay;
   logic [Slots-1:0] from_push;
   logic [Slots-1:0] from_close;
@@ -246,30 +248,30 @@ module akt_cluster_finder
   assign count_open = count_stay + 1'b1;
   assign count_push = held_count - lead_full_behind;
   assign held_stay = held_mask(boundary_stay, count_stay);
-  assign held_open = held_mask(boundary_stay, count_open);
   assign held_push = held_mask(boundary_push, count_push);
+  assign leave_push = held_stay & ~held_push;
+  assign tail_slot = Slots'(1) << tail;
   assign from_stay = from_mask(boundary_stay);
   assign from_push = from_mask(boundary_push);
   assign from_close = from_mask(boundary_close);
 
+  // The held part runs from the boundary up to the tail, so an open adds the
+  // tail slot and a push takes off the slots that leave at the boundary.
   always_comb begin
     boundary_next = boundary_stay;
     held_count_next = count_stay;
-    held_next = held_stay;
-    from_boundary_next = from_stay;
+    held_next = (held_stay & ~(leave_push &{Slots{push_out}})) | (tail_slot & {Slots{hit_opens}});
+    from_boundary_next = (from_stay & ~{Slots{push_out}}) | (from_push & {Slots{push_out}});
     if (entry_close) begin
       boundary_next = boundary_close;
       held_count_next = '0;
       held_next = '0;
       from_boundary_next = from_close;
-    end else if (hit_opens && table_full) begin
-      boundary_next = boundary_push;
+    end else if (push_out) begin
+      boundary_next   = boundary_push;
       held_count_next = count_push;
-      held_next = held_push;
-      from_boundary_next = from_push;
     end else if (hit_opens) begin
       held_count_next = count_open;
-      held_next = held_open;
     end
   end
 
@@ -296,17 +298,20 @@ module akt_cluster_finder
     closing.data = entry.data;
   end
 
-  // Slot writes. A pushed cluster sits at the boundary and is never the
-  // tail or a joined slot, so the cases never meet.
+  // Slot writes. Every hit writes its new cluster into the tail slot, which
+  // is free and only joins the ring if the hit opens a cluster. This keeps
+  // the late match out of the tail's write select. A pushed cluster sits at
+  // the boundary and is never the tail or a joined slot, so the cases never
+  // meet.
   always_ff @(posedge clk) begin
     for (int i = 0; i < Slots; i++) begin
-      if (tail == slot_index_t'(i) && hit_opens) begin
+      if (tail == slot_index_t'(i) && entry_hit) begin
         slot_kind[i] <= SLOT_CLUSTER;
         slot_body[i].cluster <= opened;
       end else if (tail == slot_index_t'(i) && entry_close) begin
         slot_kind[i] <= SLOT_CLOSE;
         slot_body[i].close <= closing;
-      end else if (hit_joins && pick[i]) begin
+      end else if (entry_hit && pick[i]) begin
         slot_body[i].cluster <= joined[i];
       end else if (push_out && !oldest_full && boundary == slot_index_t'(i)) begin
         slot_body[i].cluster.split <= 1'b1;
