@@ -1100,12 +1100,18 @@ just changed. The loop is a 10-bit compare, an AND of the slot's terms, the
 pick and the select into the slot's register. We expect it to fit in the
 2,500 ps cycle with room, since a 32-bit add takes about 1,100 ps. The full
 flags are registered, so the run of full clusters at the boundary is known
-before the hit arrives, and a boundary move needs no search in the loop. The
-new boundary, held count and held slots are worked out from registers for
-each outcome of the entry (no open, an open, an open that pushes out the
-oldest, a close), and whether the hit opens a cluster only picks one of them
-at the end. The adds and compares of the held part therefore stay off the
-compare path.
+before the hit arrives, and a boundary move needs no search in the loop.
+
+Whether a hit opens a cluster is known only at the end of the compares, so
+we keep it to the last gates. The new boundary, held count and held slots
+are worked out from registers for each outcome of the entry (no open, an
+open, an open that pushes out the oldest, a close). The held slots are then
+formed with gates, the tail slot added for an open and the slots that leave
+at the boundary taken off for a push, rather than with a select between
+two masks, which synthesis would turn into one mask compare behind the
+select. Every hit also writes its new cluster into the tail slot, which is
+free and joins the ring only when the tail moves, so the tail's write does
+not wait for the compares either.
 
 A close writes its record at the tail and moves the boundary behind it. A hit
 that opens a cluster while four are held moves the boundary past the oldest
@@ -1288,14 +1294,14 @@ about 75,000 to 100,000 cells on the 404,722 of the full build, with no new
 macro. The slot count follows ``OpenClusters``, so the finder's cost grows
 with the number of open clusters.
 
-``make synth-cluster`` measured one finder at 5,286 cells with 903
-flip-flops, inside the estimate. Its worst register-to-register path is the
-compare, pick and update loop, from a slot's highest column through the
-compare's carry chain, the pick and the write select of a slot, with 710 ps
-of slack in the 2,500 ps cycle. The worst path of all starts at the lane
-entry, taken 150 ps after the clock edge, and has 302 ps of slack. So the
-loop fits in one cycle as planned, and the 16 finders come to about 85,000
-cells.
+``make synth-cluster`` measured one finder at 5,419 cells with 988
+flip-flops, inside the estimate. Every input goes into a register, so every
+path is between registers. The worst, with 484 ps of slack in the 2,500 ps
+cycle, runs from the boundary through the run of full clusters and the held
+mask of a push into a held flag, all from registers. The paths from the
+entry register through the compares come next. That run has no setup
+uncertainty, where the full build has 200 ps. So the loop fits in one cycle
+as planned, and the 16 finders come to about 87,000 cells.
 
 Verification hooks
 ~~~~~~~~~~~~~~~~~~

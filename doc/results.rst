@@ -65,16 +65,16 @@ figures do not include.
        size-limit split reached
      - ``make formal`` (cluster-conserve, cluster-order, cluster-reach)
    * - Cluster finder alone, 16-bit crossings in its records, entry taken
-       from a register
-     - 5,286 cells, 903 registers, 736.7 um2, worst slack between registers
-       +710.2 ps
+       from a register into its own
+     - 5,419 cells, 988 registers, 751.5 um2, worst slack between registers
+       +484.4 ps
      - ``make synth-cluster``
    * - Cluster finder against the model: shapes, edges, bridging, full
        table, size limit, back-to-back hits, random and babbling streams at
        one entry a cycle, every mode change in mid-crossing, at 4 and 2 open
        clusters and a size limit of 3
      - 71 cases pass, every word equal to the model's in value and order,
-       closes at most 10 cycles after their entry
+       closes at most 11 cycles after their entry
      - ``make test`` (cluster unit test)
    * - Crossing directory and collector, 2 banks, 8-slot ring, package cut
        down to 12-bit crossings, trigger unit left out (any pins)
