@@ -71,21 +71,6 @@ module akt_cluster_finder
     return bits & ~(bits - 1'b1);
   endfunction
 
-  // Slots of the held part that starts at first
-  function automatic logic [Slots-1:0] held_mask(input slot_index_t first,
-                                                 input held_count_t count);
-    logic [Slots-1:0] mask;
-    for (int i = 0; i < Slots; i++) begin
-      int distance;
-      distance = i - int'(first);
-      if (distance < 0) begin
-        distance = distance + Slots;
-      end
-      mask[i] = distance < int'(count);
-    end
-    return mask;
-  endfunction
-
   function automatic logic [Slots-1:0] from_mask(input slot_index_t first);
     logic [Slots-1:0] mask;
     for (int i = 0; i < Slots; i++) begin
@@ -216,10 +201,43 @@ module akt_cluster_finder
   assign lead_full_behind = full_run(held_full, 1);
   assign oldest_full = held_full[0];
 
+  // The same runs as slots: the full run from the boundary, and the one
+  // right behind the oldest held cluster. They are found with gates on the
+  // held flags, without the counts' adds.
+  logic [Slots-1:0] full_slot;
+  logic [Slots-1:0] boundary_slot;
+  logic [Slots-1:0] lead_slots;
+  logic [Slots-1:0] behind_slots;
+
+  assign boundary_slot = Slots'(1) << boundary;
+
+  always_comb begin
+    for (int i = 0; i < Slots; i++) begin
+      full_slot[i] = held[i] && slot_body[i].cluster.full;
+    end
+    lead_slots   = '0;
+    behind_slots = '0;
+    for (int i = 0; i < Slots; i++) begin
+      logic run;
+      run = 1'b1;
+      for (int k = 0; k < OPEN_CLUSTERS; k++) begin
+        int place;
+        place = (i - k + Slots) % Slots;
+        run   = run && full_slot[place];
+        if (run && boundary_slot[place]) begin
+          lead_slots[i] = 1'b1;
+        end
+        if (run && boundary_slot[(place+Slots-1)%Slots] && k < OPEN_CLUSTERS - 1) begin
+          behind_slots[i] = 1'b1;
+        end
+      end
+    end
+  end
+
   // Boundary and held part. Every outcome of the entry is worked out from
   // registers, and the late hit_opens and push_out only gate bits at the end.
   // The held slots are built with gates rather than a select, so that
-  // synthesis cannot share the two masks' compares behind the late select.
+  // synthesis cannot move a compare behind the late select.
   slot_index_t tail_next;
   slot_index_t boundary_stay;
   slot_index_t boundary_push;
@@ -227,8 +245,7 @@ module akt_cluster_finder
   held_count_t count_stay;
   held_count_t count_open;
   held_count_t count_push;
-  logic [Slots-1:0] held_stay;
-  logic [Slots-1:0] held_push;
+  logic [Slots-1:0] leave_stay;
   logic [Slots-1:0] leave_push;
   logic [Slots-1:0] tail_slot;
   logic [Slots-1:0] from_stay;
@@ -247,20 +264,20 @@ module akt_cluster_finder
   assign count_stay = held_count - lead_full;
   assign count_open = count_stay + 1'b1;
   assign count_push = held_count - lead_full_behind;
-  assign held_stay = held_mask(boundary_stay, count_stay);
-  assign held_push = held_mask(boundary_push, count_push);
-  assign leave_push = held_stay & ~held_push;
+  assign leave_stay = lead_slots;
+  assign leave_push = boundary_slot | behind_slots;
   assign tail_slot = Slots'(1) << tail;
   assign from_stay = from_mask(boundary_stay);
   assign from_push = from_mask(boundary_push);
   assign from_close = from_mask(boundary_close);
 
   // The held part runs from the boundary up to the tail, so an open adds the
-  // tail slot and a push takes off the slots that leave at the boundary.
+  // tail slot, and the slots that leave at the boundary come off.
   always_comb begin
     boundary_next = boundary_stay;
     held_count_next = count_stay;
-    held_next = (held_stay & ~(leave_push &{Slots{push_out}})) | (tail_slot & {Slots{hit_opens}});
+    held_next = held & ~(leave_stay & ~{Slots{push_out}}) & ~(leave_push & {Slots{push_out}}) |
+        tail_slot & {Slots{hit_opens}};
     from_boundary_next = (from_stay & ~{Slots{push_out}}) | (from_push & {Slots{push_out}});
     if (entry_close) begin
       boundary_next = boundary_close;
