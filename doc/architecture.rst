@@ -1105,13 +1105,16 @@ before the hit arrives, and a boundary move needs no search in the loop.
 Whether a hit opens a cluster is known only at the end of the compares, so
 we keep it to the last gates. The new boundary, held count and held slots
 are worked out from registers for each outcome of the entry (no open, an
-open, an open that pushes out the oldest, a close). The held slots are then
-formed with gates, the tail slot added for an open and the slots that leave
-at the boundary taken off for a push, rather than with a select between
-two masks, which synthesis would turn into one mask compare behind the
-select. Every hit also writes its new cluster into the tail slot, which is
-free and joins the ring only when the tail moves, so the tail's write does
-not wait for the compares either.
+open, an open that pushes out the oldest, a close). The held slots are
+formed with gates and no adds. Each slot finds from the held flags whether
+it lies in the run of full clusters at the boundary, or in the run right
+behind the oldest held cluster. The slots of the first run come off the held
+part when no push happens, and the oldest cluster with the second run when
+one does, and an open adds the tail slot. A select between two held masks
+would let synthesis turn them into one mask compare behind the select.
+Every hit also writes its new cluster into the tail slot, which is free and
+joins the ring only when the tail moves, so the tail's write does not wait
+for the compares either.
 
 A close writes its record at the tail and moves the boundary behind it. A hit
 that opens a cluster while four are held moves the boundary past the oldest
@@ -1294,14 +1297,15 @@ about 75,000 to 100,000 cells on the 404,722 of the full build, with no new
 macro. The slot count follows ``OpenClusters``, so the finder's cost grows
 with the number of open clusters.
 
-``make synth-cluster`` measured one finder at 5,419 cells with 988
+``make synth-cluster`` measured one finder at 5,366 cells with 988
 flip-flops, inside the estimate. Every input goes into a register, so every
-path is between registers. The worst, with 484 ps of slack in the 2,500 ps
-cycle, runs from the boundary through the run of full clusters and the held
-mask of a push into a held flag, all from registers. The paths from the
-entry register through the compares come next. That run has no setup
-uncertainty, where the full build has 200 ps. So the loop fits in one cycle
-as planned, and the 16 finders come to about 87,000 cells.
+path is between registers. The worst, with 620 ps of slack in the 2,500 ps
+cycle, runs from a row bit of the entry register, which has about 65 loads,
+through a slot's compare, the match and the pick into the write select of a
+slot. That run has no setup uncertainty, where the full build has 200 ps.
+In the full build (``make synth``) the 16 finders come to 90,116 cells and
+15,824 registers, and their worst path meets the clock with 102.6 ps to
+spare, so the loop fits in one cycle as planned.
 
 Verification hooks
 ~~~~~~~~~~~~~~~~~~

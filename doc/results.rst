@@ -66,8 +66,8 @@ figures do not include.
      - ``make formal`` (cluster-conserve, cluster-order, cluster-reach)
    * - Cluster finder alone, 16-bit crossings in its records, entry taken
        from a register into its own
-     - 5,419 cells, 988 registers, 751.5 um2, worst slack between registers
-       +484.4 ps
+     - 5,366 cells, 988 registers, 745.2 um2, worst slack between registers
+       +619.6 ps
      - ``make synth-cluster``
    * - Cluster finder against the model: shapes, edges, bridging, full
        table, size limit, back-to-back hits, random and babbling streams at
