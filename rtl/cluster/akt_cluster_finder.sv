@@ -1,8 +1,8 @@
-// Cluster finder of one link. Hits of the open crossing join or open
-// clusters in a ring of slots, and a close turns the held clusters into
-// records waiting to leave, followed by the close itself. The head of the
-// ring leaves one word a cycle: a close, a lone hit, or the origin and then
-// the size word of a larger cluster.
+// Cluster finder of one link. Each lane entry is registered first. Hits of
+// the open crossing then join or open clusters in a ring of slots, and a
+// close turns the held clusters into records waiting to leave, followed by
+// the close itself. The head of the ring leaves one word a cycle: a close, a
+// lone hit, or the origin and then the size word of a larger cluster.
 module akt_cluster_finder
   import akt_pkg::*;
 #(
@@ -71,6 +71,14 @@ module akt_cluster_finder
     return bits & ~(bits - 1'b1);
   endfunction
 
+  function automatic logic [Slots-1:0] from_mask(input slot_index_t first);
+    logic [Slots-1:0] mask;
+    for (int i = 0; i < Slots; i++) begin
+      mask[i] = i >= int'(first);
+    end
+    return mask;
+  endfunction
+
   // Ring. From the head: records waiting to leave up to the boundary, then
   // the held clusters up to the tail.
   cluster_slot_kind_e [Slots-1:0] slot_kind;
@@ -83,24 +91,44 @@ module akt_cluster_finder
   logic [Slots-1:0] from_boundary;
   logic second;
 
-  // Entry
+  // Entry register. The lane's entry arrives behind the lane's reset mask and
+  // fans out to the compare of every slot, so we register it here first at
+  // the cost of a cycle.
+  logic entry_valid;
+  lane_entry_t entry;
   hit_t hit;
-  logic in_hit;
-  logic in_close;
-
-  assign hit = hit_t'(in_entry.data);
-  assign in_hit = in_valid && in_entry.kind == LANE_HIT;
-  assign in_close = in_valid && in_entry.kind == LANE_CLOSE;
-
-  // Compare and update of every slot
+  logic entry_hit;
+  logic entry_close;
   logic [ColumnW:0] column_up;
   logic [RowW:0] row_up;
+  /* verilator lint_off UNUSEDSIGNAL */
+  hit_t in_hit;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign in_hit = hit_t'(in_entry.data);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      entry_valid <= 1'b0;
+    end else begin
+      entry_valid <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    entry <= in_entry;
+    column_up <= {1'b0, in_hit.column} + 1'b1;
+    row_up <= {1'b0, in_hit.row} + 1'b1;
+  end
+
+  assign hit = hit_t'(entry.data);
+  assign entry_hit = entry_valid && entry.kind == LANE_HIT;
+  assign entry_close = entry_valid && entry.kind == LANE_CLOSE;
+
+  // Compare and update of every slot
   logic [Slots-1:0] match;
   logic [Slots-1:0] fills;
   cluster_record_t [Slots-1:0] joined;
-
-  assign column_up = {1'b0, hit.column} + 1'b1;
-  assign row_up = {1'b0, hit.row} + 1'b1;
 
   for (genvar i = 0; i < Slots; i++) begin : g_slot
     cluster_record_t record;
@@ -142,13 +170,15 @@ module akt_cluster_finder
   logic [Slots-1:0] pick;
   logic hit_joins;
   logic hit_opens;
+  logic table_full;
   logic push_out;
 
   assign match_late = match & from_boundary;
   assign pick = match_late != '0 ? lowest_one(match_late) : lowest_one(match);
-  assign hit_joins = in_hit && match != '0;
-  assign hit_opens = in_hit && match == '0;
-  assign push_out = hit_opens && held_count == held_count_t'(OPEN_CLUSTERS);
+  assign hit_joins = entry_hit && match != '0;
+  assign hit_opens = entry_hit && match == '0;
+  assign table_full = held_count == held_count_t'(OPEN_CLUSTERS);
+  assign push_out = hit_opens && table_full;
 
   // Full clusters at the boundary, from registers alone
   logic [OPEN_CLUSTERS-1:0] held_full;
@@ -171,36 +201,94 @@ module akt_cluster_finder
   assign lead_full_behind = full_run(held_full, 1);
   assign oldest_full = held_full[0];
 
-  // Boundary and held part
+  // The same runs as slots: the full run from the boundary, and the one
+  // right behind the oldest held cluster. They are found with gates on the
+  // held flags, without the counts' adds.
+  logic [Slots-1:0] full_slot;
+  logic [Slots-1:0] boundary_slot;
+  logic [Slots-1:0] lead_slots;
+  logic [Slots-1:0] behind_slots;
+
+  assign boundary_slot = Slots'(1) << boundary;
+
+  always_comb begin
+    for (int i = 0; i < Slots; i++) begin
+      full_slot[i] = held[i] && slot_body[i].cluster.full;
+    end
+    lead_slots   = '0;
+    behind_slots = '0;
+    for (int i = 0; i < Slots; i++) begin
+      logic run;
+      run = 1'b1;
+      for (int k = 0; k < OPEN_CLUSTERS; k++) begin
+        int place;
+        place = (i - k + Slots) % Slots;
+        run   = run && full_slot[place];
+        if (run && boundary_slot[place]) begin
+          lead_slots[i] = 1'b1;
+        end
+        if (run && boundary_slot[(place+Slots-1)%Slots] && k < OPEN_CLUSTERS - 1) begin
+          behind_slots[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Boundary and held part. Every outcome of the entry is worked out from
+  // registers, and the late hit_opens and push_out only gate bits at the end.
+  // The held slots are built with gates rather than a select, so that
+  // synthesis cannot move a compare behind the late select.
   slot_index_t tail_next;
+  slot_index_t boundary_stay;
+  slot_index_t boundary_push;
+  slot_index_t boundary_close;
+  held_count_t count_stay;
+  held_count_t count_open;
+  held_count_t count_push;
+  logic [Slots-1:0] leave_stay;
+  logic [Slots-1:0] leave_push;
+  logic [Slots-1:0] tail_slot;
+  logic [Slots-1:0] from_stay;
+  logic [Slots-1:0] from_push;
+  logic [Slots-1:0] from_close;
   slot_index_t boundary_next;
   held_count_t held_count_next;
   logic [Slots-1:0] held_next;
   logic [Slots-1:0] from_boundary_next;
 
-  assign tail_next = hit_opens || in_close ? slot_add(tail, 1) : tail;
+  assign tail_next = hit_opens || entry_close ? slot_add(tail, 1) : tail;
 
+  assign boundary_stay = slot_add(boundary, int'(lead_full));
+  assign boundary_push = slot_add(boundary, 1 + int'(lead_full_behind));
+  assign boundary_close = slot_add(tail, 1);
+  assign count_stay = held_count - lead_full;
+  assign count_open = count_stay + 1'b1;
+  assign count_push = held_count - lead_full_behind;
+  assign leave_stay = lead_slots;
+  assign leave_push = boundary_slot | behind_slots;
+  assign tail_slot = Slots'(1) << tail;
+  assign from_stay = from_mask(boundary_stay);
+  assign from_push = from_mask(boundary_push);
+  assign from_close = from_mask(boundary_close);
+
+  // The held part runs from the boundary up to the tail, so an open adds the
+  // tail slot, and the slots that leave at the boundary come off.
   always_comb begin
-    boundary_next   = slot_add(boundary, int'(lead_full));
-    held_count_next = held_count - lead_full + held_count_t'(hit_opens);
-    if (in_close) begin
-      boundary_next   = slot_add(tail, 1);
+    boundary_next = boundary_stay;
+    held_count_next = count_stay;
+    held_next = held & ~(leave_stay & ~{Slots{push_out}}) & ~(leave_push & {Slots{push_out}}) |
+        tail_slot & {Slots{hit_opens}};
+    from_boundary_next = (from_stay & ~{Slots{push_out}}) | (from_push & {Slots{push_out}});
+    if (entry_close) begin
+      boundary_next = boundary_close;
       held_count_next = '0;
+      held_next = '0;
+      from_boundary_next = from_close;
     end else if (push_out) begin
-      boundary_next   = slot_add(boundary, 1 + int'(lead_full_behind));
-      held_count_next = held_count - lead_full_behind;
-    end
-  end
-
-  always_comb begin
-    for (int i = 0; i < Slots; i++) begin
-      int distance;
-      distance = i - int'(boundary_next);
-      if (distance < 0) begin
-        distance = distance + Slots;
-      end
-      held_next[i] = distance < int'(held_count_next);
-      from_boundary_next[i] = i >= int'(boundary_next);
+      boundary_next   = boundary_push;
+      held_count_next = count_push;
+    end else if (hit_opens) begin
+      held_count_next = count_open;
     end
   end
 
@@ -218,26 +306,29 @@ module akt_cluster_finder
     opened.pixels = pixels_t'(1);
     opened.tot = tot_t'(hit.tot);
     opened.flags = hit.flags;
-    opened.xing = in_entry.xing[XingLowW-1:0];
+    opened.xing = entry.xing[XingLowW-1:0];
   end
 
   always_comb begin
     closing = '0;
-    closing.last = in_entry.xing;
-    closing.data = in_entry.data;
+    closing.last = entry.xing;
+    closing.data = entry.data;
   end
 
-  // Slot writes. A pushed cluster sits at the boundary and is never the
-  // tail or a joined slot, so the cases never meet.
+  // Slot writes. Every hit writes its new cluster into the tail slot, which
+  // is free and only joins the ring if the hit opens a cluster. This keeps
+  // the late match out of the tail's write select. A pushed cluster sits at
+  // the boundary and is never the tail or a joined slot, so the cases never
+  // meet.
   always_ff @(posedge clk) begin
     for (int i = 0; i < Slots; i++) begin
-      if (tail == slot_index_t'(i) && hit_opens) begin
+      if (tail == slot_index_t'(i) && entry_hit) begin
         slot_kind[i] <= SLOT_CLUSTER;
         slot_body[i].cluster <= opened;
-      end else if (tail == slot_index_t'(i) && in_close) begin
+      end else if (tail == slot_index_t'(i) && entry_close) begin
         slot_kind[i] <= SLOT_CLOSE;
         slot_body[i].close <= closing;
-      end else if (hit_joins && pick[i]) begin
+      end else if (entry_hit && pick[i]) begin
         slot_body[i].cluster <= joined[i];
       end else if (push_out && !oldest_full && boundary == slot_index_t'(i)) begin
         slot_body[i].cluster.split <= 1'b1;
