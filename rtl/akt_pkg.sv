@@ -193,6 +193,24 @@ package akt_pkg;
     logic [HeaderBcidW-1:0] remainder;
   } wrap_terms_t;
 
+  // Follows the close horizon. The lanes take the horizon's next value from
+  // the two candidates and the selects, and test crossings against it and
+  // against e by their distance back from now. distance and enable_distance
+  // are registered, with the now of the cycle before. forced_distance and
+  // reset_distance use the current now.
+  typedef struct packed {
+    xing_t lanes;
+    xing_t floor;
+    logic  to_lanes;
+    logic  to_floor;
+    logic  below_lanes;
+    logic  below_floor;
+    xing_t distance;
+    xing_t enable_distance;
+    xing_t forced_distance;
+    xing_t reset_distance;
+  } horizon_terms_t;
+
   // List flags, carried by markers, directory entries and link words
   typedef struct packed {
     logic lost;

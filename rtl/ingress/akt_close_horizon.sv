@@ -21,7 +21,8 @@ module akt_close_horizon
     input xing_t [NUM_LINKS-1:0] lane_xing,
 
     output xing_t horizon,
-    output xing_t horizon_last
+    output xing_t horizon_last,
+    output horizon_terms_t horizon_terms
 );
 
   localparam int GroupSize = 4;
@@ -208,6 +209,52 @@ module akt_close_horizon
   end
 
   assign horizon_last = horizon - 1'b1;
+
+  // Terms for the lanes. A lane decides its own horizon tests a cycle ahead
+  // from the candidates and these selects, and its lock tests from distances
+  // back from now, so that no 32-bit compare lies in its decision.
+  logic  raise;
+  xing_t now_less_horizon;
+  xing_t now_less_lanes;
+  xing_t now_less_floor;
+  xing_t now_less_enable;
+  xing_t horizon_distance;
+  xing_t enable_distance;
+
+  assign raise = second_valid && (horizon_below_floor || horizon_below_lanes);
+  assign now_less_horizon = now - horizon;
+  assign now_less_lanes = now - lanes_min;
+  assign now_less_floor = now - floor_second;
+  assign now_less_enable = now - enable_xing;
+
+  assign horizon_terms.lanes = lanes_min;
+  assign horizon_terms.floor = floor_second;
+  assign horizon_terms.to_lanes = raise && floor_below_lanes;
+  assign horizon_terms.to_floor = raise && !floor_below_lanes;
+  assign horizon_terms.below_lanes = horizon_below_lanes;
+  assign horizon_terms.below_floor = horizon_below_floor;
+  assign horizon_terms.distance = horizon_distance;
+  assign horizon_terms.enable_distance = enable_distance;
+  assign horizon_terms.forced_distance = now_less_horizon;
+  assign horizon_terms.reset_distance = now_less_enable;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      horizon_distance <= now_less_enable;
+    end else if (raise && floor_below_lanes) begin
+      horizon_distance <= now_less_lanes;
+    end else if (raise) begin
+      horizon_distance <= now_less_floor;
+    end else begin
+      horizon_distance <= now_less_horizon;
+    end
+  end
+
+  // enable_xing only changes while the datapath is in reset, so the lanes can
+  // take this as the distance to the e of the next cycle
+  always_ff @(posedge clk) begin
+    enable_distance <= now_less_enable;
+  end
 
   if (NUM_LINKS % GroupSize != 0 || NumGroups > GroupSize) begin : g_bad_links
     $error("akt_close_horizon supports NUM_LINKS of 4, 8 and 16");

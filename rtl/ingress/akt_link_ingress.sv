@@ -74,23 +74,25 @@ module akt_link_ingress
   // Horizon
   xing_t horizon;
   xing_t horizon_last;
+  horizon_terms_t horizon_terms;
   logic [NUM_LINKS-1:0] lane_locked;
   xing_t [NUM_LINKS-1:0] lane_xing;
 
   akt_close_horizon #(
       .NUM_LINKS(NUM_LINKS)
   ) u_horizon (
-      .clk         (clk),
-      .rst         (datapath_rst),
-      .now         (now),
-      .late_margin (cfg.late_margin),
-      .enable_xing (cfg.enable_xing),
-      .run         (cfg.run),
-      .loaded      (loaded),
-      .lane_locked (lane_locked),
-      .lane_xing   (lane_xing),
-      .horizon     (horizon),
-      .horizon_last(horizon_last)
+      .clk          (clk),
+      .rst          (datapath_rst),
+      .now          (now),
+      .late_margin  (cfg.late_margin),
+      .enable_xing  (cfg.enable_xing),
+      .run          (cfg.run),
+      .loaded       (loaded),
+      .lane_locked  (lane_locked),
+      .lane_xing    (lane_xing),
+      .horizon      (horizon),
+      .horizon_last (horizon_last),
+      .horizon_terms(horizon_terms)
   );
 
   assign xing.horizon = horizon;
@@ -118,6 +120,7 @@ module akt_link_ingress
         .late_margin  (cfg.late_margin),
         .horizon      (horizon),
         .horizon_last (horizon_last),
+        .horizon_terms(horizon_terms),
         .enable_xing  (cfg.enable_xing),
         .police_rate  (cfg.police_rate),
         .police_burst (cfg.police_burst),

@@ -29,6 +29,7 @@ module akt_link_lane
     input wrap_terms_t wrap_terms,
     input xing_t horizon,
     input xing_t horizon_last,
+    input horizon_terms_t horizon_terms,
     input xing_t enable_xing,
 
     // Policer
@@ -65,11 +66,21 @@ module akt_link_lane
     return difference[XingW-1];
   endfunction
 
-  // Whether a less an alias step precedes b, from one three-input sum
-  function automatic logic aliased_before(xing_t a, logic [AliasStepW-1:0] step, xing_t b);
-    xing_t difference;
-    difference = a - xing_t'(step) - b;
-    return difference[XingW-1];
+  // Whether the crossing `back` steps before now precedes the one `distance`
+  // steps before it. back is below 2^(StepW+1), so only the low bits of the
+  // distance are compared, and its high bits decide what a borrow does.
+  function automatic logic further_back(logic [StepW:0] back, xing_t distance);
+    logic borrow;
+    borrow = distance[StepW:0] < back;
+    return distance[XingW-1] ^ (borrow && distance[XingW-2:StepW+1] == '0);
+  endfunction
+
+  // Whether a + step precedes, where gap is a less that crossing and step is
+  // below 2^StepW
+  function automatic logic after_step_before(xing_t gap, step_t step);
+    logic [StepW:0] low;
+    low = {1'b0, gap[StepW-1:0]} + {1'b0, step};
+    return gap[XingW-1] ^ (low[StepW] && &gap[XingW-2:StepW]);
   endfunction
 
   function automatic drop_t drop_add(drop_t a, drop_t b);
@@ -182,8 +193,12 @@ module akt_link_lane
   // Lane state. The lag counts from the open crossing up to the `now` that
   // the word in this stage was extended against, so the order test compares
   // the successor's step with it instead of putting a 32-bit compare on the
-  // loop through the open crossing.
+  // loop through the open crossing. open_distance is the same count at full
+  // width, without saturation and kept in every state, for the lock tests.
+  // behind is the open crossing's test against the horizon, registered.
   logic late_mode;
+  logic behind;
+  xing_t open_distance;
   bcid_t open_bcid;
   logic [LagW-1:0] lag;
   drop_t list_dropped;
@@ -195,6 +210,8 @@ module akt_link_lane
 
   logic locked_next;
   logic late_mode_next;
+  logic behind_next;
+  xing_t open_distance_next;
   xing_t open_xing_next;
   bcid_t open_bcid_next;
   logic [LagW-1:0] lag_next;
@@ -229,12 +246,14 @@ module akt_link_lane
   step_t [Cases-1:0] case_step;
   (* keep *) xing_t [Cases-1:0] case_xing;
   (* keep *) xing_t [Cases-1:0] case_last;
+  (* keep *) xing_t [Cases-1:0] case_distance;
   logic [Cases-1:0] case_in_lag;
   logic [1:0] pick;
   logic next_found;
   bcid_t next_bcid;
   step_t next_step;
   xing_t next_xing;
+  xing_t next_distance;
   xing_t next_last;
   logic in_order;
 
@@ -274,6 +293,34 @@ module akt_link_lane
   assign open_high = open_xing[XingW-1:StepW];
   assign open_high_up = open_high + 1'b1;
 
+  // The distance back from now moves with the strobe and against the open
+  // crossing's step. As with the crossings, a narrow sum's carry picks the
+  // high bits or their increment or decrement.
+  typedef logic signed [StepW+1:0] delta_t;
+
+  high_t distance_high;
+  high_t distance_high_up;
+  high_t distance_high_down;
+
+  assign distance_high = open_distance[XingW-1:StepW];
+  assign distance_high_up = distance_high + 1'b1;
+  assign distance_high_down = distance_high - 1'b1;
+
+  function automatic xing_t distance_moved(xing_t distance, high_t high_up, high_t high_down,
+                                           delta_t delta);
+    logic [StepW+1:0] low;
+    high_t high;
+    low = {2'b00, distance[StepW-1:0]} + delta;
+    if (low[StepW+1]) begin
+      high = high_down;
+    end else if (low[StepW]) begin
+      high = high_up;
+    end else begin
+      high = distance[XingW-1:StepW];
+    end
+    return {high, low[StepW-1:0]};
+  endfunction
+
   for (genvar index = 0; index < Cases; index++) begin : g_case
     step_t span;
     logic [StepW:0] low_sum;
@@ -284,6 +331,12 @@ module akt_link_lane
     assign low_last = {1'b0, open_xing[StepW-1:0]} + {1'b0, span};
     assign case_xing[index] = {low_sum[StepW] ? open_high_up : open_high, low_sum[StepW-1:0]};
     assign case_last[index] = {low_last[StepW] ? open_high_up : open_high, low_last[StepW-1:0]};
+    assign case_distance[index] = distance_moved(
+        open_distance,
+        distance_high_up,
+        distance_high_down,
+        delta_t'(now_step) - delta_t'(case_step[index])
+    );
     assign case_in_lag[index] = LagW'(order_step[index]) <= lag;
   end
 
@@ -294,11 +347,12 @@ module akt_link_lane
       pick = near_fits[1] ? 2'd1 : 2'd2;
     end
     next_found = pick != 2'd2 || bcid_t'(check_low) < orbit_len;
-    next_bcid  = pick == 2'd2 ? bcid_t'(check_low) : near_raw[pick[0]][BcidW-1:0];
-    next_step  = case_step[pick];
-    next_xing  = case_xing[pick];
-    next_last  = case_last[pick];
-    in_order   = next_found && case_in_lag[pick];
+    next_bcid = pick == 2'd2 ? bcid_t'(check_low) : near_raw[pick[0]][BcidW-1:0];
+    next_step = case_step[pick];
+    next_xing = case_xing[pick];
+    next_last = case_last[pick];
+    next_distance = case_distance[pick];
+    in_order = next_found && case_in_lag[pick];
   end
 
   // The crossing after the open one, for the late close
@@ -308,8 +362,11 @@ module akt_link_lane
   assign open_low_step = {1'b0, open_xing[StepW-1:0]} + 1'b1;
   assign open_step = {open_low_step[StepW] ? open_high_up : open_high, open_low_step[StepW-1:0]};
 
-  // Horizon tests
-  logic behind;
+  // Lock tests. The locking crossing lies check_lock_back steps before the
+  // now it was extended against, so each test compares that step with the
+  // other crossing's distance back from the same now.
+  logic [StepW:0] lock_steps;
+  logic [StepW:0] alias_back;
   logic lock_recent;
   logic lock_enabled;
   logic lock_unclosed;
@@ -318,18 +375,17 @@ module akt_link_lane
   logic lock_ok;
   logic lock_run;
 
-  assign behind = precedes(open_xing, horizon);
-  assign lock_recent = !precedes(check_lock_xing, horizon);
-  assign lock_enabled = !precedes(check_lock_xing, enable_xing);
-  assign lock_unclosed = !precedes(check_lock_xing, open_xing);
+  assign lock_steps = (StepW + 1)'(check_lock_back);
+  assign alias_back = lock_steps + (StepW + 1)'(check_alias_step);
+  assign lock_recent = !further_back(lock_steps, horizon_terms.distance);
+  assign lock_enabled = !further_back(lock_steps, horizon_terms.enable_distance);
+  assign lock_unclosed = !further_back(lock_steps, open_distance);
   // The alias must also lie beyond the late margin, because h sits at e just
   // after enable and would let a late link's old header lock one orbit ahead.
-  // Both tests take the alias step into their one sum.
-  assign alias_far = (StepW + 1)'(check_lock_back) + (StepW + 1)'(check_alias_step)
-      > (StepW + 1)'(late_margin);
-  assign lock_unique = aliased_before(check_lock_xing, check_alias_step, horizon) && alias_far;
+  assign alias_far = alias_back > (StepW + 1)'(late_margin);
+  assign lock_unique = further_back(alias_back, horizon_terms.distance) && alias_far;
   assign lock_ok = check_lock_found && lock_recent && lock_enabled && lock_unclosed && lock_unique;
-  assign lock_run = check_lock_xing != open_xing;
+  assign lock_run = open_distance != xing_t'(check_lock_back);
 
   // Policer
   logic [TokenW:0] token_cap;
@@ -353,6 +409,15 @@ module akt_link_lane
   end
 
   // Decision
+  typedef enum logic [2:0] {
+    OPEN_HOLD,
+    OPEN_NEXT,
+    OPEN_STEP,
+    OPEN_LOCK,
+    OPEN_HORIZON
+  } open_move_e;
+
+  open_move_e open_move;
   logic abort;
   logic held;
   logic late_now;
@@ -380,7 +445,7 @@ module akt_link_lane
   always_comb begin
     locked_next = held;
     late_mode_next = late_now;
-    open_xing_next = open_xing;
+    open_move = OPEN_HOLD;
     open_bcid_next = open_bcid;
     lag_next = lag + LagW'(now_step && lag != '1);
     list_dropped_next = list_dropped;
@@ -411,7 +476,7 @@ module akt_link_lane
         close_last = next_last;
         close_info.flags = flags_now;
         close_info.dropped = list_dropped;
-        open_xing_next = next_xing;
+        open_move = OPEN_NEXT;
         open_bcid_next = next_bcid;
         lag_next = lag + LagW'(now_step) - LagW'(next_step);
         list_dropped_next = '0;
@@ -423,7 +488,7 @@ module akt_link_lane
         close_info.flags = flags_now;
         close_info.flags.late = 1'b1;
         close_info.dropped = list_dropped;
-        open_xing_next = open_step;
+        open_move = OPEN_STEP;
         locked_next = 1'b0;
         late_mode_next = 1'b1;
         list_dropped_next = '0;
@@ -446,7 +511,7 @@ module akt_link_lane
       // Lock, closing what the lane missed below the new crossing
       locked_next = 1'b1;
       late_mode_next = 1'b0;
-      open_xing_next = check_lock_xing;
+      open_move = OPEN_LOCK;
       open_bcid_next = check_lock_bcid;
       lag_next = LagW'(check_lock_back) + LagW'(now_step);
       unlocked_dropped_next = '0;
@@ -494,7 +559,7 @@ module akt_link_lane
         close_info.flags = flags_now;
         close_info.flags.error = 1'b1;
         close_info.dropped = run_dropped;
-        open_xing_next = horizon;
+        open_move = OPEN_HORIZON;
         list_dropped_next = '0;
         list_flags_next = '0;
         truncated_next = 1'b0;
@@ -503,10 +568,91 @@ module akt_link_lane
     end
   end
 
+  always_comb begin
+    case (open_move)
+      OPEN_NEXT: begin
+        open_xing_next = next_xing;
+        open_distance_next = next_distance;
+      end
+      OPEN_STEP: begin
+        open_xing_next = open_step;
+        open_distance_next = distance_moved(open_distance, distance_high_up, distance_high_down,
+                                            delta_t'(now_step) - delta_t'(1));
+      end
+      OPEN_LOCK: begin
+        open_xing_next = check_lock_xing;
+        open_distance_next = xing_t'(lock_steps) + xing_t'(now_step);
+      end
+      OPEN_HORIZON: begin
+        open_xing_next = horizon;
+        open_distance_next = horizon_terms.forced_distance;
+      end
+      default: begin
+        open_xing_next = open_xing;
+        open_distance_next =
+            distance_moved(open_distance, distance_high_up, distance_high_down, delta_t'(now_step));
+      end
+    endcase
+  end
+
+  // Horizon test of the next cycle. The horizon holds or takes one of the
+  // two candidates, and the open crossing holds or takes one of its moves,
+  // so each pair is tested here from registers and the selects pick one.
+  localparam int Targets = 3;
+  localparam int TargetHold = 0;
+  localparam int TargetLanes = 1;
+  localparam int TargetFloor = 2;
+
+  xing_t [Targets-1:0] target;
+  logic  [Targets-1:0] target_behind;
+
+  assign target[TargetHold]  = horizon;
+  assign target[TargetLanes] = horizon_terms.lanes;
+  assign target[TargetFloor] = horizon_terms.floor;
+
+  for (genvar index = 0; index < Targets; index++) begin : g_target
+    xing_t gap;
+    logic  lock_before;
+    logic  horizon_before;
+
+    assign gap = open_xing - target[index];
+
+    if (index == TargetHold) begin : g_hold
+      assign lock_before = !lock_recent;
+      assign horizon_before = 1'b0;
+    end else begin : g_move
+      assign lock_before = precedes(check_lock_xing, target[index]);
+      assign horizon_before = index == TargetLanes ? horizon_terms.below_lanes :
+          horizon_terms.below_floor;
+    end
+
+    always_comb begin
+      case (open_move)
+        OPEN_NEXT: target_behind[index] = after_step_before(gap, next_step);
+        OPEN_STEP: target_behind[index] = after_step_before(gap, step_t'(1));
+        OPEN_LOCK: target_behind[index] = lock_before;
+        OPEN_HORIZON: target_behind[index] = horizon_before;
+        default: target_behind[index] = gap[XingW-1];
+      endcase
+    end
+  end
+
+  always_comb begin
+    if (horizon_terms.to_lanes) begin
+      behind_next = target_behind[TargetLanes];
+    end else if (horizon_terms.to_floor) begin
+      behind_next = target_behind[TargetFloor];
+    end else begin
+      behind_next = target_behind[TargetHold];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
       locked <= 1'b0;
       late_mode <= 1'b0;
+      behind <= 1'b0;
+      open_distance <= horizon_terms.reset_distance;
       open_xing <= enable_xing;
       open_bcid <= '0;
       lag <= '0;
@@ -519,6 +665,8 @@ module akt_link_lane
     end else begin
       locked <= locked_next;
       late_mode <= late_mode_next;
+      behind <= behind_next;
+      open_distance <= open_distance_next;
       open_xing <= open_xing_next;
       open_bcid <= open_bcid_next;
       lag <= lag_next;
