@@ -67,12 +67,14 @@ module akt_link_lane
   endfunction
 
   // Whether the crossing `back` steps before now precedes the one `distance`
-  // steps before it. back is below 2^(StepW+1), so only the low bits of the
+  // steps before it. back is below 2^(StepW+2), so only the low bits of the
   // distance are compared, and its high bits decide what a borrow does.
-  function automatic logic further_back(logic [StepW:0] back, xing_t distance);
+  typedef logic [StepW+1:0] back_t;
+
+  function automatic logic further_back(back_t back, xing_t distance);
     logic borrow;
-    borrow = distance[StepW:0] < back;
-    return distance[XingW-1] ^ (borrow && distance[XingW-2:StepW+1] == '0);
+    borrow = distance[StepW+1:0] < back;
+    return distance[XingW-1] ^ (borrow && distance[XingW-2:StepW+2] == '0);
   endfunction
 
   // Whether a + step precedes, where gap is a less that crossing and step is
@@ -193,12 +195,15 @@ module akt_link_lane
   // Lane state. The lag counts from the open crossing up to the `now` that
   // the word in this stage was extended against, so the order test compares
   // the successor's step with it instead of putting a 32-bit compare on the
-  // loop through the open crossing. open_distance is the same count at full
-  // width, without saturation and kept in every state, for the lock tests.
+  // loop through the open crossing. The lock tests need the same count at
+  // full width, without saturation and in every state. It is kept as
+  // open_distance less open_pending, so that a header's step waits a cycle
+  // in open_pending instead of going through a sum after the successor's.
   // behind is the open crossing's test against the horizon, registered.
   logic late_mode;
   logic behind;
   xing_t open_distance;
+  step_t open_pending;
   bcid_t open_bcid;
   logic [LagW-1:0] lag;
   drop_t list_dropped;
@@ -212,6 +217,7 @@ module akt_link_lane
   logic late_mode_next;
   logic behind_next;
   xing_t open_distance_next;
+  step_t open_pending_next;
   xing_t open_xing_next;
   bcid_t open_bcid_next;
   logic [LagW-1:0] lag_next;
@@ -246,14 +252,12 @@ module akt_link_lane
   step_t [Cases-1:0] case_step;
   (* keep *) xing_t [Cases-1:0] case_xing;
   (* keep *) xing_t [Cases-1:0] case_last;
-  (* keep *) xing_t [Cases-1:0] case_distance;
   logic [Cases-1:0] case_in_lag;
   logic [1:0] pick;
   logic next_found;
   bcid_t next_bcid;
   step_t next_step;
   xing_t next_xing;
-  xing_t next_distance;
   xing_t next_last;
   logic in_order;
 
@@ -293,9 +297,9 @@ module akt_link_lane
   assign open_high = open_xing[XingW-1:StepW];
   assign open_high_up = open_high + 1'b1;
 
-  // The distance back from now moves with the strobe and against the open
-  // crossing's step. As with the crossings, a narrow sum's carry picks the
-  // high bits or their increment or decrement.
+  // The distance back from now moves with the strobe and takes in the
+  // pending step. As with the crossings, a narrow sum's carry picks the high
+  // bits or their increment or decrement.
   typedef logic signed [StepW+1:0] delta_t;
 
   high_t distance_high;
@@ -321,6 +325,15 @@ module akt_link_lane
     return {high, low[StepW-1:0]};
   endfunction
 
+  xing_t distance_folded;
+
+  assign distance_folded = distance_moved(
+      open_distance,
+      distance_high_up,
+      distance_high_down,
+      delta_t'(now_step) - delta_t'(open_pending)
+  );
+
   for (genvar index = 0; index < Cases; index++) begin : g_case
     step_t span;
     logic [StepW:0] low_sum;
@@ -331,12 +344,6 @@ module akt_link_lane
     assign low_last = {1'b0, open_xing[StepW-1:0]} + {1'b0, span};
     assign case_xing[index] = {low_sum[StepW] ? open_high_up : open_high, low_sum[StepW-1:0]};
     assign case_last[index] = {low_last[StepW] ? open_high_up : open_high, low_last[StepW-1:0]};
-    assign case_distance[index] = distance_moved(
-        open_distance,
-        distance_high_up,
-        distance_high_down,
-        delta_t'(now_step) - delta_t'(case_step[index])
-    );
     assign case_in_lag[index] = LagW'(order_step[index]) <= lag;
   end
 
@@ -347,12 +354,11 @@ module akt_link_lane
       pick = near_fits[1] ? 2'd1 : 2'd2;
     end
     next_found = pick != 2'd2 || bcid_t'(check_low) < orbit_len;
-    next_bcid = pick == 2'd2 ? bcid_t'(check_low) : near_raw[pick[0]][BcidW-1:0];
-    next_step = case_step[pick];
-    next_xing = case_xing[pick];
-    next_last = case_last[pick];
-    next_distance = case_distance[pick];
-    in_order = next_found && case_in_lag[pick];
+    next_bcid  = pick == 2'd2 ? bcid_t'(check_low) : near_raw[pick[0]][BcidW-1:0];
+    next_step  = case_step[pick];
+    next_xing  = case_xing[pick];
+    next_last  = case_last[pick];
+    in_order   = next_found && case_in_lag[pick];
   end
 
   // The crossing after the open one, for the late close
@@ -367,6 +373,7 @@ module akt_link_lane
   // other crossing's distance back from the same now.
   logic [StepW:0] lock_steps;
   logic [StepW:0] alias_back;
+  back_t pending_back;
   logic lock_recent;
   logic lock_enabled;
   logic lock_unclosed;
@@ -376,16 +383,17 @@ module akt_link_lane
   logic lock_run;
 
   assign lock_steps = (StepW + 1)'(check_lock_back);
+  assign pending_back = back_t'(lock_steps) + back_t'(open_pending);
   assign alias_back = lock_steps + (StepW + 1)'(check_alias_step);
-  assign lock_recent = !further_back(lock_steps, horizon_terms.distance);
-  assign lock_enabled = !further_back(lock_steps, horizon_terms.enable_distance);
-  assign lock_unclosed = !further_back(lock_steps, open_distance);
+  assign lock_recent = !further_back(back_t'(lock_steps), horizon_terms.distance);
+  assign lock_enabled = !further_back(back_t'(lock_steps), horizon_terms.enable_distance);
+  assign lock_unclosed = !further_back(pending_back, open_distance);
   // The alias must also lie beyond the late margin, because h sits at e just
   // after enable and would let a late link's old header lock one orbit ahead.
   assign alias_far = alias_back > (StepW + 1)'(late_margin);
-  assign lock_unique = further_back(alias_back, horizon_terms.distance) && alias_far;
+  assign lock_unique = further_back(back_t'(alias_back), horizon_terms.distance) && alias_far;
   assign lock_ok = check_lock_found && lock_recent && lock_enabled && lock_unclosed && lock_unique;
-  assign lock_run = open_distance != xing_t'(check_lock_back);
+  assign lock_run = open_distance != xing_t'(pending_back);
 
   // Policer
   logic [TokenW:0] token_cap;
@@ -569,15 +577,16 @@ module akt_link_lane
   end
 
   always_comb begin
+    open_distance_next = distance_folded;
+    open_pending_next  = '0;
     case (open_move)
       OPEN_NEXT: begin
         open_xing_next = next_xing;
-        open_distance_next = next_distance;
+        open_pending_next = next_step;
       end
       OPEN_STEP: begin
         open_xing_next = open_step;
-        open_distance_next = distance_moved(open_distance, distance_high_up, distance_high_down,
-                                            delta_t'(now_step) - delta_t'(1));
+        open_pending_next = step_t'(1);
       end
       OPEN_LOCK: begin
         open_xing_next = check_lock_xing;
@@ -589,8 +598,6 @@ module akt_link_lane
       end
       default: begin
         open_xing_next = open_xing;
-        open_distance_next =
-            distance_moved(open_distance, distance_high_up, distance_high_down, delta_t'(now_step));
       end
     endcase
   end
@@ -653,6 +660,7 @@ module akt_link_lane
       late_mode <= 1'b0;
       behind <= 1'b0;
       open_distance <= horizon_terms.reset_distance;
+      open_pending <= '0;
       open_xing <= enable_xing;
       open_bcid <= '0;
       lag <= '0;
@@ -667,6 +675,7 @@ module akt_link_lane
       late_mode <= late_mode_next;
       behind <= behind_next;
       open_distance <= open_distance_next;
+      open_pending <= open_pending_next;
       open_xing <= open_xing_next;
       open_bcid <= open_bcid_next;
       lag <= lag_next;
