@@ -128,9 +128,36 @@ crossings back. Both come out of the wrap base for zero and one page.
 
 The alias test needs the crossing that the header's low bits would also
 match (256, r or r + 256 crossings further back, with r = ORBIT_LEN mod
-256). The extension stage only selects that distance. The check stage
-subtracts it inside its compare with h, as one three-input sum, and adds it
-to the steps back for the late-margin test.
+256). The extension stage only selects that distance. The check stage adds
+it to the steps back, both for the test against h and for the late-margin
+test.
+
+The check stage holds no 32-bit compare, because its decision drives the
+lane entry and the open crossing, and a 32-bit compare in front of it left
+no time for the rest. The tests work in two ways.
+
+* A header's crossing lies a known number of steps (below 2^13) back from
+  the NOW it was extended against. The close horizon registers how far h and
+  e lie back from that same NOW, and the lane keeps the distance of its own
+  open crossing at full width. Each lock test then compares the steps with
+  the low bits of a distance, and the distance's high bits only decide what
+  a borrow out of them does. A header's step is held for a cycle before it
+  enters the lane's distance, and the lock tests add it to their own steps
+  meanwhile, so that the distance does not wait on the successor's sums.
+  The distance of e is taken from the e of the cycle before, which is safe
+  because e only changes while the datapath is in reset.
+* Whether the open crossing is behind h is registered, and worked out a
+  cycle ahead. The next h is the current one or one of the two candidates
+  (the minimum over the lanes and the floor), and the close horizon hands
+  these and its selects to the lanes. The next open crossing is the current
+  one, a successor, the one after it, the locking crossing or h. The lane
+  tests every pair from registers and picks one by the two selects.
+
+For example, with e = 1000 and NOW = 1040 when a header was extended, the
+close horizon holds 40 as the distance of e. A header that locks 30 steps
+back (on 1010) is not before e, since 30 is not above 40. If the distance
+of the open crossing is 25 (crossing 1015), the same header is refused as
+already closed.
 
 The successor and order test of the check stage is summed once per case
 and chosen at the end. The order test takes its own copy of each step, so
