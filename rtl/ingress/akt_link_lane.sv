@@ -199,11 +199,14 @@ module akt_link_lane
   // full width, without saturation and in every state. It is kept as
   // open_distance less open_pending, so that a header's step waits a cycle
   // in open_pending instead of going through a sum after the successor's.
+  // The lag takes the pending step only after a header (pending_header).
   // behind is the open crossing's test against the horizon, registered.
   logic late_mode;
   logic behind;
   xing_t open_distance;
   step_t open_pending;
+  logic pending_header;
+  logic [LagW-1:0] lag_folded;
   bcid_t open_bcid;
   logic [LagW-1:0] lag;
   drop_t list_dropped;
@@ -327,6 +330,7 @@ module akt_link_lane
 
   xing_t distance_folded;
 
+  assign lag_folded = lag - (pending_header ? LagW'(open_pending) : '0);
   assign distance_folded = distance_moved(
       open_distance,
       distance_high_up,
@@ -344,7 +348,7 @@ module akt_link_lane
     assign low_last = {1'b0, open_xing[StepW-1:0]} + {1'b0, span};
     assign case_xing[index] = {low_sum[StepW] ? open_high_up : open_high, low_sum[StepW-1:0]};
     assign case_last[index] = {low_last[StepW] ? open_high_up : open_high, low_last[StepW-1:0]};
-    assign case_in_lag[index] = LagW'(order_step[index]) <= lag;
+    assign case_in_lag[index] = LagW'(order_step[index]) <= lag_folded;
   end
 
   always_comb begin
@@ -455,7 +459,7 @@ module akt_link_lane
     late_mode_next = late_now;
     open_move = OPEN_HOLD;
     open_bcid_next = open_bcid;
-    lag_next = lag + LagW'(now_step && lag != '1);
+    lag_next = lag_folded + LagW'(now_step && lag_folded != '1);
     list_dropped_next = list_dropped;
     list_flags_next = flags_now;
     truncated_next = truncated;
@@ -486,7 +490,7 @@ module akt_link_lane
         close_info.dropped = list_dropped;
         open_move = OPEN_NEXT;
         open_bcid_next = next_bcid;
-        lag_next = lag + LagW'(now_step) - LagW'(next_step);
+        lag_next = lag_folded + LagW'(now_step);
         list_dropped_next = '0;
         list_flags_next = '0;
         truncated_next = 1'b0;
@@ -661,6 +665,7 @@ module akt_link_lane
       behind <= 1'b0;
       open_distance <= horizon_terms.reset_distance;
       open_pending <= '0;
+      pending_header <= 1'b0;
       open_xing <= enable_xing;
       open_bcid <= '0;
       lag <= '0;
@@ -676,6 +681,7 @@ module akt_link_lane
       behind <= behind_next;
       open_distance <= open_distance_next;
       open_pending <= open_pending_next;
+      pending_header <= open_move == OPEN_NEXT;
       open_xing <= open_xing_next;
       open_bcid <= open_bcid_next;
       lag <= lag_next;
