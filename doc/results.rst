@@ -179,11 +179,11 @@ figures do not include.
      - ``make mutants``
    * - Full-size synthesis (16 links, 512 crossings, 16 triggers) at
        2,500 ps (target: no negative setup slack at the slow corner)
-     - 632,388 cells (182 macros), 183,210.5 um2, 102,976 registers, of
+     - 639,008 cells (182 macros), 184,123.0 um2, 103,791 registers, of
        which the matcher holds 11,810. Worst slow-corner setup slack
-       -245.6 ps in the timing report (cluster finders; link ingress
-       -51.5 ps, every other unit met), +41 ps in synthesis's layout
-       estimate. Not met. The table by unit is below
+       -194.9 ps in the timing report (cluster finders; ingress queues
+       -51.9 ps, link ingress +5.7 ps, every other unit met), +41 ps in
+       synthesis's layout estimate. Not met. The table by unit is below
      - ``make synth``
    * - Lossless matching: 16 links at 75 % load, skew up to 8 crossings,
        latency 400, window 3, Poisson triggers at 1 MHz, 100,000 cycles
@@ -310,11 +310,12 @@ Synthesis by unit
 macros belong to the unit named in their instance, and each gate is counted
 with the unit of the register or macro it feeds. The slack is that of the
 worst slow-corner path that ends in the unit, with ideal clocks and before
-layout. The cells and registers are those of this release. The three slack
-columns are the release before (its RTL and constraints), that RTL under
-this release's design rules and a setup uncertainty of 150 ps (one run
-while the constraints were chosen; the final constraints have 200 ps), and
-this release.
+layout. The cells, the registers and the last column are those of this
+release, with the lane's check stage rebuilt (see Link ingress in the
+architecture). The three slack columns are the release before (its RTL and
+constraints), that RTL under this release's design rules and a setup
+uncertainty of 150 ps (one run while the constraints were chosen; the final
+constraints have 200 ps), and this release.
 
 .. list-table::
    :header-rows: 1
@@ -326,89 +327,89 @@ this release.
      - Constraints alone (ps)
      - Slack now (ps)
    * - Link ingress
-     - 43,448
-     - 5,951
+     - 49,686
+     - 6,767
      - -194.2
      - -105.7
-     - -51.5
+     - 5.7
    * - Cluster finders
-     - 85,354
+     - 85,521
      - 14,464
      - not built
      - not built
-     - -245.6
+     - -194.9
    * - Ingress queues
-     - 114,860
+     - 114,790
      - 12,362
      - 161.5
      - 19.5
-     - 79.8
+     - -51.9
    * - Network
-     - 32,022
+     - 32,188
      - 7,424
      - 544.3
      - 652.9
-     - 477.2
+     - 701.7
    * - Bank front ends (16)
-     - 45,295 and 80 macros
+     - 45,004 and 80 macros
      - 5,913
      - 301.3
      - 335.9
-     - 338.3
+     - 272.0
    * - Cell allocators (16)
-     - 65,017
+     - 65,947
      - 17,552
      - 238.1
      - 59.9
-     - 130.4
+     - 113.0
    * - Buffer manager
-     - 34,245
+     - 33,812
      - 5,318
      - 260.3
      - 311.3
-     - 167.3
+     - 189.9
    * - Crossing directory
-     - 29,770 and 64 macros
+     - 29,847 and 64 macros
      - 4,388
      - 143.7
      - 74.6
-     - 137.3
+     - 182.3
    * - Garbage collector
-     - 14,091
-     - 3,956
+     - 14,182
+     - 3,955
      - -41.0
      - 151.6
-     - 164.8
+     - 188.7
    * - Trigger unit
-     - 19,516
+     - 19,322
      - 4,195
      - -27.5
      - 118.6
-     - 45.9
+     - 180.1
    * - Matcher
-     - 98,596 and 22 macros
+     - 99,165 and 22 macros
      - 11,810
      - -108.4
      - -60.7
-     - 262.5
+     - 130.4
    * - Fragment builder
-     - 991
+     - 930
      - 272
      - 684.5
      - 689.3
-     - 616.5
+     - 927.7
    * - Registers and counters
-     - 48,999
+     - 48,430
      - 9,370
      - 413.4
      - 177.2
-     - 216.1
+     - 162.9
    * - Block
-     - 632,206 and 182 macros
-     - 102,976
+     - 638,826 and 182 macros
+     - 103,791
      - -194.2
      - -105.7
-     - -245.6
+     - -194.9
 
 How coverage is counted
 -----------------------
@@ -435,32 +436,37 @@ design as it stands are also listed in ``dv/known_failures.txt``, which
 limits of the specification, none of them corrupts data or hangs the block.
 
 * Full-size synthesis misses 400 MHz in its timing report (``make synth``)
-  by 245.6 ps, with 632,388 cells (182 macros), 183,210.5 um2 and 102,976
+  by 194.9 ps, with 639,008 cells (182 macros), 184,123.0 um2 and 103,791
   registers. Synthesis's own layout estimate meets the clock by 41 ps. The
-  failing paths are the cluster finders' input paths (-245.6 ps, from the
+  failing paths are the cluster finders' input paths (-194.9 ps, from the
   lane's entry register through the compare of every held cluster into
-  the ring's update, a unit new in this release and off by default) and
-  the link lane's check stage (-51.5 ps, a 32-bit compare of the open
-  crossing built as a ripple chain into the close decision). Every other
-  unit meets. Two changes moved the figures. The constraints now give
-  synthesis design-rule limits on transition (250 ps) and fan-out (16),
-  so that it builds the buffer trees that its report had timed as bare
-  nets of twenty loads, and a setup uncertainty of 200 ps (150 ps of skew
-  before the clock tree and 50 ps of jitter). On the RTL of the release
-  before, the limits with 150 ps took the worst slack from -194.2 ps to
-  -105.7 ps and the queues, collector and trigger unit out of the failing
-  set. The RTL changes then took the lane's lock path (-194.2 ps before)
-  to about +276 ps (in a full build of that change), the matcher's dropped-count sums to +1,022 ps between
-  registers, the collector to +164.8 ps and the trigger unit to +45.9 ps,
-  each with one wide add or compare after a select and the terms of the
-  crossing counter registered once per strobe. Before the cluster
-  finders were wired, the same constraints gave the link ingress +8.2 ps
-  and -140.1 ps with 50 ps of uncertainty, so the lane's check stage still
-  moves with the run. A split of its 32-bit compares into halves, tried
-  as a second attempt, made the full build worse (-146 ps against
-  -100 ps) and was dropped. The layout flow keeps the jitter alone once
-  the clock tree exists (``pnr/clock_tree_post.tcl``), and has not been
-  run with these constraints.
+  the ring's update, a unit new in this release and off by default) and,
+  in this run only, the ingress queues' steering (-51.9 ps, from a queue's
+  window count to the pair's choice; +79.8 ps in the run before, with the
+  same queue RTL). The link ingress meets with +5.7 ps, and its worst path
+  now runs from the ``rst`` port into the crossing counter's page terms.
+  Its lane's check stage, at -51.5 ps in the run before, no longer holds a
+  32-bit compare. The lock tests compare steps back from NOW on 15 bits,
+  and the test against the horizon is registered a cycle ahead (see Link
+  ingress in the architecture). This adds about 6,200 cells and 800
+  registers to the link ingress. An earlier split of the 32-bit compares
+  into halves had made the full build worse (-146 ps against -100 ps) and
+  was dropped. Two changes moved the figures before that. The constraints
+  give synthesis design-rule limits on transition (250 ps) and fan-out
+  (16), so that it builds the buffer trees that its report had timed as
+  bare nets of twenty loads, and a setup uncertainty of 200 ps (150 ps of
+  skew before the clock tree and 50 ps of jitter). On the RTL of the
+  release before, the limits with 150 ps took the worst slack from
+  -194.2 ps to -105.7 ps and the queues, collector and trigger unit out of
+  the failing set. The RTL changes then took the lane's lock path
+  (-194.2 ps before) to about +276 ps (in a full build of that change), the
+  matcher's dropped-count sums to +1,022 ps between registers, the
+  collector to +164.8 ps and the trigger unit to +45.9 ps, each with one
+  wide add or compare after a select and the terms of the crossing counter
+  registered once per strobe. The figures of a unit move by up to about
+  150 ps between runs of unchanged RTL. The layout flow keeps the jitter
+  alone once the clock tree exists (``pnr/clock_tree_post.tcl``), and has
+  not been run with these constraints.
 * The full-size build (``make pnr-full-grt``) was taken through global
   routing only, on the netlist before this release's timing and
   error-correction changes, where it gave +187.2 ps at WC on global-route
