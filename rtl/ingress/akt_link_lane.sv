@@ -77,8 +77,8 @@ module akt_link_lane
     return distance[XingW-1] ^ (borrow && distance[XingW-2:StepW+2] == '0);
   endfunction
 
-  // Whether a + step precedes, where gap is a less that crossing and step is
-  // below 2^StepW
+  // Whether a + step precedes b, given the gap a - b and a step below
+  // 2^StepW
   function automatic logic after_step_before(xing_t gap, step_t step);
     logic [StepW:0] low;
     low = {1'b0, gap[StepW-1:0]} + {1'b0, step};
