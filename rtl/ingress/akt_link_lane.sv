@@ -29,6 +29,7 @@ module akt_link_lane
     input wrap_terms_t wrap_terms,
     input xing_t horizon,
     input xing_t horizon_last,
+    input horizon_terms_t horizon_terms,
     input xing_t enable_xing,
 
     // Policer
@@ -65,11 +66,23 @@ module akt_link_lane
     return difference[XingW-1];
   endfunction
 
-  // Whether a less an alias step precedes b, from one three-input sum
-  function automatic logic aliased_before(xing_t a, logic [AliasStepW-1:0] step, xing_t b);
-    xing_t difference;
-    difference = a - xing_t'(step) - b;
-    return difference[XingW-1];
+  // Whether the crossing `back` steps before now precedes the one `distance`
+  // steps before it. back is below 2^(StepW+2), so only the low bits of the
+  // distance are compared, and its high bits decide what a borrow does.
+  typedef logic [StepW+1:0] back_t;
+
+  function automatic logic further_back(back_t back, xing_t distance);
+    logic borrow;
+    borrow = distance[StepW+1:0] < back;
+    return distance[XingW-1] ^ (borrow && distance[XingW-2:StepW+2] == '0);
+  endfunction
+
+  // Whether a + step precedes b, given the gap a - b and a step below
+  // 2^StepW
+  function automatic logic after_step_before(xing_t gap, step_t step);
+    logic [StepW:0] low;
+    low = {1'b0, gap[StepW-1:0]} + {1'b0, step};
+    return gap[XingW-1] ^ (low[StepW] && &gap[XingW-2:StepW]);
   endfunction
 
   function automatic drop_t drop_add(drop_t a, drop_t b);
@@ -182,8 +195,18 @@ module akt_link_lane
   // Lane state. The lag counts from the open crossing up to the `now` that
   // the word in this stage was extended against, so the order test compares
   // the successor's step with it instead of putting a 32-bit compare on the
-  // loop through the open crossing.
+  // loop through the open crossing. The lock tests need the same count at
+  // full width, without saturation and in every state. It is kept as
+  // open_distance less open_pending, so that a header's step waits a cycle
+  // in open_pending instead of going through a sum after the successor's.
+  // The lag takes the pending step only after a header (pending_header).
+  // behind is the open crossing's test against the horizon, registered.
   logic late_mode;
+  logic behind;
+  xing_t open_distance;
+  step_t open_pending;
+  logic pending_header;
+  logic [LagW-1:0] lag_folded;
   bcid_t open_bcid;
   logic [LagW-1:0] lag;
   drop_t list_dropped;
@@ -195,6 +218,9 @@ module akt_link_lane
 
   logic locked_next;
   logic late_mode_next;
+  logic behind_next;
+  xing_t open_distance_next;
+  step_t open_pending_next;
   xing_t open_xing_next;
   bcid_t open_bcid_next;
   logic [LagW-1:0] lag_next;
@@ -274,6 +300,44 @@ module akt_link_lane
   assign open_high = open_xing[XingW-1:StepW];
   assign open_high_up = open_high + 1'b1;
 
+  // The distance back from now moves with the strobe and takes in the
+  // pending step. As with the crossings, a narrow sum's carry picks the high
+  // bits or their increment or decrement.
+  typedef logic signed [StepW+1:0] delta_t;
+
+  high_t distance_high;
+  high_t distance_high_up;
+  high_t distance_high_down;
+
+  assign distance_high = open_distance[XingW-1:StepW];
+  assign distance_high_up = distance_high + 1'b1;
+  assign distance_high_down = distance_high - 1'b1;
+
+  function automatic xing_t distance_moved(xing_t distance, high_t high_up, high_t high_down,
+                                           delta_t delta);
+    logic [StepW+1:0] low;
+    high_t high;
+    low = {2'b00, distance[StepW-1:0]} + delta;
+    if (low[StepW+1]) begin
+      high = high_down;
+    end else if (low[StepW]) begin
+      high = high_up;
+    end else begin
+      high = distance[XingW-1:StepW];
+    end
+    return {high, low[StepW-1:0]};
+  endfunction
+
+  xing_t distance_folded;
+
+  assign lag_folded = lag - (pending_header ? LagW'(open_pending) : '0);
+  assign distance_folded = distance_moved(
+      open_distance,
+      distance_high_up,
+      distance_high_down,
+      delta_t'(now_step) - delta_t'(open_pending)
+  );
+
   for (genvar index = 0; index < Cases; index++) begin : g_case
     step_t span;
     logic [StepW:0] low_sum;
@@ -284,7 +348,7 @@ module akt_link_lane
     assign low_last = {1'b0, open_xing[StepW-1:0]} + {1'b0, span};
     assign case_xing[index] = {low_sum[StepW] ? open_high_up : open_high, low_sum[StepW-1:0]};
     assign case_last[index] = {low_last[StepW] ? open_high_up : open_high, low_last[StepW-1:0]};
-    assign case_in_lag[index] = LagW'(order_step[index]) <= lag;
+    assign case_in_lag[index] = LagW'(order_step[index]) <= lag_folded;
   end
 
   always_comb begin
@@ -308,8 +372,12 @@ module akt_link_lane
   assign open_low_step = {1'b0, open_xing[StepW-1:0]} + 1'b1;
   assign open_step = {open_low_step[StepW] ? open_high_up : open_high, open_low_step[StepW-1:0]};
 
-  // Horizon tests
-  logic behind;
+  // Lock tests. The locking crossing lies check_lock_back steps before the
+  // now it was extended against, so each test compares that step with the
+  // other crossing's distance back from the same now.
+  logic [StepW:0] lock_steps;
+  logic [StepW:0] alias_back;
+  back_t pending_back;
   logic lock_recent;
   logic lock_unclosed;
   logic alias_far;
@@ -317,20 +385,20 @@ module akt_link_lane
   logic lock_ok;
   logic lock_run;
 
-  assign behind = precedes(open_xing, horizon);
+  assign lock_steps = (StepW + 1)'(check_lock_back);
+  assign pending_back = back_t'(lock_steps) + back_t'(open_pending);
+  assign alias_back = lock_steps + (StepW + 1)'(check_alias_step);
   // A lock at or after h is never before e, because h starts at e and only
-  // moves forward. We leave out the compare with e, which would alias once
-  // NOW is half the crossing range past it.
-  assign lock_recent = !precedes(check_lock_xing, horizon);
-  assign lock_unclosed = !precedes(check_lock_xing, open_xing);
+  // moves forward. We leave out a test against e, which would alias once NOW
+  // is half the crossing range past it.
+  assign lock_recent = !further_back(back_t'(lock_steps), horizon_terms.distance);
+  assign lock_unclosed = !further_back(pending_back, open_distance);
   // The alias must also lie beyond the late margin, because h sits at e just
   // after enable and would let a late link's old header lock one orbit ahead.
-  // Both tests take the alias step into their one sum.
-  assign alias_far = (StepW + 1)'(check_lock_back) + (StepW + 1)'(check_alias_step)
-      > (StepW + 1)'(late_margin);
-  assign lock_unique = aliased_before(check_lock_xing, check_alias_step, horizon) && alias_far;
+  assign alias_far = alias_back > (StepW + 1)'(late_margin);
+  assign lock_unique = further_back(back_t'(alias_back), horizon_terms.distance) && alias_far;
   assign lock_ok = check_lock_found && lock_recent && lock_unclosed && lock_unique;
-  assign lock_run = check_lock_xing != open_xing;
+  assign lock_run = open_distance != xing_t'(pending_back);
 
   // Policer
   logic [TokenW:0] token_cap;
@@ -354,6 +422,15 @@ module akt_link_lane
   end
 
   // Decision
+  typedef enum logic [2:0] {
+    OPEN_HOLD,
+    OPEN_NEXT,
+    OPEN_STEP,
+    OPEN_LOCK,
+    OPEN_HORIZON
+  } open_move_e;
+
+  open_move_e open_move;
   logic abort;
   logic held;
   logic late_now;
@@ -381,9 +458,9 @@ module akt_link_lane
   always_comb begin
     locked_next = held;
     late_mode_next = late_now;
-    open_xing_next = open_xing;
+    open_move = OPEN_HOLD;
     open_bcid_next = open_bcid;
-    lag_next = lag + LagW'(now_step && lag != '1);
+    lag_next = lag_folded + LagW'(now_step && lag_folded != '1);
     list_dropped_next = list_dropped;
     list_flags_next = flags_now;
     truncated_next = truncated;
@@ -412,9 +489,9 @@ module akt_link_lane
         close_last = next_last;
         close_info.flags = flags_now;
         close_info.dropped = list_dropped;
-        open_xing_next = next_xing;
+        open_move = OPEN_NEXT;
         open_bcid_next = next_bcid;
-        lag_next = lag + LagW'(now_step) - LagW'(next_step);
+        lag_next = lag_folded + LagW'(now_step);
         list_dropped_next = '0;
         list_flags_next = '0;
         truncated_next = 1'b0;
@@ -424,7 +501,7 @@ module akt_link_lane
         close_info.flags = flags_now;
         close_info.flags.late = 1'b1;
         close_info.dropped = list_dropped;
-        open_xing_next = open_step;
+        open_move = OPEN_STEP;
         locked_next = 1'b0;
         late_mode_next = 1'b1;
         list_dropped_next = '0;
@@ -447,7 +524,7 @@ module akt_link_lane
       // Lock, closing what the lane missed below the new crossing
       locked_next = 1'b1;
       late_mode_next = 1'b0;
-      open_xing_next = check_lock_xing;
+      open_move = OPEN_LOCK;
       open_bcid_next = check_lock_bcid;
       lag_next = LagW'(check_lock_back) + LagW'(now_step);
       unlocked_dropped_next = '0;
@@ -495,7 +572,7 @@ module akt_link_lane
         close_info.flags = flags_now;
         close_info.flags.error = 1'b1;
         close_info.dropped = run_dropped;
-        open_xing_next = horizon;
+        open_move = OPEN_HORIZON;
         list_dropped_next = '0;
         list_flags_next = '0;
         truncated_next = 1'b0;
@@ -504,10 +581,92 @@ module akt_link_lane
     end
   end
 
+  always_comb begin
+    open_distance_next = distance_folded;
+    open_pending_next  = '0;
+    case (open_move)
+      OPEN_NEXT: begin
+        open_xing_next = next_xing;
+        open_pending_next = next_step;
+      end
+      OPEN_STEP: begin
+        open_xing_next = open_step;
+        open_pending_next = step_t'(1);
+      end
+      OPEN_LOCK: begin
+        open_xing_next = check_lock_xing;
+        open_distance_next = xing_t'(lock_steps) + xing_t'(now_step);
+      end
+      OPEN_HORIZON: begin
+        open_xing_next = horizon;
+        open_distance_next = horizon_terms.forced_distance;
+      end
+      default: begin
+        open_xing_next = open_xing;
+      end
+    endcase
+  end
+
+  // Horizon test of the next cycle. The horizon holds or takes one of the
+  // two candidates, and the open crossing holds or takes one of its moves,
+  // so each pair is tested here from registers and the selects pick one.
+  localparam int Targets = 3;
+  localparam int TargetHold = 0;
+  localparam int TargetLanes = 1;
+  localparam int TargetFloor = 2;
+
+  xing_t [Targets-1:0] target;
+  logic  [Targets-1:0] target_behind;
+
+  assign target[TargetHold]  = horizon;
+  assign target[TargetLanes] = horizon_terms.lanes;
+  assign target[TargetFloor] = horizon_terms.floor;
+
+  for (genvar index = 0; index < Targets; index++) begin : g_target
+    xing_t gap;
+    logic  lock_before;
+    logic  horizon_before;
+
+    assign gap = open_xing - target[index];
+
+    if (index == TargetHold) begin : g_hold
+      assign lock_before = !lock_recent;
+      assign horizon_before = 1'b0;
+    end else begin : g_move
+      assign lock_before = precedes(check_lock_xing, target[index]);
+      assign horizon_before = index == TargetLanes ? horizon_terms.below_lanes :
+          horizon_terms.below_floor;
+    end
+
+    always_comb begin
+      case (open_move)
+        OPEN_NEXT: target_behind[index] = after_step_before(gap, next_step);
+        OPEN_STEP: target_behind[index] = after_step_before(gap, step_t'(1));
+        OPEN_LOCK: target_behind[index] = lock_before;
+        OPEN_HORIZON: target_behind[index] = horizon_before;
+        default: target_behind[index] = gap[XingW-1];
+      endcase
+    end
+  end
+
+  always_comb begin
+    if (horizon_terms.to_lanes) begin
+      behind_next = target_behind[TargetLanes];
+    end else if (horizon_terms.to_floor) begin
+      behind_next = target_behind[TargetFloor];
+    end else begin
+      behind_next = target_behind[TargetHold];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
       locked <= 1'b0;
       late_mode <= 1'b0;
+      behind <= 1'b0;
+      open_distance <= horizon_terms.reset_distance;
+      open_pending <= '0;
+      pending_header <= 1'b0;
       open_xing <= enable_xing;
       open_bcid <= '0;
       lag <= '0;
@@ -520,6 +679,10 @@ module akt_link_lane
     end else begin
       locked <= locked_next;
       late_mode <= late_mode_next;
+      behind <= behind_next;
+      open_distance <= open_distance_next;
+      open_pending <= open_pending_next;
+      pending_header <= open_move == OPEN_NEXT;
       open_xing <= open_xing_next;
       open_bcid <= open_bcid_next;
       lag <= lag_next;
