@@ -71,10 +71,15 @@ module akt_link_lane
   // distance are compared, and its high bits decide what a borrow does.
   typedef logic [StepW+1:0] back_t;
 
+  // The bits between the compared low bits and the sign, none at a 16-bit
+  // crossing count
+  localparam xing_t MiddleBits = ((xing_t'(1) << (XingW - 1)) - 1'b1) &
+      ~((xing_t'(1) << (StepW + 2)) - 1'b1);
+
   function automatic logic further_back(back_t back, xing_t distance);
     logic borrow;
     borrow = distance[StepW+1:0] < back;
-    return distance[XingW-1] ^ (borrow && distance[XingW-2:StepW+2] == '0);
+    return distance[XingW-1] ^ (borrow && (distance & MiddleBits) == '0);
   endfunction
 
   // Whether a + step precedes b, given the gap a - b and a step below
