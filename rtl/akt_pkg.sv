@@ -170,10 +170,11 @@ package akt_pkg;
 
   typedef logic [PageW-1:0] page_t;
 
-  // Follows the crossing counter. start[k] is the low XingStepW bits of now
-  // less the bcid's low bits and k pages, signed. wrap_start[k] is the same
-  // less the span of the orbit's last page (ORBIT_LEN mod 256, in 1 to 256),
-  // and wrap_back[k] is the bcid's low bits plus k pages plus that span.
+  // Follows the crossing counter a cycle late. start[k] is the low XingStepW
+  // bits of word_now less word_bcid's low bits and k pages, signed.
+  // wrap_start[k] is the same less the span of the orbit's last page
+  // (ORBIT_LEN mod 256, in 1 to 256), and wrap_back[k] is the bcid's low bits
+  // plus k pages plus that span.
   typedef struct packed {
     logic [PageSteps-1:0][PageOffsetW-1:0] start;
     logic [PageSteps-1:0][PageOffsetW-1:0] wrap_start;
@@ -195,8 +196,10 @@ package akt_pkg;
 
   // Follows the close horizon. The lanes take the horizon's next value from
   // the two candidates and the selects, and test crossings against it by
-  // their distance back from now. distance is registered, with the now of
-  // the cycle before. forced_distance and reset_distance use the current now.
+  // their distance back from the NOW of the word in their check stage.
+  // distance is registered, with the now of two cycles before.
+  // forced_distance and reset_distance use word_now, the now of the cycle
+  // before, for the next cycle's word.
   typedef struct packed {
     xing_t lanes;
     xing_t floor;

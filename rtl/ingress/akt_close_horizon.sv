@@ -12,6 +12,7 @@ module akt_close_horizon
     input logic rst,
 
     input xing_t now,
+    input xing_t word_now,
     input logic [MarginW-1:0] late_margin,
     input xing_t enable_xing,
     input logic run,
@@ -211,7 +212,10 @@ module akt_close_horizon
 
   // Terms for the lanes. A lane decides its own horizon tests a cycle ahead
   // from the candidates and these selects, and its lock tests from distances
-  // back from now, so that no 32-bit compare lies in its decision.
+  // back from now, so that no 32-bit compare lies in its decision. The
+  // distances are taken from the count of the cycle before (word_now),
+  // because the lane extends and checks each word against NOW as it stood
+  // when the word arrived.
   logic  raise;
   xing_t now_less_horizon;
   xing_t now_less_lanes;
@@ -220,10 +224,10 @@ module akt_close_horizon
   xing_t horizon_distance;
 
   assign raise = second_valid && (horizon_below_floor || horizon_below_lanes);
-  assign now_less_horizon = now - horizon;
-  assign now_less_lanes = now - lanes_min;
-  assign now_less_floor = now - floor_second;
-  assign now_less_enable = now - enable_xing;
+  assign now_less_horizon = word_now - horizon;
+  assign now_less_lanes = word_now - lanes_min;
+  assign now_less_floor = word_now - floor_second;
+  assign now_less_enable = word_now - enable_xing;
 
   assign horizon_terms.lanes = lanes_min;
   assign horizon_terms.floor = floor_second;

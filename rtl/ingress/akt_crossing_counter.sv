@@ -2,9 +2,9 @@
 // crossing `now`, and keeps (orbit, bcid) once a BC0 strobe has loaded it.
 // While the block runs, a BC0 away from the orbit end is counted as an
 // orbit error and the counter runs on, so the linear count and the bcid
-// stay in step for every lane that has locked. The lanes' extension terms
-// are registered here too, those of the counter in the same edge as now and
-// bcid.
+// stay in step for every lane that has locked. The lanes extend a header
+// against the count as it stood in the cycle the word arrived, so we hand
+// them a copy of the count a cycle late, with their extension terms.
 module akt_crossing_counter
   import akt_pkg::*;
 (
@@ -18,15 +18,20 @@ module akt_crossing_counter
     input bcid_t orbit_last,
     input logic  orbit_len_written,
 
-    output logic strobe,
-    output logic loaded,
-    output bcid_t bcid,
+    output logic   strobe,
+    output logic   loaded,
+    output bcid_t  bcid,
     output orbit_t orbit,
-    output xing_t now,
-    output logic [XingW-XingStepW-1:0] now_high_down,
+    output xing_t  now,
+    output logic   orbit_error,
+
+    // The count of the cycle before, for the lanes' sample stage
+    output logic word_loaded,
+    output bcid_t word_bcid,
+    output xing_t word_now,
+    output logic [XingW-XingStepW-1:0] word_now_high_down,
     output page_terms_t page_terms,
-    output wrap_terms_t wrap_terms,
-    output logic orbit_error
+    output wrap_terms_t wrap_terms
 );
 
   typedef logic [XingStepW-1:0] now_low_t;
@@ -61,12 +66,10 @@ module akt_crossing_counter
   logic reload;
   bcid_move_e bcid_move;
   bcid_t bcid_up;
-  xing_t now_up;
 
   assign orbit_end = bcid == orbit_last;
   assign reload = xing_bc0 && (!loaded || !run);
   assign bcid_up = bcid + 1'b1;
-  assign now_up = now + 1'b1;
 
   always_comb begin
     if (orbit_len_written || !xing_strobe) begin
@@ -80,20 +83,14 @@ module akt_crossing_counter
     end
   end
 
-  // The high bits of now less one follow now, so that the lanes can take a
-  // short step back from the low bits alone
   always_ff @(posedge clk) begin
     if (rst) begin
       strobe <= 1'b0;
       now <= '0;
-      now_high_down <= '1;
     end else begin
       strobe <= xing_strobe;
       if (xing_strobe) begin
-        now <= now_up;
-        if (&now[XingStepW-1:0]) begin
-          now_high_down <= now[XingW-1:XingStepW];
-        end
+        now <= now + 1'b1;
       end
     end
   end
@@ -144,32 +141,22 @@ module akt_crossing_counter
     wrap_terms.remainder <= span[HeaderBcidW-1:0];
   end
 
-  // Page terms. Each possible next (now, bcid) gets its own terms and the
-  // move picks one, so that no sum waits on the strobe. Between strobes the
-  // terms are taken again from the registers, which also follows a change
-  // of orbit_last.
-  page_terms_t terms_idle;
-  page_terms_t terms_hold;
-  page_terms_t terms_zero;
-  page_terms_t terms_step;
-
-  assign terms_idle = page_terms_of(now[XingStepW-1:0], bcid, span);
-  assign terms_hold = page_terms_of(now_up[XingStepW-1:0], bcid, span);
-  assign terms_zero = page_terms_of(now_up[XingStepW-1:0], '0, span);
-  assign terms_step = page_terms_of(now_up[XingStepW-1:0], bcid_up, span);
-
+  // Count of the cycle before. The page terms are taken from the registers
+  // alone and need no reset, because a lane finds no lock while word_loaded
+  // is low.
   always_ff @(posedge clk) begin
     if (rst) begin
-      page_terms <= page_terms_of('0, '0, span);
-    end else if (!xing_strobe) begin
-      page_terms <= terms_idle;
+      word_loaded <= 1'b0;
     end else begin
-      case (bcid_move)
-        BCID_ZERO: page_terms <= terms_zero;
-        BCID_STEP: page_terms <= terms_step;
-        default:   page_terms <= terms_hold;
-      endcase
+      word_loaded <= loaded;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    word_bcid <= bcid;
+    word_now <= now;
+    word_now_high_down <= now[XingW-1:XingStepW] - 1'b1;
+    page_terms <= page_terms_of(now[XingStepW-1:0], bcid, span);
   end
 
 endmodule

@@ -43,27 +43,33 @@ module akt_link_ingress
   logic loaded;
   bcid_t bcid;
   xing_t now;
-  logic [XingW-XingStepW-1:0] now_high_down;
+  logic word_loaded;
+  bcid_t word_bcid;
+  xing_t word_now;
+  logic [XingW-XingStepW-1:0] word_now_high_down;
   page_terms_t page_terms;
   wrap_terms_t wrap_terms;
 
   akt_crossing_counter u_counter (
-      .clk              (clk),
-      .rst              (rst),
-      .xing_strobe      (xing_strobe),
-      .xing_bc0         (xing_bc0),
-      .run              (cfg.run),
-      .orbit_last       (orbit_last),
-      .orbit_len_written(cfg.orbit_len_written),
-      .strobe           (now_step),
-      .loaded           (loaded),
-      .bcid             (bcid),
-      .orbit            (xing.orbit),
-      .now              (now),
-      .now_high_down    (now_high_down),
-      .page_terms       (page_terms),
-      .wrap_terms       (wrap_terms),
-      .orbit_error      (stat.orbit_error)
+      .clk               (clk),
+      .rst               (rst),
+      .xing_strobe       (xing_strobe),
+      .xing_bc0          (xing_bc0),
+      .run               (cfg.run),
+      .orbit_last        (orbit_last),
+      .orbit_len_written (cfg.orbit_len_written),
+      .strobe            (now_step),
+      .loaded            (loaded),
+      .bcid              (bcid),
+      .orbit             (xing.orbit),
+      .now               (now),
+      .orbit_error       (stat.orbit_error),
+      .word_loaded       (word_loaded),
+      .word_bcid         (word_bcid),
+      .word_now          (word_now),
+      .word_now_high_down(word_now_high_down),
+      .page_terms        (page_terms),
+      .wrap_terms        (wrap_terms)
   );
 
   assign xing.strobe = now_step;
@@ -84,6 +90,7 @@ module akt_link_ingress
       .clk          (clk),
       .rst          (datapath_rst),
       .now          (now),
+      .word_now     (word_now),
       .late_margin  (cfg.late_margin),
       .enable_xing  (cfg.enable_xing),
       .run          (cfg.run),
@@ -101,37 +108,37 @@ module akt_link_ingress
   // Lanes
   for (genvar lane = 0; lane < NUM_LINKS; lane++) begin : g_lane
     akt_link_lane u_lane (
-        .clk          (clk),
-        .rst          (datapath_rst),
-        .link_valid   (link_valid[lane]),
-        .link_header  (link_header[lane]),
-        .link_error   (link_error[lane]),
-        .link_data    (link_data[lane]),
-        .resync       (cfg.resync[lane]),
-        .run          (cfg.run),
-        .now_step     (now_step),
-        .loaded       (loaded),
-        .bcid         (bcid),
-        .now_high     (now[XingW-1:XingStepW]),
-        .now_high_down(now_high_down),
-        .page_terms   (page_terms),
-        .orbit_len    (cfg.orbit_len),
-        .wrap_terms   (wrap_terms),
-        .late_margin  (cfg.late_margin),
-        .horizon      (horizon),
-        .horizon_last (horizon_last),
-        .horizon_terms(horizon_terms),
-        .enable_xing  (cfg.enable_xing),
-        .police_rate  (cfg.police_rate),
-        .police_burst (cfg.police_burst),
-        .locked       (lane_locked[lane]),
-        .open_xing    (lane_xing[lane]),
-        .entry_valid  (lanes.valid[lane]),
-        .entry        (lanes.entry[lane]),
-        .late_hit     (stat.late_hit[lane]),
-        .police_drop  (stat.police_drop[lane]),
-        .unlocked_drop(stat.unlocked_drop[lane]),
-        .link_fault   (stat.link_error[lane])
+        .clk               (clk),
+        .rst               (datapath_rst),
+        .link_valid        (link_valid[lane]),
+        .link_header       (link_header[lane]),
+        .link_error        (link_error[lane]),
+        .link_data         (link_data[lane]),
+        .resync            (cfg.resync[lane]),
+        .run               (cfg.run),
+        .now_step          (now_step),
+        .word_loaded       (word_loaded),
+        .word_bcid         (word_bcid),
+        .word_now_high     (word_now[XingW-1:XingStepW]),
+        .word_now_high_down(word_now_high_down),
+        .page_terms        (page_terms),
+        .orbit_len         (cfg.orbit_len),
+        .wrap_terms        (wrap_terms),
+        .late_margin       (cfg.late_margin),
+        .horizon           (horizon),
+        .horizon_last      (horizon_last),
+        .horizon_terms     (horizon_terms),
+        .enable_xing       (cfg.enable_xing),
+        .police_rate       (cfg.police_rate),
+        .police_burst      (cfg.police_burst),
+        .locked            (lane_locked[lane]),
+        .open_xing         (lane_xing[lane]),
+        .entry_valid       (lanes.valid[lane]),
+        .entry             (lanes.entry[lane]),
+        .late_hit          (stat.late_hit[lane]),
+        .police_drop       (stat.police_drop[lane]),
+        .unlocked_drop     (stat.unlocked_drop[lane]),
+        .link_fault        (stat.link_error[lane])
     );
   end
 

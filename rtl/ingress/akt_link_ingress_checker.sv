@@ -22,7 +22,10 @@ module akt_link_ingress_checker
     input logic loaded,
     input bcid_t bcid,
     input xing_t now,
-    input logic [XingW-XingStepW-1:0] now_high_down,
+    input logic word_loaded,
+    input bcid_t word_bcid,
+    input xing_t word_now,
+    input logic [XingW-XingStepW-1:0] word_now_high_down,
     input page_terms_t page_terms,
     input wrap_terms_t wrap_terms,
     input xing_t horizon,
@@ -62,6 +65,8 @@ module akt_link_ingress_checker
 
   // Values of the cycle before
   xing_t now_last;
+  bcid_t bcid_last;
+  logic loaded_last;
   xing_t horizon_last;
   bcid_t orbit_len_last;
   bcid_t orbit_len_before;
@@ -74,6 +79,8 @@ module akt_link_ingress_checker
   always_ff @(posedge clk) begin
     header_history <= {header_history[WordDelay-2:0], link_header};
     now_last <= now;
+    bcid_last <= bcid;
+    loaded_last <= loaded;
     horizon_last <= horizon;
     orbit_len_last <= orbit_len;
     orbit_len_before <= orbit_len_last;
@@ -127,11 +134,23 @@ module akt_link_ingress_checker
   a_now_hold :
   assert property (disable iff (rst) !xing_strobe |=> now == now_last);
 
-  a_now_high_down :
-  assert property (disable iff (rst) now_high_down == now[XingW-1:XingStepW] - 1'b1);
+  // The lanes' copy of the count, a cycle late. From the second cycle after
+  // a reset, so that a testbench may set now in the first.
+  a_word_now :
+  assert property (disable iff (rst) !rst_history[0] |-> word_now == now_last);
 
-  // Extension terms, from their definitions. Both sets take ORBIT_LEN two
-  // cycles late, or its reset value.
+  a_word_bcid :
+  assert property (disable iff (rst) !rst_history[0] |-> word_bcid == bcid_last);
+
+  a_word_loaded :
+  assert property (disable iff (rst) !rst_history[0] |-> word_loaded == loaded_last);
+
+  a_word_now_high_down :
+  assert property (disable iff (rst)
+      !rst_history[0] |-> word_now_high_down == word_now[XingW-1:XingStepW] - 1'b1);
+
+  // Extension terms, from their definitions and the count of the cycle
+  // before. Both sets take ORBIT_LEN two cycles late, or its reset value.
   page_terms_t page_expected;
   wrap_terms_t wrap_expected;
 
@@ -141,14 +160,14 @@ module akt_link_ingress_checker
     int last;
     int span;
 
-    low  = int'(bcid[HeaderBcidW-1:0]);
-    page = int'(bcid[BcidW-1:HeaderBcidW]);
+    low  = int'(bcid_last[HeaderBcidW-1:0]);
+    page = int'(bcid_last[BcidW-1:HeaderBcidW]);
     last = rst_history[1] ? 0 : (int'(orbit_len_before) + 4095) % 4096;
     span = last % 256 + 1;
     for (int step = 0; step < PageSteps; step++) begin
-      page_expected.start[step] = PageOffsetW'(int'(now[XingStepW-1:0]) - low - 256 * step);
-      page_expected.wrap_start[step] = PageOffsetW'(int'(now[XingStepW-1:0]) - low - 256 * step
-          - span);
+      page_expected.start[step] = PageOffsetW'(int'(now_last[XingStepW-1:0]) - low - 256 * step);
+      page_expected.wrap_start[step] = PageOffsetW'(int'(now_last[XingStepW-1:0]) - low
+          - 256 * step - span);
       page_expected.wrap_back[step] = PageBackW'(low + 256 * step + span);
     end
     page_expected.page_down = page_t'(page + 15);
@@ -163,8 +182,6 @@ module akt_link_ingress_checker
     wrap_expected.remainder = HeaderBcidW'(span % 256);
   end
 
-  // From the second cycle after a reset, so that a testbench may set now in
-  // the first
   a_page_terms :
   assert property (disable iff (rst) !rst_history[0] |-> page_terms == page_expected);
 
@@ -338,30 +355,33 @@ endmodule
 bind akt_link_ingress akt_link_ingress_checker #(
     .NUM_LINKS(NUM_LINKS)
 ) u_checker (
-    .clk              (clk),
-    .rst              (rst),
-    .datapath_rst     (datapath_rst),
-    .xing_strobe      (xing_strobe),
-    .xing_bc0         (xing_bc0),
-    .link_header      (link_header),
-    .run              (cfg.run),
-    .orbit_len        (cfg.orbit_len),
-    .orbit_len_written(cfg.orbit_len_written),
-    .enable_xing      (cfg.enable_xing),
-    .strobe           (xing.strobe),
-    .loaded           (xing.loaded),
-    .bcid             (xing.bcid),
-    .now              (xing.now),
-    .now_high_down    (now_high_down),
-    .page_terms       (page_terms),
-    .wrap_terms       (wrap_terms),
-    .horizon          (xing.horizon),
-    .orbit_error      (stat.orbit_error),
-    .lane_valid       (lanes.valid),
-    .lane_entry       (lanes.entry),
-    .locked           (stat.locked),
-    .late_hit         (stat.late_hit),
-    .police_drop      (stat.police_drop),
-    .unlocked_drop    (stat.unlocked_drop),
-    .link_error       (stat.link_error)
+    .clk               (clk),
+    .rst               (rst),
+    .datapath_rst      (datapath_rst),
+    .xing_strobe       (xing_strobe),
+    .xing_bc0          (xing_bc0),
+    .link_header       (link_header),
+    .run               (cfg.run),
+    .orbit_len         (cfg.orbit_len),
+    .orbit_len_written (cfg.orbit_len_written),
+    .enable_xing       (cfg.enable_xing),
+    .strobe            (xing.strobe),
+    .loaded            (xing.loaded),
+    .bcid              (xing.bcid),
+    .now               (xing.now),
+    .word_loaded       (word_loaded),
+    .word_bcid         (word_bcid),
+    .word_now          (word_now),
+    .word_now_high_down(word_now_high_down),
+    .page_terms        (page_terms),
+    .wrap_terms        (wrap_terms),
+    .horizon           (xing.horizon),
+    .orbit_error       (stat.orbit_error),
+    .lane_valid        (lanes.valid),
+    .lane_entry        (lanes.entry),
+    .locked            (stat.locked),
+    .late_hit          (stat.late_hit),
+    .police_drop       (stat.police_drop),
+    .unlocked_drop     (stat.unlocked_drop),
+    .link_error        (stat.link_error)
 );

@@ -1,9 +1,9 @@
-// One ingress lane. A link word is sampled, its header is extended against
-// `now` in the next cycle, and in the cycle after that the late-check stage
-// decides everything about it with the registered horizon: lock and unlock,
-// the successor extension, the policer, and every close of the lane. The
-// closes and the stored hits leave on one registered entry per cycle, in
-// the order decided here.
+// One ingress lane. A link word is sampled, its header is extended in the
+// next cycle against NOW as it stood when the word arrived, and in the cycle
+// after that the late-check stage decides everything about it with the
+// registered horizon: lock and unlock, the successor extension, the policer,
+// and every close of the lane. The closes and the stored hits leave on one
+// registered entry per cycle, in the order decided here.
 module akt_link_lane
   import akt_pkg::*;
 (
@@ -18,12 +18,13 @@ module akt_link_lane
     input logic      resync,
     input logic      run,
 
-    // Time base
+    // Time base. now_step is the strobe of the cycle before, and the word
+    // terms are the count as it stood then.
     input logic now_step,
-    input logic loaded,
-    input bcid_t bcid,
-    input logic [XingW-XingStepW-1:0] now_high,
-    input logic [XingW-XingStepW-1:0] now_high_down,
+    input logic word_loaded,
+    input bcid_t word_bcid,
+    input logic [XingW-XingStepW-1:0] word_now_high,
+    input logic [XingW-XingStepW-1:0] word_now_high_down,
     input page_terms_t page_terms,
     input bcid_t orbit_len,
     input wrap_terms_t wrap_terms,
@@ -136,10 +137,10 @@ module akt_link_lane
       .header_low            (sample_data[HeaderBcidW-1:0]),
       .header_above_last     (sample_above_last),
       .header_below_remainder(sample_below_remainder),
-      .loaded                (loaded),
-      .bcid                  (bcid),
-      .now_high              (now_high),
-      .now_high_down         (now_high_down),
+      .loaded                (word_loaded),
+      .bcid                  (word_bcid),
+      .now_high              (word_now_high),
+      .now_high_down         (word_now_high_down),
       .page_terms            (page_terms),
       .last_page             (wrap_terms.last_page),
       .last_page_down        (wrap_terms.last_page_down),
@@ -154,7 +155,9 @@ module akt_link_lane
       .alias_step            (alias_step)
   );
 
-  // Late-check stage inputs
+  // Late-check stage inputs. check_now_step is the strobe of the cycle the
+  // word arrived in, which moves NOW as the check stage sees it.
+  logic check_now_step;
   logic check_valid;
   logic check_header;
   logic check_error;
@@ -181,6 +184,7 @@ module akt_link_lane
   end
 
   always_ff @(posedge clk) begin
+    check_now_step   <= now_step;
     check_header     <= sample_header;
     check_error      <= sample_error;
     check_data       <= sample_data;
@@ -192,7 +196,7 @@ module akt_link_lane
     check_alias_step <= alias_step;
   end
 
-  // Lane state. The lag counts from the open crossing up to the `now` that
+  // Lane state. The lag counts from the open crossing up to the NOW that
   // the word in this stage was extended against, so the order test compares
   // the successor's step with it instead of putting a 32-bit compare on the
   // loop through the open crossing. The lock tests need the same count at
@@ -300,7 +304,7 @@ module akt_link_lane
   assign open_high = open_xing[XingW-1:StepW];
   assign open_high_up = open_high + 1'b1;
 
-  // The distance back from now moves with the strobe and takes in the
+  // The distance back from NOW moves with the strobe and takes in the
   // pending step. As with the crossings, a narrow sum's carry picks the high
   // bits or their increment or decrement.
   typedef logic signed [StepW+1:0] delta_t;
@@ -335,7 +339,7 @@ module akt_link_lane
       open_distance,
       distance_high_up,
       distance_high_down,
-      delta_t'(now_step) - delta_t'(open_pending)
+      delta_t'(check_now_step) - delta_t'(open_pending)
   );
 
   for (genvar index = 0; index < Cases; index++) begin : g_case
@@ -460,7 +464,7 @@ module akt_link_lane
     late_mode_next = late_now;
     open_move = OPEN_HOLD;
     open_bcid_next = open_bcid;
-    lag_next = lag_folded + LagW'(now_step && lag_folded != '1);
+    lag_next = lag_folded + LagW'(check_now_step && lag_folded != '1);
     list_dropped_next = list_dropped;
     list_flags_next = flags_now;
     truncated_next = truncated;
@@ -491,7 +495,7 @@ module akt_link_lane
         close_info.dropped = list_dropped;
         open_move = OPEN_NEXT;
         open_bcid_next = next_bcid;
-        lag_next = lag_folded + LagW'(now_step);
+        lag_next = lag_folded + LagW'(check_now_step);
         list_dropped_next = '0;
         list_flags_next = '0;
         truncated_next = 1'b0;
@@ -526,7 +530,7 @@ module akt_link_lane
       late_mode_next = 1'b0;
       open_move = OPEN_LOCK;
       open_bcid_next = check_lock_bcid;
-      lag_next = LagW'(check_lock_back) + LagW'(now_step);
+      lag_next = LagW'(check_lock_back) + LagW'(check_now_step);
       unlocked_dropped_next = '0;
       if (lock_run) begin
         close_valid = 1'b1;
@@ -595,7 +599,7 @@ module akt_link_lane
       end
       OPEN_LOCK: begin
         open_xing_next = check_lock_xing;
-        open_distance_next = xing_t'(lock_steps) + xing_t'(now_step);
+        open_distance_next = xing_t'(lock_steps) + xing_t'(check_now_step);
       end
       OPEN_HORIZON: begin
         open_xing_next = horizon;

@@ -299,6 +299,7 @@ class Bench:
     def _stimulus(self):
         inp = self.inp
         inp.strobe = inp.bc0 = 0
+        xing = None
         if self.machine is not None:
             strobe, bc0, bcid = self.machine.tick()
             inp.strobe, inp.bc0 = strobe, bc0
@@ -306,10 +307,6 @@ class Bench:
                 # The crossing this strobe starts gets the next linear count
                 xing = (self.model.counter.now + 1) & XING_MASK
                 self.history[xing] = bcid
-                for link in self.links:
-                    sent = (xing - link.delay) & XING_MASK
-                    if sent in self.history and self.traffic:
-                        link.crossing(sent, self.history[sent])
         valid = header = error = 0
         for index in range(self.num_links):
             inp.data[index] = self.rng.getrandbits(32)
@@ -322,6 +319,13 @@ class Bench:
                     inp.data[index] = data
                     self.word_log[index].append((self.cycle, record, inp.run))
         inp.valid, inp.header, inp.error = valid, header, error
+        # A link learns of a crossing from its strobe, so the words of the
+        # crossing go out from the cycle after it at the earliest
+        if xing is not None:
+            for link in self.links:
+                sent = (xing - link.delay) & XING_MASK
+                if sent in self.history and self.traffic:
+                    link.crossing(sent, self.history[sent])
         inp.resync = self.pending_resync
         self.pending_resync = 0
         inp.orbit_len_written = int(self.pending_orbit_written)

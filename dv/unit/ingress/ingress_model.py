@@ -305,18 +305,20 @@ class IngressModel:
                 lane.reset(inp.enable_xing, inp.police_burst)
                 continue
             lane.decide(inp, horizon)
-            sample = lane.sample
-            if sample.valid and sample.header and not sample.error and self.counter.loaded:
-                sample.lock = locking_candidate(self.counter.now, self.counter.bcid,
-                                                inp.orbit_len, sample.data & 0xFF)
-            sample.now = self.counter.now
-            lane.check = sample
-            lane.sample = Word(valid=(inp.valid >> index) & 1 and inp.run,
-                               header=(inp.header >> index) & 1,
-                               error=(inp.error >> index) & 1,
-                               data=inp.data[index],
-                               resync=(inp.resync >> index) & 1,
-                               run=inp.run)
+            lane.check = lane.sample
+            # Every test of a word uses NOW as it stands in the word's own
+            # cycle, before a strobe of that cycle counts
+            word = Word(valid=(inp.valid >> index) & 1 and inp.run,
+                        header=(inp.header >> index) & 1,
+                        error=(inp.error >> index) & 1,
+                        data=inp.data[index],
+                        resync=(inp.resync >> index) & 1,
+                        run=inp.run,
+                        now=self.counter.now)
+            if word.valid and word.header and not word.error and self.counter.loaded:
+                word.lock = locking_candidate(self.counter.now, self.counter.bcid,
+                                              inp.orbit_len, word.data & 0xFF)
+            lane.sample = word
         self.counter.clock(inp)
 
     def outputs(self, datapath_rst):

@@ -506,8 +506,10 @@ async def test_relock_on_horizon_carries_drops(dut):
             # header, which then closes it late with the carried count.
             assert (flags & RELOCK_FLAGS == RELOCK_FLAGS) == (dropped > 0), (attempt, closes[relock])
             carried += dropped > 0
-        first_clean = (start + 1) if flags & LATE else start
-        check_complete(bench, lane, range(first_clean, start + 10))
+        # While the link catches up, h can also pass a crossing after the
+        # lock's, whose hits are then late
+        late = {close[1] for close in closes[relock:] if close[4] & LATE}
+        check_complete(bench, lane, [xing for xing in range(start, start + 10) if xing not in late])
     assert carried > 0
     await bench.disable()
 
@@ -760,6 +762,8 @@ async def test_resets_in_traffic(dut):
     await bench.run(3)
     await bench.enable()
     bench.machine.countdown = 1
+    for lane, link in enumerate(bench.links):
+        made_up_hits(link, lane, 0xC0, 1)
     await bench.step()
     assert bench.inp.strobe and bench.inp.valid == (1 << bench.num_links) - 1
     await bench.run_crossings(30)
@@ -791,7 +795,6 @@ async def test_now_wraps(dut):
     # Start the count near its end: the registers and the model all take it
     start = (1 << 32) - 300
     dut.dut.u_counter.now.value = start
-    dut.dut.u_counter.now_high_down.value = (start >> 13) - 1
     bench.model.counter.now = start
     await Timer(1, unit="ps")
     await bench.step()
