@@ -7,7 +7,7 @@ import cocotb
 from cocotb.triggers import Timer
 
 from ingress_bench import Bench
-from ingress_model import ERROR, LATE, TRUNCATED, precedes
+from ingress_model import ERROR, LATE, TRUNCATED, XING_MASK, precedes
 
 RELOCK_FLAGS = ERROR | TRUNCATED
 
@@ -396,6 +396,85 @@ async def test_order_error(dut):
         close = close_at(bench, lane, relock_xing - 1)
         assert close[4] == RELOCK_FLAGS and close[5] == 1 and close[3] == dropped, close
     assert bench.event_counts["link_error"][lane] == 3
+    await bench.disable()
+
+
+async def header_around_strobe(bench, lane, unlocked, in_strobe_cycle):
+    """Send the link's header of the next crossing X alone, in the cycle of
+    the strobe that starts X or in the cycle after it, with the lane locked
+    on X - 1 or just resynced there. The link sends nothing else for X.
+    Returns X and the lane's event counts from before the header."""
+    link = bench.links[lane]
+    state = bench.model.lanes[lane]
+    while bench.machine.countdown != 3:
+        await bench.step()
+    xing = (bench.model.counter.now + 1) & XING_MASK
+    low = bench.machine.bcid & 0xFF
+    link.skip_bcids = {bench.machine.bcid}
+    assert state.locked and state.open == xing - 1 and not link.queue, (state.open, xing)
+    if unlocked:
+        bench.resync(lane)
+    await bench.run(2)
+    before = {name: counts[lane] for name, counts in bench.event_counts.items()}
+    if not in_strobe_cycle:
+        await bench.step()
+    assert bench.model.counter.now == (xing if not in_strobe_cycle else xing - 1)
+    link.queue.appendleft(("header", low, xing))
+    link.burst = True
+    await bench.step()
+    assert bench.word_log[lane][-1][1] == ("header", xing)
+    assert bool(bench.inp.strobe) == in_strobe_cycle
+    assert bench.history[xing] & 0xFF == low
+    link.skip_bcids = set()
+    return xing, before
+
+
+@cocotb.test()
+async def test_header_in_strobe_cycle(dut):
+    """A header sent in the cycle of the strobe that starts its crossing X
+    names a crossing after NOW, which in that cycle is X - 1. On a locked lane
+    it is an order error, and on an unlocked one the locking extension finds
+    an earlier crossing with those low bits, which h has passed, so the header
+    is refused. The same header one cycle later is in order, and locks an
+    unlocked lane on X. Either way the link's next header is taken as usual."""
+    bench = new_bench(dut)
+    await bench.start()
+    bench.add_machine(period=(10, 10))
+    lane = 1 % bench.num_links
+    delays = [1] * bench.num_links
+    delays[lane] = 0
+    bench.add_links(delays=delays, hits=0.5, send=1.0)
+    await load_counter(bench)
+    await bench.enable()
+    await bench.run_crossings(30)
+    for unlocked in (False, True):
+        for in_strobe_cycle in (True, False):
+            case = ("unlocked" if unlocked else "locked",
+                    "strobe cycle" if in_strobe_cycle else "cycle after")
+            xing, before = await header_around_strobe(bench, lane, unlocked, in_strobe_cycle)
+            await bench.run_crossings(4)
+            after = {name: counts[lane] for name, counts in bench.event_counts.items()}
+            errors = after["link_error"] - before["link_error"]
+            refused = after["unlocked_drop"] - before["unlocked_drop"]
+            state = bench.model.lanes[lane]
+            assert int(dut.stat_locked.value) >> lane & 1 and state.locked, case
+            if in_strobe_cycle:
+                # The lane unlocked on X - 1 and relocks on X + 1
+                assert (errors, refused) == (0 if unlocked else 1, 1 if unlocked else 0), (
+                    case, errors, refused)
+                close = close_at(bench, lane, xing)
+                assert close[1] == xing - 1 and close[4] == RELOCK_FLAGS and close[5] == 1, (
+                    case, close)
+            else:
+                assert (errors, refused) == (0, 0), (case, errors, refused)
+                close = close_at(bench, lane, xing - 1)
+                if unlocked:
+                    assert close[1] == xing - 1 and close[4] == RELOCK_FLAGS and close[5] == 1, (
+                        case, close)
+                else:
+                    assert close[1:] == (xing - 1, xing - 1, 0, 0, 0), (case, close)
+                assert close_at(bench, lane, xing)[1] == xing, case
+            await bench.run_crossings(10)
     await bench.disable()
 
 
