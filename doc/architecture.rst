@@ -111,17 +111,25 @@ specification). The check stage decides everything else against the
 registered horizon h: lock, successor and order, policer, the closes of
 every kind, and what leaves on the lane's entry register in the next cycle.
 
+Every test of a word uses NOW as it stood in the cycle the word arrived,
+before a strobe of that cycle counts. A link that sends the header of
+crossing 32 in the cycle of the strobe that starts 32 thus sees NOW at 31,
+and a locked link gets an order error for it, while the same header one
+cycle later is in order. The extension stage runs a cycle after the word
+arrived, so the crossing counter hands the lanes a copy of NOW, the bcid and
+LOADED a cycle late (``word_now``, ``word_bcid``, ``word_loaded``), and the
+extension terms with them. The check stage measures its distances from the
+same copy, and each lane carries the strobe of the word's own cycle along
+with the word to move them.
+
 The locking extension has one add in its stage, and we get there by
 registering everything that does not depend on the header. The crossing
-counter registers, in the same edge as NOW and the bcid, the low 13 bits of
-NOW less the bcid's low byte and less one page more (``page_terms``), and
-the same two values less the span of the orbit's last page, for a header
-that steps back into the previous orbit. It computes these for each
-possible next count (held, stepped, back to zero) and lets the strobe pick,
-so they are right in the first cycle after any strobe, whatever the strobe
-period. The ORBIT_LEN terms (``wrap_terms``) follow a cycle behind
-``orbit_last``, which is safe because ORBIT_LEN only changes while the
-block is idle. A header's compares with those terms are taken as it
+counter registers, from its NOW and bcid of the cycle before, the low 13
+bits of NOW less the bcid's low byte and less one page more
+(``page_terms``), and the same two values less the span of the orbit's last
+page, for a header that steps back into the previous orbit. The ORBIT_LEN
+terms (``wrap_terms``) follow a cycle behind ``orbit_last``, which is safe
+because ORBIT_LEN only changes while the block is idle. A header's compares with those terms are taken as it
 arrives, and only its compare with the bcid's low byte is left for the
 extension stage. That compare picks a base, and one 14-bit add of the
 header's low byte gives the crossing. Its sign takes the high bits from
@@ -144,7 +152,7 @@ lane entry and the open crossing, and a 32-bit compare in front of it left
 no time for the rest. The tests work in two ways.
 
 * A header's crossing lies a known number of steps (below 2^13) back from
-  the NOW it was extended against. The close horizon registers how far h and
+  the NOW it was extended against, the NOW of its own cycle. The close horizon registers how far h and
   e lie back from that same NOW, and the lane keeps the distance of its own
   open crossing at full width. Each lock test then compares the steps with
   the low bits of a distance, and the distance's high bits only decide what
@@ -160,7 +168,7 @@ no time for the rest. The tests work in two ways.
   one, a successor, the one after it, the locking crossing or h. The lane
   tests every pair from registers and picks one by the two selects.
 
-For example, with e = 1000 and NOW = 1040 when a header was extended, the
+For example, with e = 1000 and NOW = 1040 when a header arrived, the
 close horizon holds 40 as the distance of e. A header that locks 30 steps
 back (on 1010) is not before e, since 30 is not above 40. If the distance
 of the open crossing is 25 (crossing 1015), the same header is refused as
