@@ -466,7 +466,9 @@ limits of the specification, none of them corrupts data or hangs the block.
   registered once per strobe. The figures of a unit move by up to about
   150 ps between runs of unchanged RTL. The layout flow keeps the jitter
   alone once the clock tree exists (``pnr/clock_tree_post.tcl``), and has
-  not been run with these constraints.
+  not been run with these constraints. The link ingress changed after these
+  figures, when its lanes began to check each word against NOW as it stood
+  in the word's own cycle, and ``make synth`` has not been run since.
 * The full-size build (``make pnr-full-grt``) was taken through global
   routing only, on the netlist before this release's timing and
   error-correction changes, where it gave +187.2 ps at WC on global-route
@@ -617,17 +619,20 @@ limits of the specification, none of them corrupts data or hangs the block.
   by default (``CLUSTER_ENABLE`` resets to 0) and is not part of a release.
   The cluster finder passes its unit testbench (71 cases against the model)
   and its proofs, and the banks, queues and matcher pass their unit tests
-  with clustered links. At the top level, the failing clustering cases
-  come from the link ingress (next item).
-* A locked link's header that comes in the cycle of a strobe and names the
-  crossing that strobe starts is taken by the block as that crossing's
-  header. The specification compares it with NOW as it stands in that
-  cycle, the crossing before, which makes it an order error.
-  ``test_cluster_order_error_in_strobe_cycle`` shows it on a clustered link
-  and on one that is not (ERRORS reads 0 where 1 is expected, and the link
-  words lack the error and truncated flags). The babbling clustered link at
-  8 links sends such a header, so its ERRORS reads one less and its
-  UNLOCKED_DROPS two more than the model gives.
+  with clustered links. At the top level, one clustering case fails on its
+  own expectation (next item).
+* ``test_cluster_order_error_in_strobe_cycle`` sends a locked link's header
+  in the cycle of a strobe, naming the crossing that strobe starts, on a
+  clustered link and on one that is not. The block now checks every link
+  word against NOW as it stands in the word's own cycle, so both headers
+  are order errors (ERRORS reads 1 on each link, and both link words have
+  the error and truncated flags), and every counter equals the model's. The
+  case still fails in ``make run/top/cluster4`` and ``make run/top/cluster8``
+  because it expects UNLOCKED_DROPS 0 on link 0. That link sends its header
+  of crossing e - 1 in cycle 137, after B, where it is refused as before e,
+  so the block and the model both count 1. The babbling clustered link of
+  ``test_cluster_babbling_link``, which sent such a header, now passes at 8
+  links.
 * With every link clustered (clusters of 1 to 6 pixels, 2.6 to 2.7 pixels a
   cluster) no hit is lost and the readout time is well under its target of
   600 cycles:

@@ -210,7 +210,8 @@ Features
      - Locking extension. An unlocked link locks on the latest crossing with
        the header's low bits, not before e or h
      - ``test_main_path_skew_backpressure`` (top);
-       ``test_lock_at_enable_with_skew`` (ingress unit)
+       ``test_lock_at_enable_with_skew``, ``test_header_in_strobe_cycle``
+       (ingress unit)
      - ``akt_link_ingress_cover.c_link_locks``
    * - F7
      - Ambiguous low bits at a non-power-of-two orbit refuse the lock
@@ -230,8 +231,9 @@ Features
      - ``test_link_relock_while_others_run``,
        ``test_relock_refused_on_a_closed_crossing`` (top);
        ``test_cluster_order_error_in_strobe_cycle`` (top, cluster16, cluster8
-       and cluster4, a header in the cycle of a strobe, a known failure);
-       ``test_order_error`` (ingress unit)
+       and cluster4, a header in the cycle of a strobe, a known failure on
+       its own count of UNLOCKED_DROPS); ``test_order_error``,
+       ``test_header_in_strobe_cycle`` (ingress unit)
      - ``akt_link_ingress_cover.c_link_unlocks_running``
    * - F10
      - link_error words dropped, counted in ERRORS, unlock the link
