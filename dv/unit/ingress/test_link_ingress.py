@@ -7,7 +7,7 @@ import cocotb
 from cocotb.triggers import Timer
 
 from ingress_bench import Bench
-from ingress_model import ERROR, LATE, TRUNCATED, precedes
+from ingress_model import ERROR, LATE, TRUNCATED, XING_MASK, precedes
 
 RELOCK_FLAGS = ERROR | TRUNCATED
 
@@ -399,6 +399,85 @@ async def test_order_error(dut):
     await bench.disable()
 
 
+async def header_around_strobe(bench, lane, unlocked, in_strobe_cycle):
+    """Send the link's header of the next crossing X alone, in the cycle of
+    the strobe that starts X or in the cycle after it, with the lane locked
+    on X - 1 or just resynced there. The link sends nothing else for X.
+    Returns X and the lane's event counts from before the header."""
+    link = bench.links[lane]
+    state = bench.model.lanes[lane]
+    while bench.machine.countdown != 3:
+        await bench.step()
+    xing = (bench.model.counter.now + 1) & XING_MASK
+    low = bench.machine.bcid & 0xFF
+    link.skip_bcids = {bench.machine.bcid}
+    assert state.locked and state.open == xing - 1 and not link.queue, (state.open, xing)
+    if unlocked:
+        bench.resync(lane)
+    await bench.run(2)
+    before = {name: counts[lane] for name, counts in bench.event_counts.items()}
+    if not in_strobe_cycle:
+        await bench.step()
+    assert bench.model.counter.now == (xing if not in_strobe_cycle else xing - 1)
+    link.queue.appendleft(("header", low, xing))
+    link.burst = True
+    await bench.step()
+    assert bench.word_log[lane][-1][1] == ("header", xing)
+    assert bool(bench.inp.strobe) == in_strobe_cycle
+    assert bench.history[xing] & 0xFF == low
+    link.skip_bcids = set()
+    return xing, before
+
+
+@cocotb.test()
+async def test_header_in_strobe_cycle(dut):
+    """A header sent in the cycle of the strobe that starts its crossing X
+    names a crossing after NOW, which in that cycle is X - 1. On a locked lane
+    it is an order error, and on an unlocked one the locking extension finds
+    an earlier crossing with those low bits, which h has passed, so the header
+    is refused. The same header one cycle later is in order, and locks an
+    unlocked lane on X. Either way the link's next header is taken as usual."""
+    bench = new_bench(dut)
+    await bench.start()
+    bench.add_machine(period=(10, 10))
+    lane = 1 % bench.num_links
+    delays = [1] * bench.num_links
+    delays[lane] = 0
+    bench.add_links(delays=delays, hits=0.5, send=1.0)
+    await load_counter(bench)
+    await bench.enable()
+    await bench.run_crossings(30)
+    for unlocked in (False, True):
+        for in_strobe_cycle in (True, False):
+            case = ("unlocked" if unlocked else "locked",
+                    "strobe cycle" if in_strobe_cycle else "cycle after")
+            xing, before = await header_around_strobe(bench, lane, unlocked, in_strobe_cycle)
+            await bench.run_crossings(4)
+            after = {name: counts[lane] for name, counts in bench.event_counts.items()}
+            errors = after["link_error"] - before["link_error"]
+            refused = after["unlocked_drop"] - before["unlocked_drop"]
+            state = bench.model.lanes[lane]
+            assert int(dut.stat_locked.value) >> lane & 1 and state.locked, case
+            if in_strobe_cycle:
+                # The lane unlocked on X - 1 and relocks on X + 1
+                assert (errors, refused) == (0 if unlocked else 1, 1 if unlocked else 0), (
+                    case, errors, refused)
+                close = close_at(bench, lane, xing)
+                assert close[1] == xing - 1 and close[4] == RELOCK_FLAGS and close[5] == 1, (
+                    case, close)
+            else:
+                assert (errors, refused) == (0, 0), (case, errors, refused)
+                close = close_at(bench, lane, xing - 1)
+                if unlocked:
+                    assert close[1] == xing - 1 and close[4] == RELOCK_FLAGS and close[5] == 1, (
+                        case, close)
+                else:
+                    assert close[1:] == (xing - 1, xing - 1, 0, 0, 0), (case, close)
+                assert close_at(bench, lane, xing)[1] == xing, case
+            await bench.run_crossings(10)
+    await bench.disable()
+
+
 @cocotb.test()
 async def test_no_relock_behind_close(dut):
     """A lane at c jumps to c + 5 on a stray header, closing c to c + 4, then
@@ -506,8 +585,10 @@ async def test_relock_on_horizon_carries_drops(dut):
             # header, which then closes it late with the carried count.
             assert (flags & RELOCK_FLAGS == RELOCK_FLAGS) == (dropped > 0), (attempt, closes[relock])
             carried += dropped > 0
-        first_clean = (start + 1) if flags & LATE else start
-        check_complete(bench, lane, range(first_clean, start + 10))
+        # While the link catches up, h can also pass a crossing after the
+        # lock's, whose hits are then late
+        late = {close[1] for close in closes[relock:] if close[4] & LATE}
+        check_complete(bench, lane, [xing for xing in range(start, start + 10) if xing not in late])
     assert carried > 0
     await bench.disable()
 
@@ -760,6 +841,8 @@ async def test_resets_in_traffic(dut):
     await bench.run(3)
     await bench.enable()
     bench.machine.countdown = 1
+    for lane, link in enumerate(bench.links):
+        made_up_hits(link, lane, 0xC0, 1)
     await bench.step()
     assert bench.inp.strobe and bench.inp.valid == (1 << bench.num_links) - 1
     await bench.run_crossings(30)
@@ -791,7 +874,6 @@ async def test_now_wraps(dut):
     # Start the count near its end: the registers and the model all take it
     start = (1 << 32) - 300
     dut.dut.u_counter.now.value = start
-    dut.dut.u_counter.now_high_down.value = (start >> 13) - 1
     bench.model.counter.now = start
     await Timer(1, unit="ps")
     await bench.step()
