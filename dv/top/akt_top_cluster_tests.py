@@ -370,11 +370,12 @@ async def test_cluster_order_error_in_strobe_cycle(dut):
     scenario.build(hits_until_cycle=2000)
     env = await configured_clusters(dut, "cluster_order_error_in_strobe_cycle", scenario, enable_cycle, clustered)
     await finish_clustered(env, accounting=False)
+    # UNLOCKED_DROPS is checked against the model with every other counter. A link can also count a header of a
+    # crossing before e that it sends after the enable, so only ERRORS has a fixed value here.
     counters = env.last_counters[1]
     for link in (0, 1):
-        values = {name: counters[link][name] for name in ("ERRORS", "UNLOCKED_DROPS")}
-        if values != {"ERRORS": 1, "UNLOCKED_DROPS": 0}:
-            env.problems.append(f"link {link} counts {values}, the order error gives ERRORS 1 and UNLOCKED_DROPS 0")
+        if counters[link]["ERRORS"] != 1:
+            env.problems.append(f"link {link} counts ERRORS {counters[link]['ERRORS']}, the order error gives 1")
     parts = None
     if env.epoch.frames[PHYS]:
         _, parts, _ = split_fragment(beats_to_words(env.epoch.frames[PHYS][0][0])[0], links)
