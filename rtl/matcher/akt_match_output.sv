@@ -266,6 +266,7 @@ module akt_match_output
       .item_base(patch_item_base),
       .item_lists(patch_item_lists),
       .item_word(patch_item_word),
+      .item_pop(pop_items),
       .slot_active(slot_active),
       .slot_settled(slot_settled),
       .slot_covers(slot_covers),
@@ -281,9 +282,45 @@ module akt_match_output
       .head_empty(patch_empty_now)
   );
 
+  // The head item's link flag is a register, found a cycle ahead for each
+  // count of items the fetch can take and for reset, with this cycle's
+  // writes. This keeps the item queue's read multiplexer off the fetch
+  // decision.
+  logic [ITEM_DEPTH-1:0] queue_item_link;
+  logic [3:0][ItemPtrW-1:0] link_ptr;
+  logic [3:0] link_after;
+
+  for (genvar entry = 0; entry < ITEM_DEPTH; entry++) begin : g_item_link
+    assign queue_item_link[entry] = queue_item_lists[entry] != '0;
+  end
+
+  assign link_ptr[0] = item_read_ptr;
+  assign link_ptr[1] = head1_ptr;
+  assign link_ptr[2] = head1_ptr + 1'b1;
+  assign link_ptr[3] = '0;
+
+  for (genvar taken = 0; taken < 4; taken++) begin : g_link_after
+    always_comb begin
+      link_after[taken] = queue_item_link[link_ptr[taken]];
+      for (int index = 0; index < 2; index++) begin
+        if (item_valid[index] && ItemPtrW'(item_write_ptr + index) == link_ptr[taken]) begin
+          link_after[taken] = item_lists[index] != '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      head0_link <= link_after[3];
+    end else begin
+      head0_link <= (pop_items == 2'd0 && link_after[0]) || (pop_items == 2'd1 && link_after[1]) ||
+          (pop_items == 2'd2 && link_after[2]);
+    end
+  end
+
   // The head item can go now: a word without lists as it is, a link word
   // once its patch is ready for this same item and first slot
-  assign head0_link = head0_lists != '0;
   assign head0_ok_now = head0_ok && (!head0_link || patch_found);
   assign head0_out = head0_link ? patch_word_now : head0_word;
   assign head1_plain = head1_ok && head1_lists == '0;

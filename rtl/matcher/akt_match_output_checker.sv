@@ -15,6 +15,7 @@ module akt_match_output_checker #(
     input logic       in_list,
     input int         lists_left,
     input logic       base_in_step,
+    input logic       link_in_step,
     input logic       out_valid,
     input logic       out_ready,
     input logic       out_last,
@@ -48,6 +49,10 @@ module akt_match_output_checker #(
   // The head item's first slot register follows the oldest slot and the lists left
   a_base_slot :
   assert property (@(posedge clk) disable iff (rst) base_in_step);
+
+  // The head item's registered link flag matches the item it reads
+  a_head_link :
+  assert property (@(posedge clk) disable iff (rst) link_in_step);
 
   // The transfer holds while the builder is not ready
   a_out_stable :
@@ -94,6 +99,7 @@ bind akt_match_output akt_match_output_checker #(
     .in_list(in_list),
     .lists_left(int'(lists_left)),
     .base_in_step(base_slot == oldest_slot + (in_list ? SlotW'(lists_left) : '0)),
+    .link_in_step(head0_link == (head0_lists != '0)),
     .out_valid(out_valid),
     .out_ready(out_ready),
     .out_last(out_last),

@@ -24,6 +24,9 @@ module akt_match_patch
     input logic [1:0][ WindowW-1:0] item_lists,
     input logic [1:0][    HitW-1:0] item_word,
 
+    // Items the fetch takes in this cycle, late
+    input logic [1:0] item_pop,
+
     // Slots of the walker
     input logic [LIST_SLOTS-1:0]                 slot_active,
     input logic [LIST_SLOTS-1:0]                 slot_settled,
@@ -45,15 +48,15 @@ module akt_match_patch
   localparam int Candidates = 2;
   localparam int PlaceW = $clog2(EarlyHits + 1);
 
-  logic [Candidates-1:0] patch_ready_q;
+  logic [Candidates-1:0] patch_match_q;
+  logic [Candidates-1:0] stage_ready;
+  logic [Candidates-1:0][ItemPtrW-1:0] stage_ptr;
+  logic [Candidates-1:0][SlotW-1:0] stage_base;
   logic [Candidates-1:0][HitW-1:0] patch_word_q;
   logic [Candidates-1:0][ListCountW-1:0] patch_pad_q;
   logic [Candidates-1:0][WindowW-1:0] patch_drop_q;
   logic [Candidates-1:0] patch_drop_all_q;
   logic [Candidates-1:0] patch_empty_q;
-  logic [Candidates-1:0][ItemPtrW-1:0] patch_ptr_q;
-  logic [Candidates-1:0][SlotW-1:0] patch_base_q;
-  logic [Candidates-1:0] patch_match;
 
   for (genvar candidate = 0; candidate < Candidates; candidate++) begin : g_patch
     logic rot_valid_q;
@@ -162,31 +165,46 @@ module akt_match_patch
       patch_word = word;
     end
 
+    assign stage_ready[candidate] = patch_ready;
+    assign stage_ptr[candidate]   = rot_ptr_q;
+    assign stage_base[candidate]  = rot_base_q;
+
+    // Match with the next cycle's head item for each count of items the fetch
+    // can take now, which the late count then only picks. The head's pointer
+    // and first slot drive the whole rotation, so a compare behind their
+    // buffer trees would reach the fetch decision. A plain head item has no
+    // lists, so item 1's first slot is the head's once one or two leave.
+    logic [ItemPtrW-1:0] after_two_ptr;
+    logic [2:0] next_head;
+
+    assign after_two_ptr = item_ptr[1] + 1'b1;
+    assign next_head[0]  = rot_ptr_q == item_ptr[0] && rot_base_q == item_base[0];
+    assign next_head[1]  = rot_ptr_q == item_ptr[1] && rot_base_q == item_base[1];
+    assign next_head[2]  = rot_ptr_q == after_two_ptr && rot_base_q == item_base[1];
+
     always_ff @(posedge clk) begin
       if (rst) begin
-        patch_ready_q[candidate] <= 1'b0;
+        patch_match_q[candidate] <= 1'b0;
       end else begin
-        patch_ready_q[candidate] <= patch_ready;
+        patch_match_q[candidate] <= patch_ready && (
+            (item_pop == 2'd0 && next_head[0]) ||
+            (item_pop == 2'd1 && next_head[1]) ||
+            (item_pop == 2'd2 && next_head[2]));
       end
       patch_word_q[candidate] <= patch_word;
       patch_pad_q[candidate] <= patch_pad;
       patch_drop_q[candidate] <= patch_drop;
       patch_drop_all_q[candidate] <= patch_drop_all;
       patch_empty_q[candidate] <= patch_empty;
-      patch_ptr_q[candidate] <= rot_ptr_q;
-      patch_base_q[candidate] <= rot_base_q;
     end
-
-    assign patch_match[candidate] = patch_ready_q[candidate] &&
-        patch_ptr_q[candidate] == item_ptr[0] && patch_base_q[candidate] == item_base[0];
   end
 
   // Either candidate may hold the head item's patch; both agree when both do
-  assign head_found = patch_match != '0;
-  assign head_word = patch_match[1] ? patch_word_q[1] : patch_word_q[0];
-  assign head_pad = patch_match[1] ? patch_pad_q[1] : patch_pad_q[0];
-  assign head_drop = patch_match[1] ? patch_drop_q[1] : patch_drop_q[0];
-  assign head_drop_all = patch_match[1] ? patch_drop_all_q[1] : patch_drop_all_q[0];
-  assign head_empty = patch_match[1] ? patch_empty_q[1] : patch_empty_q[0];
+  assign head_found = patch_match_q != '0;
+  assign head_word = patch_match_q[1] ? patch_word_q[1] : patch_word_q[0];
+  assign head_pad = patch_match_q[1] ? patch_pad_q[1] : patch_pad_q[0];
+  assign head_drop = patch_match_q[1] ? patch_drop_q[1] : patch_drop_q[0];
+  assign head_drop_all = patch_match_q[1] ? patch_drop_all_q[1] : patch_drop_all_q[0];
+  assign head_empty = patch_match_q[1] ? patch_empty_q[1] : patch_empty_q[0];
 
 endmodule
