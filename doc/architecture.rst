@@ -712,7 +712,14 @@ and for the item behind it, so that a link word whose lists are read is
 ready as soon as it becomes the head. The head item's first slot is kept
 in a register, which steps past a link item's lists when the item is taken,
 rather than added up from the oldest slot and the lists left in front of
-every rotation. The lists after an early cut are walked as usual,
+every rotation. That register and the item queue's read pointer drive every
+rotation, so they reach the rest of the stage late, behind long buffer
+trees. The patch compares its item with the head of the next cycle instead,
+once for each count of items the fetch can take (none, one or two), and the
+fetch's count picks one of the three results into a match register. The
+head item's link flag is registered in the same way, with the items written
+in that cycle, so the fetch decision starts from registers and not from the
+item queue's read multiplexer. The lists after an early cut are walked as usual,
 and the output stage fetches their rows and drops them, which frees their
 slots in order. The stage adds each early cut's left-out hits to the
 fragment's pad count and sets a link's trailer bit as each of its lists
