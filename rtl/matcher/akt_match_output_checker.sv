@@ -50,7 +50,9 @@ module akt_match_output_checker #(
   a_base_slot :
   assert property (@(posedge clk) disable iff (rst) base_in_step);
 
-  // The head item's registered link flag matches the item it reads
+  // The registered link flag matches the head item while there is one. The
+  // queue's entries are unknown until first written, so it is not checked
+  // on an empty queue.
   a_head_link :
   assert property (@(posedge clk) disable iff (rst) link_in_step);
 
@@ -99,7 +101,7 @@ bind akt_match_output akt_match_output_checker #(
     .in_list(in_list),
     .lists_left(int'(lists_left)),
     .base_in_step(base_slot == oldest_slot + (in_list ? SlotW'(lists_left) : '0)),
-    .link_in_step(head0_link == (head0_lists != '0)),
+    .link_in_step(!head0_ok || head0_link == (head0_lists != '0)),
     .out_valid(out_valid),
     .out_ready(out_ready),
     .out_last(out_last),
