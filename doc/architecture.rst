@@ -225,6 +225,17 @@ flags, because each flag selects a whole view. The wide write and load data
 selects take registered copies of their select signals, which keeps their
 fan-out off the decision.
 
+The bank test of a view (whether an older entry still has a word for a
+younger entry's bank) is not formed on the view's own slots. A view slot
+holds one of nine entries: a present one, a stepped one or the arriving
+one. The lane forms the test for every pair of these entries straight from
+the window's registers, and each view slot names its entry, so the window
+count and the last-word flags only pick among finished tests. A stepped
+entry's bank is one up, which the tests fold into their own sums, so each
+test is one 4-bit sum and one compare. For example, a present entry at bank
+b with reach r holds back an entry of bank c that steps to c + 1 when
+c - b (modulo 16) is 15 or less than r.
+
 A queued close holds the crossing after its run (its stop) instead of the
 run's last crossing. The stop becomes the window's tail when the close
 loads, so the tail moves without an increment, and the run's span is

@@ -40,10 +40,15 @@ module akt_queue_candidates
     logic valid;
     logic cleared;
     logic [BankW-1:0] bank;
-    logic [BankW-1:0] reach;
   } view_entry_t;
 
+  // Entries a view can hold: the present ones, the stepped ones and the
+  // arriving one
+  localparam int Sources = 2 * WINDOW_DEPTH + 1;
+  localparam int Arriving = 2 * WINDOW_DEPTH;
+
   view_entry_t [Views-1:0][WINDOW_DEPTH-1:0] view;
+  logic [Views-1:0][WINDOW_DEPTH-1:0][Sources-1:0] view_source;
   view_entry_t [WINDOW_DEPTH-1:0] present;
   view_entry_t arriving;
   logic [Views-1:0][WINDOW_DEPTH-1:0] view_candidate;
@@ -84,47 +89,90 @@ module akt_queue_candidates
 
   // The views. The send tests are taken as registered in this cycle, a
   // cycle older than those the window will hold, which can only hold a word
-  // back.
-  assign arriving = '{valid: view_load, cleared: tail_ready, bank: tail_bank, reach: '0};
+  // back. Each slot of a view also names the entry it holds, for the bank
+  // tests below.
+  assign arriving = '{valid: view_load, cleared: tail_ready, bank: tail_bank};
 
   always_comb begin
     for (int slot = 0; slot < WINDOW_DEPTH; slot++) begin
       present[slot] = '{
           valid: slot_valid[slot],
           cleared: slot_cleared[slot],
-          bank: slot_bank[slot],
-          reach: slot_reach[slot]
+          bank: slot_bank[slot]
       };
     end
 
-    view[0] = present;
-    if (view_load) begin
-      view[0][window_count[SlotW-1:0]] = arriving;
+    view = '0;
+    view_source = '0;
+    for (int slot = 0; slot < WINDOW_DEPTH; slot++) begin
+      view[0][slot] = present[slot];
+      view_source[0][slot][slot] = 1'b1;
+      if (view_load && SlotW'(slot) == window_count[SlotW-1:0]) begin
+        view[0][slot] = arriving;
+        view_source[0][slot] = '0;
+        view_source[0][slot][Arriving] = 1'b1;
+      end
     end
 
     for (int sent = 0; sent < WINDOW_DEPTH; sent++) begin
       for (int slot = 0; slot < WINDOW_DEPTH; slot++) begin
         view[sent+1][slot] = present[slot];
+        view_source[sent+1][slot][slot] = 1'b1;
         if (view_last[slot][sent]) begin
           if (slot == WINDOW_DEPTH - 1) begin
             view[sent+1][slot].valid = 1'b0;
           end else if (slot >= sent) begin
             view[sent+1][slot] = present[slot+1];
+            view_source[sent+1][slot] = '0;
+            view_source[sent+1][slot][slot+1] = 1'b1;
           end
           if (view_load && SlotW'(slot) == SlotW'(window_count - 1'b1)) begin
             view[sent+1][slot] = arriving;
+            view_source[sent+1][slot] = '0;
+            view_source[sent+1][slot][Arriving] = 1'b1;
           end
         end else begin
           if (slot == sent) begin
             view[sent+1][slot].cleared = step_cleared[sent];
             view[sent+1][slot].bank = slot_bank[sent] + 1'b1;
-            view[sent+1][slot].reach = step_reach[sent];
+            view_source[sent+1][slot] = '0;
+            view_source[sent+1][slot][WINDOW_DEPTH+sent] = 1'b1;
           end
           if (view_load && SlotW'(slot) == window_count[SlotW-1:0]) begin
             view[sent+1][slot] = arriving;
+            view_source[sent+1][slot] = '0;
+            view_source[sent+1][slot][Arriving] = 1'b1;
           end
         end
       end
+    end
+  end
+
+  // Bank tests between every two entries, older first: whether the older
+  // entry still has a word for the younger entry's bank. They are formed
+  // from registers alone, and the views only pick among them, which keeps
+  // the slot selects out of the subtractions. A stepped entry has its bank
+  // one up, which the tests fold into their own sums.
+  logic [Sources-1:0][Sources-1:0] covers;
+
+  always_comb begin
+    covers = '1;
+    for (int older = 0; older < WINDOW_DEPTH; older++) begin
+      for (int younger = 0; younger < WINDOW_DEPTH; younger++) begin
+        logic [BankW-1:0] ahead;
+        ahead = slot_bank[younger] - slot_bank[older];
+        if (older != younger) begin
+          covers[older][younger] = ahead <= slot_reach[older];
+          covers[older][WINDOW_DEPTH+younger] = ahead == '1 || ahead < slot_reach[older];
+          covers[WINDOW_DEPTH+older][younger] =
+              BankW'(slot_bank[younger] + ~slot_bank[older]) <= step_reach[older];
+        end
+      end
+      covers[older][Arriving] = BankW'(tail_bank - slot_bank[older]) <= slot_reach[older];
+      covers[WINDOW_DEPTH+older][Arriving] =
+          BankW'(tail_bank + ~slot_bank[older]) <= step_reach[older];
+      covers[Arriving][older] = slot_bank[older] == tail_bank;
+      covers[Arriving][WINDOW_DEPTH+older] = BankW'(tail_bank + ~slot_bank[older]) == '0;
     end
   end
 
@@ -136,9 +184,13 @@ module akt_queue_candidates
       always_comb begin
         blocked = 1'b0;
         for (int older = 0; older < slot; older++) begin
-          if (BankW'(view[outcome][slot].bank - view[outcome][older].bank) <=
-              view[outcome][older].reach) begin
-            blocked = 1'b1;
+          for (int first = 0; first < Sources; first++) begin
+            for (int second = 0; second < Sources; second++) begin
+              if (view_source[outcome][older][first] && view_source[outcome][slot][second] &&
+                  covers[first][second]) begin
+                blocked = 1'b1;
+              end
+            end
           end
         end
       end
