@@ -66,6 +66,7 @@ help:
 	@echo "make synth   synthesis and timing of the full-size build, outside CI (output in build/synth)"
 	@echo "make synth-cluster  synthesis and timing of one cluster finder alone, outside CI (output in $(BUILD)/synth-cluster)"
 	@echo "make synth-matcher  synthesis and timing of the matcher alone, outside CI (output in $(BUILD)/synth-matcher)"
+	@echo "make synth-queues  synthesis and timing of the ingress queues alone, outside CI (output in $(BUILD)/synth-queues)"
 	@echo "make pnr     synthesis and layout of the 8-link, 128-crossing build, outside CI (output in $(BUILD)/pnr)"
 	@echo "make pnr-eq  equivalence of the routed netlist with the RTL, after make pnr"
 	@echo "make pnr-macro-test  layout of four register-file macros in a test block, outside CI (output in $(BUILD)/pnr-macro-test)"

@@ -84,3 +84,15 @@ synth-matcher:
 	@echo "worst register-to-register endpoint:"
 	@grep -m 1 '^Endpoint' $(SYNTH_MATCHER_BUILD)/register_paths.txt || \
 	  { echo "synth-matcher: no register-to-register path in the report"; exit 1; }
+
+# The ingress queues alone, under the block's own constraints, for the
+# timing of the steering
+SYNTH_QUEUES_BUILD = $(BUILD)/synth-queues
+
+.PHONY: synth-queues
+synth-queues:
+	@$(MAKE) --no-print-directory synth SYNTH_TOP=akt_ingress_queues SYNTH_LIST=syn/ingress_queues.f \
+	  SYNTH_PARAMS= SYNTH_UNITS=top SYNTH_BUILD=$(SYNTH_QUEUES_BUILD) SYNTH_THREADS=$(SYNTH_THREADS)
+	@echo "worst register-to-register endpoint:"
+	@grep -m 1 '^Endpoint' $(SYNTH_QUEUES_BUILD)/register_paths.txt || \
+	  { echo "synth-queues: no register-to-register path in the report"; exit 1; }
