@@ -443,8 +443,14 @@ limits of the specification, none of them corrupts data or hangs the block.
   the ring's update, a unit new in this release and off by default) and,
   in this run only, the ingress queues' steering (-51.9 ps, from a queue's
   window count to the pair's choice; +79.8 ps in the run before, with the
-  same queue RTL). The link ingress meets with +5.7 ps, and its worst path
-  now runs from the ``rst`` port into the crossing counter's page terms.
+  same queue RTL). Since that run, the steering view forms its bank tests
+  from the window's registers and only selects among them (see Link
+  ingress in the architecture). The queues alone (``make synth-queues``)
+  went from +34.1 ps to +89.1 ps with this change, and their worst path
+  now starts at a window register instead of the window count. The
+  full-size build has not been run again. The link ingress meets with
+  +5.7 ps, and its worst path now runs from the ``rst`` port into the
+  crossing counter's page terms.
   Its lane's check stage, at -51.5 ps in the run before, no longer holds a
   32-bit compare. The lock tests compare steps back from NOW on 15 bits,
   and the test against the horizon is registered a cycle ahead (see Link
