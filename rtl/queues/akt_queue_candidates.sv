@@ -152,7 +152,9 @@ module akt_queue_candidates
   // entry still has a word for the younger entry's bank. They are formed
   // from registers alone, and the views only pick among them, which keeps
   // the slot selects out of the subtractions. A stepped entry has its bank
-  // one up, which the tests fold into their own sums.
+  // one up, which the tests fold into their own sums. The pairs left at
+  // one are an entry against itself, which always holds, and pairs that no
+  // view forms.
   logic [Sources-1:0][Sources-1:0] covers;
 
   always_comb begin
