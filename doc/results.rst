@@ -447,8 +447,10 @@ limits of the specification, none of them corrupts data or hangs the block.
   from the window's registers and only selects among them (see Link
   ingress in the architecture). The queues alone (``make synth-queues``)
   went from +34.1 ps to +89.1 ps with this change, and their worst path
-  now starts at a window register instead of the window count. The
-  full-size build has not been run again. The link ingress meets with
+  now starts at a window register instead of the window count. One
+  full-size build (``make synth``) with this change gave the queues
+  +248.3 ps on that path, and the other figures on this page are from the
+  earlier run. The link ingress meets with
   +5.7 ps, and its worst path now runs from the ``rst`` port into the
   crossing counter's page terms.
   Its lane's check stage, at -51.5 ps in the run before, no longer holds a
