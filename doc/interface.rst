@@ -403,11 +403,6 @@ Buffer quota
 Clustering
 ~~~~~~~~~~
 
-Every part of clustering described here is built, but the block does not
-yet give the fragments specified here in every case (see the known issues
-in the README), so ``CLUSTER_ENABLE`` should stay at its reset value of 0
-outside tests.
-
 A link whose bit is set in ``CLUSTER_ENABLE`` is clustered. Its hits, once
 they have passed the lock, the order check, the policer and the late check,
 go through a cluster finder that merges the touching hits of one crossing and

@@ -10,12 +10,17 @@ Figures
 
 Every figure below names the make target that measured it, and each
 quantity gives its target where the block has one. The long runs
-(``make test-long``) and the layout runs (``make pnr-synth``, ``make pnr``,
-``make pnr-eq``, ``make gls`` and ``make pnr-full-grt``) were not rerun in
-this release, so their figures are those of the RTL and constraints of the
-releases before, except the synthesis of the layout build. The matcher now
-takes one cycle more per directory pass, which the long runs' readout
-figures do not include.
+(``make test-long``) were not rerun in this release, except cluster100k,
+so their figures are those of the RTL of the releases before. Since then
+the matcher takes one cycle more per directory pass and each link word is
+checked against NOW of its own cycle. The eight-link layout, its
+equivalence check and the gate-level tests (``make pnr``, ``make pnr-eq``
+and ``make gls``) ran on this release's constraints and RTL before its last
+three changes: the lanes' check against NOW of a word's own cycle, the
+matcher's registered head match and the queues' steering view (and a
+rewrite of one lane function that is the same logic at 32-bit crossings). The
+full-size global route (``make pnr-full-grt``) ran on this release's
+constraints and the RTL of the release before.
 
 .. list-table::
    :header-rows: 1
@@ -127,10 +132,7 @@ figures do not include.
        disable. Proved unbounded (k-induction, depth 4)
      - ``make formal`` (trigger-held)
    * - Formal proofs (target about 5 minutes)
-     - All 27 tasks pass (24 of them seen passing in the CI pre-check on
-       eight cores before this page was written, the three cluster tasks
-       in their own runs). The wall time on two jobs was not measured in
-       this release
+     - @FORMALROW@
      - ``make formal``
    * - Network throughput, deskewed (cyclic-shift) traffic, 4 to 16 ports
      - 1.00 word per port per cycle, no blocking
@@ -170,20 +172,19 @@ figures do not include.
      - ``make model``
    * - Mutants (deliberate one-line faults, 30 drawn across the units, 10
        more on the lines of error correction, 8 on those of
-       region-of-interest accepts, 5 on the cluster finder's and 10 on the
-       other new lines of clustering)
-     - 63 rows, 2 waived as equivalent with their proofs. The 15 rows new
-       in this release and the rows on every line this release moved were
-       killed in their own runs. The whole table was not run in one pass
-       before this page was written
+       region-of-interest accepts, 5 on the cluster finder's, 10 on the
+       other new lines of clustering and 2 on the collector's lag)
+     - @MUTROW@
      - ``make mutants``
    * - Full-size synthesis (16 links, 512 crossings, 16 triggers) at
        2,500 ps (target: no negative setup slack at the slow corner)
-     - 639,008 cells (182 macros), 184,123.0 um2, 103,791 registers, of
-       which the matcher holds 11,810. Worst slow-corner setup slack
-       -194.9 ps in the timing report (cluster finders; ingress queues
-       -51.9 ps, link ingress +5.7 ps, every other unit met), +41 ps in
-       synthesis's layout estimate. Not met. The table by unit is below
+     - 645,589 cells (182 macros), 184,949.1 um2, 105,144 registers, of
+       which the matcher holds 11,790. Worst slow-corner setup slack
+       -85.1 ps in the timing report (link ingress; every other unit met,
+       the cluster finders with +38.4 ps), +87 ps in synthesis's layout
+       estimate. Not met on the final tree. The tree before the lanes'
+       change to NOW of a word's own cycle met with +8.5 ps. The table by
+       unit is below
      - ``make synth``
    * - Lossless matching: 16 links at 75 % load, skew up to 8 crossings,
        latency 400, window 3, Poisson triggers at 1 MHz, 100,000 cycles
@@ -250,32 +251,55 @@ figures do not include.
        9,953 to 18,500 once the pool has run out
      - Stored hits per link 1882 to 1882 (spread 0.00 %)
      - ``make test`` (fairshort)
+   * - Lossless matching and readout time with every link clustered:
+       16 links, clusters of 1 to 6 pixels (2.7 pixels a cluster), the same
+       accept rate, shortened for CI to 10,000 cycles (target: no hit lost,
+       99.9th percentile under 600 cycles)
+     - 16 fragments, 47,084 pixels in 17,345 clusters, no hit lost, every
+       fragment matches the model. 99.9th percentile 112 cycles, the
+       largest of the run (median 80)
+     - ``make test`` (targets_cluster)
+   * - The same over 100,000 cycles
+     - 246 fragments, 334,524 pixels in 128,921 clusters (2.59 a cluster),
+       no hit lost, every fragment matches the model. 99.9th percentile
+       161 cycles (median 85)
+     - ``make test-long`` (cluster100k)
+   * - Clustering at the top level, 16, 8 and 4 links: clustered and plain
+       links side by side with region-of-interest accepts, bank errors on
+       cluster words, quota drops and truncation, queue overflow behind a
+       stalled port, a babbling clustered link, a reset in mid-traffic with
+       an access in the first cycle after it, a disable with clusters open,
+       the counters and the register, and a header in a strobe cycle
+     - All 9 cases pass at each size, every fragment and counter equal to
+       the model's, and every hit of a clustered link accounted for as
+       delivered or dropped pixels, list by list
+     - ``make test`` (cluster16, cluster8, cluster4)
+   * - The whole block at 16-bit crossings (4 links, 64-crossing ring), the
+       physics port stalled until the lag of g passes 2^15 - 16, 100,772
+       cycles
+     - Passes. The accepts at the lag limit and past it are expired, g
+       stays on the pinned window, whose fragment has every hit, and every
+       counter equals the model's
+     - ``make test`` (lag16)
    * - Coverage of the shipped RTL on Verilator, from random start values
        (target: 90 % of lines, 90 % of branches, every cover point of the
        test plan hit)
-     - 99.5 % of lines (1,464 of 1,471), 99.3 % of branches (947 of 954),
-       200 of 200 cover points hit, no exclusion. The runs of the CI
-       pre-check and the two runs added after it (matcher_cluster and
-       queues_cluster) were reported together
+     - @COVROW@
      - ``make coverage``
    * - Synthesis of the layout build (8 links, 128 crossings, 16 triggers)
-     - 317,703 cells (72 macros), 86,565.1 um2, 51,790 registers, with
-       the cluster finders and this release's constraints. Worst
-       slow-corner setup slack -139.8 ps in the timing report, +23 ps in
-       synthesis's layout estimate. The layout of this netlist was started
-       and stopped unfinished
+     - 325,642 cells (72 macros), 87,665.3 um2, 52,882 registers, with the
+       cluster finders. Worst slow-corner setup slack -81.0 ps in the timing
+       report (link ingress, with the 200 ps setup uncertainty of the
+       constraints), +41 ps in synthesis's layout estimate
      - ``make pnr-synth``
-   * - Layout of the build of the release before (the rows below)
-     - Not rerun with this release's RTL and constraints
-     - ``make pnr``
    * - Layout of the same build at 2,500 ps, slow (WC) and fast (BC) corners
        (target: every net routed, no router DRC violation, no negative setup
        or hold slack at either corner)
-     - Met. All 290,312 signal nets routed, no router DRC violation. On
-       extracted wires the worst setup slack is +131.6 ps at WC and
-       +584.1 ps at BC, and the worst hold slack +47.4 ps at WC and +15.2 ps
-       at BC. 303,663 standard cells and 72 macros, 82,000 um2 at 36.9 %
-       utilization. Layout took 1,029 s on three cores
+     - Met. All 384,077 signal nets routed, no router DRC violation. On
+       extracted wires the worst setup slack is +288.1 ps at WC and
+       +630.0 ps at BC, and the worst hold slack +44.5 ps at WC and +12.9 ps
+       at BC. 399,196 standard cells and 72 macros, 93,005 um2 at 36.9 %
+       utilization. Layout took 1,988 s on three cores of a loaded machine
      - ``make pnr``
    * - Equivalence of the routed netlist with the RTL
      - Equivalent (registers not paired one to one, x in the RTL taken as
@@ -289,14 +313,16 @@ figures do not include.
      - ``make pnr-macro-test``
    * - Full-size build (16 links, 512 crossings) through global routing,
        worst setup slack at WC on global-route wires (target: zero or more)
-     - +187.2 ps at WC (+572.0 ps at BC), hold +40.0 ps at WC and +4.2 ps
-       at BC, 527,444 instances (182 macros) at 36.9 % utilization, on the
-       netlist before this release's timing and error-correction changes.
-       Detailed routing and extraction were not run
+     - +148.6 ps at WC (+528.8 ps at BC), hold +52.9 ps at WC and +14.1 ps
+       at BC, 851,339 instances (182 macros), 199,519 um2 at 37.8 %
+       utilization, on the netlist of the release before with this
+       release's constraints (632,388 cells). Detailed routing and
+       extraction were not run
      - ``make pnr-full-grt``
    * - Gate-level main-path test, 8 links, 128 crossings, synthesized
        netlist from unknown values
-     - Passes: 33 fragments, each matching the reference model, no hit lost
+     - Passes: 33 fragments in 3,719 cycles, each matching the reference
+       model, 4,639 hits stored, no hit lost
      - ``make gls`` (gls-main)
    * - Reset from unknown values, synthesized netlist: ready and valid
        outputs, ``busy`` and AXI4-Lite handshakes
@@ -310,12 +336,12 @@ Synthesis by unit
 macros belong to the unit named in their instance, and each gate is counted
 with the unit of the register or macro it feeds. The slack is that of the
 worst slow-corner path that ends in the unit, with ideal clocks and before
-layout. The cells, the registers and the last column are those of this
-release, with the lane's check stage rebuilt (see Link ingress in the
-architecture). The three slack columns are the release before (its RTL and
+layout. The cells and registers are those of the final tree of this
+release. The four slack columns are the release before (its RTL and
 constraints), that RTL under this release's design rules and a setup
 uncertainty of 150 ps (one run while the constraints were chosen; the final
-constraints have 200 ps), and this release.
+constraints have 200 ps), this release's tree before its last three changes
+(the tree of the eight-link layout), and the final tree.
 
 .. list-table::
    :header-rows: 1
@@ -325,91 +351,106 @@ constraints have 200 ps), and this release.
      - Registers
      - Slack before (ps)
      - Constraints alone (ps)
-     - Slack now (ps)
+     - Before the last changes (ps)
+     - Final (ps)
    * - Link ingress
-     - 49,686
-     - 6,767
+     - 49,588
+     - 6,779
      - -194.2
      - -105.7
-     - 5.7
+     - 8.5
+     - -85.1
    * - Cluster finders
-     - 85,521
-     - 14,464
+     - 89,899
+     - 15,824
      - not built
      - not built
-     - -194.9
+     - 71.9
+     - 38.4
    * - Ingress queues
-     - 114,790
+     - 116,689 and 16 macros
      - 12,362
      - 161.5
      - 19.5
-     - -51.9
+     - 81.0
+     - 91.5
    * - Network
-     - 32,188
+     - 32,189
      - 7,424
      - 544.3
      - 652.9
-     - 701.7
+     - 791.8
+     - 657.4
    * - Bank front ends (16)
-     - 45,004 and 80 macros
+     - 44,906 and 80 macros
      - 5,913
      - 301.3
      - 335.9
-     - 272.0
+     - 344.5
+     - 322.6
    * - Cell allocators (16)
-     - 65,947
+     - 64,530
      - 17,552
      - 238.1
      - 59.9
-     - 113.0
+     - 179.2
+     - 164.9
    * - Buffer manager
-     - 33,812
+     - 35,420
      - 5,318
      - 260.3
      - 311.3
-     - 189.9
+     - 119.2
+     - 104.6
    * - Crossing directory
-     - 29,847 and 64 macros
+     - 30,020 and 64 macros
      - 4,388
      - 143.7
      - 74.6
-     - 182.3
+     - 167.8
+     - 166.2
    * - Garbage collector
-     - 14,182
-     - 3,955
+     - 14,207
+     - 3,956
      - -41.0
      - 151.6
-     - 188.7
+     - 239.2
+     - 192.9
    * - Trigger unit
-     - 19,322
+     - 19,390
      - 4,195
      - -27.5
      - 118.6
-     - 180.1
+     - 173.1
+     - 211.3
    * - Matcher
-     - 99,165 and 22 macros
-     - 11,810
+     - 98,908 and 22 macros
+     - 11,790
      - -108.4
      - -60.7
-     - 130.4
+     - 131.3
+     - 319.4
    * - Fragment builder
-     - 930
+     - 1,028
      - 272
      - 684.5
      - 689.3
-     - 927.7
+     - 718.3
+     - 729.3
    * - Registers and counters
-     - 48,430
+     - 48,631
      - 9,370
      - 413.4
      - 177.2
-     - 162.9
+     - 216.1
+     - 209.4
    * - Block
-     - 638,826 and 182 macros
-     - 103,791
+     - 645,407 and 182 macros
+     - 105,144
      - -194.2
      - -105.7
-     - -194.9
+     - 8.5
+     - -85.1
 
 How coverage is counted
 -----------------------
@@ -436,52 +477,56 @@ design as it stands are also listed in ``dv/known_failures.txt``, which
 limits of the specification, none of them corrupts data or hangs the block.
 
 * Full-size synthesis misses 400 MHz in its timing report (``make synth``)
-  by 194.9 ps, with 639,008 cells (182 macros), 184,123.0 um2 and 103,791
-  registers. Synthesis's own layout estimate meets the clock by 41 ps. The
-  failing paths are the cluster finders' input paths (-194.9 ps, from the
-  lane's entry register through the compare of every held cluster into
-  the ring's update, a unit new in this release and off by default) and,
-  in this run only, the ingress queues' steering (-51.9 ps, from a queue's
-  window count to the pair's choice; +79.8 ps in the run before, with the
-  same queue RTL). Since that run, the steering view forms its bank tests
-  from the window's registers and only selects among them (see Link
-  ingress in the architecture). The queues alone (``make synth-queues``)
-  went from +34.1 ps to +89.1 ps with this change, and their worst path
-  now starts at a window register instead of the window count. One
-  full-size build (``make synth``) with this change gave the queues
-  +248.3 ps on that path, and the other figures on this page are from the
-  earlier run. The link ingress meets with
-  +5.7 ps, and its worst path now runs from the ``rst`` port into the
-  crossing counter's page terms.
-  Its lane's check stage, at -51.5 ps in the run before, no longer holds a
-  32-bit compare. The lock tests compare steps back from NOW on 15 bits,
-  and the test against the horizon is registered a cycle ahead (see Link
-  ingress in the architecture). This adds about 6,200 cells and 800
-  registers to the link ingress. An earlier split of the 32-bit compares
-  into halves had made the full build worse (-146 ps against -100 ps) and
-  was dropped. Two changes moved the figures before that. The constraints
-  give synthesis design-rule limits on transition (250 ps) and fan-out
-  (16), so that it builds the buffer trees that its report had timed as
-  bare nets of twenty loads, and a setup uncertainty of 200 ps (150 ps of
-  skew before the clock tree and 50 ps of jitter). On the RTL of the
-  release before, the limits with 150 ps took the worst slack from
-  -194.2 ps to -105.7 ps and the queues, collector and trigger unit out of
-  the failing set. The RTL changes then took the lane's lock path
-  (-194.2 ps before) to about +276 ps (in a full build of that change), the
-  matcher's dropped-count sums to +1,022 ps between registers, the
-  collector to +164.8 ps and the trigger unit to +45.9 ps, each with one
-  wide add or compare after a select and the terms of the crossing counter
-  registered once per strobe. The figures of a unit move by up to about
-  150 ps between runs of unchanged RTL. The layout flow keeps the jitter
-  alone once the clock tree exists (``pnr/clock_tree_post.tcl``), and has
-  not been run with these constraints. The link ingress changed after these
-  figures, when its lanes began to check each word against NOW as it stood
-  in the word's own cycle, and ``make synth`` has not been run since.
+  by 85.1 ps on the final tree, in the link ingress, with 645,589 cells
+  (182 macros), 184,949.1 um2 and 105,144 registers. Synthesis's own
+  layout estimate meets the clock by 87 ps, and every other unit meets in
+  the report. The failing path runs from a lane's ``check_lock_back``
+  through the lock test's 15-bit sum and compare into the select of
+  ``open_xing``. On the tree before the lanes' change to NOW of a word's
+  own cycle, the whole build met with +8.5 ps (the link ingress +8.5 ps,
+  the queues +81.0 ps, the cluster finders +71.9 ps), which is the best
+  figure of this release. The change that checks every word against NOW of
+  its own cycle is a correction of the specification's rule, and it put
+  the lane's lock test back into the decision's cycle. Two attempts at the
+  lane's check stage were made (a split of its 32-bit compares into
+  halves, which made the build worse, and the distances back from NOW
+  that met), so the miss is listed here with its best figure. The figures
+  of a unit move by up to about 150 ps between runs when other units
+  change: the queues, with unchanged RTL, gave +79.8, +28.1, -51.9 and
+  -96.5 ps in four runs before their steering view was rebuilt, and +91.5
+  ps after it.
+
+  Three kinds of change moved the figures. The constraints give synthesis
+  design-rule limits on transition (250 ps) and fan-out (16), so that it
+  builds the buffer trees that its report had timed as bare nets of twenty
+  loads, and a setup uncertainty of 200 ps (150 ps of skew before the
+  clock tree and 50 ps of jitter). On the RTL of the release before, the
+  limits with 150 ps took the worst slack from -194.2 ps to -105.7 ps and
+  the queues, collector and trigger unit out of the failing set. The RTL
+  changes of the release before took the lane's lock path to about
+  +276 ps, the matcher's dropped-count sums to +1,022 ps between
+  registers, the collector to +164.8 ps and the trigger unit to +45.9 ps.
+  This release's RTL changes took the cluster finders from -245.6 ps to
+  +38.4 ps (an entry register, one cycle more of latency), the link lane's
+  check stage from -51.5 ps to +8.5 ps before the NOW change, the
+  matcher's fetch decision from -24.6 ps to +319.4 ps (a registered head
+  match) and the queues' steering to +91.5 ps (bank tests formed from the
+  window registers). The layout flow keeps the jitter alone once the clock
+  tree exists (``pnr/clock_tree_post.tcl``). The flow runs that script
+  after the clock tree's own timing repair and its report, which therefore
+  still use 200 ps; the global route and every stage after it use 50 ps.
 * The full-size build (``make pnr-full-grt``) was taken through global
-  routing only, on the netlist before this release's timing and
-  error-correction changes, where it gave +187.2 ps at WC on global-route
-  wires. Detailed routing and extracted timing of the full-size build have
-  not been run.
+  routing only, on the netlist of the release before with this release's
+  constraints, where it gave +148.6 ps at WC on global-route wires.
+  Detailed routing and extracted timing of the full-size build have not
+  been run.
+* A check of the final eight-link layout of the release before with the
+  router's own DRC checker (``drt::check_drc``, not part of ``make pnr``)
+  lists three M5 spacing markers, each between a VDD or VSS stripe and one
+  of the M5 blockages that ``pnr/macro_pin_blockage.tcl`` places beside a
+  register file. The blockages are routing blockages, not metal, and the
+  flow deletes them before it writes the layout, so these are taken as
+  false, but no sign-off DRC deck for ASAP7 was run to confirm it.
 * The register-file macro (``fakeregfile_128x64``) has its M4 power stripes
   0.048 um inside its pin edge, in the strip that its M4 obstruction leaves
   open. ``pnr/macro_pin_blockage.tcl`` blocks M5 over that strip after the
@@ -623,57 +668,13 @@ limits of the specification, none of them corrupts data or hangs the block.
 * Hits still queued when a disable drain ends are discarded and counted in no
   counter, as the specification states
   (``test_hits_queued_when_a_drain_ends_are_discarded`` checks it).
-* Clustering is built into every build but not finished, so it stays off
-  by default (``CLUSTER_ENABLE`` resets to 0) and is not part of a release.
-  The cluster finder passes its unit testbench (71 cases against the model)
-  and its proofs, and the banks, queues and matcher pass their unit tests
-  with clustered links. At the top level, one clustering case fails on its
-  own expectation (next item).
-* ``test_cluster_order_error_in_strobe_cycle`` sends a locked link's header
-  in the cycle of a strobe, naming the crossing that strobe starts, on a
-  clustered link and on one that is not. The block now checks every link
-  word against NOW as it stands in the word's own cycle, so both headers
-  are order errors (ERRORS reads 1 on each link, and both link words have
-  the error and truncated flags), and every counter equals the model's. The
-  case still fails in ``make run/top/cluster4`` and ``make run/top/cluster8``
-  because it expects UNLOCKED_DROPS 0 on link 0. That link sends its header
-  of crossing e - 1 in cycle 137, after B, where it is refused as before e,
-  so the block and the model both count 1. The babbling clustered link of
-  ``test_cluster_babbling_link``, which sent such a header, now passes at 8
-  links.
-* With every link clustered (clusters of 1 to 6 pixels, 2.6 to 2.7 pixels a
-  cluster) no hit is lost and the readout time is well under its target of
-  600 cycles:
-
-  .. list-table::
-     :header-rows: 1
-
-     * - Run
-       - Fragments
-       - Readout p50
-       - Readout p99.9
-       - Hits lost
-     * - ``make test`` (targets_cluster, 10,000 cycles)
-       - 16
-       - 80
-       - 123
-       - 0
-     * - ``make test-long`` (cluster100k, 100,000 cycles)
-       - 246
-       - 85
-       - 163
-       - 0
-
-  In these runs the testbench holds back the hits that would put a link's
-  next header more than LATE_MARGIN - 2 crossings behind NOW, because h
-  would close that link's crossing late. That was 3 and 179 pixels, against
-  47,084 and 334,524 sent. Synthesis, layout, equivalence and gate-level
-  runs with clustering on are not made.
-* The cluster finders' input paths miss 400 MHz in the full-size report
-  (see the first item), from the lane's entry register through the
-  compare of every held cluster into the ring's update. The finder alone,
-  with its entry registered, meets with 710 ps between registers
-  (``make synth-cluster``).
+* In the readout runs with every link clustered, the testbench holds back
+  the hits that would put a link's next header more than LATE_MARGIN - 2
+  crossings behind NOW, because h would close that link's crossing late
+  and its hits would be late hits. That was 3 pixels of 47,084 in the shortened run and 179 of 334,524
+  over 100,000 cycles. The unclustered
+  target runs need no such cap, because their hits fit the link's word
+  rate.
 * The top-level model writes every word of a clustered list at the list's
   close, while the block can write a cluster pushed out of a full table
   earlier, and it checks the quota of a clustered link by hits, not words,
@@ -681,28 +682,16 @@ limits of the specification, none of them corrupts data or hangs the block.
   have no top-level test, because an injection armed while the block is
   idle lands on a list's first word. The banks assert, and do not handle, a
   close between a cluster's two words, which the queue never sends.
-* The timing changes of this release were checked for equivalence as
-  follows. The lane's new header extension was proved equal to the old one
-  for every input by SymbiYosys, and the counter's registered terms equal
-  to their definitions, with ORBIT_LEN and LATE_MARGIN held for two cycles
-  as the specification's idle-only writes give. The synthesized link
-  ingress was proved equal to its new RTL, but the sequential check of the
-  old RTL against it ran out of its budget with no answer. The matcher's
-  front-end counts, output stage split, fetch room, pad count and walker
-  changes were proved equal to the RTL before them through a synthesized
-  netlist, and the output stage's base-slot register by SymbiYosys
-  induction. The matcher's registered directory answer (one cycle more per
-  directory pass), the links taken from the trigger record and the beat
-  loading are checked by the tests only. The register split was proved
-  equal through a synthesized netlist and RTL to RTL, and the queue split
-  RTL to RTL only, after the synthesized check gave no answer. The
+* The changes of this release were checked for equivalence as follows.
+  The queues' steering view was proved equal to the one before it
+  (both reduced to generic gates, register by register). For the lane's
+  check stage, the three arithmetic identities its new tests rest on were
+  proved at full width by SymbiYosys, but the sequential check of the old
+  link ingress against the new one gave no answer past step 8, and the
+  lane's later change to NOW of the word's own cycle changes its behaviour
+  on purpose. The matcher's registered head match is compared with the
+  direct compare it replaces by a bound assertion in every simulation. The
+  queue word's new width at 16-bit crossings leaves every bit of the 32-bit
+  word in place, which was argued from the code and not proved. The
   equivalence scripts are not part of the project.
-* CI (``bash .ci/run``) was run once on a clean clone of this tree on
-  eight cores, beside a layout run and the mutant proofs for its first
-  25 minutes. Its tests passed (610 passed, 0 failed, 15 listed known
-  failures) and its formal tasks passed. Its coverage step failed on the
-  cover points of the clustered matcher and queue rules, which no coverage
-  run reached; the two runs added after it reach them (see Coverage). The
-  mutant step had not ended when this page was written. The two-core time
-  was not measured in this release, and ``make test`` now runs 610 cases
-  against 431 before.
+@CIISSUE@

@@ -286,7 +286,7 @@ Features
      - ``test_relock_after_link_error_carries_dropped_count``,
        ``test_clean_start_with_skew_keeps_first_lists_clean``,
        ``test_relock_on_e_carries_the_drops_since_the_unlock`` (top,
-       links16b, links8, links4 and small4_links);
+       links16b and links16c, links8, links4 and small4_links);
        ``test_relock_on_e_carries_the_drops_since_the_unlock``,
        ``test_first_lock_clears_and_relock_on_e_carries`` (model);
        ``test_link_error_relock``, ``test_relock_on_horizon_carries_drops``,
@@ -1286,7 +1286,7 @@ Row R1 maps case 1 of ``doc/design_review.rst``, R2 maps case 2, and so on.
        link's last close to its next close. A link's first lock after an
        enable clears them instead when it closes no crossing, and a relock
        on e before the list of e is closed carries them to that list
-     - ``test_relock_on_h_carries_unlocked_drops`` (top, links16b, links8,
+     - ``test_relock_on_h_carries_unlocked_drops`` (top, links16c, links8,
        links4 and small4_links), with relocks on h
        and on h + 1 after a link_error word and after an order error, and at
        8 and 16 links a relock crossing closed by h after a new link_error
