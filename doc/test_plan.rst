@@ -231,8 +231,7 @@ Features
      - ``test_link_relock_while_others_run``,
        ``test_relock_refused_on_a_closed_crossing`` (top);
        ``test_cluster_order_error_in_strobe_cycle`` (top, cluster16, cluster8
-       and cluster4, a header in the cycle of a strobe, a known failure on
-       its own count of UNLOCKED_DROPS); ``test_order_error``,
+       and cluster4, a header in the cycle of a strobe); ``test_order_error``,
        ``test_header_in_strobe_cycle`` (ingress unit)
      - ``akt_link_ingress_cover.c_link_unlocks_running``
    * - F10
@@ -272,8 +271,8 @@ Features
    * - F15
      - Error close, where h passes a crossing that an unlocked link has not
        closed
-     - ``test_unlocked_hits_with_crossings_closed_by_h`` (top, a listed known
-       failure); ``test_late_close_and_silence`` (ingress unit)
+     - ``test_unlocked_hits_with_crossings_closed_by_h`` (top);
+       ``test_late_close_and_silence`` (ingress unit)
      - ``akt_link_ingress_checker.c_forced_run``
    * - F16
      - Relock close. The run below the locking crossing closes with error and
@@ -789,8 +788,9 @@ Features
        ``test_cluster_babbling_link``, ``test_cluster_bank_errors_on_pairs``,
        ``test_cluster_reset_in_mid_traffic_and_first_cycle``,
        ``test_cluster_disable_with_clusters_open``,
-       ``test_cluster_counters_and_register`` (top, cluster16, cluster8 and
-       cluster4, with the failing cases listed in ``dv/known_failures.txt``);
+       ``test_cluster_counters_and_register``,
+       ``test_cluster_order_error_in_strobe_cycle`` (top, cluster16, cluster8
+       and cluster4);
        ``test_akt_model_cluster_top.py`` (model)
      - None at the top level yet
    * - F70
@@ -802,6 +802,7 @@ Features
        cluster100k). The links hold back the hits that would put their next
        header more than LATE_MARGIN - 2 crossings behind NOW, because h would
        close that crossing late
+     - None
    * - F71
      - Ingress queue on a clustered lane: an origin word is taken only with
        room for two words, its size word is taken exactly when it was, and a
