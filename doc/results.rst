@@ -613,7 +613,7 @@ limits of the specification, none of them corrupts data or hangs the block.
   Two top-level tests with large fragments
   (``test_relock_of_the_slowest_link_at_every_strobe_phase`` and
   ``test_stalled_port_narrow_trigger_keeps_its_window``) needed more cycles
-  in their watchdog budgets to drain. The matcher holds 11,810
+  in their watchdog budgets to drain. The matcher holds 11,790
   registers, over the 8,000 it was built to, because each list slot keeps
   its error state and its directory answer has a register stage.
 * An append takes a popped free-list cell two cycles after its pop, once
