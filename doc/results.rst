@@ -132,7 +132,8 @@ constraints and the RTL of the release before.
        disable. Proved unbounded (k-induction, depth 4)
      - ``make formal`` (trigger-held)
    * - Formal proofs (target about 5 minutes)
-     - @FORMALROW@
+     - All 27 tasks pass in the CI pre-check on a clean clone (eight cores,
+       the longest the pins proof at 139 s)
      - ``make formal``
    * - Network throughput, deskewed (cyclic-shift) traffic, 4 to 16 ports
      - 1.00 word per port per cycle, no blocking
@@ -174,7 +175,9 @@ constraints and the RTL of the release before.
        more on the lines of error correction, 8 on those of
        region-of-interest accepts, 5 on the cluster finder's, 10 on the
        other new lines of clustering and 2 on the collector's lag)
-     - @MUTROW@
+     - 65 rows, 2 waived as equivalent with their proofs. In the CI
+       pre-check on a clean clone, 63 killed and the 2 waived rows survived,
+       none timed out or failed to build
      - ``make mutants``
    * - Full-size synthesis (16 links, 512 crossings, 16 triggers) at
        2,500 ps (target: no negative setup slack at the slow corner)
@@ -284,7 +287,9 @@ constraints and the RTL of the release before.
    * - Coverage of the shipped RTL on Verilator, from random start values
        (target: 90 % of lines, 90 % of branches, every cover point of the
        test plan hit)
-     - @COVROW@
+     - 99.6 % of lines (1,561 of 1,568), 99.4 % of branches (960 of 966),
+       204 of 204 cover points hit, no exclusion, in the CI pre-check on a
+       clean clone
      - ``make coverage``
    * - Synthesis of the layout build (8 links, 128 crossings, 16 triggers)
      - 325,642 cells (72 macros), 87,665.3 um2, 52,882 registers, with the
@@ -694,4 +699,11 @@ limits of the specification, none of them corrupts data or hangs the block.
   queue word's new width at 16-bit crossings leaves every bit of the 32-bit
   word in place, which was argued from the code and not proved. The
   equivalence scripts are not part of the project.
-@CIISSUE@
+* CI (``bash .ci/run``) passed on a clean clone of this tree on eight
+  cores in 2,408 s (641 test cases passed, 0 failed, 4 listed known
+  failures; coverage, 27 formal tasks and 65 mutant rows as above). An
+  earlier pre-check, with links16b still one run of 16 cases, failed
+  when that run reached its 600 s wall-clock limit on the loaded machine,
+  so it was split into links16b and links16c. The two-core time was not
+  measured in this release. The longest run of the passing pre-check took
+  304 s of simulation (roi16), and matcher_16 took 564 s in the loaded one.
