@@ -12,5 +12,7 @@ if/akt_stat_if.sv
 if/akt_trig_if.sv
 if/akt_walk_if.sv
 if/akt_xing_if.sv
+if/akt_mask_if.sv
+if/akt_mon_if.sv
 ram/akt_ram_1rw.sv
 ram/akt_ram_1r1w.sv

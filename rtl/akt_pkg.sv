@@ -392,6 +392,77 @@ package akt_pkg;
 
   localparam int NumClusterCounters = 3;
 
+  // Pixel monitors: mask tables, occupancy maps and hot-pixel candidates
+  localparam int PixelW = 23;
+  localparam int PixelLsb = HitW - PixelW;
+  localparam int MaskEntries = 16;
+  localparam int MaskIdxW = 4;
+  localparam int MaskCountW = 16;
+  localparam int Candidates = 4;
+  localparam int CandidateIdxW = 2;
+  localparam int CandidateCountW = 16;
+  localparam int MapRegions = 128;
+  localparam int RegionW = 7;
+  localparam int MapCountW = 32;
+  localparam int IntervalCountW = 16;
+  localparam int IntervalNumberW = 8;
+  localparam int HotIntervalW = 5;
+  localparam int HotLevelW = 16;
+  localparam int HotIntervalMin = 8;
+  localparam int HotIntervalMax = 20;
+  localparam int HotIntervalReset = 12;
+  localparam int HotNominateReset = 128;
+  localparam int HotThresholdReset = 64;
+  localparam int MapReadWait = 16;
+
+  typedef logic [PixelW-1:0] pixel_t;
+  typedef logic [RegionW-1:0] region_t;
+
+  typedef struct packed {
+    logic valid;
+    logic automatic_entry;
+    pixel_t pixel;
+  } mask_entry_t;
+
+  // Map row of one region. The interval count belongs to the interval whose
+  // low number bits it carries.
+  typedef struct packed {
+    logic [63-MapCountW-IntervalCountW-IntervalNumberW:0] spare;
+    logic [IntervalNumberW-1:0] interval_number;
+    logic [IntervalCountW-1:0] interval_count;
+    logic [MapCountW-1:0] count;
+  } map_row_t;
+
+  function automatic pixel_t hit_pixel(input hit_word_t word);
+    return word[HitW-1:PixelLsb];
+  endfunction
+
+  // Region: chip, column bit 8 and row bits 9:8
+  function automatic region_t hit_region(input hit_word_t word);
+    hit_t hit;
+    hit = word;
+    return {hit.chip, hit.column[8], hit.row[9:8]};
+  endfunction
+
+  // Monitor counters, per link
+  typedef enum logic [2:0] {
+    MON_CNT_MASKED_HITS,
+    MON_CNT_NOMINATIONS,
+    MON_CNT_NOMINATIONS_LOST,
+    MON_CNT_HOT_MASKED,
+    MON_CNT_MASK_FULL,
+    MON_CNT_MAP_MISSED
+  } monitor_counter_e;
+
+  localparam int NumMonitorCounters = 6;
+
+  // Monitor reads from the register block
+  typedef enum logic [1:0] {
+    MON_READ_MASK,
+    MON_READ_MASK_COUNT,
+    MON_READ_MAP
+  } monitor_read_e;
+
   // Register map, byte addresses
   localparam int RegAddrW = 12;
   localparam logic [RegAddrW-1:0] RegId = 12'h000;
