@@ -398,7 +398,7 @@ package akt_pkg;
   localparam int MaskEntries = 16;
   localparam int MaskIdxW = 4;
   localparam int MaskCountW = 16;
-  localparam int Candidates = 4;
+  localparam int HotCandidates = 4;
   localparam int CandidateIdxW = 2;
   localparam int CandidateCountW = 16;
   localparam int MapRegions = 128;
@@ -433,15 +433,9 @@ package akt_pkg;
     logic [MapCountW-1:0] count;
   } map_row_t;
 
-  function automatic pixel_t hit_pixel(input hit_word_t word);
-    return word[HitW-1:PixelLsb];
-  endfunction
-
-  // Region: chip, column bit 8 and row bits 9:8
-  function automatic region_t hit_region(input hit_word_t word);
-    hit_t hit;
-    hit = word;
-    return {hit.chip, hit.column[8], hit.row[9:8]};
+  // Region of a pixel {chip, column, row}: chip, column bit 8 and row bits 9:8
+  function automatic region_t pixel_region(input pixel_t pixel);
+    return {pixel[22:18], pixel[9:8]};
   endfunction
 
   // Monitor counters, per link
