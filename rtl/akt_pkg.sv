@@ -434,9 +434,11 @@ package akt_pkg;
   } map_row_t;
 
   // Region of a pixel {chip, column, row}: chip, column bit 8 and row bits 9:8
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic region_t pixel_region(input pixel_t pixel);
     return {pixel[22:18], pixel[9:8]};
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Monitor counters, per link
   typedef enum logic [2:0] {
