@@ -86,7 +86,7 @@ register port and both fragment ports are in this one clock domain.
    * - s_axil_*
      - 
      - 
-     - AXI4-Lite slave, 12-bit byte address, 32-bit data. awprot and arprot
+     - AXI4-Lite slave, 16-bit byte address, 32-bit data. awprot and arprot
        are ignored
    * - phys_tvalid, phys_tready, phys_tdata, phys_tkeep, phys_tlast
      - out, in, out, out, out
@@ -110,6 +110,11 @@ port accepts a transfer, link words are ignored and ``busy`` is low. Reset
 clears every register to its reset value, every counter to zero, and drops the
 crossing counter's lock on BC0 (``STATUS.LOADED`` = 0). RAM contents are not
 initialized, and no RAM word is used before it is written.
+
+Reset also frees every mask entry and clears its count, marks every region
+of every occupancy map as unwritten, so that OCC reads 0, and frees every
+hot-pixel candidate (see Hot-pixel masking and occupancy maps). Nothing else
+clears the mask tables, and only ``MAP_CLEAR`` clears a map.
 
 In the first cycle after ``rst`` falls, the register port accepts an access
 and the block is idle (``STATUS.IDLE`` = 1). The links and the command stream
@@ -157,8 +162,9 @@ A link delivers decoded words in the core clock domain, at most one per cycle,
 with no flow control. A header word (``link_header`` = 1) starts a crossing.
 Its bits 7:0 are the low eight bits of the crossing's bcid, and bits 31:8 are
 ignored. The hits that follow belong to that crossing, until the next header.
-A hit is 32 bits and is stored and delivered unchanged, unless a bank finds
-an uncorrectable error in it (see Bank errors) or the link is clustered, in
+A hit is 32 bits and is stored and delivered unchanged, unless the link's
+mask removes it (see Hot-pixel masking and occupancy maps), a bank finds an
+uncorrectable error in it (see Bank errors) or the link is clustered, in
 which case its lists hold cluster words instead (see Clustering).
 
 .. list-table:: Hit word
@@ -243,7 +249,7 @@ Closes, late hits and list flags
 
 Each link keeps one list per crossing from e on, and every list is closed
 exactly once. A list has a stored count, a dropped count (12 bits, saturating
-at 4095) and four flags.
+at 4095) and five flags.
 
 .. list-table:: List flags
    :header-rows: 1
@@ -263,6 +269,10 @@ at 4095) and four flags.
    * - lost
      - The list's close was merged with others while the link's queue was
        full, so its dropped count is not exact
+   * - masked
+     - The link's mask removed a hit of the list's crossing (see Mask). It
+       is the only flag that does not make the dropped count or the stored
+       hits inexact
 
 Closes happen in these ways:
 
@@ -369,9 +379,9 @@ never both, and is never stored after its list was closed.
 
 Truncation is sticky. After the first dropped hit of a list, for any of the
 reasons below, every later hit of that list is dropped and counted under the
-same reason. The stored hits of a list are therefore always a prefix of what
-the link sent for that crossing, and when no late, error or lost flag is set,
-stored + dropped equals the hits sent. A clustered link stores words instead,
+same reason. The stored hits of a list are therefore always a prefix of the
+unmasked hits that the link sent for that crossing, and when no late, error
+or lost flag is set, stored + dropped equals the unmasked hits sent. A clustered link stores words instead,
 by the rule in Clustering.
 
 Policer
@@ -404,7 +414,8 @@ Clustering
 ~~~~~~~~~~
 
 A link whose bit is set in ``CLUSTER_ENABLE`` is clustered. Its hits, once
-they have passed the lock, the order check, the policer and the late check,
+they have passed the lock, the order check, the mask, the policer and the
+late check,
 go through a cluster finder that merges the touching hits of one crossing and
 one chip into clusters. The link's lists then hold cluster words instead of
 hits, and everything after the finder acts on those words: queue overflow,
@@ -545,8 +556,8 @@ The words of a cluster downstream
 
 Stored and dropped words
    Truncation stays sticky on both sides of the finder. The hits of a
-   crossing that reach the finder are therefore the first k of the n hits
-   that the link sent for it, and the stored words of the list are the first
+   crossing that reach the finder are therefore the first k of the n
+   unmasked hits that the link sent for it, and the stored words of the list are the first
    s words that the finder sent for those k hits, ending between two
    clusters. The drops before the finder (lock, policer and late check)
    count hits, and the drops after it (queue overflow and buffer quota)
@@ -601,6 +612,231 @@ before it.
 
 Its registers are ``CLUSTER_ENABLE`` and the cluster counters of each link
 (see Registers and Counters).
+
+Hot-pixel masking and occupancy maps
+------------------------------------
+
+Each link has a pixel monitor beside its lane. It holds a mask table of 16
+pixels whose hits the lane removes, an occupancy map that counts the link's
+hits in 128 regions, and a detector that finds hot pixels and adds them to
+the mask table. With every register of this section at its reset value
+nothing is masked or detected, and the fragments and the counters of the
+other sections are exactly as they would be without the monitors. The map
+counts in any case.
+
+Pixels and regions
+~~~~~~~~~~~~~~~~~~
+
+A pixel is bits 31:9 of a hit, 23 bits holding the chip (pixel bits 22:19),
+the column (18:10) and the row (9:0). A region is one half of a chip's
+columns and one quarter of its rows, 256 x 256 pixels. Its 7-bit number is
+{chip, column bit 8, row bits 9:8}, which is pixel bits 22:18 followed by
+pixel bits 9:8, so a link has 128 regions. For example, the hit 0x59657800
+(chip 5, column 300, row 700) has the pixel 0x2CB2BC and lies in region
+8 x 5 + 4 + 2 = 46.
+
+Mask
+~~~~
+
+Each link has a mask table of 16 entries. An entry is free or holds a
+pixel. A held entry has an automatic bit, set when the detector added it,
+and a count of the hits it removed, which saturates at 65,535. No pixel is
+ever held by two entries of one link. A free entry reads as zero, count
+included.
+
+A hit is masked when the link is locked as the word is presented, the link's
+bit in ``MASK_LINKS`` is set, and the hit's pixel is held by an entry of the
+link's table. Headers, ``link_error`` words and the words of an unlocked link
+are never masked. The compare comes after the lock and order checks and
+before the policer, the late check and the cluster finder. It adds no cycle
+to any word, so every rule of Link words acts on the same cycles as without
+it. A masked hit:
+
+* is counted in the link's ``MASKED_HITS`` and in its entry's count
+* sets the masked flag of the link's open list
+* takes no policer token, is neither late nor dropped, starts no truncation
+  and is counted in no other counter
+* reaches neither the cluster finder nor the map, and is stored nowhere.
+
+A hit that is not masked goes on as in Link words. The stored hits of a list
+are therefore a prefix of the unmasked hits that the link sent for its
+crossing, and on a clustered link the finder sees only unmasked hits.
+
+A list's masked flag says that the link's mask removed at least one hit of
+its crossing. It goes with the list's close into the buffer, like the other
+flags, but it does not end the link's part of a fragment and is not shown in
+the link word. The fragment names the links instead (see Fragments). A hit
+masked in the cycle in which h closes its crossing (see Closes, late hits
+and list flags) sets the masked flag of that list or of none, and never that
+of another list.
+
+Software sets and frees entries through ``MASK`` (see Monitor registers),
+the detector adds entries with the automatic bit set, and writing 1 to bit l
+of ``HOT_CLEAR`` frees every automatic entry of link l. Freeing an entry
+clears its pixel, its automatic bit and its count. The table is cleared by
+reset only. It holds through a disable, the drain and the time the block is
+idle, and it is applied only while the link's ``MASK_LINKS`` bit is set.
+
+Occupancy map
+~~~~~~~~~~~~~
+
+Every hit that reaches the compare of a locked link and is not masked is
+tapped for the map, whatever the link's ``MASK_LINKS`` bit and whatever
+happens to the hit afterwards (stored, policed, late, dropped at a full
+queue or by the quota, or merged into a cluster). So the map counts what the
+link sent, less what the mask removed. Headers, ``link_error`` words and the
+words of an unlocked link are not tapped. The map of link l holds for each
+region r the number of tapped hits since reset or the link's last
+``MAP_CLEAR``, saturating at 2\ :sup:`32` - 1, and ``OCC[l][r]`` reads it.
+
+The map takes a hit every cycle on every link, never holds a link back, and
+loses a count only in the one case of Reading the map, below, which
+``MAP_MISSED`` counts. Summed over a link's regions, the counts therefore
+equal the hits tapped since the last clear less the hits missed since then.
+
+Writing 1 to bit l of ``MAP_CLEAR`` clears link l's map. The clear is exact
+at the write. Afterwards the map counts every tapped hit of a word presented
+in cycle B of the write or later (see When a change applies), and no hit of
+an earlier word, whatever was inside the block at the time. It also restarts
+the link's interval counts (see Hot-pixel detection).
+
+Reading the map
+   The map has one read port, which the link's taps use first. An OCC read
+   waits for a cycle in which the link's taps leave the port free. A hit of
+   a region that already has a hit in flight shares that hit's read, so the
+   port is normally free within a few cycles. After MapReadWait = 16 cycles
+   of waiting the read takes the port, and the hit that needed the port in
+   that cycle is not counted in its region. Neither its count nor its
+   interval count changes, and the link's ``MAP_MISSED`` counts the hit
+   instead. The hit still counts for a candidate of its pixel.
+
+   An OCC read therefore adds at most one to ``MAP_MISSED``, and only when
+   the link tapped a hit in each of 16 cycles in a row after the read's
+   address was taken. A link that taps a hit in every cycle, with no two
+   hits of one region less than 8 cycles apart, keeps the port busy, and
+   every OCC read of that link then adds exactly one.
+
+   The value returned includes every counted hit of a word presented 16
+   cycles or more before the read's address was taken, and may include
+   later ones. A read and a hit of the same region in one cycle can be in
+   either order. ``RVALID`` of an OCC read rises at most MapReadWait + 8 =
+   24 cycles after its address is taken, when no earlier read response is
+   still waiting for ``RREADY``. Responses stay in request order, so reads
+   after an OCC read wait for it.
+
+Hot-pixel detection
+~~~~~~~~~~~~~~~~~~~
+
+Detection runs on the tapped hits of each link whose ``AUTO_LINKS`` bit is
+set, in two steps. The counts of a region pick out a pixel that may be hot,
+which is called a nomination, and an exact count of that one pixel over an
+interval confirms it. The region counts are only a filter, because they
+cannot say which pixel is hot. A busy region can delay the masking of a hot
+pixel, but only a pixel's own count puts it in the mask table.
+
+Intervals
+   The interval is 2\ :sup:`HOT_INTERVAL` crossings, aligned to NOW. A word
+   has the NOW of the cycle in which it is presented (a strobe in that cycle
+   counts after it), and a tapped hit's interval number is its NOW shifted
+   right by HOT_INTERVAL bits. At HOT_INTERVAL 12, for example, interval 2
+   holds the words with NOW from 8192 to 12287.
+
+Nomination
+   Each region has an interval count beside its count, stored with the low
+   8 bits of the interval number it belongs to. A tapped hit adds one to
+   its region's interval count, which first starts again from 0 when the
+   stored bits differ from the low 8 bits of the hit's interval number. When
+   a hit
+   brings the interval count to HOT_NOMINATE or above, the count restarts at
+   0 and the hit's pixel is nominated, unless a candidate or a mask entry of
+   the link already holds it. A nominated pixel takes a free candidate, of
+   the 4 that each link has, and is counted in ``NOMINATIONS``, or it is
+   counted in ``NOMINATIONS_LOST`` when all 4 are held. A pixel that is not
+   nominated because it is held already counts nowhere. Two hits of one
+   pixel in consecutive cycles nominate it once at most.
+
+   The interval counts run on every tapped hit, whatever the link's
+   ``AUTO_LINKS`` bit, and only the nomination needs the bit. An invalid
+   row, after reset or ``MAP_CLEAR``, has an interval count of 0.
+
+Confirmation
+   A candidate holds its pixel, a count and an end crossing E, which is
+   the nominating hit's NOW + 2\ :sup:`HOT_INTERVAL`. The nominating hit
+   counts 1, and every later tapped hit of the pixel whose NOW is before E
+   adds one, up to 65,535. When NOW reaches E, the candidate is freed. If its
+   count is HOT_THRESHOLD or more, its pixel takes the lowest free entry of
+   the mask table, with the automatic bit set, and is counted in
+   ``HOT_MASKED``. When no entry is free, ``MASK_FULL`` counts it instead.
+   When an entry holds the pixel by then, the candidate is freed and
+   nothing is counted.
+
+   The confirmation is made within 16 cycles after the strobe that brings
+   NOW to E. The new entry applies to every word presented 16 cycles or more
+   after that strobe, and to no word presented before it. In between, a hit
+   of the pixel can be masked or not, and a nomination can find the
+   candidate still held or already freed.
+
+Restart
+   A write of HOT_INTERVAL, HOT_NOMINATE or HOT_THRESHOLD restarts the
+   candidates of every link, and a write of ``MASK_LINKS`` or
+   ``AUTO_LINKS`` restarts those of the links whose bit it changes. A
+   restart frees the candidates in cycle B of the write with no
+   confirmation and no count. A candidate whose E was reached in the 16
+   cycles before B may have been confirmed already. The region counts and
+   interval counts are kept.
+
+A disable does not stop detection at once. Candidates whose E is reached
+during the drain are confirmed as usual, and every candidate still held is
+freed when the data path returns to its reset state at the end of the drain.
+Reset frees them too.
+
+When a change applies
+~~~~~~~~~~~~~~~~~~~~~
+
+A write to a register of this section takes effect at the clock edge that
+raises its ``BVALID``, and B is the first cycle in which that ``BVALID`` is
+high. It applies to every link word presented in cycle B or later and to no
+word presented before, whatever is inside the block:
+
+* A ``MASK`` write, ``MASK_LINKS`` and ``HOT_CLEAR`` decide whether those
+  words are masked, and a ``MASK`` write and ``HOT_CLEAR`` also whether the
+  table holds their hits' pixels when a nomination is tested. After a write
+  to an entry, its count holds exactly the hits of those words that the
+  entry removed.
+* ``MAP_CLEAR`` makes the map count those words' hits and none of earlier
+  words.
+* HOT_INTERVAL, HOT_NOMINATE, HOT_THRESHOLD and ``AUTO_LINKS`` act, with
+  their restart, on the taps of those words.
+
+Reads see earlier writes in request order, as everywhere on the register
+port. These registers can be written at any time, idle or not.
+
+Example
+~~~~~~~
+
+Link 3 runs with its bits set in ``MASK_LINKS`` and ``AUTO_LINKS``, the
+detection registers at their reset values (HOT_INTERVAL 12, HOT_NOMINATE 128,
+HOT_THRESHOLD 64) and an empty mask table. From NOW = 8192, the start of
+interval 2, the pixel 0x2CB2BC (region 46) fires in every 20th crossing, which
+is 5 % of them, and no other hit of region 46 comes.
+
+* The pixel's 128th hit, at NOW = 10732, brings the region's interval count
+  to 128. The pixel takes a candidate, ``NOMINATIONS`` counts 1, and E is
+  10732 + 4096 = 14828.
+* The candidate counts the 205 hits from 10732 to 14812. The region's
+  interval count restarts at 10732 and reaches 77 by the end of interval 2,
+  then 127 at 14812 in interval 3, so there is no second nomination.
+* At the strobe that brings NOW to 14828 the count of 205 is above 64. The
+  pixel takes entry 0, ``MASK[3][0]`` reads 0xC02CB2BC and ``HOT_MASKED``
+  counts 1.
+* The next hit, at 14832, comes 40 cycles after that strobe at the nominal
+  period and is masked, as is every later one. Each counts in
+  ``MASKED_HITS`` and ``MASK_COUNT[3][0]``, and every list that loses one
+  has the masked flag. ``OCC[3][46]`` stays at the 332 hits tapped before.
+
+The pixel was masked 6,636 crossings after it started to fire, within two
+intervals. A pixel firing in 1 % of crossings gets about 41 hits in its
+interval as a candidate, below HOT_THRESHOLD, and is not masked.
 
 Buffer retention and collection
 -------------------------------
@@ -827,6 +1063,35 @@ of links 1 and 4, with link 4's part in cluster words. With
 ``CLUSTER_ENABLE`` at 0x0005 neither link is clustered, so bit 24 is clear
 and the cluster mask word is left out.
 
+When any list of the window on a link whose part the fragment carries has
+the masked flag (see Mask), bit 25 of header word 0 is set and a
+masked-links word follows the other extra header words, after the mask word
+and the cluster mask word when they are there. Its bit l is set for each
+such link, and its bits at NUM_LINKS and above are zero. A link's bit is set
+even when its part ends before the masked list. Header word 3 does not count
+the masked-links word, and an expired fragment carries no part, so it has
+bit 25 clear and no masked-links word. For the part of a link whose bit is
+set, with no late, error or lost flag in its lists, stored + dropped +
+masked equals the hits the link sent in the window, where masked counts the
+hits that the mask removed from the window's lists. For every other part
+without those flags, stored + dropped equals the hits sent, as before. On a
+clustered link the rule of Stored and dropped words applies to the unmasked
+hits.
+
+For example, take a physics accept of trigger 812 at bcid 1907 on 16
+links, with WINDOW 3, OFFSET 1 and no link clustered. Link 5 holds the pixel
+of hit P in entry 2 of its mask table, has its ``MASK_LINKS`` bit set, and
+sends the hits A, P and B in crossing 1906 and nothing in 1907 and 1908. The
+fragment starts with header word 0xA2013773, which has bit 25 set, then
+header words 1 to 3 and the masked-links word 0x00000020. Link 5's part is
+the link word 0x50000002 followed by A and B, and stored 2 + dropped 0 +
+masked 1 equals the 3 hits sent. ``MASKED_HITS`` of link 5 and
+``MASK_COUNT[5][2]`` each count 1. Had the region-of-interest accept above
+been taken with ``CLUSTER_ENABLE`` at 0x0010 and a hit of link 4 masked in
+its window, header word 0 would have bits 23, 24 and 25 set, and the mask
+word 0x00000012, the cluster mask word 0x00000010 and the masked-links word
+0x00000010 would follow header word 3 in that order.
+
 .. list-table:: Header word 0
    :header-rows: 1
 
@@ -834,8 +1099,10 @@ and the cluster mask word is left out.
      - Field
    * - 31:28
      - 0xA
-   * - 27:25
+   * - 27:26
      - zero
+   * - 25
+     - masked (a masked-links word follows, see above)
    * - 24
      - clustered (a cluster mask word follows, see below)
    * - 23
@@ -885,9 +1152,9 @@ accept's bcid and the orbit word is zero.
 
 The hits of a link are its lists' stored hits in window order (first crossing
 first) and, within a crossing, in arrival order. So that they are always a
-prefix of what the link sent in the window, a link's part ends after the
-first of its lists that carries any flag. The stored counts of the lists
-after it are added to the dropped count. A link's part also ends at 4095
+prefix of the unmasked hits that the link sent in the window, a link's part
+ends after the first of its lists that carries any flag other than masked.
+The stored counts of the lists after it are added to the dropped count. A link's part also ends at 4095
 hits, with the rest added to the dropped count. On a clustered link the
 counts count words (see Clustering), and the part ends instead after the last
 list whose words all fit in 4095, with the later lists added to the dropped
@@ -896,7 +1163,8 @@ counts when it makes the link word, and a cut inside a list could separate a
 cluster's two words. The link word's dropped
 count is the sum of its lists' dropped counts and these additions, saturating
 at 2047. Its flags are the OR of its lists' flags, and truncated is also set
-when anything was added this way.
+when anything was added this way. The masked flag is shown in the
+masked-links word, not in the link word.
 
 For example, a window of three crossings in which link 4 sent 3, 2 and 5 hits,
 and the second list lost one hit to the quota, gives link word
@@ -1115,9 +1383,10 @@ that gets SLVERR changes nothing at all, so a refused CTRL write with
 COUNTER_CLEAR set clears no counter. Responses come in request order. A read
 samples its register in the cycle after its address is taken and raises
 RVALID one cycle later, two cycles after the address, unless an earlier read
-response is still waiting for RREADY. When a write and a read meet in one
-cycle, the order between them is free, and the read sees the register either
-before or after the write.
+response is still waiting for RREADY. ``MASK`` writes and the reads of
+``MASK``, ``MASK_COUNT`` and ``OCC`` take longer (see Monitor registers).
+When a write and a read meet in one cycle, the order between them is free,
+and the read sees the register either before or after the write.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -1297,6 +1566,63 @@ before or after the write.
      - RO
      - 0
      - See below
+   * - 0x800 + 32l + 4k
+     - link l monitor counter k, k = 0 to 5
+     - RO
+     - 0
+     - See below
+   * - 0xF00
+     - HOT_INTERVAL
+     - RW
+     - 12
+     - 4:0, 8 to 20. The interval is 2\ :sup:`HOT_INTERVAL` crossings
+   * - 0xF04
+     - HOT_NOMINATE
+     - RW
+     - 128
+     - 15:0, 1 to 65535. Region hits in an interval that nominate a pixel
+   * - 0xF08
+     - HOT_THRESHOLD
+     - RW
+     - 64
+     - 15:0, 1 to 65535. Candidate hits that confirm a pixel
+   * - 0xF0C
+     - MASK_LINKS
+     - RW
+     - 0
+     - Bits NUM_LINKS - 1 to 0. Bit l applies link l's mask table
+   * - 0xF10
+     - AUTO_LINKS
+     - RW
+     - 0
+     - Bits NUM_LINKS - 1 to 0. Bit l runs hot-pixel detection on link l
+   * - 0xF14
+     - HOT_CLEAR
+     - WO
+     - 0
+     - Bits NUM_LINKS - 1 to 0. Bit l frees every automatic mask entry of
+       link l. Reads 0
+   * - 0xF18
+     - MAP_CLEAR
+     - WO
+     - 0
+     - Bits NUM_LINKS - 1 to 0. Bit l clears link l's occupancy map. Reads 0
+   * - 0x1000 + 128l + 8k
+     - MASK[l][k], k = 0 to 15
+     - RW
+     - 0
+     - See Monitor registers
+   * - 0x1004 + 128l + 8k
+     - MASK_COUNT[l][k], k = 0 to 15
+     - RO
+     - 0
+     - 15:0, hits removed by the entry, saturating at 65535
+   * - 0x8000 + 512l + 4r
+     - OCC[l][r], r = 0 to 127
+     - RO
+     - 0
+     - Tapped hits of region r since reset or the link's last MAP_CLEAR,
+       saturating at 2\ :sup:`32` - 1
 
 LATE_MARGIN is limited to 24 because a lane at full rate must hold
 LATE_MARGIN + 1 crossings of hits in its queue (see Queue overflow) while a
@@ -1389,6 +1715,65 @@ clear, so VALID reads 1 with that error. An error detected while VALID is
 set is only counted. A write that sets any bit other than VALID gets SLVERR, and a write
 of 0 is accepted and changes nothing. Neither COUNTER_CLEAR nor a drain
 clears ECC_CAPTURE. Reset does.
+
+Monitor registers
+~~~~~~~~~~~~~~~~~
+
+Link numbers l run from 0 to NUM_LINKS - 1, and the blocks of ``MASK``,
+``MASK_COUNT``, ``OCC`` and the monitor counters of links at or above
+NUM_LINKS are unmapped. The rules of Registers hold for every word here, and
+the write rules of When a change applies give the cycle from which a write
+acts.
+
+.. list-table:: MASK[l][k] (0x1000 + 128l + 8k)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 31
+     - VALID
+     - Reads 1 while the entry holds a pixel. Write 1 to set the entry to
+       PIXEL, 0 to free it
+   * - 30
+     - AUTOMATIC
+     - Reads 1 for an entry that the detector added. Read-only, and ignored
+       on a write
+   * - 29:23
+     - 
+     - Zero. A write that sets any of them gets SLVERR
+   * - 22:0
+     - PIXEL
+     - The pixel (see Pixels and regions). Must be 0 in a write with VALID 0
+
+A write with VALID 1 sets the entry to PIXEL, clears its automatic bit and
+clears its count. Writing the pixel that the entry already holds is accepted
+and does the same. A write with VALID 1 whose pixel another entry of the
+link holds gets SLVERR and changes nothing. That test is made against the
+table as it stands when the write takes effect, so an automatic entry added
+a cycle earlier makes the write fail. A write with VALID 0 frees the entry
+and clears its count, and with any PIXEL bit set it gets SLVERR.
+
+A software write wins against the detector. When a confirmation would take
+the entry that a write sets in the same cycle, it takes the next free entry,
+in that cycle or a later one, or counts in ``MASK_FULL`` when there is none.
+A confirmation whose pixel the write sets is dropped and counts nowhere, as
+for a pixel held already. An entry added by a confirmation in cycle B of a
+``HOT_CLEAR`` write may be freed by it or kept.
+
+``MASK_COUNT[l][k]`` (0x1004 + 128l + 8k) holds the hits that entry k of
+link l removed since it was last set, in bits 15:0, saturating at 65,535.
+
+The responses of the monitor registers come later than others. ``BVALID`` of
+a ``MASK`` write rises at most 8 cycles after both its address and its data
+are taken, and ``RVALID`` of a ``MASK`` or ``MASK_COUNT`` read at most 8
+cycles after its address is taken, when no earlier response is still
+waiting. An OCC read takes up to 24 cycles (see Reading the map). The other
+registers of this section answer as in Registers.
+
+An entry's count and the map show every hit of a word presented 16 cycles or
+more before a read's address is taken. The monitor counters show those hits
+too, and every confirmation due at a strobe 32 cycles or more before it.
 
 Counters
 ~~~~~~~~
@@ -1483,6 +1868,36 @@ The words 0x60C + 32l to 0x61C + 32l, and the blocks of links at or above
 NUM_LINKS, are unmapped. A link that is not clustered counts nothing in its
 cluster counters.
 
+.. list-table:: Monitor counters (0x800 + 32l + 4k)
+   :header-rows: 1
+
+   * - k
+     - Name
+     - Counts
+   * - 0
+     - MASKED_HITS
+     - Hits removed by link l's mask
+   * - 1
+     - NOMINATIONS
+     - Nominations that took a candidate
+   * - 2
+     - NOMINATIONS_LOST
+     - Nominations that found all four candidates held
+   * - 3
+     - HOT_MASKED
+     - Confirmed pixels added to the mask table
+   * - 4
+     - MASK_FULL
+     - Confirmed pixels that found the mask table full
+   * - 5
+     - MAP_MISSED
+     - Tapped hits left out of the map by an OCC read
+
+The words 0x818 + 32l and 0x81C + 32l, and the blocks of links at or above
+NUM_LINKS, are unmapped. COUNTER_CLEAR clears the monitor counters like
+every other counter. It does not change the entries' counts or the maps,
+which only reset, a write to the entry and ``MAP_CLEAR`` clear.
+
 .. list-table:: Bank counters (0x400 + 32b + 4k)
    :header-rows: 1
 
@@ -1560,6 +1975,12 @@ The return of the data path to its reset state also returns every retired
 cell, so RETIRED_CELLS reads 0 at most two cycles after STATUS.IDLE is set. A
 pending injection, ECC_CAPTURE and the bank counters are kept.
 
+The mask tables with their counts and the occupancy maps hold through the
+disable, the drain and the idle time, and software can write, clear and read
+them throughout. No word is masked or tapped while link words are ignored.
+The hot-pixel candidates are confirmed as usual during the drain and freed
+when the data path returns to its reset state (see Hot-pixel detection).
+
 Where requests meet
 -------------------
 
@@ -1601,6 +2022,34 @@ The rule for each of these cases is given in the section named.
      - Error injection (either outcome)
    * - A relock, resync, unlock, disable or reset while clusters are held
      - Clustering
+   * - A hit masked in the cycle in which h closes its crossing
+     - Mask (that list's flag or none)
+   * - A mask change, ``MAP_CLEAR`` or detection register write and the link
+       words in flight
+     - When a change applies
+   * - A ``MASK`` write and a confirmation into the same entry in one cycle,
+       or of the same pixel
+     - Monitor registers
+   * - A ``MASK`` write of a pixel that another entry holds, the detector's
+       among them
+     - Monitor registers
+   * - ``HOT_CLEAR`` and a confirmation in one cycle
+     - Monitor registers (either outcome)
+   * - An OCC read and a hit of its region in one cycle
+     - Occupancy map (either order)
+   * - An OCC read while the link taps a hit every cycle
+     - Occupancy map
+   * - Two hits of one pixel in consecutive cycles that reach the nomination
+       count
+     - Hot-pixel detection
+   * - A write of HOT_INTERVAL, HOT_NOMINATE, HOT_THRESHOLD, ``MASK_LINKS``
+       or ``AUTO_LINKS`` in the middle of an interval
+     - Hot-pixel detection
+   * - A confirmation in the cycles after its strobe and the hits and
+       nominations of its pixel
+     - Hot-pixel detection
+   * - A disable or reset while candidates are held
+     - Hot-pixel detection
 
 Limits of the specification
 ---------------------------
@@ -1633,3 +2082,11 @@ Limits of the specification
   hit can make a reader, and the matcher, frame the rest of that list
   wrongly, because a double error in bits 8:0 can add or remove the cluster
   code. The link's trailer bit is then set.
+* The interval numbers of the regions are kept to 8 bits, so a region last
+  counted 256 intervals earlier, or a multiple of that, carries its interval
+  count on. A change of HOT_INTERVAL can do the same. Either can only bring a
+  spurious nomination, because a pixel is masked only on its own count.
+* A link's mask table holds 16 pixels and it has 4 candidates. Entry counts
+  and candidate counts saturate at 65,535 and the map's counts at
+  2\ :sup:`32` - 1. An OCC read can cost the map one count, which
+  ``MAP_MISSED`` shows.
