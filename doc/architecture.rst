@@ -39,6 +39,10 @@ Units
      - akt_cluster_finders, akt_cluster_finder
      - Held clusters of the open crossing and the records waiting to leave,
        per link
+   * - Pixel monitors
+     - akt_pixel_monitors, akt_pixel_monitor
+     - Mask table and its counts, occupancy map and its valid vector,
+       hot-pixel candidates, per link. The mask compare sits in the lane
    * - Ingress queues
      - akt_ingress_queues
      - Queue per link, head window, deskew, markers, ring guard,
@@ -1453,6 +1457,226 @@ Interfaces
      - ``cfg`` (in), and the front end's ``NUM_LINKS`` parameter
      - ``akt_cfg_if.unit``
      - For ``cluster_enable``
+
+Pixel monitors
+--------------
+
+Each link has a pixel monitor (``akt_pixel_monitor``, one per link under
+``akt_pixel_monitors``) beside its lane. It keeps the link's mask table, its
+occupancy map and its hot-pixel candidates, and the lane keeps the one piece
+that has to sit in the word's path, the compare against the mask table. The
+rules seen at the ports are in Hot-pixel masking and occupancy maps in
+``doc/interface.rst``. The rest of the data path carries one more flag bit
+per list and is otherwise unchanged.
+
+The compare in the lane
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The lane's extension stage works out where a header would lock and has
+nothing to do for a hit, so we put the mask compare there. The hit's pixel
+is compared with the 16 entries of its link in parallel, and the result
+goes to the check stage with the word. No cycle is added, so enable,
+disable, resync and every close keep the cycles they have today. The check
+stage treats a masked hit as taken: it takes no policer token, does not
+count as late and does not reach the lane's entry register, and it sets the
+open list's masked bit, which goes out with the list's close as the
+``masked`` bit of ``close_info_t``. The bit belongs to the first crossing of
+a close's run, like the dropped count. A hit that is not masked is tapped to
+the monitor (``tap_valid``, ``tap_data``) in the same cycle as it goes on.
+
+The monitors drive the tables to the lanes on ``akt_mask_if`` as levels
+(``mask_on`` and ``entry``), and the lanes return ``masked`` with the entry
+that matched (``masked_entry``, one-hot) for the entry's count and
+``MASKED_HITS``. A word presented in cycle t is compared in cycle t + 1, so
+a change that must apply from the word presented in cycle B reaches the
+table registers at the end of cycle B, one cycle after the edge that raises
+``BVALID``.
+
+Should the compare not meet the clock in the extension stage, a stage may be
+added in front of it only if every control that the lane samples (ENABLE,
+RESYNC, LOADED, NOW and the register values) is delayed with the word, so
+that the controls still act on the same words as today.
+
+The mask table
+~~~~~~~~~~~~~~
+
+Each monitor keeps its 16 entries in flops: a valid bit, an automatic bit,
+the 23-bit pixel and a 16-bit saturating count. The table has three writers.
+A software write from the register block (``write_valid`` on
+``akt_mon_if``) is compared with the other 15 entries and answered with
+``write_done`` or ``write_refused``. A confirmation takes the lowest free
+entry, found by a priority pick over the valid bits. ``hot_clear`` frees
+every automatic entry of the link. When a software write and a confirmation
+meet, the write takes its entry and the confirmation picks again from what
+is left, or is dropped when the write sets its pixel. Counts step from the
+lanes' one-hot ``masked_entry`` and are cleared with the entry.
+
+The table, the counts and the map's valid vector are reset by the block
+reset only, so they hold through the drain and the idle time, when the
+rest of the data path is held in reset. The candidates are reset by the
+data path's reset, which frees them at the end of a drain.
+
+The map
+~~~~~~~
+
+The map of a link is one 128 x 64 register file behind ``akt_ram_1r1w``, one
+row per region (``map_row_t``): the 32-bit count, the 16-bit interval count
+and the low 8 bits of that count's interval number. A 128-bit valid vector in
+flops says which rows were written since reset or the last ``MAP_CLEAR``. A
+row that is not valid reads as zero, so a clear takes one cycle and no RAM
+word is read before it is written.
+
+Each tapped hit goes through a read, add and write pipeline, one hit a cycle,
+with the register file's read port and write port each used at most once a
+cycle. A hit whose region already has a hit further down the pipeline takes
+that hit's new row by forwarding instead of reading the RAM, so hits of one
+region in consecutive cycles count exactly and the link is never held back.
+The add stage also restarts the interval count when the row's interval
+number differs from the hit's, and compares the new interval count with
+HOT_NOMINATE.
+
+``MAP_CLEAR`` enters the pipeline beside the tap of the word presented in
+cycle B. The taps ahead of it write nothing more, the valid vector clears
+as it passes, and forwarded rows from ahead of it count as zero. So a hit that read
+its row just before the clear cannot write the old count back, and the map
+counts exactly the hits of words from B on.
+
+A map read from the register block waits for a cycle in which the link's
+pipeline does not read the RAM. A counter of waiting cycles lets it take the
+port after ``MapReadWait`` (16) cycles, and the tap that needed the port in
+that cycle is dropped and stepped into ``MAP_MISSED``. The read's decode, the
+request to the monitor, the RAM read and the answer through ``read_done``
+must fit in the 8 cycles left of the interface's bound of 24. Only one
+monitor read is open at a time, and later register reads wait behind it, so
+responses stay in request order.
+
+Candidates
+~~~~~~~~~~
+
+Each monitor keeps 4 candidates in flops: a valid bit, the pixel, a 16-bit
+saturating count and the end crossing. Every tap is compared with the 4
+pixels, and a match steps that candidate's count when the tap's NOW is
+before its end. A tap whose interval count reaches HOT_NOMINATE nominates its
+pixel unless a candidate or the table holds it. The nomination takes the
+lowest free candidate, and the candidate compare of the next tap includes
+the candidate being written, so two hits of one pixel in consecutive cycles
+give one nomination.
+
+At each strobe the candidates whose end crossing NOW has reached are
+confirmed one at a time into the table, which with 4 candidates and the
+pipeline in front of them stays well inside the interface's bound of 16
+cycles. A write of a detection register, or of a link's ``MASK_LINKS`` or
+``AUTO_LINKS`` bit, reaches the monitors as the one-cycle ``restart`` pulse
+of the links concerned, timed like the table's changes.
+
+Downstream
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Unit
+     - Change
+   * - Link ingress
+     - The mask compare in the extension stage, the masked hit in the check
+       stage, the tap, and the ``masked`` bit of ``close_info_t``
+   * - Ingress queues, network, banks
+     - The marker carries the ``masked`` bit, taken from the top of its
+       reserved bits, into the directory entry
+   * - Crossing directory
+     - One more flag bit per list entry
+   * - Matcher front end
+     - ORs the lists' masked bits of every carried link over the window into
+       the masked-links word. The sequencer adds a header step for it after
+       the mask word and the cluster mask word, and sets bit 25 of header
+       word 0. The masked bit does not end a part
+   * - Registers
+     - The detection registers, ``MASK_LINKS``, ``AUTO_LINKS``,
+       ``HOT_CLEAR``, ``MAP_CLEAR``, the ``MASK``, ``MASK_COUNT`` and
+       ``OCC`` windows on ``akt_mon_if``, and six counters a link stepped by
+       ``counter_step``. The address grows to 16 bits
+
+Cost
+~~~~
+
+Estimated before synthesis:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Figure
+   * - RAM
+     - One 128 x 64 register file per link, 16 more macros at 16 links
+   * - Flops per link
+     - About 650 in the mask table, 250 in the candidates, 128 valid bits
+       and 190 in the six counters and the pipelines, about 1,400 in all
+       (22,000 at 16 links)
+   * - Directory
+     - One more flag bit per list entry
+   * - Compares per link word
+     - 16 pixel compares in the lane's extension stage and 4 in the
+       candidates
+   * - Map rate
+     - One hit a cycle per link, the register file's read and write ports
+       each used at most once a cycle
+   * - Latency
+     - None added on any link word
+
+Interfaces
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 34 16 32
+
+   * - Where
+     - Name
+     - Width or type
+     - Meaning
+   * - akt_pkg
+     - ``PixelW``, ``pixel_t``, ``RegionW``, ``region_t``,
+       ``pixel_region``
+     - 23, 7, function
+     - A hit's pixel, and the region of a pixel
+   * - akt_pkg
+     - ``MaskEntries``, ``MaskCountW``, ``mask_entry_t``
+     - 16, 16
+     - Mask table entries (valid, automatic, pixel) and their counts
+   * - akt_pkg
+     - ``HotCandidates``, ``CandidateCountW``
+     - 4, 16
+     - Candidates per link and their count
+   * - akt_pkg
+     - ``MapRegions``, ``MapCountW``, ``IntervalCountW``,
+       ``IntervalNumberW``, ``map_row_t``
+     - 128, 32, 16, 8, 64 bits
+     - Map rows
+   * - akt_pkg
+     - ``HotIntervalMin``, ``HotIntervalMax`` and the reset values,
+       ``MapReadWait``
+     - 8, 20, 16
+     - Register limits, and the map read's wait
+   * - akt_pkg
+     - ``monitor_counter_e``, ``monitor_read_e``
+     - 3 bits, 2 bits
+     - Monitor counters and the kinds of monitor read
+   * - akt_mask_if (modports ``monitor`` and ``lane``)
+     - ``mask_on``, ``entry`` (monitor out); ``masked``, ``masked_entry``,
+       ``tap_valid``, ``tap_data``, ``now`` (lane out)
+     - per link
+     - Tables to the lanes, compare outcomes and taps back
+   * - akt_mon_if (modports ``regs`` and ``monitor``)
+     - settings, ``restart``, ``hot_clear``, ``map_clear``, the entry write
+       and its answer, one read at a time with ``read_done``,
+       ``counter_step``
+     - per link
+     - Register block to monitors
+   * - akt_pkg
+     - ``close_info_t.masked``, ``marker_t.masked``, ``dir_entry_t.masked``
+     - 1 each
+     - The list's masked flag from the lane to the matcher
 
 Protocol models
 ---------------

@@ -12,9 +12,13 @@ and chooses its offers a cycle ahead, found cases 27 and 28. The top-level
 stall tests of the 4-link build found case 29, and a relock on h found case
 30. A pass over the plan for error correction on the banks found cases 31 to
 40, a pass over the plan for region-of-interest accepts found cases 41
-to 47, and a pass over the plan for clustering found cases 48 to 57. Each
-row gives the failing case, its severity, the fix, and the test or
-run that covers it.
+to 47, a pass over the plan for clustering found cases 48 to 57, and a
+pass over the plan for hot-pixel masking and occupancy maps found cases 58
+to 63. That pass also recounted the monitors' flops (about 1,400 a link)
+and the margin of a quiet pixel below the confirmation count (over
+4 x 10\ :sup:`4` times its rate), which the architecture now gives. Each
+row gives the failing case, its severity, the fix, and the test or run that
+covers it. The tests named for cases 58 to 63 are not yet written.
 
 .. list-table::
    :header-rows: 1
@@ -579,3 +583,66 @@ run that covers it.
      - ``full_table``, ``size_limit`` (cluster unit);
        ``test_full_cluster_waits_behind_an_open_oldest`` (model);
        ``cluster-conserve``, ``cluster-reach`` (formal)
+   * - 58
+     - Masked hits leave no trace in the fragment. Link 5 masks pixel P and
+       sends A, P and B in one crossing, the list stores A and B with no
+       flag, so stored + dropped is 2 against 3 sent, and nothing tells a
+       reader that a mask was at work, while an automatic entry takes
+       effect at a moment software does not see.
+     - medium
+     - A list gets a masked flag when its link's mask removed one of its
+       hits, carried by the marker into the directory. A fragment with such
+       lists has bit 25 of header word 0 set and a masked-links word, and
+       for those parts stored + dropped + masked equals the hits sent. The
+       flag does not end a part.
+     - ``test_mask_hot_pixel_mid_window`` (top)
+   * - 59
+     - ``MAP_CLEAR`` brings back the old count of a hit in flight. A hit
+       reads row r with a count of 10\ :sup:`6` a cycle before the clear
+       and writes 10\ :sup:`6` + 1 after it, which also sets the row valid
+       again.
+     - medium
+     - The clear also marks as invalid the row data that hits in flight
+       have read, so the map counts exactly the hits of words presented
+       from the write's ``BVALID`` cycle on.
+     - ``test_map_clear_every_phase`` (monitor unit)
+   * - 60
+     - A stuck pixel escapes through a wrapping candidate count. At
+       HOT_INTERVAL 16 a pixel firing in every crossing brings a 16-bit count
+       back to 0, below HOT_THRESHOLD, so it is nominated and dropped in
+       every interval.
+     - medium
+     - The candidate count saturates at 65,535.
+     - ``test_stuck_pixel_interval_16_and_20`` (monitor unit, a pixel
+       firing in every cycle and in every crossing)
+   * - 61
+     - A stage added for the mask moves enable, disable and resync by a
+       cycle. With the word delayed and the controls not, the hit of the
+       cycle before a disable is ignored, the word of the enable cycle is
+       taken, and a resync also drops the word before it.
+     - medium
+     - The compare runs in the lane's extension stage and adds no cycle.
+       Should a stage be added, every control that the lane samples is
+       delayed with the word.
+     - ``test_mask_enable_disable_resync_cycles`` (top, the enable, disable
+       and resync cycle checks with masking on)
+   * - 62
+     - One pixel can sit in two mask entries. Software writes P into entry 7
+       while P is automatic entry 2, or a confirmation of P meets a software
+       write of P. ``HOT_CLEAR`` or freeing one entry then leaves P masked,
+       and a masked hit's count has no single home.
+     - low
+     - A write of a pixel that another valid entry holds gets SLVERR, and a
+       confirmation whose pixel a write of the same cycle sets is dropped.
+     - ``test_mask_duplicate_write_and_insert`` (monitor unit, with the
+       monitor checker's assertion that no pixel is held twice)
+   * - 63
+     - A map read has no bound in cycles. When the strobe stops and a
+       locked link sends a hit of a new region in every cycle, the read
+       never finds the port free, and every later register response waits
+       with it.
+     - medium
+     - After 16 cycles of waiting the read takes the port, and the one hit
+       that loses its count is counted in ``MAP_MISSED``. The response comes
+       at most 24 cycles after the address.
+     - ``test_map_read_bound_no_strobe`` (top)
