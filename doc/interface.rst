@@ -1773,7 +1773,8 @@ registers of this section answer as in Registers.
 
 An entry's count and the map show every hit of a word presented 16 cycles or
 more before a read's address is taken. The monitor counters show those hits
-too, and every confirmation due at a strobe 32 cycles or more before it.
+too, and they and ``MASK`` show every confirmation due at a strobe 32
+cycles or more before it.
 
 Counters
 ~~~~~~~~
