@@ -161,6 +161,12 @@ test says so.
 Features
 --------
 
+The rows of hot-pixel masking and occupancy maps (F75 to F90, E18 to E21,
+C21 to C31 and R58 to R63) name tests and runs that are not yet written.
+The monitor unit testbench (``dv/unit/monitor``) drives a monitor's
+interfaces directly and sets NOW itself, so that intervals of
+2\ :sup:`16` and 2\ :sup:`20` crossings run in reasonable time.
+
 .. list-table::
    :header-rows: 1
    :widths: 4 30 40 26
@@ -859,6 +865,113 @@ Features
        ``akt_match_walker_checker.c_origin_late_cut``,
        ``akt_match_walker_checker.c_cut_empty``
 
+   * - F75
+     - On a locked link whose ``MASK_LINKS`` bit is set, a hit whose pixel
+       an entry holds is counted in MASKED_HITS and the entry's
+       count, takes no policer token, is neither late nor dropped and
+       reaches neither the finder nor the map, while headers, error words
+       and the words of an unlocked link are never masked
+     - ``test_mask_software_entries`` (top, entries written while traffic
+       runs, pixels at the region edges)
+     - None yet
+   * - F76
+     - The masked flag of a list, bit 25 of header word 0 and the
+       masked-links word after the mask word and the cluster mask word, the
+       flag not ending a part, stored + dropped + masked equal to the hits
+       sent, and no word in an expired fragment
+     - ``test_mask_hot_pixel_mid_window``, ``test_mask_roi_and_cluster_fragments``
+       (top)
+     - None yet
+   * - F77
+     - The occupancy map counts every unmasked hit of a locked link in its
+       region, whether it is then stored, policed, late or dropped, hits of
+       one region in consecutive cycles count exactly, and COUNTER_CLEAR
+       leaves the map alone. The saturation at 2\ :sup:`32` - 1 is not
+       tested
+     - ``test_map_counts_and_clear`` (top); ``test_map_forwarding_same_region``
+       (monitor unit)
+     - None yet
+   * - F78
+     - ``MAP_CLEAR`` counts exactly the hits of words presented from its
+       ``BVALID`` cycle on, and restarts the interval counts
+     - ``test_map_clear_every_phase`` (monitor unit, the clear at every
+       cycle phase of a burst on one region); ``test_map_counts_and_clear``
+       (top)
+     - None yet
+   * - F79
+     - An OCC read waits for a free read port, takes it after 16 cycles,
+       costs at most one count, counted in MAP_MISSED, and answers within 24
+       cycles of its address, in request order
+     - ``test_map_read_bound_no_strobe`` (top); ``test_map_read_wait_bound``
+       (monitor unit)
+     - None yet
+   * - F80
+     - Intervals aligned to NOW, an interval count that starts again at a new
+       interval number, nomination at HOT_NOMINATE unless a candidate or an
+       entry holds the pixel, NOMINATIONS and NOMINATIONS_LOST
+     - ``test_nomination_and_confirmation`` (monitor unit)
+     - None yet
+   * - F81
+     - Confirmation, with a candidate's count saturating at 65,535, the lowest
+       free entry with the automatic bit, HOT_MASKED, MASK_FULL, a pixel
+       already held dropped, the entry in place within 16 cycles of the
+       strobe, and HOT_CLEAR freeing the automatic entries
+     - ``test_nomination_and_confirmation``,
+       ``test_stuck_pixel_interval_16_and_20`` (monitor unit);
+       ``test_mask_hot_pixel_mid_window`` (top)
+     - None yet
+   * - F82
+     - A write of HOT_INTERVAL, HOT_NOMINATE or HOT_THRESHOLD restarts every
+       candidate, and one of ``MASK_LINKS`` or ``AUTO_LINKS`` the candidates
+       of the links whose bit changed, with the region counts kept
+     - ``test_restart_on_register_writes`` (monitor unit)
+     - None yet
+   * - F83
+     - The mask tables and maps hold through a disable, the drain and the
+       idle time, and candidates are confirmed during the drain and freed at
+       its end
+     - ``test_monitor_disable_drain`` (top)
+     - None yet
+   * - F84
+     - Reset frees every entry and candidate and empties every map, and an
+       access in the first cycle after reset is taken
+     - ``test_monitor_reset_in_mid_traffic_and_first_cycle`` (top)
+     - None yet
+   * - F85
+     - The monitor registers at their offsets with their reset values, the
+       16-bit register address, MASK reads and writes, MASK_COUNT, OCC,
+       and the six monitor counters of each link, saturating and cleared by
+       COUNTER_CLEAR, which leaves the entries' counts and the map alone
+     - ``test_mask_register_rules`` (top, links16 and links4)
+     - None yet
+   * - F86
+     - With every monitor register at its reset value, fragments and
+       counters are as without the monitors
+     - Every existing top-level test, unchanged
+     - None yet
+   * - F87
+     - At HOT_INTERVAL 12 and HOT_THRESHOLD 64, every pixel firing in 5 % of
+       crossings or more is masked within three intervals of starting to
+       fire, and no pixel firing in under 1 % of crossings is ever masked
+     - ``test_hot_pixel_targets`` (long)
+     - None
+   * - F88
+     - A link whose stuck pixel was being policed has no policer drops once
+       the pixel is masked
+     - ``test_stuck_pixel_policer_drops_stop`` (top)
+     - None
+   * - F89
+     - With masking and detection on for every link, at the load of F46,
+       nothing is lost and the readout time's 99.9th percentile stays under
+       600 cycles
+     - ``test_lossless_with_monitors_100k_cycles`` (long)
+     - None
+   * - F90
+     - On a clustered link masked hits never reach the finder, and the rule
+       of Stored and dropped words holds for the unmasked hits
+     - ``test_mask_clustered_links`` (top, cluster16)
+     - None yet
+
 Error cases
 -----------
 
@@ -965,6 +1078,32 @@ Error cases
        ``trigger-framing``, ``trigger-links16`` (formal, any mask beat)
      - ``akt_trigger_unit_cover.c_roi_mask_empty``,
        ``akt_trigger_unit_cover.c_roi_mask_beyond_links``
+
+   * - E18
+     - A MASK write with any of bits 29:23 set, with VALID 0 and a pixel
+       bit set, or with a pixel that another entry of the link holds gets
+       SLVERR and changes nothing
+     - ``test_mask_register_rules`` (top);
+       ``test_mask_duplicate_write_and_insert`` (monitor unit)
+     - None yet
+   * - E19
+     - HOT_INTERVAL outside 8 to 20, HOT_NOMINATE or HOT_THRESHOLD of 0, and
+       bits at or above NUM_LINKS in ``MASK_LINKS``, ``AUTO_LINKS``,
+       ``HOT_CLEAR`` or ``MAP_CLEAR`` get SLVERR
+     - ``test_mask_register_rules`` (top, links16 and links4)
+     - None yet
+   * - E20
+     - Writes to MASK_COUNT, OCC and the monitor counters, the words 0x818
+       and 0x81C + 32l, the monitor blocks of links at or above NUM_LINKS and
+       every other unmapped 16-bit address get SLVERR, and reads of them
+       return 0
+     - ``test_mask_register_rules`` (top, links16 and links4)
+     - None yet
+   * - E21
+     - A confirmation into a full mask table counts in MASK_FULL, and a
+       nomination with every candidate held in NOMINATIONS_LOST
+     - ``test_nomination_and_confirmation`` (monitor unit)
+     - None yet
 
 Corner cases
 ------------
@@ -1106,6 +1245,65 @@ specification of ``doc/interface.rst``.
      - ``akt_cluster_finder_cover.c_lone_hit_with_code``,
        ``akt_cluster_finder_cover.c_tot_saturates``,
        ``akt_cluster_finder_cover.c_split_size``
+
+   * - C21
+     - A hit masked in the cycle in which h closes its crossing sets that
+       list's masked flag or none, and never another list's
+     - ``test_masked_hits_in_the_cycle_of_a_closing_strobe`` (top)
+     - None yet
+   * - C22
+     - A mask write, ``MASK_LINKS``, ``HOT_CLEAR``, ``MAP_CLEAR`` or a
+       detection register write applies exactly to the words presented from
+       its ``BVALID`` cycle on
+     - ``test_mask_write_applies_from_bvalid`` (top, hits in every cycle
+       around the write); ``test_map_clear_every_phase`` (monitor unit)
+     - None yet
+   * - C23
+     - A MASK write and a confirmation into the same entry, or of the same
+       pixel, in one cycle, and a write of a pixel that a confirmation has
+       just put in another entry
+     - ``test_mask_duplicate_write_and_insert`` (monitor unit)
+     - None yet
+   * - C24
+     - HOT_CLEAR and a confirmation in one cycle, either outcome
+     - ``test_mask_duplicate_write_and_insert`` (monitor unit)
+     - None yet
+   * - C25
+     - An OCC read and a hit of its region in one cycle, either order
+     - ``test_map_forwarding_same_region`` (monitor unit)
+     - None yet
+   * - C26
+     - An OCC read while the link taps a hit of a new region in every cycle
+     - ``test_map_read_bound_no_strobe`` (top);
+       ``test_map_read_wait_bound`` (monitor unit)
+     - None yet
+   * - C27
+     - Two hits of one pixel in consecutive cycles that reach the nomination
+       count nominate it once
+     - ``test_nomination_once_for_consecutive_hits`` (monitor unit)
+     - None yet
+   * - C28
+     - Detection register, ``MASK_LINKS`` and ``AUTO_LINKS`` writes in the
+       middle of an interval
+     - ``test_restart_on_register_writes`` (monitor unit)
+     - None yet
+   * - C29
+     - Hits and nominations of a pixel in the 16 cycles after the strobe
+       that ends its candidate's interval
+     - ``test_nomination_and_confirmation`` (monitor unit, hits in every
+       cycle after the strobe)
+     - None yet
+   * - C30
+     - A disable or reset while candidates are held
+     - ``test_monitor_disable_drain``,
+       ``test_monitor_reset_in_mid_traffic_and_first_cycle`` (top)
+     - None yet
+   * - C31
+     - A region counted again 256 intervals later carries its interval count
+       on, and a change of HOT_INTERVAL does the same, which only brings a
+       spurious nomination
+     - ``test_interval_number_aliasing`` (monitor unit)
+     - None yet
 
 Design review
 -------------
@@ -1426,3 +1624,28 @@ Row R1 maps case 1 of ``doc/design_review.rst``, R2 maps case 2, and so on.
        ``cluster-conserve``, ``cluster-reach`` (formal)
      - ``akt_cluster_finder_cover.c_full_behind_oldest``,
        ``akt_cluster_finder_cover.c_open_behind_full_oldest``
+   * - R58
+     - Masked lists are flagged and named in the masked-links word, and the
+       accounting holds with the masked hits
+     - ``test_mask_hot_pixel_mid_window`` (top)
+     - None yet
+   * - R59
+     - MAP_CLEAR does not bring back the count of a hit in flight
+     - ``test_map_clear_every_phase`` (monitor unit)
+     - None yet
+   * - R60
+     - A pixel firing in every crossing at HOT_INTERVAL 16 and 20 is masked
+     - ``test_stuck_pixel_interval_16_and_20`` (monitor unit)
+     - None yet
+   * - R61
+     - Masking moves no enable, disable or resync by a cycle
+     - ``test_mask_enable_disable_resync_cycles`` (top)
+     - None yet
+   * - R62
+     - No pixel is held by two mask entries
+     - ``test_mask_duplicate_write_and_insert`` (monitor unit)
+     - None yet
+   * - R63
+     - A map read answers within 24 cycles when the strobe stops
+     - ``test_map_read_bound_no_strobe`` (top)
+     - None yet
