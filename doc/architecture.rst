@@ -1477,7 +1477,7 @@ nothing to do for a hit, so we put the mask compare there. The hit's pixel
 is compared with the 16 entries of its link in parallel, and the result
 goes to the check stage with the word. No cycle is added, so enable,
 disable, resync and every close keep the cycles they have today. The check
-stage treats a masked hit as taken: it takes no policer token, does not
+stage treats a masked hit as taken. It takes no policer token, does not
 count as late and does not reach the lane's entry register, and it sets the
 open list's masked bit, which goes out with the list's close as the
 ``masked`` bit of ``close_info_t``. The bit belongs to the first crossing of
