@@ -619,8 +619,8 @@ Hot-pixel masking and occupancy maps
 Each link has a pixel monitor beside its lane. It holds a mask table of 16
 pixels whose hits the lane removes, an occupancy map that counts the link's
 hits in 128 regions, and a detector that finds hot pixels and adds them to
-the mask table. With every register of this section at its reset value
-nothing is masked or detected, and the fragments and the counters of the
+the mask table. With every monitor register at its reset value nothing is
+masked or detected, and the fragments and the counters of the
 other sections are exactly as they would be without the monitors. The map
 counts in any case.
 
@@ -793,9 +793,10 @@ Reset frees them too.
 When a change applies
 ~~~~~~~~~~~~~~~~~~~~~
 
-A write to a register of this section takes effect at the clock edge that
-raises its ``BVALID``, and B is the first cycle in which that ``BVALID`` is
-high. It applies to every link word presented in cycle B or later and to no
+A write to HOT_INTERVAL, HOT_NOMINATE, HOT_THRESHOLD, ``MASK_LINKS``,
+``AUTO_LINKS``, ``HOT_CLEAR``, ``MAP_CLEAR`` or ``MASK`` takes effect at the
+clock edge that raises its ``BVALID``, and B is the first cycle in which that
+``BVALID`` is high. It applies to every link word presented in cycle B or later and to no
 word presented before, whatever is inside the block:
 
 * A ``MASK`` write, ``MASK_LINKS`` and ``HOT_CLEAR`` decide whether those
