@@ -3,7 +3,8 @@
 from akt_cluster import part_problems
 from akt_ecc import FILLER, TRAILER_MAGIC
 from akt_regs import (BANK_COUNTERS, CLUSTER_BIT, EXCUSING, FIELD_MAX, FRAG_MAGIC, GLOBAL_COUNTERS, LINK_COUNTERS,
-                      LINK_DROP_MAX, ROI_BIT, TRUNCATED, flag_names, split_header, split_link_word)
+                      LINK_DROP_MAX, MASKED_BIT, MONITOR_COUNTERS, ROI_BIT, TRUNCATED, flag_names, split_header,
+                      split_link_word)
 
 # Counters that count words on a clustered link
 WORD_COUNTERS = {"HITS_STORED", "QUOTA_DROPS", "OVERFLOW_DROPS"}
@@ -42,7 +43,7 @@ def words_to_beats(words):
 def header_length(words):
     if not words:
         return 4
-    return 4 + ((words[0] >> ROI_BIT) & 1) + ((words[0] >> CLUSTER_BIT) & 1)
+    return 4 + ((words[0] >> ROI_BIT) & 1) + ((words[0] >> CLUSTER_BIT) & 1) + ((words[0] >> MASKED_BIT) & 1)
 
 
 def split_fragment(words, num_links, tail=None):
@@ -54,7 +55,8 @@ def split_fragment(words, num_links, tail=None):
         return None, None, [f"fragment of {len(words)} words"]
     header = split_header(words)
     header["mask"] = words[4] if header["roi"] else None
-    header["cluster_mask"] = words[length - 1] if header["clustered"] else None
+    header["cluster_mask"] = words[4 + header["roi"]] if header["clustered"] else None
+    header["masked_links"] = words[length - 1] if header["masked"] else None
     links = []
     errors = []
     position = length
@@ -122,9 +124,21 @@ def check_fragment(expectation, words, num_links, decode=None):
         problems.append(f"not expired, but the model expects it expired ({'; '.join(trigger.notes)})")
         return problems
 
+    # bit 25 of word 0 goes with the masked-links word, checked below
+    masked_bit = 1 << MASKED_BIT
     for index in [0, 1, 2] + list(range(4, len(expectation.header))):
-        if words[index] != expectation.header[index]:
+        seen, want = words[index], expectation.header[index]
+        if index == 0:
+            seen, want = seen & ~masked_bit, want & ~masked_bit
+        if seen != want:
             problems.append(f"header word {index} {words[index]:#010x}, expected {expectation.header[index]:#010x}")
+    masked = header["masked_links"] if header["masked"] else 0
+    required, allowed = expectation.masked_links
+    if header["masked"] and not masked:
+        problems.append("header word 0 has the masked bit and the masked-links word is zero")
+    if masked & ~allowed or required & ~masked:
+        problems.append(f"masked-links word {masked:#010x}, expected every link of {required:#010x} and none "
+                        f"outside {allowed:#010x}")
     if links is None:
         return problems
     problems += check_tail(expectation, tail)
@@ -137,7 +151,8 @@ def check_fragment(expectation, words, num_links, decode=None):
 
     for (word, hits), link_expectation in zip(links, expectation.links):
         link = link_expectation.link
-        problems += [f"link {link}: {line}" for line in check_link(link_expectation, word, hits)]
+        problems += [f"link {link}: {line}" for line in check_link(link_expectation, word, hits,
+                                                                   bool(masked >> link & 1))]
         if decode is not None and not link_expectation.clustered:
             # filler words and hits delivered with an uncorrectable error carry no testbench encoding
             checked = [hit for index, hit in enumerate(hits)
@@ -159,7 +174,20 @@ def check_tail(expectation, tail):
             f"{expectation.fillers} and {[f'{word:#010x}' for word in want[expectation.fillers:]] or 'no trailer'}"]
 
 
-def check_link(expectation, word, hits):
+def check_link(expectation, word, hits, masked=None):
+    """masked tells whether the fragment names the link in its masked-links word. A part whose hits may or may
+    not have been masked passes when one of its alternatives with that flag does."""
+    if expectation.alternatives is not None:
+        choices = [other for other in expectation.alternatives if masked is None or other.masked in (None, masked)]
+        if not choices:
+            return [f"the masked-links word {'names' if masked else 'leaves out'} the link, which the model does "
+                    f"not allow"]
+        results = [check_link_alone(other, word, hits) for other in choices]
+        return [] if any(not result for result in results) else results[0]
+    return check_link_alone(expectation, word, hits)
+
+
+def check_link_alone(expectation, word, hits):
     fields = split_link_word(word)
     problems = []
     if fields["link"] != expectation.link:
@@ -307,3 +335,45 @@ def check_counters(expect, global_values, link_values, num_links):
             problems.append(f"link {link}: counters account for {accounted} words, expected {sent} hits "
                             f"({uncounted} of them queued at a disable) and {headers} refused headers")
     return problems
+
+
+def check_monitor_reads(model, reads):
+    """Reads of the pixel monitors' registers against the model: (start, end, addr, value, resp) as the testbench
+    keeps them, start the cycle the read was issued and end the cycle of its response."""
+    monitor = model.monitor
+    monitor.add_map_misses(reads)
+    problems = []
+    for start, end, addr, value, resp in reads:
+        want = monitor.read_expectation(addr, start, end)
+        if want is None:
+            continue
+        response, low, high, values = want
+        if resp != response:
+            problems.append(f"read of {addr:#06x} in cycles {start} to {end} got response {resp}, expected "
+                            f"{response}")
+        elif values is not None and value not in values:
+            problems.append(f"read of {addr:#06x} in cycles {start} to {end} gave {value:#x}, expected one of "
+                            f"{', '.join(f'{item:#x}' for item in sorted(values))}")
+        elif values is None and not low <= value <= high:
+            problems.append(f"read of {addr:#06x} in cycles {start} to {end} gave {value}, expected {low}..{high}")
+    return problems
+
+
+def check_monitor_counters(model, link_values, reads=()):
+    """The six monitor counters of each link, read once traffic has stopped; link_values[link][name]."""
+    monitor = model.monitor
+    monitor.add_map_misses(reads)
+    problems = []
+    for link, values in enumerate(link_values):
+        for name in MONITOR_COUNTERS:
+            if name not in values:
+                continue
+            low, high = monitor.links[link].counters[name].final()
+            if not low <= values[name] <= high:
+                problems.append(f"link {link} {name} reads {values[name]}, expected {low}..{high}")
+    return problems
+
+
+def check_map(model, link, occ_values, map_missed):
+    """A link's 128 OCC values and its MAP_MISSED, read once traffic has stopped."""
+    return model.monitor.map_problems(link, occ_values, map_missed)

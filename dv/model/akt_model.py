@@ -1,8 +1,10 @@
 """Transaction-level reference model of akeley-tm."""
 
 import bisect
+import copy
 
 from akt_cluster import OPEN_CLUSTERS, PIXELS_MAX, ClusterFinder, cluster_words
+from akt_monitor import DEFERRED, Monitors, mask_alternatives, masked_state
 from akt_ecc import (CAPTURE_VALID, CORRECTED, DATA, INJECT_ARM, POINTER, POINTER_CODE, UNCORRECTABLE, CellErrors,
                      cluster_link_part, inject_mask, inject_refused, link_part, split_inject)
 from akt_regs import (ADDR, BANK_COUNTERS, CTRL_COUNTER_CLEAR, CTRL_ENABLE, ERROR, FIELD_MAX, GLOBAL_COUNTERS, LATE,
@@ -103,7 +105,7 @@ class HitList:
     __slots__ = ("link", "xing", "sent", "stored", "stored_cycles", "min_stored", "max_stored", "hits_exact",
                  "dropped", "dropped_exact", "dropped_alt", "flags", "flags_opt", "closed", "maybe_truncating",
                  "drop_reasons", "cut", "quota_drops", "share", "carried", "note", "errors",
-                 "close_cycle", "words")
+                 "close_cycle", "words", "masked", "masked_maybe", "optional")
 
     def __init__(self, link, xing):
         self.link = link
@@ -130,6 +132,22 @@ class HitList:
         self.errors = None
         self.close_cycle = None
         self.words = None
+        self.masked = 0
+        self.masked_maybe = False
+        self.optional = []
+
+    def without(self, masked):
+        """A copy in which these (stored index, sent index) hits were masked."""
+        stored = {index for index, _ in masked}
+        sent = {index for _, index in masked}
+        other = copy.copy(self)
+        other.stored = [hit for index, hit in enumerate(self.stored) if index not in stored]
+        other.stored_cycles = [cycle for index, cycle in enumerate(self.stored_cycles) if index not in stored]
+        other.sent = [hit for index, hit in enumerate(self.sent) if index not in sent]
+        other.masked = self.masked + len(masked)
+        other.masked_maybe = False
+        other.optional = []
+        return other
 
     def cells(self):
         """Cells of the list: its words on a clustered link, its hits otherwise."""
@@ -364,6 +382,8 @@ class LinkExpectation:
         self.clustered = False
         self.cluster_lists = None
         self.cluster_size = None
+        self.masked = False
+        self.alternatives = None
 
 
 class FragmentExpectation:
@@ -379,6 +399,7 @@ class FragmentExpectation:
         self.fillers = 0
         self.trailer_mask = 0
         self.cluster_mask = None
+        self.masked_links = (0, 0)
 
 
 class Expectation:
@@ -427,7 +448,8 @@ class Model:
     xing_width is the width of a crossing in the build (AKT_XING_W), which sets the lag limits."""
 
     def __init__(self, num_links=16, ring_depth=512, max_trig=16, arrival_xings=12, wild_links=(), cluster_links=(),
-                 open_clusters=OPEN_CLUSTERS, pixels_max=PIXELS_MAX, cluster_register=False, xing_width=32):
+                 open_clusters=OPEN_CLUSTERS, pixels_max=PIXELS_MAX, cluster_register=False, xing_width=32,
+                 monitors=False):
         self.num_links = num_links
         self.wild_links = set(wild_links)
         self.cluster_links = frozenset(cluster_links)
@@ -511,6 +533,9 @@ class Model:
         self.injection = None
         self.injections = []
 
+        # With monitors, the pixel monitors' registers are mapped on the 16-bit register address
+        self.monitor = Monitors(self) if monitors else None
+
     @property
     def retention(self):
         return self.regs["LATENCY"] + self.regs["WINDOW"] + self.regs["LATE_MARGIN"]
@@ -536,9 +561,24 @@ class Model:
             return True
         return None if cycle > end else True
 
+    def drain_end_span(self):
+        """Cycles within which the current drain returns the data path to reset, or None while it cannot end."""
+        if self.disable_cycle is None:
+            return None
+        ends = [trigger.end_cycle for trigger in self.triggers if trigger.cycle <= self.disable_cycle]
+        if any(end is None for end in ends):
+            return None
+        end = max([self.disable_cycle] + ends)
+        return end, end + DRAIN_SLACK
+
     def register_name(self, addr):
         """The register at a byte address, the low two bits ignored; None where unmapped."""
         addr &= ~3
+        if self.monitor is not None:
+            addr &= 0xFFFF
+            register = self.monitor.register_name(addr)
+            if register is not None:
+                return "MONITOR", register
         for base, name in ((LINK_RESERVE_BASE, "LINK_RESERVE"), (LINK_CAP_BASE, "LINK_CAP")):
             if base <= addr < base + 4 * self.num_links:
                 return name, (addr - base) // 4
@@ -551,11 +591,14 @@ class Model:
         name = next((key for key, value in ADDR.items() if value == addr), None)
         return name, None
 
-    def write_register(self, cycle, addr, data, strb, b_cycle=None):
-        """Apply one register write and return the response it must get."""
+    def write_register(self, cycle, addr, data, strb, b_cycle=None, response_index=None):
+        """Apply one register write and return the response it must get. A MASK write that sets a pixel returns
+        DEFERRED, and its response replaces write_responses[response_index] when it applies."""
         if strb != 0xF:
             return SLVERR
         name, link = self.register_name(addr)
+        if name == "MONITOR":
+            return self.monitor.write(cycle, b_cycle, link, data, response_index)
         if name in ("LINK_RESERVE", "LINK_CAP"):
             if not self.idle() or data > 32768:
                 return SLVERR
@@ -864,6 +907,8 @@ class Model:
 
     def clear_counters(self, cycle):
         self.clear_cycles.append(cycle)
+        if self.monitor is not None:
+            self.monitor.clear_counters(cycle)
         if self.idle():
             self.fold_cluster_counts(None)
         else:
@@ -910,6 +955,8 @@ class Model:
         self.h_cycles.append(cycle + 1)
         self.h_values.append(self.h)
         self.lanes = [Lane(link, self.e) for link in range(self.num_links)]
+        if self.monitor is not None:
+            self.monitor.start()
         for lane in self.lanes:
             lane.start_police(cycle, self.regs["POLICE_BURST"])
         self.held = [[0] * self.num_links for _ in range(self.num_links)]
@@ -986,6 +1033,8 @@ class Model:
         if self.enabled:
             self.follow_lag(cycle)
             self.free_list_errors(cycle)
+        if self.monitor is not None:
+            self.monitor.strobe(cycle)
 
     def latest_with_low_bits(self, low):
         """Distance back from NOW to the latest crossing with these low bcid bits, and its bcid."""
@@ -1328,12 +1377,15 @@ class Model:
         lane.last_hit_cycle = cycle
         if lane.locked:
             hit_list = lane.lists[lane.cur]
+            if self.monitor is not None and self.monitor_hit(lane, hit_list, cycle, data):
+                return
             hit_list.sent.append(data)
             self.store_hit(lane, hit_list, cycle, data)
         elif lane.late_mode:
             late_list = lane.late_list
             late_list.sent.append(data)
             if cycle <= lane.late_until:
+                self.monitor_maybe_locked(lane, cycle, data)
                 late_list.uncertain_hits("hit at the late close")
                 late_list.stored.append(data)
                 late_list.stored_cycles.append(cycle)
@@ -1347,6 +1399,7 @@ class Model:
             if open_list is not None:
                 open_list.sent.append(data)
                 if cycle <= lane.resync_until:
+                    self.monitor_maybe_locked(lane, cycle, data)
                     open_list.uncertain_hits("resync")
                     open_list.stored.append(data)
                     open_list.stored_cycles.append(cycle)
@@ -1357,6 +1410,48 @@ class Model:
                     return
             counters["UNLOCKED_DROPS"].add()
             lane.drop_log.hits.append(cycle)
+
+    def monitor_hit(self, lane, hit_list, cycle, hit):
+        """The mask compare and the map tap of a hit of a locked link. Returns True when the hit went no further
+        as a plain hit: masked, or taken here as a hit that may be masked."""
+        monitor = self.monitor
+        link = lane.link
+        verdict, entry = monitor.compare(link, cycle, hit)
+        if verdict is None:
+            monitor.tap(link, cycle, hit)
+            return False
+        if verdict == "masked":
+            monitor.mask_hit(link, cycle, entry)
+            self.hits_sent[link] -= 1
+            hit_list.masked += 1
+            return True
+
+        # Its entry may not have landed yet, so the hit is masked, or tapped and stored as any other
+        monitor.mask_hit(link, cycle, entry, certain=False)
+        monitor.tap(link, cycle, hit, certain=False)
+        self.uncounted[link] += 1
+        hit_list.masked_maybe = True
+        stored = len(hit_list.stored)
+        sent = len(hit_list.sent)
+        hit_list.sent.append(hit)
+        self.store_hit(lane, hit_list, cycle, hit)
+        if (len(hit_list.stored) == stored + 1 and hit_list.hits_exact and hit_list.dropped_exact
+                and hit_list.cut is None and not hit_list.maybe_truncating and self.regs["POLICE_RATE"] == 256):
+            hit_list.optional.append((stored, sent))
+        else:
+            self.expect.errors.append(f"link {link}: the hit in cycle {cycle} may be masked, and its list is not "
+                                      f"followed exactly")
+        return True
+
+    def monitor_maybe_locked(self, lane, cycle, hit):
+        """A hit that may or may not have found its link locked is tapped or not."""
+        if self.monitor is None:
+            return
+        if self.monitor.compare(lane.link, cycle, hit)[0] is not None:
+            self.expect.errors.append(f"link {lane.link}: the hit in cycle {cycle} may find its link locked and "
+                                      f"its pixel masked")
+            return
+        self.monitor.tap(lane.link, cycle, hit, certain=False)
 
     def header(self, lane, cycle, low):
         counters = self.lnk[lane.link]
@@ -1757,7 +1852,8 @@ class Model:
                 # NOW in the cycle of the write is the value before a strobe of that cycle
                 self.now_in_cycle = self.now - (1 if last_strobe_cycle == write_cycle else 0)
                 known = self.drain_state(write_cycle)
-                response = self.write_register(write_cycle, addr, data, strb, b_cycle)
+                response = self.write_register(write_cycle, addr, data, strb, b_cycle,
+                                               len(self.expect.write_responses))
                 self.expect.write_responses.append((write_cycle, addr, data, response if known else None))
         self.apply_pending(1 << 60, 0)
         self.finish()
@@ -1903,10 +1999,19 @@ class Model:
             return fragment
         fragment.may_expire = trigger.expired_either
         total = 0
+        required = allowed = 0
         for link in trigger.links:
             expectation = self.link_expectation(link, trigger)
             fragment.links.append(expectation)
-            total = total + len(expectation.hits) if expectation.exact and total is not None else None
+            exact = expectation.exact
+            if expectation.alternatives is not None:
+                exact = (all(other.exact for other in expectation.alternatives)
+                         and len({len(other.hits) for other in expectation.alternatives}) == 1)
+            total = total + len(expectation.hits) if exact and total is not None else None
+            if expectation.masked is not False:
+                allowed |= 1 << link
+            if expectation.masked:
+                required |= 1 << link
             fragment.fillers += expectation.fillers
             if expectation.trailer:
                 fragment.trailer_mask |= 1 << link
@@ -1914,9 +2019,11 @@ class Model:
                 self.count_reads(trigger, expectation.reads, certain=not fragment.may_expire)
         if total is not None:
             total += fragment.fillers
+        # the masked-links word follows the header words below, when any carried part has a masked list
+        fragment.masked_links = (required, allowed)
         fragment.header = [
             header_word0(trigger.bcid, trigger.window, trigger.offset, trigger.trigger_class, False, False, roi,
-                         clustered),
+                         clustered, masked=bool(required)),
             trigger.trigger_id,
             trigger.orbit,
             header_word3(total, self.num_links) if total is not None else None,
@@ -1957,6 +2064,9 @@ class Model:
                 loose.uncertain_hits("not followed by the model")
                 loose.min_stored = 0
                 loose.flags_opt = ALL_FLAGS
+                loose.masked_maybe = True
+                if hit_list is not None:
+                    loose.masked = hit_list.masked
                 if hit_list is None or not hit_list.closed:
                     self.expect.open_lists += 1
                 hit_list = loose
@@ -1964,10 +2074,34 @@ class Model:
         return lists
 
     def link_expectation(self, link, trigger):
-        if link in self.cluster_links:
-            return self.clustered_link_expectation(link, trigger)
-        expectation = LinkExpectation(link)
+        """A link's part. Where hits may or may not have been masked, one part for each way they can go."""
         lists = self.window_lists(link, trigger)
+        choices = mask_alternatives(lists)
+        if choices is None:
+            expectation = self.part_expectation(link, trigger, lists)
+            expectation.masked = masked_state(lists)
+            return expectation
+        if not choices:
+            self.expect.errors.append(f"link {link} of {trigger.describe()}: too many hits that may be masked")
+            choices = [lists]
+        alternatives = []
+        for alternative in choices:
+            expectation = self.part_expectation(link, trigger, alternative)
+            expectation.masked = masked_state(alternative)
+            alternatives.append(expectation)
+        if any(hit_list.errors for hit_list in lists):
+            self.expect.errors.append(f"link {link} of {trigger.describe()}: a bank error in a list with hits "
+                                      f"that may be masked")
+        combined = alternatives[0]
+        combined.alternatives = alternatives
+        masked = {expectation.masked for expectation in alternatives}
+        combined.masked = masked.pop() if len(masked) == 1 else None
+        return combined
+
+    def part_expectation(self, link, trigger, lists):
+        if link in self.cluster_links:
+            return self.clustered_link_expectation(link, trigger, lists)
+        expectation = LinkExpectation(link)
         expectation.sent = [hit for hit_list in lists for hit in hit_list.sent]
         lane = trigger.lanes[link]
         if link in self.wild_links and lane.diverged_from is not None and trigger.last >= lane.diverged_from:
@@ -2054,12 +2188,11 @@ class Model:
         return expectation
 
 
-    def clustered_link_expectation(self, link, trigger):
+    def clustered_link_expectation(self, link, trigger, lists):
         """A clustered link's part: the cluster words of each list's hits, with whole lists cut at 4095 words."""
         expectation = LinkExpectation(link)
         expectation.clustered = True
         expectation.cluster_size = self.cluster_size
-        lists = self.window_lists(link, trigger)
         expectation.sent = [hit for hit_list in lists for hit in hit_list.sent]
         open_clusters, pixels_max = self.cluster_size
         if all(hit_list.exact for hit_list in lists):

@@ -37,6 +37,33 @@ BANK_COUNTER_BASE = 0x400
 BANK_COUNTER_STRIDE = 32
 RETIRED_CELLS_BASE = 0x410
 
+# Pixel monitors
+MONITOR_ADDR = {
+    "HOT_INTERVAL": 0x700,
+    "HOT_NOMINATE": 0x704,
+    "HOT_THRESHOLD": 0x708,
+    "MASK_LINKS": 0x70C,
+    "AUTO_LINKS": 0x710,
+    "HOT_CLEAR": 0x714,
+    "MAP_CLEAR": 0x718,
+}
+MONITOR_COUNTER_BASE = 0x800
+MONITOR_COUNTER_STRIDE = 32
+MASK_BASE = 0x1000
+MASK_LINK_STRIDE = 128
+MASK_ENTRY_STRIDE = 8
+MASK_COUNT_OFFSET = 4
+OCC_BASE = 0x8000
+OCC_LINK_STRIDE = 512
+
+MASK_ENTRIES = 16
+CANDIDATES = 4
+MAP_REGIONS = 128
+MAP_READ_WAIT = 16
+PIXEL_BITS = 23
+MASK_VALID = 1 << 31
+MASK_AUTOMATIC = 1 << 30
+
 BLOCK_ID = 0x414B5401
 
 GLOBAL_COUNTERS = [
@@ -57,6 +84,15 @@ LINK_COUNTERS = [
     "LATE_HITS",
     "ERRORS",
     "UNLOCKED_DROPS",
+]
+
+MONITOR_COUNTERS = [
+    "MASKED_HITS",
+    "NOMINATIONS",
+    "NOMINATIONS_LOST",
+    "HOT_MASKED",
+    "MASK_FULL",
+    "MAP_MISSED",
 ]
 
 BANK_COUNTERS = [
@@ -100,6 +136,7 @@ LINK_DROP_MAX = 2047
 DATA_ERROR_BIT = 23
 ROI_BIT = 23
 CLUSTER_BIT = 24
+MASKED_BIT = 25
 
 
 def global_counter_addr(name):
@@ -118,14 +155,44 @@ def retired_cells_addr(bank):
     return RETIRED_CELLS_BASE + BANK_COUNTER_STRIDE * bank
 
 
+def monitor_counter_addr(link, name):
+    return MONITOR_COUNTER_BASE + MONITOR_COUNTER_STRIDE * link + 4 * MONITOR_COUNTERS.index(name)
+
+
+def mask_addr(link, entry):
+    return MASK_BASE + MASK_LINK_STRIDE * link + MASK_ENTRY_STRIDE * entry
+
+
+def mask_count_addr(link, entry):
+    return mask_addr(link, entry) + MASK_COUNT_OFFSET
+
+
+def occ_addr(link, region):
+    return OCC_BASE + OCC_LINK_STRIDE * link + 4 * region
+
+
+def mask_entry_word(pixel, automatic=False):
+    return MASK_VALID | (int(automatic) << 30) | (pixel & ((1 << PIXEL_BITS) - 1))
+
+
+def pixel_of(hit):
+    """Chip, column and row of a hit, bits 31:9."""
+    return (hit >> 9) & ((1 << PIXEL_BITS) - 1)
+
+
+def region_of(pixel):
+    """Chip, column bit 8 and row bits 9:8 of a pixel."""
+    return ((pixel >> 18) << 2) | ((pixel >> 8) & 3)
+
+
 def command_word(trigger_id, bcid, trigger_class, opcode=OPCODE_ACCEPT):
     return ((opcode & 0xF) << 60) | ((trigger_class & 1) << 59) | ((bcid & 0xFFF) << 32) | (trigger_id & 0xFFFFFFFF)
 
 
-def header_word0(bcid, window, offset, trigger_class, expired, cmd_error, roi=False, clustered=False):
-    return ((FRAG_MAGIC << 28) | (int(clustered) << CLUSTER_BIT) | (int(roi) << ROI_BIT) | (int(cmd_error) << 22)
-            | (int(expired) << 21) | (trigger_class << 20) | ((offset & 0xF) << 16) | ((window & 0xF) << 12)
-            | (bcid & 0xFFF))
+def header_word0(bcid, window, offset, trigger_class, expired, cmd_error, roi=False, clustered=False, masked=False):
+    return ((FRAG_MAGIC << 28) | (int(masked) << MASKED_BIT) | (int(clustered) << CLUSTER_BIT) | (int(roi) << ROI_BIT)
+            | (int(cmd_error) << 22) | (int(expired) << 21) | (trigger_class << 20) | ((offset & 0xF) << 16)
+            | ((window & 0xF) << 12) | (bcid & 0xFFF))
 
 
 def header_word3(hit_words, num_links):
@@ -159,7 +226,8 @@ def split_header(words):
     w0, w1, w2, w3 = words[:4]
     return {
         "magic": (w0 >> 28) & 0xF,
-        "zero0": (w0 >> 25) & 0x7,
+        "zero0": (w0 >> 26) & 0x3,
+        "masked": (w0 >> MASKED_BIT) & 1,
         "clustered": (w0 >> CLUSTER_BIT) & 1,
         "roi": (w0 >> ROI_BIT) & 1,
         "cmd_error": (w0 >> 22) & 1,
