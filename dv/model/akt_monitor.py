@@ -240,8 +240,8 @@ class Monitors:
                       record)
         return DEFERRED
 
-    def schedule(self, cycle, action, *arguments):
-        self.model.pending.append((cycle, -1, action, arguments))
+    def schedule(self, cycle, action, *arguments, order=-1):
+        self.model.pending.append((cycle, order, action, arguments))
         self.model.pending.sort(key=lambda item: (item[0], item[1]))
 
     def set_detection(self, cycle, name, value):
@@ -400,7 +400,8 @@ class Monitors:
             threshold = self.regs["HOT_THRESHOLD"]
             for candidate in ending:
                 if candidate["low"] >= threshold:
-                    self.schedule(cycle + 1, self.insert, monitor.link, candidate["pixel"], cycle)
+                    # after the software changes of that cycle, which win over an insert
+                    self.schedule(cycle + 1, self.insert, monitor.link, candidate["pixel"], cycle, order=-0.5)
                 elif candidate["high"] >= threshold:
                     self.error(f"link {monitor.link}: whether pixel {candidate['pixel']:#08x} reached "
                                f"HOT_THRESHOLD by cycle {cycle} is not known")
