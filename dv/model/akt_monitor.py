@@ -1,5 +1,6 @@
 """Reference model of the pixel monitors: mask tables, occupancy maps and hot-pixel detection."""
 
+import bisect
 import itertools
 
 from akt_regs import (CANDIDATES, MAP_REGIONS, MAP_READ_WAIT, MASK_AUTOMATIC, MASK_BASE, MASK_COUNT_OFFSET,
@@ -25,6 +26,10 @@ OCC_READ_CYCLES = MAP_READ_WAIT + 8
 LIMITS = {"HOT_INTERVAL": (8, 20), "HOT_NOMINATE": (1, 0xFFFF), "HOT_THRESHOLD": (1, 0xFFFF)}
 RESET = {"HOT_INTERVAL": 12, "HOT_NOMINATE": 128, "HOT_THRESHOLD": 64, "MASK_LINKS": 0, "AUTO_LINKS": 0}
 WRITE_ONLY = ("HOT_CLEAR", "MAP_CLEAR")
+
+# The address blocks of the monitors, in which every word that names no register gets SLVERR
+BLOCKS = ((0x700, 0x800), (MONITOR_COUNTER_BASE, MONITOR_COUNTER_BASE + MONITOR_COUNTER_STRIDE * 16),
+          (MASK_BASE, MASK_BASE + MASK_LINK_STRIDE * 16), (OCC_BASE, OCC_BASE + OCC_LINK_STRIDE * 16))
 
 # A register write whose response is given when it applies
 DEFERRED = "deferred"
@@ -427,7 +432,8 @@ class Monitors:
     # Reads
     def add_map_misses(self, reads):
         """A read of OCC that waits takes the port after MAP_READ_WAIT cycles, and costs a hit when one needs the
-        port then. Only a read with hits of its link while it waits can cost one."""
+        port then. The tap leaves the port free in every cycle without a hit, so only a read that meets a run of
+        MAP_READ_WAIT hits in consecutive cycles can cost one."""
         if self.misses_added:
             return
         self.misses_added = True
@@ -436,15 +442,18 @@ class Monitors:
             if register is None or register[0] != "OCC" or resp != OKAY:
                 continue
             monitor = self.links[register[1]]
-            if any(start <= cycle <= end for cycle in monitor.tap_cycles):
+            if longest_run(monitor.tap_cycles, start - COUNT_LAG, end) >= MAP_READ_WAIT:
                 monitor.counters["MAP_MISSED"].add(start, end, certain=False)
                 monitor.miss_reads.append(start)
 
     def read_expectation(self, addr, start, end):
         """(response, least, most, values) for a read issued in cycle start and answered in cycle end, values
         being the set allowed when it is not a range; None when addr is no monitor register."""
-        register = self.register_name(addr & ~3 & 0xFFFF)
+        addr &= ~3 & 0xFFFF
+        register = self.register_name(addr)
         if register is None:
+            if any(low <= addr < high for low, high in BLOCKS):
+                return SLVERR, 0, 0, None
             return None
         name, link, index = register
         first, last = start - 1, end
@@ -478,6 +487,21 @@ class Monitors:
                 problems.append(f"link {link}: OCC[{region}] reads {value}, expected {least}..{most} "
                                 f"less at most {map_missed} missed")
         return problems
+
+
+def longest_run(cycles, first, last):
+    """The longest run of consecutive cycles in a sorted list, within first..last."""
+    position = bisect.bisect_left(cycles, first)
+    longest = run = 0
+    previous = None
+    while position < len(cycles) and cycles[position] <= last:
+        cycle = cycles[position]
+        if cycle != previous:
+            run = run + 1 if previous is not None and cycle == previous + 1 else 1
+            longest = max(longest, run)
+        previous = cycle
+        position += 1
+    return longest
 
 
 def mask_alternatives(lists, limit=64):

@@ -516,36 +516,42 @@ def test_map_clear_is_exact():
     occ[region] = 2
     assert check_map(model, 3, occ, 1) == []
     # A read across the clear never shows the two hits of crossing 12 before it together with those of
-    # crossing 10. Each of the two reads there may have cost one of the hits after the clear, so a later read may
-    # show 1.
+    # crossing 10, and five hits cannot hold a read long enough to cost one.
     reads = [(b_cycle - 1, b_cycle + 3, occ_addr(3, region), 3, OKAY),
              (b_cycle - 1, b_cycle + 3, occ_addr(3, region), 4, OKAY),
-             (b_cycle + 20, b_cycle + 24, occ_addr(3, region), 2, OKAY),
-             (b_cycle + 20, b_cycle + 24, occ_addr(3, region), 4, OKAY)]
-    problems = check_monitor_reads(model, reads)
-    assert problems == [f"read of {occ_addr(3, region):#06x} in cycles {b_cycle - 1} to {b_cycle + 3} gave 4, "
-                        f"expected 0..3",
-                        f"read of {occ_addr(3, region):#06x} in cycles {b_cycle + 20} to {b_cycle + 24} gave 4, "
-                        f"expected 1..3"]
+             (b_cycle + 20, b_cycle + 24, occ_addr(3, region), 3, OKAY),
+             (b_cycle + 20, b_cycle + 24, occ_addr(3, region), 2, OKAY)]
+    address = occ_addr(3, region)
+    assert check_monitor_reads(model, reads) == [
+        f"read of {address:#06x} in cycles {b_cycle - 1} to {b_cycle + 3} gave 4, expected 0..3",
+        f"read of {address:#06x} in cycles {b_cycle + 20} to {b_cycle + 24} gave 2, expected 3..3"]
 
 
 def test_occ_read_may_cost_one_hit():
-    """An OCC read while link 1 sends may take the port from one hit, which MAP_MISSED counts. Read once the
-    traffic stops, the map and MAP_MISSED add up to the tapped hits."""
-    bench = Bench()
-    hits = [hit(2, 2, index) for index in range(6)]
-    bench.send(1, 10, hits)
+    """A read of OCC waits while link 1's tap uses the port, and after MAP_READ_WAIT cycles takes it from one
+    hit, which MAP_MISSED counts. Read once the traffic stops, the map and MAP_MISSED add up to the tapped
+    hits. Six hits in a row cannot hold a read that long, twenty can."""
+    bench = Bench(period=40)
+    short = [hit(2, 2, index) for index in range(6)]
+    burst = [hit(2, 3, index) for index in range(20)]
+    bench.send(1, 10, short)
+    bench.send(1, 12, burst)
     model, _ = bench.run()
+    region = region_of(pixel_of(short[0]))
     first = bench.hit_cycle(1, 10, 0)
-    region = region_of(pixel_of(hits[0]))
-    reads = [(first, first + 20, occ_addr(1, region), 2, OKAY)]
+    burst_first = bench.hit_cycle(1, 12, 0)
+    reads = [(first, first + 20, occ_addr(1, region), 2, OKAY),
+             (burst_first, burst_first + 26, occ_addr(1, region), 6, OKAY)]
     assert check_monitor_reads(model, reads) == []
-    assert check_monitor_counters(model, [{"MAP_MISSED": 1}, {"MAP_MISSED": 1}, {}, {}]) == [
-        "link 0 MAP_MISSED reads 1, expected 0..0"]
+    assert check_monitor_counters(model, [{"MAP_MISSED": 0}, {"MAP_MISSED": 1}, {}, {}]) == []
+    assert check_monitor_counters(model, [{}, {"MAP_MISSED": 2}, {}, {}]) == [
+        "link 1 MAP_MISSED reads 2, expected 0..1"]
     occ = [0] * 128
-    occ[region] = 5
+    occ[region] = 25
     assert check_map(model, 1, occ, 1) == []
     assert check_map(model, 1, occ, 0)
+    occ[region] = 26
+    assert check_map(model, 1, occ, 0) == []
 
 
 def test_register_reads_and_ranges():
