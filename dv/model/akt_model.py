@@ -4,9 +4,9 @@ import bisect
 import copy
 
 from akt_cluster import OPEN_CLUSTERS, PIXELS_MAX, ClusterFinder, cluster_words
-from akt_monitor import DEFERRED, Monitors, mask_alternatives, masked_state
 from akt_ecc import (CAPTURE_VALID, CORRECTED, DATA, INJECT_ARM, POINTER, POINTER_CODE, UNCORRECTABLE, CellErrors,
                      cluster_link_part, inject_mask, inject_refused, link_part, split_inject)
+from akt_monitor import Monitors, mask_alternatives, masked_state
 from akt_regs import (ADDR, BANK_COUNTERS, CTRL_COUNTER_CLEAR, CTRL_ENABLE, ERROR, FIELD_MAX, GLOBAL_COUNTERS, LATE,
                       LINK_CAP_BASE, LINK_COUNTERS, LINK_DROP_MAX, LINK_RESERVE_BASE, LOST, OKAY, OPCODE_ACCEPT,
                       OPCODE_ROI_ACCEPT, PHYS, SLVERR, SPY, TRUNCATED, header_word0, header_word3, link_word,

@@ -1,19 +1,23 @@
 """Hand-worked cases of the pixel monitors in the reference model: masking, the map and hot-pixel detection."""
 
+import json
 import pathlib
 import sys
 
+import pytest
+
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
-from akt_check import check_counters, check_fragment, check_map, check_monitor_counters  # noqa: E402
-from akt_check import check_monitor_reads  # noqa: E402
+from akt_check import (check_counters, check_fragment, check_map, check_monitor_counters,  # noqa: E402
+                       check_monitor_reads)
 from akt_model import Model, Record  # noqa: E402
 from akt_monitor import (CONFIRM_CYCLES, COUNT_MAX, COUNTER_MAX, DEFERRED, EMPTY, Tally,  # noqa: E402
                          table_insert, table_write)
-from akt_regs import (ADDR, LINK_COUNTERS, MASK_AUTOMATIC, MASK_VALID, MONITOR_ADDR, OKAY, OPCODE_ROI_ACCEPT,  # noqa: E402
-                      PHYS, SLVERR, TRUNCATED, command_word, header_word0, header_word3,
+from akt_regs import (ADDR, LINK_COUNTERS, MASK_AUTOMATIC, MASK_VALID, MONITOR_ADDR, OKAY,  # noqa: E402
+                      OPCODE_ROI_ACCEPT, PHYS, SLVERR, TRUNCATED, command_word, header_word0, header_word3,
                       link_word, mask_addr, mask_count_addr, mask_entry_word, monitor_counter_addr, occ_addr,
                       pixel_of, region_of)
+from test_akt_model import build_record, decode_hit  # noqa: E402
 
 FIRST_STROBE = 5
 HEADER_DELAY = 2
@@ -593,3 +597,24 @@ def test_counter_clear_and_model_without_monitors():
     assert model.monitor.links[0].entry_counts[0].final() == (3, 3)
     # the registers stay unmapped in a model without them
     assert Model(num_links=4).write_register(10, MONITOR_ADDR["MASK_LINKS"], 1, 0xF) == SLVERR
+
+
+CASES = sorted((pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases").glob("*.json"))
+
+
+@pytest.mark.parametrize("path", CASES, ids=[path.stem for path in CASES])
+def test_hand_cases_unchanged_with_the_monitors_at_reset(path):
+    """With every monitor register at its reset value the fragments and counters are those of the hand cases."""
+    case = json.loads(path.read_text())
+    model = Model(monitors=True, **case["build"])
+    expect = model.run(build_record(case))
+    num_links = case["build"]["num_links"]
+    hand = case["expect"]
+    for cls, key in ((PHYS, "phys"), (1, "spy")):
+        assert len(expect.fragments[cls]) == len(hand[key])
+        for fragment, words in zip(expect.fragments[cls], hand[key]):
+            words = [int(word, 0) if isinstance(word, str) else word for word in words]
+            assert check_fragment(fragment, words, num_links, decode_hit) == []
+    link_values = [{name: values[link] for name, values in hand["links"].items()} for link in range(num_links)]
+    assert check_counters(expect, hand["global"], link_values, num_links) == []
+    assert all(tally.final() == (0, 0) for monitor in model.monitor.links for tally in monitor.counters.values())
