@@ -1385,7 +1385,7 @@ class Model:
             late_list = lane.late_list
             late_list.sent.append(data)
             if cycle <= lane.late_until:
-                self.monitor_maybe_locked(lane, cycle, data)
+                self.monitor_maybe_locked(lane, late_list, cycle, data)
                 late_list.uncertain_hits("hit at the late close")
                 late_list.stored.append(data)
                 late_list.stored_cycles.append(cycle)
@@ -1399,7 +1399,7 @@ class Model:
             if open_list is not None:
                 open_list.sent.append(data)
                 if cycle <= lane.resync_until:
-                    self.monitor_maybe_locked(lane, cycle, data)
+                    self.monitor_maybe_locked(lane, open_list, cycle, data)
                     open_list.uncertain_hits("resync")
                     open_list.stored.append(data)
                     open_list.stored_cycles.append(cycle)
@@ -1443,15 +1443,18 @@ class Model:
                                       f"followed exactly")
         return True
 
-    def monitor_maybe_locked(self, lane, cycle, hit):
-        """A hit that may or may not have found its link locked is tapped or not."""
+    def monitor_maybe_locked(self, lane, hit_list, cycle, hit):
+        """A hit that may or may not have found its link locked is masked or tapped, or neither. A masked one
+        sets the masked flag of its list or of none."""
         if self.monitor is None:
             return
-        if self.monitor.compare(lane.link, cycle, hit)[0] is not None:
-            self.expect.errors.append(f"link {lane.link}: the hit in cycle {cycle} may find its link locked and "
-                                      f"its pixel masked")
+        verdict, entry = self.monitor.compare(lane.link, cycle, hit)
+        if verdict is None:
+            self.monitor.tap(lane.link, cycle, hit, certain=False)
             return
-        self.monitor.tap(lane.link, cycle, hit, certain=False)
+        self.monitor.mask_hit(lane.link, cycle, entry, certain=False)
+        hit_list.masked_maybe = True
+        self.uncounted[lane.link] += 1
 
     def header(self, lane, cycle, low):
         counters = self.lnk[lane.link]

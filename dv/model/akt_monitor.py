@@ -15,20 +15,23 @@ COUNT_MAX = 0xFFFF
 INTERVAL_NUMBER_MASK = 0xFF
 LATER = 1 << 60
 
-# Timing allowances. An automatic entry lands within CONFIRM_CYCLES of the strobe that ends its candidate, and a
-# counter takes the event of a link word at most COUNT_LAG cycles after the word.
-CONFIRM_CYCLES = 8
-COUNT_LAG = 8
+# A confirmation is made within CONFIRM_CYCLES of the strobe that ends its candidate, and its entry masks every
+# word from then on. Reads show the events of a word COUNT_SHOWN cycles after it, and a confirmation
+# CONFIRM_SHOWN cycles after its strobe, and may show them earlier.
+CONFIRM_CYCLES = 16
+COUNT_SHOWN = 16
+CONFIRM_SHOWN = 32
 
-# An OCC read is answered at most this long after its address is taken
-OCC_READ_CYCLES = MAP_READ_WAIT + 8
+# An OCC read costs a hit only once the tap holds the port this long, and always when the tap uses the port in
+# every cycle, which hits of one region this close together need not
+MISS_SPACING = 8
 
 LIMITS = {"HOT_INTERVAL": (8, 20), "HOT_NOMINATE": (1, 0xFFFF), "HOT_THRESHOLD": (1, 0xFFFF)}
 RESET = {"HOT_INTERVAL": 12, "HOT_NOMINATE": 128, "HOT_THRESHOLD": 64, "MASK_LINKS": 0, "AUTO_LINKS": 0}
 WRITE_ONLY = ("HOT_CLEAR", "MAP_CLEAR")
 
 # The address blocks of the monitors, in which every word that names no register gets SLVERR
-BLOCKS = ((0x700, 0x800), (MONITOR_COUNTER_BASE, MONITOR_COUNTER_BASE + MONITOR_COUNTER_STRIDE * 16),
+BLOCKS = ((0xF00, 0x1000), (MONITOR_COUNTER_BASE, MONITOR_COUNTER_BASE + MONITOR_COUNTER_STRIDE * 16),
           (MASK_BASE, MASK_BASE + MASK_LINK_STRIDE * 16), (OCC_BASE, OCC_BASE + OCC_LINK_STRIDE * 16))
 
 # A register write whose response is given when it applies
@@ -168,8 +171,11 @@ class LinkMonitor:
         self.map = [Tally(COUNTER_MAX, exact_clears=True) for _ in range(MAP_REGIONS)]
         self.tapped = Tally(1 << 48, exact_clears=True)
         self.tap_cycles = []
+        self.tap_regions = []
         self.rows = [None] * MAP_REGIONS
         self.candidates = []
+        self.ended = []
+        self.restarts = []
         self.counters = {name: Tally(COUNTER_MAX) for name in MONITOR_COUNTERS}
         self.miss_reads = []
 
@@ -253,7 +259,7 @@ class Monitors:
         self.regs[name] = value
         self.tracks[name].set(value, cycle)
         for monitor in self.links:
-            monitor.candidates = []
+            self.restart(monitor, cycle)
 
     def set_links(self, cycle, name, value):
         changed = self.regs[name] ^ value
@@ -261,7 +267,20 @@ class Monitors:
         self.tracks[name].set(value, cycle)
         for monitor in self.links:
             if changed >> monitor.link & 1:
-                monitor.candidates = []
+                self.restart(monitor, cycle)
+
+    def restart(self, monitor, cycle):
+        """Free the candidates with no confirmation. One whose end came in the CONFIRM_CYCLES before may have been
+        confirmed already, which the model can follow only when the confirmation changes nothing."""
+        monitor.candidates = []
+        monitor.restarts.append(cycle)
+        for insert in monitor.inserts:
+            self.check_restart(monitor, insert, cycle)
+
+    def check_restart(self, monitor, insert, cycle):
+        if insert["strobe"] < cycle <= insert["strobe"] + CONFIRM_CYCLES and insert["outcome"] != "present":
+            self.error(f"link {monitor.link}: a restart in cycle {cycle} may or may not come before the "
+                       f"confirmation of pixel {insert['pixel']:#08x} due at the strobe in cycle {insert['strobe']}")
 
     def hot_clear(self, cycle, links):
         for monitor in self.links:
@@ -337,21 +356,23 @@ class Monitors:
 
     def mask_hit(self, link, cycle, entry, certain=True):
         monitor = self.links[link]
-        monitor.entry_counts[entry].add(cycle, cycle + COUNT_LAG, certain)
-        monitor.counters["MASKED_HITS"].add(cycle, cycle + COUNT_LAG, certain)
+        monitor.entry_counts[entry].add(cycle, cycle + COUNT_SHOWN - 1, certain)
+        monitor.counters["MASKED_HITS"].add(cycle, cycle + COUNT_SHOWN - 1, certain)
 
     # Map and detection
     def tap(self, link, cycle, hit, certain=True):
         monitor = self.links[link]
         pixel = pixel_of(hit)
         region = region_of(pixel)
-        monitor.map[region].add(cycle, cycle + COUNT_LAG, certain)
-        monitor.tapped.add(cycle, cycle + COUNT_LAG, certain)
+        monitor.map[region].add(cycle, cycle + COUNT_SHOWN - 1, certain)
+        monitor.tapped.add(cycle, cycle + COUNT_SHOWN - 1, certain)
         monitor.tap_cycles.append(cycle)
-        if self.regs["AUTO_LINKS"] >> link & 1:
-            self.detect(monitor, cycle, pixel, region, certain)
+        monitor.tap_regions.append(region)
+        self.detect(monitor, cycle, pixel, region, certain)
 
     def detect(self, monitor, cycle, pixel, region, certain):
+        """Interval counts run on every tapped hit, and nominate only on a link with its AUTO_LINKS bit. A hit
+        that may not have been tapped leaves its region's count as a set of values."""
         now = self.model.now
         number = (now >> self.regs["HOT_INTERVAL"]) & INTERVAL_NUMBER_MASK
         row = monitor.rows[region]
@@ -363,30 +384,43 @@ class Monitors:
                 if certain:
                     candidate["low"] = min(COUNT_MAX, candidate["low"] + 1)
         nominate = self.regs["HOT_NOMINATE"]
-        if nominate in counts:
-            if len(counts) > 1:
+        reached = {count for count in counts if count >= nominate}
+        if reached:
+            if reached != counts:
                 self.error(f"link {monitor.link}: whether the hit in cycle {cycle} brings region {region} to "
                            f"HOT_NOMINATE is not known")
-            counts = {0} | (counts - {nominate})
-            self.nominate(monitor, cycle, pixel, now)
+            counts = {0} | (counts - reached)
+            if self.regs["AUTO_LINKS"] >> monitor.link & 1:
+                self.nominate(monitor, cycle, pixel, now)
         monitor.rows[region] = (number, counts)
 
     def nominate(self, monitor, cycle, pixel, now):
-        if any(candidate["pixel"] == pixel for candidate in monitor.candidates):
+        """A pixel that a candidate or a settled entry holds is not nominated. In the cycles after its candidate
+        ended, it may still be held, so the nomination may or may not be made."""
+        if any(candidate["pixel"] == pixel and not candidate["maybe"] for candidate in monitor.candidates):
             return
+        unsure = False
         for index, (valid, _, held) in enumerate(monitor.table):
             if valid and held == pixel:
                 landing = monitor.landing[index]
-                if landing is not None and cycle <= landing[1]:
-                    self.error(f"link {monitor.link}: pixel {pixel:#08x} is nominated in cycle {cycle}, while its "
-                               f"automatic entry may not have landed")
-                return
-        if len(monitor.candidates) >= CANDIDATES:
-            monitor.counters["NOMINATIONS_LOST"].add(cycle, cycle + COUNT_LAG)
+                if landing is None or cycle > landing[1]:
+                    return
+                unsure = True
+        monitor.ended = [(ended, strobe) for ended, strobe in monitor.ended if cycle <= strobe + CONFIRM_CYCLES - 1]
+        unsure = unsure or any(ended == pixel for ended, _ in monitor.ended)
+        if unsure and any(candidate["pixel"] == pixel for candidate in monitor.candidates):
+            self.error(f"link {monitor.link}: pixel {pixel:#08x} may be nominated twice in cycle {cycle}")
             return
-        monitor.candidates.append({"pixel": pixel, "low": 1, "high": 1,
-                                   "end": now + (1 << self.regs["HOT_INTERVAL"])})
-        monitor.counters["NOMINATIONS"].add(cycle, cycle + COUNT_LAG)
+        settled = sum(1 for candidate in monitor.candidates if not candidate["maybe"])
+        if len(monitor.candidates) < CANDIDATES:
+            monitor.candidates.append({"pixel": pixel, "low": 1, "high": 1, "maybe": unsure,
+                                       "end": now + (1 << self.regs["HOT_INTERVAL"])})
+            monitor.counters["NOMINATIONS"].add(cycle, cycle + COUNT_SHOWN - 1, not unsure)
+        elif settled >= CANDIDATES:
+            monitor.counters["NOMINATIONS_LOST"].add(cycle, cycle + COUNT_SHOWN - 1, not unsure)
+        else:
+            self.error(f"link {monitor.link}: whether the nomination of pixel {pixel:#08x} in cycle {cycle} finds "
+                       f"a free candidate is not known")
 
     def strobe(self, cycle):
         """Candidates whose end crossing NOW has reached are freed, and the hot ones confirmed."""
@@ -402,9 +436,15 @@ class Monitors:
             if drain is not None and cycle + CONFIRM_CYCLES >= drain[0]:
                 self.error(f"link {monitor.link}: candidates end in cycle {cycle}, near the end of the drain")
             monitor.candidates = [candidate for candidate in monitor.candidates if candidate["end"] > now]
+            monitor.ended += [(candidate["pixel"], cycle) for candidate in ending]
             threshold = self.regs["HOT_THRESHOLD"]
             for candidate in ending:
-                if candidate["low"] >= threshold:
+                if candidate["maybe"]:
+                    # its pixel was masked by the time it would confirm, unless software freed it since
+                    if not any(valid and held == candidate["pixel"] for valid, _, held in monitor.table):
+                        self.error(f"link {monitor.link}: a candidate that may not exist ends in cycle {cycle} "
+                                   f"with its pixel {candidate['pixel']:#08x} out of the table")
+                elif candidate["low"] >= threshold:
                     # after the software changes of that cycle, which win over an insert
                     self.schedule(cycle + 1, self.insert, monitor.link, candidate["pixel"], cycle, order=-0.5)
                 elif candidate["high"] >= threshold:
@@ -412,18 +452,25 @@ class Monitors:
                                f"HOT_THRESHOLD by cycle {cycle} is not known")
 
     def insert(self, cycle, link, pixel, strobe_cycle):
+        """A confirmation due at a strobe. The model places it in the cycle after, and the hits of the pixel in
+        the cycles before its entry certainly masks them may or may not be masked."""
         monitor = self.links[link]
         span = (cycle, strobe_cycle + CONFIRM_CYCLES)
+        shown = strobe_cycle + CONFIRM_SHOWN - 1
         before = list(monitor.table)
         monitor.table, outcome = table_insert(monitor.table, pixel)
         if outcome == "full":
-            monitor.counters["MASK_FULL"].add(cycle, span[1] + COUNT_LAG)
+            monitor.counters["MASK_FULL"].add(cycle, shown)
         elif outcome != "present":
-            monitor.landing[outcome] = span
-            monitor.words[outcome].set(entry_word(monitor.table[outcome]), *span)
+            monitor.landing[outcome] = (cycle, span[1] - 1)
+            monitor.words[outcome].set(entry_word(monitor.table[outcome]), cycle, shown)
             monitor.entry_counts[outcome].clear(cycle)
-            monitor.counters["HOT_MASKED"].add(cycle, span[1] + COUNT_LAG)
-        monitor.inserts.append({"span": span, "before": before, "pixel": pixel, "operations": []})
+            monitor.counters["HOT_MASKED"].add(cycle, shown)
+        insert = {"span": span, "strobe": strobe_cycle, "before": before, "pixel": pixel, "operations": [],
+                  "outcome": outcome}
+        monitor.inserts.append(insert)
+        for restart in monitor.restarts:
+            self.check_restart(monitor, insert, restart)
 
     def start(self):
         for monitor in self.links:
@@ -442,8 +489,9 @@ class Monitors:
             if register is None or register[0] != "OCC" or resp != OKAY:
                 continue
             monitor = self.links[register[1]]
-            if longest_run(monitor.tap_cycles, start - COUNT_LAG, end) >= MAP_READ_WAIT:
-                monitor.counters["MAP_MISSED"].add(start, end, certain=False)
+            if longest_run(monitor.tap_cycles, start, end) >= MAP_READ_WAIT:
+                certain = end - start > MAP_READ_WAIT and port_held(monitor, start, end)
+                monitor.counters["MAP_MISSED"].add(start, end, certain)
                 monitor.miss_reads.append(start)
 
     def read_expectation(self, addr, start, end):
@@ -456,7 +504,7 @@ class Monitors:
                 return SLVERR, 0, 0, None
             return None
         name, link, index = register
-        first, last = start - 1, end
+        first, last = start, end
         if name in WRITE_ONLY:
             return OKAY, 0, 0, None
         if name in self.tracks:
@@ -502,6 +550,23 @@ def longest_run(cycles, first, last):
         previous = cycle
         position += 1
     return longest
+
+
+def port_held(monitor, first, last):
+    """Whether the tap used the map's read port in every cycle first..last: a hit in each, and no two hits of one
+    region closer than MISS_SPACING, so that none shares the read of another."""
+    cycles = monitor.tap_cycles
+    position = bisect.bisect_left(cycles, first - MISS_SPACING)
+    seen = {}
+    covered = set()
+    while position < len(cycles) and cycles[position] <= last:
+        cycle, region = cycles[position], monitor.tap_regions[position]
+        if region in seen and cycle - seen[region] < MISS_SPACING and cycle >= first:
+            return False
+        seen[region] = cycle
+        covered.add(cycle)
+        position += 1
+    return all(cycle in covered for cycle in range(first, last + 1))
 
 
 def mask_alternatives(lists, limit=64):

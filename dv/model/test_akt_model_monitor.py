@@ -304,8 +304,11 @@ def test_hot_clear_frees_automatic_entries():
     assert links[2].table[:2] == [(True, False, 5), EMPTY]
     assert links[3].table[0] == (True, True, 6)
     assert links[2].entry_counts[1].final() == (0, 0)
-    assert links[2].words[1].values(40, 61) == {mask_entry_word(6, automatic=True)}
-    assert links[2].words[1].values(40, 63) == {mask_entry_word(6, automatic=True), 0}
+    # a read shows the confirmation due at the strobe in cycle 10 from cycle 42 on, and may show it before
+    assert links[2].words[1].values(15, 16) == {0}
+    assert links[2].words[1].values(30, 31) == {mask_entry_word(6, automatic=True), 0}
+    assert links[2].words[1].values(42, 61) == {mask_entry_word(6, automatic=True)}
+    assert links[2].words[1].values(42, 63) == {mask_entry_word(6, automatic=True), 0}
     assert links[2].words[1].values(63, 70) == {0}
     assert monitor.write(80, 82, ("HOT_CLEAR", None, None), 0b10000) == SLVERR
 
@@ -428,8 +431,9 @@ def hot_pixel_bench(xings=280, skip=()):
 
 
 def test_hot_pixel_confirmed_and_masked():
-    """The strobe that brings NOW to 264 ends the candidate, and the entry lands within CONFIRM_CYCLES. P's hit
-    of crossing 264 falls in that span and may be stored or masked, and every later hit is masked."""
+    """The strobe that brings NOW to 264 ends the candidate, and the entry masks every word from 16 cycles after
+    it. P's hits of crossings 264 and 265 come 3 and 13 cycles after that strobe, so each may be stored or
+    masked, and every later hit is masked."""
     bench = hot_pixel_bench()
     bench.accept(265, 0x50)
     model, expect = bench.run()
@@ -437,19 +441,19 @@ def test_hot_pixel_confirmed_and_masked():
     monitor = model.monitor.links[0]
     assert monitor.table[0] == (True, True, pixel_of(P))
     strobe = bench.strobe_cycle(264)
-    assert monitor.landing[0] == (strobe + 1, strobe + CONFIRM_CYCLES)
+    assert monitor.landing[0] == (strobe + 1, strobe + CONFIRM_CYCLES - 1)
     assert counter(model, 0, "NOMINATIONS") == (1, 1)
     assert counter(model, 0, "HOT_MASKED") == (1, 1)
-    masked_after = (bench.xings - 6) - 265
-    assert counter(model, 0, "MASKED_HITS") == (masked_after, masked_after + 1)
+    masked_after = (bench.xings - 6) - 266
+    assert counter(model, 0, "MASKED_HITS") == (masked_after, masked_after + 2)
 
     fragment = expect.fragments[PHYS][0]
-    for delivered in ([P], []):
+    for delivered in ([P, P], [P], []):
         parts = empty_parts()
         parts[0] = (0, 0, delivered)
         assert check_fragment(fragment, fragment_words(265, 0x50, parts, extra=[1], masked=True), 4) == []
     parts = empty_parts()
-    parts[0] = (0, 0, [P, P])
+    parts[0] = (0, 0, [P, P, P])
     assert check_fragment(fragment, fragment_words(265, 0x50, parts, extra=[1], masked=True), 4)
     parts[0] = (0, 0, [P])
     assert check_fragment(fragment, fragment_words(265, 0x50, parts), 4)
@@ -458,8 +462,8 @@ def test_hot_pixel_confirmed_and_masked():
     word = mask_entry_word(pixel_of(P), automatic=True)
     reads = [(strobe - 20, strobe - 15, mask_addr(0, 0), 0, OKAY),
              (strobe, strobe + 4, mask_addr(0, 0), word, OKAY),
-             (strobe + 30, strobe + 34, mask_addr(0, 0), word, OKAY),
-             (strobe + 30, strobe + 34, mask_addr(0, 0), 0, OKAY)]
+             (strobe + 32, strobe + 36, mask_addr(0, 0), word, OKAY),
+             (strobe + 32, strobe + 36, mask_addr(0, 0), 0, OKAY)]
     problems = check_monitor_reads(model, reads)
     assert len(problems) == 1 and "gave 0x0" in problems[0]
 
@@ -484,19 +488,19 @@ def test_restart_on_a_register_write():
 
 
 def test_hot_clear_unmasks_from_its_bvalid_cycle():
-    """Crossings 265 to 269 are masked. From the HOT_CLEAR, P's hits are tapped again, and the fourth of them
-    nominates it anew. P is left out of crossing 264, whose hit might have been tapped, which would leave the
-    region's count unknown."""
-    bench = hot_pixel_bench(skip={264})
+    """Crossings 266 to 269 are masked. From the HOT_CLEAR, P's hits are tapped again, and the fourth of them
+    nominates it anew. P is left out of crossings 264 and 265, whose hits might have been tapped, which would
+    leave the region's count unknown."""
+    bench = hot_pixel_bench(skip={264, 265})
     clear_b = bench.hit_cycle(0, 270, 0)
     bench.write(clear_b - 2, "HOT_CLEAR", 0b0001, b=clear_b)
     model, expect = bench.run()
     assert expect.errors == []
     assert model.monitor.links[0].table[0] == EMPTY
-    assert counter(model, 0, "MASKED_HITS") == (5, 5)
+    assert counter(model, 0, "MASKED_HITS") == (4, 4)
     assert counter(model, 0, "NOMINATIONS") == (2, 2)
     reads = [(clear_b + 10, clear_b + 14, mask_count_addr(0, 0), 0, OKAY),
-             (clear_b - 12, clear_b - 8, mask_count_addr(0, 0), 4, OKAY),
+             (clear_b - 8, clear_b - 4, mask_count_addr(0, 0), 3, OKAY),
              (clear_b + 10, clear_b + 14, MONITOR_ADDR["HOT_CLEAR"], 0, OKAY)]
     assert check_monitor_reads(model, reads) == []
 
