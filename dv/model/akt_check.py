@@ -2,6 +2,7 @@
 
 from akt_cluster import part_problems
 from akt_ecc import FILLER, TRAILER_MAGIC
+from akt_monitor import MASK_WRITE_CYCLES
 from akt_regs import (BANK_COUNTERS, CLUSTER_BIT, EXCUSING, FIELD_MAX, FRAG_MAGIC, GLOBAL_COUNTERS, LINK_COUNTERS,
                       LINK_DROP_MAX, MASKED_BIT, MONITOR_COUNTERS, ROI_BIT, TRUNCATED, flag_names, split_header,
                       split_link_word)
@@ -377,3 +378,18 @@ def check_monitor_counters(model, link_values, reads=()):
 def check_map(model, link, occ_values, map_missed):
     """A link's 128 OCC values and its MAP_MISSED, read once traffic has stopped."""
     return model.monitor.map_problems(link, occ_values, map_missed)
+
+
+def check_monitor_write_timing(model, writes):
+    """BVALID of a MASK write rises at most 8 cycles after both its channels were taken. writes are the record's
+    (cycle, addr, data, strb, b) tuples."""
+    problems = []
+    for write in writes:
+        cycle, addr = write[0], write[1]
+        b_cycle = write[4] if len(write) > 4 else None
+        register = model.monitor.register_name(addr & ~3 & 0xFFFF)
+        if register is None or register[0] != "MASK" or b_cycle is None:
+            continue
+        if b_cycle - cycle > MASK_WRITE_CYCLES:
+            problems.append(f"write of {addr:#06x} taken in cycle {cycle} raised BVALID in cycle {b_cycle}")
+    return problems

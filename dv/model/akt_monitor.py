@@ -22,6 +22,9 @@ CONFIRM_CYCLES = 16
 COUNT_SHOWN = 16
 CONFIRM_SHOWN = 32
 
+# BVALID of a MASK write comes at most this long after both its channels are taken
+MASK_WRITE_CYCLES = 8
+
 # An OCC read costs a hit only once the tap holds the port this long, and always when the tap uses the port in
 # every cycle, which hits of one region this close together need not
 MISS_SPACING = 8

@@ -9,7 +9,7 @@ import pytest
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
 from akt_check import (check_counters, check_fragment, check_map, check_monitor_counters,  # noqa: E402
-                       check_monitor_reads)
+                       check_monitor_reads, check_monitor_write_timing)
 from akt_model import Model, Record  # noqa: E402
 from akt_monitor import (CONFIRM_CYCLES, COUNT_MAX, COUNTER_MAX, DEFERRED, EMPTY, Tally,  # noqa: E402
                          table_insert, table_write)
@@ -240,6 +240,14 @@ def test_duplicate_pixel_refused():
     assert monitor.table[0] == EMPTY and monitor.table[1] == (True, False, pixel)
     # AUTOMATIC is ignored on a write
     assert monitor.table[2] == (True, False, 5)
+
+
+def test_mask_write_response_within_eight_cycles():
+    model = Model(num_links=4, monitors=True)
+    writes = [(10, mask_addr(1, 3), 0, 0xF, 18), (20, mask_addr(1, 3), 0, 0xF, 29),
+              (30, MONITOR_ADDR["MASK_LINKS"], 0, 0xF, 60)]
+    assert check_monitor_write_timing(model, writes) == [
+        f"write of {mask_addr(1, 3):#06x} taken in cycle 20 raised BVALID in cycle 29"]
 
 
 def test_write_wins_over_an_insert_of_the_same_cycle():
