@@ -10,7 +10,7 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
 from akt_check import (check_counters, check_fragment, check_map, check_monitor_counters,  # noqa: E402
                        check_monitor_reads, check_monitor_write_timing)
-from akt_model import Model, Record  # noqa: E402
+from akt_model import Lane, Model, Record, Trigger  # noqa: E402
 from akt_monitor import (CONFIRM_CYCLES, COUNT_MAX, COUNTER_MAX, DEFERRED, EMPTY, Tally,  # noqa: E402
                          table_insert, table_write)
 from akt_regs import (ADDR, LINK_COUNTERS, MASK_AUTOMATIC, MASK_VALID, MONITOR_ADDR, OKAY,  # noqa: E402
@@ -609,6 +609,89 @@ def test_counter_clear_and_model_without_monitors():
     assert model.monitor.links[0].entry_counts[0].final() == (3, 3)
     # the registers stay unmapped in a model without them
     assert Model(num_links=4).write_register(10, MONITOR_ADDR["MASK_LINKS"], 1, 0xF) == SLVERR
+
+
+def test_pixel_and_region_example():
+    assert pixel_of(0x59657800) == 0x2CB2BC
+    assert region_of(0x2CB2BC) == 46
+
+
+def test_fragment_example_of_the_specification():
+    """Trigger 812 at bcid 1907 on 16 links: link 5 masks P of A, P, B in crossing 1906."""
+    model = Model(num_links=16, monitors=True)
+    a, p, b = hit(1, 1, 1), hit(2, 2, 2), hit(3, 3, 3)
+    for link in range(16):
+        lane = Lane(link)
+        for xing in (1906, 1907, 1908):
+            hit_list = lane.get_list(xing)
+            hit_list.closed = True
+            if link == 5 and xing == 1906:
+                hit_list.sent = [a, b]
+                hit_list.stored = [a, b]
+                hit_list.masked = 1
+        model.lanes[link] = lane
+    trigger = Trigger(0, 0, command_word(812, 1907, PHYS), 0, num_links=16)
+    trigger.window, trigger.offset = 3, 1
+    trigger.first, trigger.last = 1906, 1908
+    trigger.lanes = model.lanes
+    fragment = model.fragment(trigger)
+    assert fragment.header[0] == 0xA2013773
+    words = [0xA2013773, 812, 0, header_word3(2, 16), 0x00000020]
+    for link in range(16):
+        words += [0x50000002, a, b] if link == 5 else [link << 28]
+    assert check_fragment(fragment, words, 16) == []
+    assert check_fragment(fragment, words[:4] + words[5:], 16)
+
+
+def test_detection_example_of_the_specification():
+    """Link 3 at the reset values of the detection registers, with the pixel 0x2CB2BC firing in every 20th
+    crossing from NOW = 8192, a strobe every 10 cycles and each hit 3 cycles after its strobe."""
+    model = Model(num_links=4, monitors=True)
+    monitor = model.monitor
+    monitor.regs.update(MASK_LINKS=0b1000, AUTO_LINKS=0b1000)
+    links = monitor.links
+    hot = 0x59657800
+    cycle = 0
+    masked = []
+    for now in range(8190, 14900):
+        model.now = now
+        monitor.strobe(cycle)
+        model.apply_pending(cycle + 3, 0)
+        if now == 14828:
+            assert counter(model, 3, "HOT_MASKED") == (1, 1)
+        if now >= 8192 and (now - 8192) % 20 == 0:
+            verdict, entry = monitor.compare(3, cycle + 3, hot)
+            if verdict == "masked":
+                monitor.mask_hit(3, cycle + 3, entry)
+                masked.append(now)
+            else:
+                assert verdict is None
+                monitor.tap(3, cycle + 3, hot)
+        if now == 10732:
+            assert [(candidate["end"], candidate["low"]) for candidate in links[3].candidates] == [(14828, 1)]
+        if now == 14827:
+            assert links[3].candidates[0]["low"] == 205
+        cycle += 10
+    assert counter(model, 3, "NOMINATIONS") == (1, 1)
+    assert links[3].table[0] == (True, True, 0x2CB2BC)
+    assert links[3].words[0].value == 0xC02CB2BC
+    assert masked[0] == 14832 and len(masked) == len(range(14832, 14900, 20))
+    assert links[3].map[46].final() == (332, 332)
+    assert links[3].entry_counts[0].final() == (len(masked), len(masked))
+
+
+def test_occ_read_with_the_port_held_costs_exactly_one():
+    """Hits in every cycle cycling over eight regions keep the port busy, so a read in the burst costs one."""
+    bench = Bench(period=40)
+    burst = [hit(index % 8, 1, index) for index in range(30)]
+    bench.send(2, 10, burst)
+    model, _ = bench.run()
+    first = bench.hit_cycle(2, 10, 0)
+    reads = [(first + 1, first + 25, occ_addr(2, region_of(pixel_of(burst[0]))), 0, OKAY)]
+    assert check_monitor_reads(model, reads) == []
+    assert check_monitor_counters(model, [{}, {}, {"MAP_MISSED": 1}, {}]) == []
+    assert check_monitor_counters(model, [{}, {}, {"MAP_MISSED": 0}, {}]) == [
+        "link 2 MAP_MISSED reads 0, expected 1..1"]
 
 
 CASES = sorted((pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases").glob("*.json"))
