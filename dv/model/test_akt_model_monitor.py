@@ -617,9 +617,10 @@ def test_pixel_and_region_example():
 
 
 def test_fragment_example_of_the_specification():
-    """Trigger 812 at bcid 1907 on 16 links: link 5 masks P of A, P, B in crossing 1906."""
+    """Trigger 812 at bcid 1907 on 16 links: link 5 masks P of A, P, B in crossing 1906, so its list holds A
+    and B with one masked hit."""
     model = Model(num_links=16, monitors=True)
-    a, p, b = hit(1, 1, 1), hit(2, 2, 2), hit(3, 3, 3)
+    a, b = hit(1, 1, 1), hit(3, 3, 3)
     for link in range(16):
         lane = Lane(link)
         for xing in (1906, 1907, 1908):
