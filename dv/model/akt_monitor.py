@@ -170,6 +170,7 @@ class LinkMonitor:
         self.words = [Track(0) for _ in range(MASK_ENTRIES)]
         self.entry_counts = [Tally(COUNT_MAX, exact_clears=True) for _ in range(MASK_ENTRIES)]
         self.landing = [None] * MASK_ENTRIES
+        self.unsure = [None] * MASK_ENTRIES
         self.inserts = []
         self.map = [Tally(COUNTER_MAX, exact_clears=True) for _ in range(MAP_REGIONS)]
         self.tapped = Tally(1 << 48, exact_clears=True)
@@ -281,9 +282,24 @@ class Monitors:
             self.check_restart(monitor, insert, cycle)
 
     def check_restart(self, monitor, insert, cycle):
-        if insert["strobe"] < cycle <= insert["strobe"] + CONFIRM_CYCLES and insert["outcome"] != "present":
-            self.error(f"link {monitor.link}: a restart in cycle {cycle} may or may not come before the "
-                       f"confirmation of pixel {insert['pixel']:#08x} due at the strobe in cycle {insert['strobe']}")
+        """A restart in the cycles after a confirming strobe may come before the confirmation, which then does
+        not happen: its count becomes possible, and its entry may hold the pixel or be free."""
+        if not insert["strobe"] < cycle <= insert["strobe"] + CONFIRM_CYCLES or insert["outcome"] == "present":
+            return
+        tally, position = insert["event"]
+        first, last, _ = tally.events[position]
+        tally.events[position] = (first, last, False)
+        index = insert["outcome"]
+        if index == "full":
+            return
+        if monitor.table[index] != (True, True, insert["pixel"]) or monitor.landing[index] is None:
+            self.error(f"link {monitor.link}: a restart in cycle {cycle} may come before the confirmation of pixel "
+                       f"{insert['pixel']:#08x}, whose entry has changed since")
+            return
+        track = monitor.words[index]
+        start, _, old, new = track.changes[insert["track"]]
+        track.changes[insert["track"]] = (start, LATER, old, new)
+        monitor.unsure[index] = insert["track"]
 
     def hot_clear(self, cycle, links):
         for monitor in self.links:
@@ -307,17 +323,30 @@ class Monitors:
     def table_operation(self, cycle, link, operation, record=None):
         monitor = self.links[link]
         table, result = table_apply(monitor.table, operation)
+        self.check_unsure(monitor, operation, table, result, cycle)
+        kept = None
         monitor.inserts = [insert for insert in monitor.inserts if insert["span"][1] >= cycle]
         for insert in monitor.inserts:
             if insert["span"][0] <= cycle:
                 insert["operations"].append(operation)
-                self.check_insert_order(monitor, insert, cycle)
+                if not self.check_insert_order(monitor, insert):
+                    kept = self.cleared_or_kept(monitor, insert, table)
+                    if kept is None:
+                        self.error(f"link {monitor.link}: a mask table change in cycle {cycle} meets the automatic "
+                                   f"entry of pixel {insert['pixel']:#08x} due in cycles {insert['span'][0]} to "
+                                   f"{insert['span'][1]}, and the order changes the outcome")
         for index, (old, new) in enumerate(zip(monitor.table, table)):
             written = operation[0] == "write" and operation[1] == index and result == OKAY
             if old != new or written:
+                self.settle(monitor, index, cycle)
                 monitor.words[index].set(entry_word(new), cycle)
                 monitor.entry_counts[index].clear(cycle)
                 monitor.landing[index] = None
+        if kept is not None:
+            index, pixel = kept
+            table[index] = (True, True, pixel)
+            monitor.words[index].changes.append((cycle, LATER, 0, entry_word(table[index])))
+            monitor.unsure[index] = len(monitor.words[index].changes) - 1
         monitor.table = table
         if record is not None:
             record["response"] = result
@@ -326,22 +355,55 @@ class Monitors:
             if index is not None and index < len(responses) and responses[index][3] == DEFERRED:
                 responses[index] = responses[index][:3] + (result,)
 
-    def check_insert_order(self, monitor, insert, cycle):
+    def settle(self, monitor, index, cycle):
+        """An entry that may or may not hold its pixel is known again from this cycle."""
+        change = monitor.unsure[index]
+        if change is None:
+            return
+        start, _, old, new = monitor.words[index].changes[change]
+        monitor.words[index].changes[change] = (start, cycle - 1, old, new)
+        monitor.unsure[index] = None
+
+    def check_unsure(self, monitor, operation, table, result, cycle):
+        """With entries that may be free, a change must give the same outcome either way, apart from those
+        entries where it leaves them alone."""
+        unsure = [index for index, change in enumerate(monitor.unsure) if change is not None]
+        if not unsure:
+            return
+        absent = [EMPTY if index in unsure else entry for index, entry in enumerate(monitor.table)]
+        other, other_result = table_apply(absent, operation)
+        if operation[0] == "clear":
+            left = []
+        else:
+            left = [index for index in unsure if operation[0] != "write" or operation[1] != index]
+
+        def seen(entries):
+            return [EMPTY if index in left else entry for index, entry in enumerate(entries)]
+
+        if seen(table) != seen(other) or (result != other_result and not isinstance(result, int)):
+            self.error(f"link {monitor.link}: a mask table change in cycle {cycle} meets an entry that may or may "
+                       f"not hold its pixel, and the outcome depends on it")
+
+    def check_insert_order(self, monitor, insert):
         """An insert lands somewhere in its span, so each software change in that span may come before or after
         it. The model follows one order and needs every order to give the same table and responses."""
         outcomes = set()
-        operations = insert["operations"]
-        for place in range(len(operations) + 1):
-            table = insert["before"]
-            results = []
-            for operation in operations[:place] + [("insert", insert["pixel"])] + operations[place:]:
-                table, result = table_apply(table, operation)
-                results.append(result if operation[0] != "insert" else result == "full")
+        for table, results in insert_orders(insert):
             outcomes.add((tuple(table), tuple(results)))
-        if len(outcomes) > 1:
-            self.error(f"link {monitor.link}: a mask table change in cycle {cycle} meets the automatic entry of "
-                       f"pixel {insert['pixel']:#08x} landing in cycles {insert['span'][0]} to {insert['span'][1]}, "
-                       f"and the order changes the outcome")
+        return len(outcomes) == 1
+
+    def cleared_or_kept(self, monitor, insert, table):
+        """HOT_CLEAR and a confirmation in one span: the clear frees the new entry, or comes first and the
+        confirmation takes the lowest entry free after it. Returns that entry and the pixel when the two orders
+        differ in that alone."""
+        if insert["operations"] != [("clear",)] or not isinstance(insert["outcome"], int):
+            return None
+        cleared, _ = table_hot_clear(insert["before"])
+        kept, outcome = table_insert(cleared, insert["pixel"])
+        if not isinstance(outcome, int) or [EMPTY if index == outcome else entry
+                                            for index, entry in enumerate(kept)] != table:
+            return None
+        return outcome, insert["pixel"]
 
     def compare(self, link, cycle, hit):
         """The mask compare of a hit of a locked link: (None, "masked" or "maybe", the entry)."""
@@ -352,7 +414,7 @@ class Monitors:
         for index, (valid, _, held) in enumerate(monitor.table):
             if valid and held == pixel:
                 landing = monitor.landing[index]
-                if landing is not None and cycle <= landing[1]:
+                if (landing is not None and cycle <= landing[1]) or monitor.unsure[index] is not None:
                     return "maybe", index
                 return "masked", index
         return None, None
@@ -406,7 +468,7 @@ class Monitors:
         for index, (valid, _, held) in enumerate(monitor.table):
             if valid and held == pixel:
                 landing = monitor.landing[index]
-                if landing is None or cycle > landing[1]:
+                if (landing is None or cycle > landing[1]) and monitor.unsure[index] is None:
                     return
                 unsure = True
         monitor.ended = [(ended, strobe) for ended, strobe in monitor.ended if cycle <= strobe + CONFIRM_CYCLES - 1]
@@ -444,7 +506,8 @@ class Monitors:
             for candidate in ending:
                 if candidate["maybe"]:
                     # its pixel was masked by the time it would confirm, unless software freed it since
-                    if not any(valid and held == candidate["pixel"] for valid, _, held in monitor.table):
+                    if not any(valid and held == candidate["pixel"] and monitor.unsure[index] is None
+                               for index, (valid, _, held) in enumerate(monitor.table)):
                         self.error(f"link {monitor.link}: a candidate that may not exist ends in cycle {cycle} "
                                    f"with its pixel {candidate['pixel']:#08x} out of the table")
                 elif candidate["low"] >= threshold:
@@ -461,16 +524,21 @@ class Monitors:
         span = (cycle, strobe_cycle + CONFIRM_CYCLES)
         shown = strobe_cycle + CONFIRM_SHOWN - 1
         before = list(monitor.table)
-        monitor.table, outcome = table_insert(monitor.table, pixel)
+        table, outcome = table_insert(monitor.table, pixel)
+        self.check_unsure(monitor, ("insert", pixel), table, outcome, cycle)
+        monitor.table = table
+        insert = {"span": span, "strobe": strobe_cycle, "before": before, "pixel": pixel, "operations": [],
+                  "outcome": outcome, "event": None, "track": None}
         if outcome == "full":
             monitor.counters["MASK_FULL"].add(cycle, shown)
+            insert["event"] = (monitor.counters["MASK_FULL"], len(monitor.counters["MASK_FULL"].events) - 1)
         elif outcome != "present":
             monitor.landing[outcome] = (cycle, span[1] - 1)
             monitor.words[outcome].set(entry_word(monitor.table[outcome]), cycle, shown)
             monitor.entry_counts[outcome].clear(cycle)
             monitor.counters["HOT_MASKED"].add(cycle, shown)
-        insert = {"span": span, "strobe": strobe_cycle, "before": before, "pixel": pixel, "operations": [],
-                  "outcome": outcome}
+            insert["event"] = (monitor.counters["HOT_MASKED"], len(monitor.counters["HOT_MASKED"].events) - 1)
+            insert["track"] = len(monitor.words[outcome].changes) - 1
         monitor.inserts.append(insert)
         for restart in monitor.restarts:
             self.check_restart(monitor, insert, restart)
@@ -538,6 +606,18 @@ class Monitors:
                 problems.append(f"link {link}: OCC[{region}] reads {value}, expected {least}..{most} "
                                 f"less at most {map_missed} missed")
         return problems
+
+
+def insert_orders(insert):
+    """The table and results of an insert placed at each point among the software changes of its span."""
+    operations = insert["operations"]
+    for place in range(len(operations) + 1):
+        table = insert["before"]
+        results = []
+        for operation in operations[:place] + [("insert", insert["pixel"])] + operations[place:]:
+            table, result = table_apply(table, operation)
+            results.append(result if operation[0] != "insert" else result == "full")
+        yield table, results
 
 
 def longest_run(cycles, first, last):

@@ -495,6 +495,40 @@ def test_restart_on_a_register_write():
     assert counter(model, 0, "HOT_MASKED") == (1, 1)
 
 
+def test_hot_clear_or_restart_just_after_a_confirming_strobe():
+    """A HOT_CLEAR, or a restart, 5 cycles after the strobe that confirms P may come before or after the
+    confirmation. The entry may then hold P or be free, so each later hit of P may or may not be masked, until a
+    write to the entry settles it. P stops after crossing 266, as its taps leave the region's count unknown."""
+    for name, value in (("HOT_CLEAR", 0b0001), ("HOT_THRESHOLD", 3)):
+        bench = hot_pixel_bench(xings=273)
+        strobe = bench.strobe_cycle(264)
+        bench.write(strobe + 2, name, value, b=strobe + 5)
+        settle = bench.strobe_cycle(270)
+        bench.write(settle, mask_addr(0, 0), 0, b=settle + 2)
+        bench.accept(265, 0x51)
+        model, expect = bench.run()
+        assert expect.errors == [], name
+        hot_masked = (1, 1) if name == "HOT_CLEAR" else (0, 1)
+        assert counter(model, 0, "HOT_MASKED") == hot_masked
+        assert counter(model, 0, "MASKED_HITS") == (0, 3)
+        fragment = expect.fragments[PHYS][0]
+        for delivered, masked in (([P, P, P], False), ([P], True), ([], True)):
+            parts = empty_parts()
+            parts[0] = (0, 0, delivered)
+            extra = [1] if masked else []
+            assert check_fragment(fragment, fragment_words(265, 0x51, parts, extra=extra, masked=masked), 4) == []
+            extra = [] if masked else [1]
+            assert check_fragment(fragment, fragment_words(265, 0x51, parts, extra=extra, masked=not masked), 4)
+        word = mask_entry_word(pixel_of(P), automatic=True)
+        reads = [(strobe + 40, strobe + 44, mask_addr(0, 0), word, OKAY),
+                 (strobe + 40, strobe + 44, mask_addr(0, 0), 0, OKAY),
+                 (settle + 3, settle + 6, mask_addr(0, 0), 0, OKAY),
+                 (settle + 3, settle + 6, mask_addr(0, 0), word, OKAY)]
+        problems = check_monitor_reads(model, reads)
+        assert problems == [f"read of {mask_addr(0, 0):#06x} in cycles {settle + 3} to {settle + 6} gave "
+                            f"{word:#x}, expected one of 0x0"], name
+
+
 def test_hot_clear_unmasks_from_its_bvalid_cycle():
     """Crossings 266 to 269 are masked. From the HOT_CLEAR, P's hits are tapped again, and the fourth of them
     nominates it anew. P is left out of crossings 264 and 265, whose hits might have been tapped, which would
