@@ -2095,7 +2095,7 @@ class Model:
         if any(hit_list.errors for hit_list in lists):
             self.expect.errors.append(f"link {link} of {trigger.describe()}: a bank error in a list with hits "
                                       f"that may be masked")
-        combined = alternatives[0]
+        combined = copy.copy(alternatives[0])
         combined.alternatives = alternatives
         masked = {expectation.masked for expectation in alternatives}
         combined.masked = masked.pop() if len(masked) == 1 else None
