@@ -529,6 +529,29 @@ def test_hot_clear_or_restart_just_after_a_confirming_strobe():
                             f"{word:#x}, expected one of 0x0"], name
 
 
+def test_candidates_confirm_in_the_drain_and_go_at_its_end():
+    """The block is disabled in crossing 100 with P's candidate held until 264. With no trigger in flight the
+    drain ends at once and frees it. With a fragment that leaves only at crossing 280 the drain lasts past 264,
+    and P is confirmed in it."""
+    bench = hot_pixel_bench()
+    bench.write(bench.strobe_cycle(100), "CTRL", 0)
+    model, expect = bench.run()
+    assert expect.errors == []
+    assert counter(model, 0, "NOMINATIONS") == (1, 1)
+    assert counter(model, 0, "HOT_MASKED") == (0, 0)
+    assert model.monitor.links[0].table[0] == EMPTY
+
+    bench = hot_pixel_bench()
+    bench.accept(90, 0x52)
+    bench.ends[-1] = bench.strobe_cycle(278)
+    bench.write(bench.strobe_cycle(100), "CTRL", 0)
+    model, expect = bench.run()
+    assert expect.errors == []
+    assert counter(model, 0, "HOT_MASKED") == (1, 1)
+    assert model.monitor.links[0].table[0] == (True, True, pixel_of(P))
+    assert counter(model, 0, "MASKED_HITS") == (0, 0)
+
+
 def test_hot_clear_unmasks_from_its_bvalid_cycle():
     """Crossings 266 to 269 are masked. From the HOT_CLEAR, P's hits are tapped again, and the fourth of them
     nominates it anew. P is left out of crossings 264 and 265, whose hits might have been tapped, which would
