@@ -547,6 +547,23 @@ class Monitors:
         for monitor in self.links:
             monitor.candidates = []
 
+    # A testbench that drives one monitor's ports, with no lane, steps the model with these
+    def hit(self, link, cycle, hit):
+        """A hit of a locked link presented in this cycle: "masked", "maybe" or None, once counted."""
+        self.model.apply_pending(cycle, 0)
+        verdict, entry = self.compare(link, cycle, hit)
+        if verdict != "masked":
+            self.tap(link, cycle, hit, certain=verdict is None)
+        if verdict is not None:
+            self.mask_hit(link, cycle, entry, certain=verdict == "masked")
+        return verdict
+
+    def strobe_at(self, cycle):
+        """A strobe in this cycle: NOW counts up after the words of the cycle."""
+        self.model.apply_pending(cycle, 2)
+        self.model.now += 1
+        self.strobe(cycle)
+
     # Reads
     def add_map_misses(self, reads):
         """A read of OCC that waits takes the port after MAP_READ_WAIT cycles, and costs a hit when one needs the

@@ -703,28 +703,29 @@ def test_fragment_example_of_the_specification():
 
 def test_detection_example_of_the_specification():
     """Link 3 at the reset values of the detection registers, with the pixel 0x2CB2BC firing in every 20th
-    crossing from NOW = 8192, a strobe every 10 cycles and each hit 3 cycles after its strobe."""
+    crossing from NOW = 8192, a strobe every 10 cycles and each hit 3 cycles after its strobe. The monitor is
+    stepped alone, as a testbench of one monitor would."""
     model = Model(num_links=4, monitors=True)
     monitor = model.monitor
-    monitor.regs.update(MASK_LINKS=0b1000, AUTO_LINKS=0b1000)
+    assert model.write_register(0, MONITOR_ADDR["MASK_LINKS"], 0b1000, 0xF, 2) == OKAY
+    assert model.write_register(1, MONITOR_ADDR["AUTO_LINKS"], 0b1000, 0xF, 3) == OKAY
     links = monitor.links
     hot = 0x59657800
-    cycle = 0
+    model.now = 8189
+    cycle = 10
     masked = []
     for now in range(8190, 14900):
-        model.now = now
-        monitor.strobe(cycle)
-        model.apply_pending(cycle + 3, 0)
+        monitor.strobe_at(cycle)
+        assert model.now == now
         if now == 14828:
+            assert counter(model, 3, "HOT_MASKED") == (0, 0)
+        if now == 14829:
             assert counter(model, 3, "HOT_MASKED") == (1, 1)
         if now >= 8192 and (now - 8192) % 20 == 0:
-            verdict, entry = monitor.compare(3, cycle + 3, hot)
-            if verdict == "masked":
-                monitor.mask_hit(3, cycle + 3, entry)
+            verdict = monitor.hit(3, cycle + 3, hot)
+            assert verdict in (None, "masked")
+            if verdict:
                 masked.append(now)
-            else:
-                assert verdict is None
-                monitor.tap(3, cycle + 3, hot)
         if now == 10732:
             assert [(candidate["end"], candidate["low"]) for candidate in links[3].candidates] == [(14828, 1)]
         if now == 14827:
@@ -736,6 +737,7 @@ def test_detection_example_of_the_specification():
     assert masked[0] == 14832 and len(masked) == len(range(14832, 14900, 20))
     assert links[3].map[46].final() == (332, 332)
     assert links[3].entry_counts[0].final() == (len(masked), len(masked))
+    assert counter(model, 3, "MASKED_HITS") == (len(masked), len(masked))
 
 
 def test_occ_read_with_the_port_held_costs_exactly_one():
