@@ -1164,6 +1164,8 @@ class Model:
             lane.diverged_from = lane.cur if lane.cur is not None else lane.closed_upto
             self.expect.notes.append(f"link {lane.link}: {note}; its later lists are checked by the prefix rule")
         self.counters_loose[lane.link] = True
+        if self.monitor is not None:
+            self.monitor.loosen(lane.link)
 
     def unlock(self, lane, cycle, reason):
         hit_list = lane.lists[lane.cur]

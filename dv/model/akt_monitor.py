@@ -53,6 +53,7 @@ class Tally:
         self.exact_clears = exact_clears
         self.events = []
         self.clears = []
+        self.loose = False
 
     def add(self, first, last=None, certain=True):
         self.events.append((first, first if last is None else last, certain))
@@ -66,6 +67,8 @@ class Tally:
 
     def at(self, cycle, clear="latest"):
         """(least, most) that a sample in this cycle shows."""
+        if self.loose:
+            return 0, self.cap
         if clear == "latest":
             clear = self.clear_at(cycle)
         low = high = 0
@@ -318,6 +321,13 @@ class Monitors:
         for monitor in self.links:
             for tally in monitor.counters.values():
                 tally.clear(cycle)
+
+    def loosen(self, link):
+        """The model lost track of which of the link's words were locked, so its monitor counts and map are
+        left unchecked."""
+        monitor = self.links[link]
+        for tally in monitor.entry_counts + monitor.map + [monitor.tapped] + list(monitor.counters.values()):
+            tally.loose = True
 
     # Mask table
     def table_operation(self, cycle, link, operation, record=None):

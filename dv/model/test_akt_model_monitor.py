@@ -773,3 +773,12 @@ def test_hand_cases_unchanged_with_the_monitors_at_reset(path):
     link_values = [{name: values[link] for name, values in hand["links"].items()} for link in range(num_links)]
     assert check_counters(expect, hand["global"], link_values, num_links) == []
     assert all(tally.final() == (0, 0) for monitor in model.monitor.links for tally in monitor.counters.values())
+
+
+def test_counts_of_a_link_the_model_lost_are_left_open():
+    model = Model(num_links=4, monitors=True)
+    model.monitor.tap(2, 10, P)
+    model.diverge(model.lanes[2], "a lock that races h")
+    assert counter(model, 2, "MAP_MISSED") == (0, COUNTER_MAX)
+    assert model.monitor.links[2].map[region_of(pixel_of(P))].final() == (0, COUNTER_MAX)
+    assert counter(model, 1, "MAP_MISSED") == (0, 0)
