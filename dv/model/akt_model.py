@@ -445,7 +445,9 @@ class Model:
     cluster_links are the links clustered by CLUSTER_ENABLE, given here until the register block has it. Their
     hits go through the cluster rule, and their lists are followed up to the finder only: the queue and the
     quota drop words after it, which the model leaves to the whole-cluster prefix rule.
-    xing_width is the width of a crossing in the build (AKT_XING_W), which sets the lag limits."""
+    xing_width is the width of a crossing in the build (AKT_XING_W), which sets the lag limits.
+    monitors maps the pixel monitors' registers and follows their mask tables, maps and detection (the monitor
+    attribute); without it their words are unmapped, as in a build without them."""
 
     def __init__(self, num_links=16, ring_depth=512, max_trig=16, arrival_xings=12, wild_links=(), cluster_links=(),
                  open_clusters=OPEN_CLUSTERS, pixels_max=PIXELS_MAX, cluster_register=False, xing_width=32,
@@ -533,7 +535,6 @@ class Model:
         self.injection = None
         self.injections = []
 
-        # With monitors, the pixel monitors' registers are mapped on the 16-bit register address
         self.monitor = Monitors(self) if monitors else None
 
     @property

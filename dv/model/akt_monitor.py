@@ -278,7 +278,7 @@ class Monitors:
 
     def restart(self, monitor, cycle):
         """Free the candidates with no confirmation. One whose end came in the CONFIRM_CYCLES before may have been
-        confirmed already, which the model can follow only when the confirmation changes nothing."""
+        confirmed already."""
         monitor.candidates = []
         monitor.restarts.append(cycle)
         for insert in monitor.inserts:
