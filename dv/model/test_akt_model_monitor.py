@@ -355,6 +355,29 @@ def test_candidate_count_saturates():
     assert counter(model, 0, "NOMINATIONS") == (1, 1)
 
 
+def test_stuck_pixel_at_interval_16_is_confirmed():
+    """HOT_INTERVAL 16 and HOT_THRESHOLD 65535, with a pixel firing in every crossing: the candidate's count
+    reaches 65536 hits and saturates at 65535 rather than wrapping to 0, so the pixel is confirmed at its end
+    crossing."""
+    model = Model(num_links=4, monitors=True)
+    monitor = model.monitor
+    for cycle, (name, value) in enumerate((("HOT_INTERVAL", 16), ("HOT_NOMINATE", 1), ("HOT_THRESHOLD", 0xFFFF),
+                                           ("AUTO_LINKS", 0b0010), ("MASK_LINKS", 0b0010))):
+        assert model.write_register(cycle, MONITOR_ADDR[name], value, 0xF, cycle + 2) == OKAY
+    cycle = 10
+    for _ in range((1 << 16) + 2):
+        monitor.strobe_at(cycle)
+        monitor.hit(1, cycle + 3, P)
+        cycle += 10
+    monitor.strobe_at(cycle)
+    model.apply_pending(cycle + 20, 0)
+    # the hit 3 cycles after the confirming strobe may find the candidate freed and the entry not yet there
+    assert counter(model, 1, "NOMINATIONS") == (1, 2)
+    assert counter(model, 1, "HOT_MASKED") == (1, 1)
+    assert monitor.links[1].table[0] == (True, True, pixel_of(P))
+    assert model.expect.errors == []
+
+
 # Detection
 def test_interval_number_wraps_after_256_intervals():
     """HOT_NOMINATE 2: one hit in interval 3 and one in interval 3 + 256 share the row's 8-bit number, so the
