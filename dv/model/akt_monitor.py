@@ -461,20 +461,18 @@ class Monitors:
         nominate = self.regs["HOT_NOMINATE"]
         reached = {count for count in counts if count >= nominate}
         if reached:
-            if reached != counts:
-                self.error(f"link {monitor.link}: whether the hit in cycle {cycle} brings region {region} to "
-                           f"HOT_NOMINATE is not known")
+            unsure = reached != counts
             counts = {0} | (counts - reached)
             if self.regs["AUTO_LINKS"] >> monitor.link & 1:
-                self.nominate(monitor, cycle, pixel, now)
+                # a hit that may not have been counted, or a count that may have stood lower, may nominate
+                self.nominate(monitor, cycle, pixel, now, unsure)
         monitor.rows[region] = (number, counts)
 
-    def nominate(self, monitor, cycle, pixel, now):
+    def nominate(self, monitor, cycle, pixel, now, unsure=False):
         """A pixel that a candidate or a settled entry holds is not nominated. In the cycles after its candidate
         ended, it may still be held, so the nomination may or may not be made."""
         if any(candidate["pixel"] == pixel and not candidate["maybe"] for candidate in monitor.candidates):
             return
-        unsure = False
         for index, (valid, _, held) in enumerate(monitor.table):
             if valid and held == pixel:
                 landing = monitor.landing[index]
@@ -483,14 +481,22 @@ class Monitors:
                 unsure = True
         monitor.ended = [(ended, strobe) for ended, strobe in monitor.ended if cycle <= strobe + CONFIRM_CYCLES - 1]
         unsure = unsure or any(ended == pixel for ended, _ in monitor.ended)
-        if unsure and any(candidate["pixel"] == pixel for candidate in monitor.candidates):
-            self.error(f"link {monitor.link}: pixel {pixel:#08x} may be nominated twice in cycle {cycle}")
+        phantom = next((candidate for candidate in monitor.candidates if candidate["pixel"] == pixel), None)
+        if phantom is not None:
+            # a candidate that may exist already: this nomination is made only where that one was not
+            if not unsure:
+                phantom["maybe"] = False
+                tally, position = phantom["event"]
+                first, last, _ = tally.events[position]
+                tally.events[position] = (first, last, True)
             return
         settled = sum(1 for candidate in monitor.candidates if not candidate["maybe"])
         if len(monitor.candidates) < CANDIDATES:
+            tally = monitor.counters["NOMINATIONS"]
+            tally.add(cycle, cycle + COUNT_SHOWN - 1, not unsure)
             monitor.candidates.append({"pixel": pixel, "low": 1, "high": 1, "maybe": unsure,
-                                       "end": now + (1 << self.regs["HOT_INTERVAL"])})
-            monitor.counters["NOMINATIONS"].add(cycle, cycle + COUNT_SHOWN - 1, not unsure)
+                                       "end": now + (1 << self.regs["HOT_INTERVAL"]),
+                                       "event": (tally, len(tally.events) - 1)})
         elif settled >= CANDIDATES:
             monitor.counters["NOMINATIONS_LOST"].add(cycle, cycle + COUNT_SHOWN - 1, not unsure)
         else:
