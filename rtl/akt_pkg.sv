@@ -223,7 +223,9 @@ package akt_pkg;
   // Close of one run of crossings, from the lane's open crossing up to xing.
   // The first crossing of the run takes dropped and flags. The later ones
   // are empty, and take the flags too only when run_flagged is set.
+  // masked: the link's mask removed at least one hit of the first crossing
   typedef struct packed {
+    logic masked;
     logic run_flagged;
     list_flags_t flags;
     logic [DropW-1:0] dropped;
@@ -243,7 +245,8 @@ package akt_pkg;
 
   // Marker payload in a network word
   typedef struct packed {
-    logic [HitW-DropW-$bits(list_flags_t)-1:0] reserved;
+    logic [HitW-DropW-$bits(list_flags_t)-2:0] reserved;
+    logic masked;
     list_flags_t flags;
     logic [DropW-1:0] dropped;
   } marker_t;
@@ -265,6 +268,7 @@ package akt_pkg;
   // Directory entry of one list
   typedef struct packed {
     logic [DirTagW-1:0] tag;
+    logic masked;
     list_flags_t flags;
     logic [DropW-1:0] dropped;
     logic [ListCountW-1:0] count;
@@ -311,7 +315,8 @@ package akt_pkg;
 
   typedef struct packed {
     logic [3:0] magic;
-    logic [2:0] reserved;
+    logic [1:0] reserved;
+    logic masked;
     logic clustered;
     logic roi;
     logic cmd_error;

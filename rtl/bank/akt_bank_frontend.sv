@@ -229,6 +229,7 @@ module akt_bank_frontend
     closed = alloc.entry;
     closed.dropped = dropped_sum[DropW] ? '1 : dropped_sum[DropW-1:0];
     closed.flags = alloc.entry.flags | marker.flags;
+    closed.masked = marker.masked;
     closed.tag = dir_tag(word.xing, SlotW);
   end
 

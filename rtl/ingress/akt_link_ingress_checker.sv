@@ -226,7 +226,10 @@ module akt_link_ingress_checker
     logic entry_close;
     logic entry_hit;
     xing_t entry_xing;
+    // The masked flag is not checked here
+    /* verilator lint_off UNUSEDSIGNAL */
     close_info_t entry_info;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic info_clear;
     logic [3:0] events;
     xing_t open_xing;

@@ -58,14 +58,18 @@ module akt_fragment_builder_checker
     ) && fragment[port] == frag_done[port]);
 
     // Fragment length from its own header: four words, the mask word of a
-    // region-of-interest fragment and the cluster mask word of a clustered
-    // one, then for a fragment that is not expired one word a link of the
-    // fragment and the hits. Until the words that give it have passed, the
-    // length is -1.
+    // region-of-interest fragment, the cluster mask word of a clustered one
+    // and the masked-links word of a masked one, then for a fragment that is
+    // not expired one word a link of the fragment and the hits. Until the
+    // words that give it have passed, the length is -1.
     logic roi;
     logic clustered;
+    logic masked;
     logic [15:0] roi_hits;
     int expected_words;
+    int extra_words;
+
+    assign extra_words = int'(clustered) + int'(masked);
 
     always_ff @(posedge clk) begin
       if (rst) begin
@@ -73,21 +77,23 @@ module akt_fragment_builder_checker
         words <= 4;
         roi <= 1'b0;
         clustered <= 1'b0;
+        masked <= 1'b0;
       end else if (fire) begin
         beat <= tlast[port] ? 0 : beat + 1;
         if (beat == 0) begin
           roi <= info.roi;
           clustered <= info.clustered;
+          masked <= info.masked;
           words <= info.expired ? (info.roi ? 5 : 4) : -1;
         end
         if (beat == 1 && words == -1) begin
           roi_hits <= size.hits;
           if (!roi) begin
-            words <= 4 + int'(clustered) + int'(size.num_links) + int'(size.hits);
+            words <= 4 + extra_words + int'(size.num_links) + int'(size.hits);
           end
         end
         if (beat == 2 && words == -1) begin
-          words <= 5 + int'(clustered) + $countones(tdata[port][HitW-1:0]) + int'(roi_hits);
+          words <= 5 + extra_words + $countones(tdata[port][HitW-1:0]) + int'(roi_hits);
         end
       end
     end
@@ -95,16 +101,50 @@ module akt_fragment_builder_checker
     always_comb begin
       expected_words = words;
       if (beat == 1 && words == -1 && !roi) begin
-        expected_words = 4 + int'(clustered) + int'(size.num_links) + int'(size.hits);
+        expected_words = 4 + extra_words + int'(size.num_links) + int'(size.hits);
       end
       if (beat == 2 && words == -1) begin
-        expected_words = 5 + int'(clustered) + $countones(tdata[port][HitW-1:0]) + int'(roi_hits);
+        expected_words = 5 + extra_words + $countones(tdata[port][HitW-1:0]) + int'(roi_hits);
       end
     end
 
     a_header_magic :
     assert property (@(posedge clk) disable iff (rst)
         fire && beat == 0 |-> info.magic == FragMagic && !tlast[port]);
+
+    a_masked_not_expired :
+    assert property (@(posedge clk) disable iff (rst)
+        fire && beat == 0 |-> !(info.masked && info.expired));
+
+    // The masked-links word names links of the fragment only, and at least
+    // one. It is word 4 plus one for each of the mask and cluster mask words.
+    logic [MaxLinks-1:0] carried;
+    logic [MaxLinks-1:0] carried_now;
+    int masked_place;
+    logic [HitW-1:0] masked_word;
+    logic masked_beat;
+
+    assign masked_place = 4 + int'(roi) + int'(clustered);
+    assign masked_beat = masked && beat == masked_place / 2;
+    assign masked_word = masked_place % 2 == 0 ? tdata[port][HitW-1:0] :
+        tdata[port][2*HitW-1:HitW];
+
+    // The mask word shares beat 2 with the masked-links word when there is
+    // no cluster mask word
+    assign carried_now = beat == 2 && roi ? tdata[port][MaxLinks-1:0] : carried;
+
+    always_ff @(posedge clk) begin
+      if (fire && beat == 1) begin
+        carried <= MaxLinks'((64'(1) << size.num_links) - 1);
+      end else if (fire && beat == 2) begin
+        carried <= carried_now;
+      end
+    end
+
+    a_masked_links_carried :
+    assert property (@(posedge clk) disable iff (rst)
+        fire && masked_beat |->
+        masked_word != '0 && (masked_word & ~HitW'(carried_now)) == '0);
 
     // A fragment with bank errors has one more word, the trailer, at its end
     int last_words;

@@ -6,7 +6,8 @@
 // each with the number of lists after it) and gives every list a walk slot.
 // A region-of-interest trigger adds the mask word to the header, and only the
 // links in its mask get link words, lists and a share of the hit total. When a
-// link of the fragment is clustered, the cluster mask word follows.
+// link of the fragment is clustered, the cluster mask word follows, and when a
+// list of such a link in the window had hits masked, the masked-links word.
 module akt_match_frontend
   import akt_pkg::*;
 #(
@@ -89,6 +90,7 @@ module akt_match_frontend
     SEQ_HEAD1,
     SEQ_MASK,
     SEQ_CLUSTER,
+    SEQ_MASKED,
     SEQ_LINKS
   } seq_phase_e;
 
@@ -109,6 +111,8 @@ module akt_match_frontend
   trig_rec_t [1:0] meta;
   logic [1:0][TotalW-1:0] total_hits;
   logic [1:0][NUM_LINKS-1:0][WindowRows-1:0] list_mask;
+  logic [1:0][NUM_LINKS-1:0] masked_links;
+  logic [1:0] masked_any;
 
   // Directory pass
   fe_state_e fe_state;
@@ -127,6 +131,7 @@ module akt_match_frontend
   list_flags_t [NUM_LINKS-1:0] acc_flags;
   logic [NUM_LINKS-1:0] acc_ended;
   logic [NUM_LINKS-1:0] acc_truncated;
+  logic [NUM_LINKS-1:0] acc_masked;
   logic [NUM_LINKS-1:0][ListCountW-1:0] list_take;
   logic [NUM_LINKS-1:0] list_takes;
   logic [NumGroups-1:0][GroupSumW-1:0] group_sum;
@@ -195,6 +200,7 @@ module akt_match_frontend
         acc_flags[link] <= '0;
         acc_ended[link] <= 1'b0;
         acc_truncated[link] <= 1'b0;
+        acc_masked[link] <= 1'b0;
       end else if (list_write) begin
         if (!acc_ended[link] && !(over && clustered)) begin
           acc_count[link] <= over ? '1 : count_sum[ListCountW-1:0];
@@ -204,6 +210,7 @@ module akt_match_frontend
         acc_flags[link] <= acc_flags[link] | list_entry[link].flags;
         acc_ended[link] <= acc_ended[link] || list_entry[link].flags != '0 || cut;
         acc_truncated[link] <= acc_truncated[link] || cut;
+        acc_masked[link] <= acc_masked[link] || list_entry[link].masked;
       end
     end
   end
@@ -320,11 +327,17 @@ module akt_match_frontend
       pass_links <= trig_rec.links[NUM_LINKS-1:0];
       list_mask[write_buffer] <= '0;
       total_hits[write_buffer] <= '0;
+      masked_links[write_buffer] <= '0;
+      masked_any[write_buffer] <= 1'b0;
     end
     if (list_write) begin
       for (int link = 0; link < NUM_LINKS; link++) begin
         list_mask[write_buffer][link][response_index] <= list_takes[link];
       end
+    end
+    if (fe_state == FE_TOTAL) begin
+      masked_links[write_buffer] <= acc_masked & pass_links;
+      masked_any[write_buffer] <= (acc_masked & pass_links) != '0;
     end
     if (fe_state == FE_STORE) begin
       total_hits[write_buffer] <= total_sum;
@@ -350,6 +363,7 @@ module akt_match_frontend
   link_word_t seq_word;
   logic [HitW-1:0] seq_mask_word;
   logic seq_clustered;
+  logic seq_masked;
   logic room_two;
   logic room_one;
   logic slot_room;
@@ -419,14 +433,17 @@ module akt_match_frontend
     end
   end
 
-  // An expired fragment carries no part, so it is never marked clustered
+  // An expired fragment carries no part, so it is never marked clustered.
+  // Nor is it marked masked, because its pass reads no list.
   assign seq_clustered = !seq_meta.expired &&
       (seq_meta.links[NUM_LINKS-1:0] & cluster_enable) != '0;
+  assign seq_masked = masked_any[read_buffer];
 
   always_comb begin
     seq_info = '{
         magic: FragMagic,
         reserved: '0,
+        masked: seq_masked,
         clustered: seq_clustered,
         roi: seq_meta.roi,
         cmd_error: seq_meta.cmd_error,
@@ -471,7 +488,7 @@ module akt_match_frontend
           next_data = {HitW'(seq_size), HitW'(seq_meta.orbit)};
           next_end[1] = seq_meta.expired && !seq_meta.roi;
           seq_trig_end = seq_meta.expired && !seq_meta.roi;
-          next_link = !seq_meta.expired && !seq_meta.roi && !seq_clustered;
+          next_link = !seq_meta.expired && !seq_meta.roi && !seq_clustered && !seq_masked;
         end
       end
       SEQ_MASK: begin
@@ -481,7 +498,7 @@ module akt_match_frontend
           next_data[0] = seq_mask_word;
           next_end[0] = seq_meta.expired || last_link;
           seq_trig_end = seq_meta.expired || last_link;
-          next_link = !seq_trig_end && !seq_clustered;
+          next_link = !seq_trig_end && !seq_clustered && !seq_masked;
         end
       end
       SEQ_CLUSTER: begin
@@ -489,6 +506,16 @@ module akt_match_frontend
           step = 1'b1;
           next_valid = 2'b01;
           next_data[0] = HitW'(cluster_enable);
+          next_end[0] = last_link;
+          seq_trig_end = last_link;
+          next_link = !last_link && !seq_masked;
+        end
+      end
+      SEQ_MASKED: begin
+        if (room_one) begin
+          step = 1'b1;
+          next_valid = 2'b01;
+          next_data[0] = HitW'(masked_links[read_buffer]);
           next_end[0] = last_link;
           seq_trig_end = last_link;
           next_link = !last_link;
@@ -553,12 +580,21 @@ module akt_match_frontend
           SEQ_HEAD1: begin
             if (seq_meta.roi) begin
               seq_phase <= SEQ_MASK;
+            end else if (seq_clustered) begin
+              seq_phase <= SEQ_CLUSTER;
             end else begin
-              seq_phase <= seq_clustered ? SEQ_CLUSTER : SEQ_LINKS;
+              seq_phase <= seq_masked ? SEQ_MASKED : SEQ_LINKS;
             end
           end
-          SEQ_MASK: seq_phase <= seq_clustered ? SEQ_CLUSTER : SEQ_LINKS;
-          SEQ_CLUSTER: seq_phase <= SEQ_LINKS;
+          SEQ_MASK: begin
+            if (seq_clustered) begin
+              seq_phase <= SEQ_CLUSTER;
+            end else begin
+              seq_phase <= seq_masked ? SEQ_MASKED : SEQ_LINKS;
+            end
+          end
+          SEQ_CLUSTER: seq_phase <= seq_masked ? SEQ_MASKED : SEQ_LINKS;
+          SEQ_MASKED: seq_phase <= SEQ_LINKS;
           default: begin
             if (!link_done) begin
               link_started <= 1'b1;

@@ -41,6 +41,7 @@ module akt_match_frontend_checker
   logic [OrderDepth-1:0] queue_roi;
   logic [OrderDepth-1:0] queue_expired;
   logic [OrderDepth-1:0][NUM_LINKS-1:0] queue_links;
+  logic [OrderDepth-1:0][NUM_LINKS-1:0] queue_masked;
   logic [OrderPtrW-1:0] queue_write;
   logic [OrderPtrW-1:0] queue_read;
   logic [OrderPtrW:0] queue_count;
@@ -50,6 +51,8 @@ module akt_match_frontend_checker
   logic [NUM_LINKS-1:0] head_links;
   logic [NUM_LINKS-1:0] head_mask;
   logic head_clustered;
+  logic [NUM_LINKS-1:0] head_masked;
+  int masked_place;
   int header_words;
 
   assign trig_fire = trig_valid && trig_ready;
@@ -58,7 +61,9 @@ module akt_match_frontend_checker
   assign head_links = queue_links[queue_read];
   assign head_mask = head_roi ? head_links : '1;
   assign head_clustered = !head_expired && (head_mask & cluster_enable) != '0;
-  assign header_words = 4 + int'(head_roi) + int'(head_clustered);
+  assign head_masked = head_expired ? '0 : queue_masked[queue_read] & head_mask;
+  assign masked_place = 4 + int'(head_roi) + int'(head_clustered);
+  assign header_words = masked_place + int'(head_masked != '0);
 
   // Only the flag of header word 0 is checked here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -83,6 +88,7 @@ module akt_match_frontend_checker
   logic fragment_end;
   logic [1:0] is_mask;
   logic [1:0] is_cluster_mask;
+  logic [1:0] is_masked_links;
   logic [1:0] is_link;
   logic [1:0] is_total;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -109,6 +115,7 @@ module akt_match_frontend_checker
       is_total[index] = item_valid[index] && place == 3;
       is_mask[index] = item_valid[index] && head_roi && place == 4;
       is_cluster_mask[index] = item_valid[index] && head_clustered && place == (head_roi ? 5 : 4);
+      is_masked_links[index] = item_valid[index] && head_masked != '0 && place == masked_place;
       is_link[index] = item_valid[index] && place >= header_words;
       if (is_total[index]) begin
         total_now = int'(item_size[index].hits);
@@ -164,13 +171,30 @@ module akt_match_frontend_checker
     end
   end
 
+  // Lists of the window with hits masked. The directory pass answers for
+  // the trigger taken last, which is never taken in a cycle with an answer.
+  logic [NUM_LINKS-1:0] entry_masked;
+  logic [OrderPtrW-1:0] pass_index;
+
+  assign pass_index = queue_write - 1'b1;
+
+  for (genvar link = 0; link < NUM_LINKS; link++) begin : g_entry_masked
+    assign entry_masked[link] = list_entry[link].masked;
+  end
+
   always_ff @(posedge clk) begin
     if (trig_fire) begin
       queue_roi[queue_write] <= trig_rec.roi;
       queue_expired[queue_write] <= trig_rec.expired;
       queue_links[queue_write] <= trig_rec.links[NUM_LINKS-1:0];
+      queue_masked[queue_write] <= '0;
+    end else if (list_write) begin
+      queue_masked[pass_index] <= queue_masked[pass_index] | entry_masked;
     end
   end
+
+  a_no_answer_at_take :
+  assert property (@(posedge clk) disable iff (rst) !(trig_fire && list_write));
 
   // What the trigger unit promises: an accept names every link, and a
   // region-of-interest trigger that is not expired names at least one link
@@ -212,9 +236,24 @@ module akt_match_frontend_checker
   assert property (@(posedge clk) disable iff (rst)
       is_cluster_mask[0] |-> item_data[0] == HitW'(cluster_enable));
 
+  // Masked hits: header word 0 bit 25 exactly when a link of the fragment
+  // has a list in the window with the masked flag, and then the masked-links
+  // word after the other extra header words, naming those links only
+  a_masked_flag :
+  assert property (@(posedge clk) disable iff (rst)
+      item_valid[0] && position == 0 |-> head_info.masked == (head_masked != '0));
+
+  a_masked_links_word :
+  assert property (@(posedge clk) disable iff (rst)
+      is_masked_links[0] |-> item_data[0] == HitW'(head_masked));
+
+  a_masked_links_carried :
+  assert property (@(posedge clk) disable iff (rst)
+      is_masked_links[0] |-> (item_data[0] & ~HitW'(head_mask)) == '0 && item_data[0] != '0);
+
   a_one_item_word_a_cycle :
   assert property (@(posedge clk) disable iff (rst)
-      !is_mask[1] && !is_cluster_mask[1] && !is_link[1]);
+      !is_mask[1] && !is_cluster_mask[1] && !is_masked_links[1] && !is_link[1]);
 
   // The enable changes only while the data path is held in reset
   logic running;
@@ -306,6 +345,17 @@ module akt_match_frontend_checker
 
   c_clustered_fragment :
   cover property (@(posedge clk) disable iff (rst) fragment_end && !head_roi && head_clustered);
+
+  c_masked_fragment :
+  cover property (@(posedge clk) disable iff (rst) fragment_end && !head_roi && head_masked != '0);
+
+  c_masked_roi_clustered_fragment :
+  cover property (@(posedge clk) disable iff (rst)
+      fragment_end && head_roi && head_clustered && head_masked != '0);
+
+  c_masked_link_left_out :
+  cover property (@(posedge clk) disable iff (rst)
+      fragment_end && head_roi && !head_expired && (queue_masked[queue_read] & ~head_mask) != '0);
 
   c_link_words_skip :
   cover property (@(posedge clk) disable iff (rst)

@@ -245,6 +245,7 @@ module akt_ingress_queue
     merged_close.info.run_flagged = 1'b1;
     merged_close.info.flags = pending_close.info.flags | closing_info.flags;
     merged_close.info.flags.lost = 1'b1;
+    merged_close.info.masked = pending_close.info.masked || closing_info.masked;
     merged_close.info.dropped = add_dropped(pending_close.info.dropped, closing_info.dropped);
   end
 
@@ -574,6 +575,7 @@ module akt_ingress_queue
     always_comb begin
       step_info = window[slot].data[InfoW-1:0];
       step_info.dropped = '0;
+      step_info.masked = 1'b0;
       if (!step_info.run_flagged) begin
         step_info.flags = '0;
       end
@@ -703,6 +705,7 @@ module akt_ingress_queue
     marker = '0;
     marker.dropped = chosen_info.dropped;
     marker.flags = chosen_info.flags;
+    marker.masked = chosen_info.masked;
   end
 
   always_comb begin

@@ -65,6 +65,7 @@ module akt_bank_tb
     output logic [NUM_BANKS-1:0][ListCountW-1:0] dir_count,
     output logic [NUM_BANKS-1:0][     DropW-1:0] dir_dropped,
     output logic [NUM_BANKS-1:0][           3:0] dir_flags,
+    output logic [NUM_BANKS-1:0]                 dir_masked,
     output logic [NUM_BANKS-1:0][   DirTagW-1:0] dir_tag,
 
     output logic [NUM_BANKS-1:0]               stored,
@@ -174,6 +175,7 @@ module akt_bank_tb
     assign dir_count[b] = dir_wr.entry[b].count;
     assign dir_dropped[b] = dir_wr.entry[b].dropped;
     assign dir_flags[b] = dir_wr.entry[b].flags;
+    assign dir_masked[b] = dir_wr.entry[b].masked;
     assign dir_tag[b] = dir_wr.entry[b].tag;
     assign stored[b] = stat.stored[b];
     assign stored_link[b] = stat.stored_link[b];

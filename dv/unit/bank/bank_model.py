@@ -120,7 +120,7 @@ class BankModel:
             lst.pair_cell = self._take_cell()
         self.events.append(("stored", link, cells))
 
-    def marker(self, link, xing, dropped, flags):
+    def marker(self, link, xing, dropped, flags, masked=0):
         lst = self.open[link]
         assert lst.pair_cell is None, f"link {link}: close between an origin and its size word"
         entry = {
@@ -130,6 +130,7 @@ class BankModel:
             "count": len(lst.cells),
             "dropped": min(DROP_MAX, lst.dropped + dropped),
             "flags": flags | (FLAG_TRUNCATED if lst.truncated else 0),
+            "masked": masked,
             "tag": (xing >> self.ring_shift) & 0xFF,
         }
         closed = ClosedList(self.index, link, xing, list(lst.cells), list(lst.hits), entry)

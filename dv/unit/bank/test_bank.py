@@ -17,6 +17,8 @@ COUNT_W = 12
 QUOTA_W = 17
 FLAGS_W = 4
 DROP_W = 12
+# Bit of a marker's masked flag, above its flags
+MASKED_BIT = DROP_W + FLAGS_W
 DIR_TAG_W = 8
 UNLIMITED = 1 << 15
 USED_W = 17
@@ -143,20 +145,23 @@ class BankTb:
                 words.append(self.lone_hit())
         return words
 
-    def add_list(self, bank, link, xing, hits, dropped=0, flags=0):
+    def add_list(self, bank, link, xing, hits, dropped=0, flags=0, masked=0):
         for data in self.make_hits(link, hits):
             self.words[bank].append(("hit", link, xing, data))
-        self.words[bank].append(("marker", link, xing, (flags << DROP_W) | dropped))
+        self.words[bank].append(("marker", link, xing,
+                                 (masked << MASKED_BIT) | (flags << DROP_W) | dropped))
 
     def interleave(self, bank, lists):
         """Queue lists, mixing the links' words but keeping each link's
         words, and so its lists, in order."""
         by_link = {}
-        for link, xing, hits, dropped, flags in lists:
+        for link, xing, hits, dropped, flags, *masked in lists:
             stream = by_link.setdefault(link, deque())
             for data in self.make_hits(link, hits):
                 stream.append(("hit", link, xing, data))
-            stream.append(("marker", link, xing, (flags << DROP_W) | dropped))
+            masked = masked[0] if masked else 0
+            stream.append(("marker", link, xing,
+                           (masked << MASKED_BIT) | (flags << DROP_W) | dropped))
         streams = list(by_link.values())
         while any(streams):
             stream = self.rng.choice([s for s in streams if s])
@@ -331,7 +336,8 @@ class BankTb:
         if kind == "hit":
             model.hit(link, data)
         else:
-            model.marker(link, xing, data & ((1 << DROP_W) - 1), (data >> DROP_W) & 0xF)
+            model.marker(link, xing, data & ((1 << DROP_W) - 1), (data >> DROP_W) & 0xF,
+                         (data >> MASKED_BIT) & 1)
 
     def check_entries(self, dir_valid):
         dut, n = self.dut, self.num_banks
@@ -342,6 +348,7 @@ class BankTb:
             "count": unpack(dut.dir_count, COUNT_W, n),
             "dropped": unpack(dut.dir_dropped, DROP_W, n),
             "flags": unpack(dut.dir_flags, FLAGS_W, n),
+            "masked": unpack(dut.dir_masked, 1, n),
             "tag": unpack(dut.dir_tag, DIR_TAG_W, n),
         }
         for b in range(n):
@@ -474,7 +481,7 @@ class BankTb:
         assert used == 0, f"used_cells {used} with every list spliced"
 
 
-def random_lists(tb, bank, first_xing, rounds, max_hits, flag_rate=0.2):
+def random_lists(tb, bank, first_xing, rounds, max_hits, flag_rate=0.2, masked_rate=0.0):
     """Lists of bank `bank` for `rounds` crossings per link, as deskew sends them."""
     n = tb.num_banks
     per_link = []
@@ -487,7 +494,8 @@ def random_lists(tb, bank, first_xing, rounds, max_hits, flag_rate=0.2):
             if tb.rng.random() < flag_rate:
                 dropped = tb.rng.choice([1, 7, 300, 4000, 4095])
                 flags = tb.rng.randint(0, 15)
-            lists.append((link, xing & 0xFFFF, hits, dropped, flags))
+            masked = int(masked_rate > 0 and tb.rng.random() < masked_rate)
+            lists.append((link, xing & 0xFFFF, hits, dropped, flags, masked))
             xing += n
         per_link.append(lists)
     # Several links at a time, each link in crossing order
@@ -786,6 +794,44 @@ async def test_drop_saturation(dut):
     tb.check_quiet()
     tb.check_conserved()
     assert tb.stats["drop"] == 4300
+
+
+@cocotb.test()
+async def test_masked_lists(dut):
+    """Markers with the masked flag on empty, short and truncated lists, and
+    random ones among flagged lists. The entry takes the marker's flag alone,
+    whatever the bank drops."""
+    tb = BankTb(dut)
+    n = tb.num_banks
+    tb.reserve = [0] * n
+    tb.cap = [4 * n] * n
+    await tb.start()
+    closed = []
+    walk_or_splice = tb.on_closed
+    tb.on_closed = closed.append
+    # Four cells a link: the third list keeps two hits and the fourth none
+    for b in range(n):
+        link = b
+        tb.add_list(b, link, n, 0, masked=1)
+        tb.add_list(b, link, 2 * n, 2, masked=1)
+        tb.add_list(b, link, 3 * n, 9, dropped=2, flags=0x1, masked=1)
+        tb.add_list(b, link, 4 * n, 9)
+        tb.add_list(b, link, 5 * n, 1, flags=0x8, masked=1)
+    await tb.run_until_idle(5000)
+    for b in range(n):
+        entries = [c.entry for c in closed if c.bank == b]
+        assert [entry["masked"] for entry in entries] == [1, 1, 1, 0, 1]
+        assert [entry["flags"] & 0x1 for entry in entries] == [0, 0, 1, 1, 1]
+        tb.to_splice[b].extend(c for c in closed if c.bank == b and c.cells)
+    await tb.run_until_idle(2000)
+
+    tb.on_closed = walk_or_splice
+    for b in range(n):
+        random_lists(tb, b, 0x100, rounds=8, max_hits=6, flag_rate=0.3, masked_rate=0.4)
+    await tb.run_until_idle(40000)
+    tb.check_quiet()
+    tb.check_conserved()
+    dut._log.info("lists %d, walked %d, spliced %d", tb.closed_seen, tb.walked, tb.spliced)
 
 
 @cocotb.test()

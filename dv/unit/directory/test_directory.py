@@ -8,7 +8,7 @@ from cocotb.triggers import FallingEdge, ReadOnly
 
 MASK32 = (1 << 32) - 1
 SEAL_SPAN = 32
-ENTRY_W = 58
+ENTRY_W = 59
 CELL_W = 11
 COUNT_W = 12
 LINK_W = 4
@@ -85,17 +85,20 @@ class Config:
 
 
 class Entry:
-    def __init__(self, head, tail, count, dropped, flags, tag):
+    def __init__(self, head, tail, count, dropped, flags, tag, masked=None):
         self.head = head
         self.tail = tail
         self.count = count
         self.dropped = dropped
         self.flags = flags
         self.tag = tag
+        # Unless given, the masked flag is a bit of the random head, so that
+        # the flag varies without a draw of its own
+        self.masked = (head >> 5) & 1 if masked is None else masked
 
     def pack(self):
         return (self.head | self.tail << 11 | self.count << 22 | self.dropped << 34
-                | self.flags << 46 | self.tag << 50)
+                | self.flags << 46 | self.masked << 50 | self.tag << 51)
 
 
 class Trigger:

@@ -28,21 +28,27 @@ DATA_ERROR_BIT = 23
 CLUSTERED_BIT = 24
 CLUSTER_CODE = 0x1FF
 
+# Masked hits: header word 0 flag of a fragment with a masked-links word
+MASKED_BIT = 25
+
 
 class DirEntry:
     """One list as the directory holds it."""
 
-    def __init__(self, head=0, tail=0, count=0, dropped=0, flags=0, tag=0):
+    def __init__(self, head=0, tail=0, count=0, dropped=0, flags=0, tag=0, masked=False):
         self.head = head
         self.tail = tail
         self.count = count
         self.dropped = dropped
         self.flags = flags
         self.tag = tag
+        # The link's mask removed at least one hit of this list
+        self.masked = masked
 
     def pack(self):
-        # dir_entry_t: tag, flags, dropped, count, tail, head (MSB first)
+        # dir_entry_t: tag, masked, flags, dropped, count, tail, head (MSB first)
         value = self.tag & 0xFF
+        value = (value << 1) | int(self.masked)
         value = (value << 4) | (self.flags & 0xF)
         value = (value << 12) | (self.dropped & 0xFFF)
         value = (value << 12) | (self.count & 0xFFF)
@@ -51,7 +57,7 @@ class DirEntry:
         return value
 
 
-DIR_ENTRY_BITS = 58
+DIR_ENTRY_BITS = 59
 
 
 def ring_tag(xing, ring_depth):
@@ -235,10 +241,27 @@ def link_part(image, trigger, link):
     return word, words, pad, error, reads
 
 
+def masked_links(image, trigger, parts):
+    """Links of the fragment with a list in the window that carries the
+    masked flag. The flag ends no part, so every list of the window counts."""
+    result = 0
+    for link in range(image.num_links):
+        if not (parts >> link) & 1:
+            continue
+        for index in range(trigger.window):
+            xing = (trigger.first + index) & XING_MASK
+            entry = image.entry(xing, (xing + link) % image.num_links)
+            if entry.tag == ring_tag(xing, image.ring_depth) and entry.masked:
+                result |= 1 << link
+    return result
+
+
 def fragment_words(image, trigger):
     parts = 0 if trigger.expired else trigger.links & ((1 << image.num_links) - 1)
     clustered = (parts & image.cluster_enable) != 0
-    info = (MAGIC << 28) | (int(clustered) << CLUSTERED_BIT) | (int(trigger.roi) << ROI_BIT) \
+    masked = masked_links(image, trigger, parts)
+    info = (MAGIC << 28) | (int(masked != 0) << MASKED_BIT) \
+        | (int(clustered) << CLUSTERED_BIT) | (int(trigger.roi) << ROI_BIT) \
         | (int(trigger.cmd_error) << 22) \
         | (int(trigger.expired) << 21) | (trigger.trig_class << 20) \
         | ((trigger.offset & 0xF) << 16) | ((trigger.window & 0xF) << 12) | (trigger.bcid & 0xFFF)
@@ -251,6 +274,8 @@ def fragment_words(image, trigger):
         body.append(trigger.links & ((1 << image.num_links) - 1))
     if clustered:
         body.append(image.cluster_enable & ((1 << image.num_links) - 1))
+    if masked:
+        body.append(masked)
     if not trigger.expired:
         for link in trigger.fragment_links(image.num_links):
             word, words, link_pad, error, link_reads = link_part(image, trigger, link)

@@ -74,7 +74,8 @@ class ImageBuilder:
             rng.shuffle(cells)
             self.free.append(cells)
 
-    def put_list(self, xing, link, count, dropped=0, flags=0, stale=False, hits=None):
+    def put_list(self, xing, link, count, dropped=0, flags=0, stale=False, hits=None,
+                 masked=False):
         """A list of count random hits, or of the given hit words."""
         image = self.image
         if hits is not None:
@@ -94,7 +95,7 @@ class ImageBuilder:
             tag = (tag + self.rng.randrange(1, 256)) & 0xFF
         entry = model.DirEntry(head=cells[0] if cells else self.rng.randrange(BANK_CELLS),
                                tail=cells[-1] if cells else 0, count=count,
-                               dropped=dropped, flags=flags, tag=tag)
+                               dropped=dropped, flags=flags, tag=tag, masked=masked)
         entry.cells = cells
         image.entries[(xing, bank)] = entry
 

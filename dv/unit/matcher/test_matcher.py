@@ -27,7 +27,7 @@ def make_rng(offset):
 
 
 def fill_random(builder, rng, base, span, mean_hits=2.0, flag_rate=0.0, stale_rate=0.0,
-                big_rate=0.0):
+                big_rate=0.0, masked_rate=0.0):
     """Lists for every link of crossings base .. base + span - 1."""
     image = builder.image
     for index in range(span):
@@ -43,9 +43,10 @@ def fill_random(builder, rng, base, span, mean_hits=2.0, flag_rate=0.0, stale_ra
                                     model.TRUNCATED | model.LOST])
                 dropped = rng.randrange(0, 50) if flags & model.TRUNCATED else 0
             stale = rng.random() < stale_rate
+            masked = masked_rate > 0 and rng.random() < masked_rate
             bank = (xing + link) % image.num_links
             count = min(count, builder.cells_left(bank) - 64)
-            builder.put_list(xing, link, max(count, 0), dropped, flags, stale)
+            builder.put_list(xing, link, max(count, 0), dropped, flags, stale, masked=masked)
 
 
 def poisson(rng, mean):
@@ -1202,5 +1203,194 @@ async def test_cluster_first_origin_pointer_errors(dut):
         env.add_trigger(trigger, release)
         release += rng.choice([0, 40])
     await env.run(40000)
+    check_clean(env)
+    assert len(env.done) == len(triggers)
+
+
+def extra_words(words, trigger):
+    """Header words after header word 3, taken from the flags of header word 0."""
+    count = int(trigger.roi) + ((words[0] >> model.CLUSTERED_BIT) & 1) + \
+        ((words[0] >> model.MASKED_BIT) & 1)
+    return words[4:4 + count]
+
+
+def unmasked_copy(image):
+    """The same lists with no masked flag, for the fragment as it was before."""
+    copy = model.BufferImage(image.num_links, image.ring_depth)
+    copy.cells = image.cells
+    copy.cluster_enable = image.cluster_enable
+    copy.faults = image.faults
+    for key, entry in image.entries.items():
+        copy.entries[key] = model.DirEntry(entry.head, entry.tail, entry.count, entry.dropped,
+                                           entry.flags, entry.tag)
+    return copy
+
+
+def check_masked_model(image, triggers, expected):
+    """The model against the masked-links words worked out by hand: bit 25 and
+    the word after the other extra header words, the rest of the fragment as
+    it is with no masked list, header word 3 included."""
+    plain_image = unmasked_copy(image)
+    for trigger, (links, extras) in zip(triggers, expected):
+        words, _ = model.fragment_words(image, trigger)
+        plain, _ = model.fragment_words(plain_image, trigger)
+        assert (words[0] >> model.MASKED_BIT) & 1 == int(links != 0), f"trigger {trigger.trig_id}"
+        assert extra_words(words, trigger) == extras, f"trigger {trigger.trig_id}"
+        if links:
+            place = 4 + len(extras) - 1
+            assert words[place] == links
+            assert words[0] == plain[0] | (1 << model.MASKED_BIT)
+            assert words[1:place] == plain[1:place] and words[place + 1:] == plain[place:]
+        else:
+            assert words == plain
+
+
+@cocotb.test()
+async def test_masked_links_word(dut):
+    """Lists with the masked flag in the middle, at the first and at the last
+    crossing of a window, an empty one, one before a truncated list and one
+    after it, a stale one, and ones outside the window or the mask."""
+    rng = make_rng(30)
+    num_links, ring_depth = geometry(dut)
+    wide = num_links >= 8
+    image = model.BufferImage(num_links, ring_depth)
+    builder = ImageBuilder(image, rng)
+    base = 15000
+    fill_random(builder, rng, base, 10, mean_hits=3.0)
+    builder.put_list(base + 3, 0, 4, masked=True)
+    builder.put_list(base + 2, 1, 0, masked=True)
+    builder.put_list(base + 5, 1, 2, masked=True)
+    builder.put_list(base + 4, 2, 3, masked=True)
+    builder.put_list(base + 1, 2, 1, masked=True)
+    builder.put_list(base + 2, 3, 3, masked=True)
+    builder.put_list(base + 3, 3, 2, dropped=5, flags=model.TRUNCATED)
+    builder.put_list(base + 6, 0, 2, stale=True, masked=True)
+    if wide:
+        builder.put_list(base + 2, 5, 2, dropped=1, flags=model.TRUNCATED)
+        builder.put_list(base + 4, 5, 3, masked=True)
+    five = 1 << 5 if wide else 0
+
+    def accept(trig_id, first, window, **options):
+        return model.Trigger(trig_id, trig_id % 2, base + first, window, bcid=trig_id,
+                             orbit=3, **options)
+
+    triggers = [
+        accept(1, 2, 3),
+        accept(2, 2, 3, roi=True, links=0b0101),
+        accept(3, 4, 1, roi=True, links=0b1000),
+        accept(4, 4, 1),
+        accept(5, 3, 1),
+        accept(6, 2, 3, expired=True),
+        accept(7, 2, 3, expired=True, roi=True, links=0b0101),
+        accept(8, 2, 0),
+        accept(9, 5, 2),
+        accept(10, 0, 2),
+        accept(11, 1, 4, roi=True, links=0b1001),
+    ]
+    expected = [
+        (0b1111 | five, [0b1111 | five]),
+        (0b0101, [0b0101, 0b0101]),
+        (0, [0b1000]),
+        (0b0100 | five, [0b0100 | five]),
+        (0b0001, [0b0001]),
+        (0, []),
+        (0, [0b0101]),
+        (0, []),
+        (0b0010, [0b0010]),
+        (0b0100, [0b0100]),
+        (0b1001, [0b1001, 0b1001]),
+    ]
+    check_masked_model(image, triggers, expected)
+
+    env = MatcherEnv(dut, image, rng, dir_latency=3, dir_ready=0.8, bank_ready=0.7,
+                     port_ready=(0.8, 0.7))
+    await env.start()
+    release = 0
+    for trigger in triggers:
+        env.add_trigger(trigger, release)
+        release += rng.choice([0, 30])
+    await env.run(40000)
+    check_clean(env)
+    assert len(env.done) == len(triggers)
+
+
+@cocotb.test()
+async def test_masked_with_cluster_words(dut):
+    """The masked-links word after the mask word and the cluster mask word,
+    on a clustered link and beside it, and a masked list of a clustered link
+    outside the window."""
+    rng = make_rng(31)
+    num_links, ring_depth = geometry(dut)
+    image = model.BufferImage(num_links, ring_depth)
+    builder = ImageBuilder(image, rng)
+    base = 16000
+    clustered = 0b0010
+    image.cluster_enable = clustered
+    fill_clustered(builder, rng, base, 8, clustered, mean_hits=3.0)
+    builder.put_list(base + 3, 1, 0, hits=clustered_hits(rng, 5, pair_rate=0.5), masked=True)
+    builder.put_list(base + 2, 0, 3, masked=True)
+    builder.put_list(base + 2, 2, 2, dropped=3, flags=model.TRUNCATED)
+    builder.put_list(base + 4, 2, 4, masked=True)
+
+    def accept(trig_id, first, window, **options):
+        return model.Trigger(trig_id, trig_id % 2, base + first, window, bcid=trig_id,
+                             orbit=4, **options)
+
+    triggers = [
+        accept(1, 2, 3),
+        accept(2, 2, 3, roi=True, links=0b0110),
+        accept(3, 2, 3, roi=True, links=0b0001),
+        accept(4, 2, 1, roi=True, links=0b0010),
+        accept(5, 2, 3, roi=True, links=0b0111, expired=True),
+        accept(6, 3, 2, roi=True, links=0b1010),
+    ]
+    expected = [
+        (0b0111, [clustered, 0b0111]),
+        (0b0110, [0b0110, clustered, 0b0110]),
+        (0b0001, [0b0001, 0b0001]),
+        (0, [0b0010, clustered]),
+        (0, [0b0111]),
+        (0b0010, [0b1010, clustered, 0b0010]),
+    ]
+    check_masked_model(image, triggers, expected)
+
+    env = MatcherEnv(dut, image, rng, dir_latency=2, dir_ready=0.8, bank_ready=0.7,
+                     port_ready=(0.6, 0.9))
+    await env.start()
+    release = 0
+    for trigger in triggers:
+        env.add_trigger(trigger, release)
+        release += rng.choice([0, 25])
+    await env.run(40000)
+    check_clean(env)
+    assert len(env.done) == len(triggers)
+
+
+@cocotb.test()
+async def test_masked_random(dut):
+    """Random masked lists among flagged, stale and long ones, under accepts and
+    region-of-interest triggers, with backpressure."""
+    rng = make_rng(32)
+    num_links, ring_depth = geometry(dut)
+    image = model.BufferImage(num_links, ring_depth)
+    builder = ImageBuilder(image, rng)
+    base = (1 << 32) - 20
+    span = 60
+    fill_random(builder, rng, base, span, mean_hits=2.0, flag_rate=0.06, stale_rate=0.02,
+                big_rate=0.02, masked_rate=0.08)
+    triggers = mixed_triggers(rng, 120, 3000, base, span, num_links, max_window=6)
+    masked = sum(1 for trigger in triggers
+                 if (model.fragment_words(image, trigger)[0][0] >> model.MASKED_BIT) & 1)
+    dut._log.info(f"{masked} of {len(triggers)} fragments with masked lists")
+    assert 0 < masked < len(triggers)
+
+    env = MatcherEnv(dut, image, rng, dir_latency=3, dir_ready=0.7, bank_ready=0.6,
+                     port_ready=(0.7, 0.5), spy_weight=4)
+    await env.start()
+    release = 0
+    for trigger in triggers:
+        release += rng.choice([0, 0, 3, 20, 100])
+        env.add_trigger(trigger, release)
+    await env.run(200000)
     check_clean(env)
     assert len(env.done) == len(triggers)

@@ -43,6 +43,8 @@ class Close:
     dropped: int
     flags: int
     run_flagged: bool
+    # The lane's mask removed a hit of the first crossing
+    masked: bool = False
     # Markers sent so far, per bank, counted from the first crossing's bank
     sent: dict = field(default_factory=dict)
     total_sent: int = 0
@@ -60,7 +62,8 @@ class Close:
         first = xing == self.start
         dropped = self.dropped if first else 0
         flags = self.flags if (first or self.run_flagged) else 0
-        return (flags << 12) | dropped
+        masked = self.masked and first
+        return (int(masked) << 16) | (flags << 12) | dropped
 
 
 @dataclass
@@ -70,7 +73,7 @@ class Hit:
 
 
 def close_info(data):
-    return data & 0xFFF, (data >> 12) & 0xF, bool((data >> 16) & 1)
+    return data & 0xFFF, (data >> 12) & 0xF, bool((data >> 16) & 1), bool((data >> 17) & 1)
 
 
 class LaneModel:
@@ -147,19 +150,21 @@ class LaneModel:
                 self.open_dropped = min(DROP_MAX, self.open_dropped + 1)
                 self.open_truncated = True
         elif entry is not None:
-            dropped, flags, run_flagged = close_info(entry.data)
+            dropped, flags, run_flagged, masked = close_info(entry.data)
             dropped = min(DROP_MAX, dropped + self.open_dropped)
             if self.open_truncated:
                 flags |= FLAG_TRUNCATED
             self.open_dropped = 0
             self.open_truncated = False
-            close = Close(self.close_cursor, entry.xing, dropped, flags, run_flagged)
+            close = Close(self.close_cursor, entry.xing, dropped, flags, run_flagged, masked)
             self.close_cursor = wrap(entry.xing + 1)
             if pending_before and full:
                 self.pending.end = close.end
                 self.pending.dropped = min(DROP_MAX, self.pending.dropped + close.dropped)
                 self.pending.flags |= close.flags | FLAG_LOST
                 self.pending.run_flagged = True
+                # A merged run keeps one masked flag, on its first crossing
+                self.pending.masked = self.pending.masked or close.masked
                 self.merges += 1
             elif pending_before or full:
                 self.pending = close

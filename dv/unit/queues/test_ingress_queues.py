@@ -41,6 +41,7 @@ class LaneSource:
         self.silent_until = 0
         self.serial = None
         self.flag_mask = 0xF
+        self.masked_prob = 0.0
         self.clustered = False
         self.size_word = None
 
@@ -99,8 +100,10 @@ class LaneSource:
             dropped = rng.choice([rng.randint(0, 20), rng.randint(0, DROP_MAX), DROP_MAX])
             flags = rng.randint(0, 15) & self.flag_mask
             run_flagged = rng.randint(0, 1)
+        masked = int(self.masked_prob > 0 and rng.random() < self.masked_prob)
         self.open = wrap(end + 1)
-        return LaneEntry(KIND_CLOSE, end, (run_flagged << 16) | (flags << 12) | dropped)
+        return LaneEntry(KIND_CLOSE, end,
+                         (masked << 17) | (run_flagged << 16) | (flags << 12) | dropped)
 
 
 class Phase:
@@ -396,6 +399,8 @@ class Ledger:
         self.events = [[] for _ in range(num_links)]
         self.lost_runs = 0
         self.exact_truncated = 0
+        self.masked_runs = 0
+        self.masked_merged = 0
 
     def present(self, cycle, entries):
         for lane, entry in enumerate(entries):
@@ -412,7 +417,8 @@ class Ledger:
             dropped = entry.data & 0xFFF
             flags = (entry.data >> 12) & 0xF
             run_flagged = entry.data >> 16 & 1
-            self.runs[lane].append((start, entry.xing, dropped, flags, run_flagged))
+            masked = entry.data >> 17 & 1
+            self.runs[lane].append((start, entry.xing, dropped, flags, run_flagged, masked))
             for step in range(distance(entry.xing, start) + 1):
                 crossing = wrap(start + step)
                 self.crossing_of[lane][crossing & 0xFFFF] = crossing
@@ -436,7 +442,10 @@ class Ledger:
                 crossing = self.crossing_of[lane].get(word["xing"])
                 assert crossing is not None, (
                     f"cycle {cycle} lane {lane}: marker of unclosed {word['xing']:#x}")
-                marker = (word["data"] & 0xFFF, (word["data"] >> 12) & 0xF)
+                assert word["data"] >> 17 == 0, (
+                    f"cycle {cycle} lane {lane}: marker {word['data']:#x} with reserved bits set")
+                marker = (word["data"] & 0xFFF, (word["data"] >> 12) & 0xF,
+                          (word["data"] >> 16) & 1)
                 self.markers[lane].setdefault(crossing, []).append(marker)
         for lane in range(self.num_links):
             if drops >> lane & 1:
@@ -476,9 +485,9 @@ class Ledger:
         runs = self.runs[lane]
         index = 0
         while index < len(runs):
-            start, end, dropped, flags, run_flagged = runs[index]
+            start, end, dropped, flags, run_flagged, masked = runs[index]
             crossings = [wrap(start + step) for step in range(distance(end, start) + 1)]
-            first_dropped, first_flags = self.marker(lane, start)
+            first_dropped, first_flags, first_masked = self.marker(lane, start)
             if first_flags & FLAG_LOST:
                 index = self.check_merged(lane, index)
                 continue
@@ -488,10 +497,14 @@ class Ledger:
             assert (first_dropped, first_flags) == (min(DROP_MAX, dropped + lost), want_flags), (
                 f"lane {lane} crossing {start:#x}: marker dropped {first_dropped} flags "
                 f"{first_flags:#x}, {lost} hits lost, close gave dropped {dropped} flags {flags:#x}")
+            assert first_masked == masked, (
+                f"lane {lane} crossing {start:#x}: marker masked {first_masked}, close {masked}")
+            self.masked_runs += masked
             # The later crossings of a flagged run take the flags of its
-            # first list, the queue's own truncation included
+            # first list, the queue's own truncation included, and never the
+            # masked flag
             for crossing in crossings[1:]:
-                want = (0, want_flags if run_flagged else 0)
+                want = (0, want_flags if run_flagged else 0, 0)
                 seen = self.marker(lane, crossing)
                 assert seen == want, (
                     f"lane {lane} crossing {crossing:#x}: marker {seen}, expected {want}")
@@ -503,19 +516,29 @@ class Ledger:
         runs = self.runs[lane]
         want = 0
         seen = 0
+        want_masked = 0
+        seen_masked = 0
         while index < len(runs):
-            start, end, dropped, _, _ = runs[index]
+            start, end, dropped, _, _, masked = runs[index]
             if not self.marker(lane, start)[1] & FLAG_LOST:
                 break
             want += dropped + self.lost_hits(lane, start)
+            want_masked += masked
             for step in range(distance(end, start) + 1):
                 crossing = wrap(start + step)
-                marker_dropped, marker_flags = self.marker(lane, crossing)
+                marker_dropped, marker_flags, marker_masked = self.marker(lane, crossing)
                 assert marker_flags & FLAG_LOST, (
                     f"lane {lane} crossing {crossing:#x}: merged close without the lost flag")
                 seen += marker_dropped
+                seen_masked += marker_masked
             self.lost_runs += 1
             index += 1
+        # Merged closes keep their masked flags on the first crossing of the
+        # merged run, so a stretch has one at most for each masked close
+        assert bool(seen_masked) == bool(want_masked) and seen_masked <= want_masked, (
+            f"lane {lane}: merged closes carry {seen_masked} masked markers for "
+            f"{want_masked} masked closes")
+        self.masked_merged += want_masked
         if want < DROP_MAX:
             assert seen == want, f"lane {lane}: merged closes carry {seen} dropped, {want} expected"
         else:
@@ -528,7 +551,8 @@ class Ledger:
                 f"{sum(len(sent) for sent in self.delivered_set)} sent, "
                 f"{sum(len(events) for events in self.events)} overflow events, "
                 f"{sum(len(runs) for runs in self.runs)} closes, {self.lost_runs} of them merged, "
-                f"{self.exact_truncated} unmerged lists with overflow drops")
+                f"{self.exact_truncated} unmerged lists with overflow drops, "
+                f"{self.masked_runs} masked closes unmerged, {self.masked_merged} merged")
 
 
 async def setup(dut, enable_xing=None, cluster_mask=0):
@@ -1035,3 +1059,32 @@ async def clustered_overflow(dut):
     assert sum(m.origins_refused_with_room for m in models) > 0, (
         "no origin word met a queue with room for one word only")
     assert sum(m.size_drops for m in models) > 0, "no size word was dropped"
+
+
+@cocotb.test()
+async def masked_markers(dut):
+    """Closes with the masked flag, single and in runs, flagged and not, parked
+    behind a full queue and merged there. Only the marker of a run's first
+    crossing carries the flag."""
+    bench = await setup(dut)
+    ledger = Ledger(bench.num_links, bench.enable_xing)
+    bench.ledger = ledger
+    for lane, source in enumerate(bench.sources):
+        source.serial = lane << 24
+        source.flag_mask = 0xF & ~FLAG_LOST
+        source.masked_prob = 0.5
+    await bench.run_phase(Phase(cycles=800, rate=0.4, run_prob=0.4, flag_prob=0.3))
+    await bench.run_phase(Phase(cycles=1500, rate=1.0, close_prob=0.05, run_prob=0.3,
+                                flag_prob=0.5, strobe_period=3, horizon="hold"))
+    await bench.run_phase(Phase(cycles=200, rate=0.9, close_prob=0.8, strobe_period=2,
+                                horizon="hold"))
+    await bench.run_phase(Phase(cycles=600, rate=0.6, ready_prob=0.5, run_prob=0.4))
+    await bench.drain()
+    ledger.check()
+    dut._log.info(bench.summary())
+    dut._log.info(ledger.summary())
+    runs = [run for lane_runs in ledger.runs for run in lane_runs]
+    assert any(run[5] and run[1] != run[0] and not run[4] for run in runs), "no masked run"
+    assert any(run[5] and run[1] != run[0] and run[4] for run in runs), "no masked flagged run"
+    assert ledger.masked_runs > 0, "no masked close reached the network unmerged"
+    assert ledger.masked_merged > 0, "no masked close merged behind a full queue"
