@@ -798,16 +798,15 @@ async def test_drop_saturation(dut):
 
 @cocotb.test()
 async def test_masked_lists(dut):
-    """Markers with the masked flag on empty, short and truncated lists, and
-    random ones among flagged lists. The entry takes the marker's flag alone,
-    whatever the bank drops."""
+    """Markers with the masked flag on empty, short, truncated and lost lists
+    under a tight cap. The entry takes the marker's flag alone, whatever the
+    bank drops."""
     tb = BankTb(dut)
     n = tb.num_banks
     tb.reserve = [0] * n
     tb.cap = [4 * n] * n
     await tb.start()
     closed = []
-    walk_or_splice = tb.on_closed
     tb.on_closed = closed.append
     # Four cells a link: the third list keeps two hits and the fourth none
     for b in range(n):
@@ -824,14 +823,33 @@ async def test_masked_lists(dut):
         assert [entry["flags"] & 0x1 for entry in entries] == [0, 0, 1, 1, 1]
         tb.to_splice[b].extend(c for c in closed if c.bank == b and c.cells)
     await tb.run_until_idle(2000)
+    tb.check_quiet()
+    tb.check_conserved()
 
-    tb.on_closed = walk_or_splice
-    for b in range(n):
-        random_lists(tb, b, 0x100, rounds=8, max_hits=6, flag_rate=0.3, masked_rate=0.4)
+
+@cocotb.test()
+async def test_masked_random(dut):
+    """Random lists of every link with the masked flag among other flags, walks
+    and splices, no quota limit."""
+    tb = BankTb(dut)
+    await tb.start()
+    masked = 0
+    walk_or_splice = tb.on_closed
+
+    def count(closed_list):
+        nonlocal masked
+        masked += closed_list.entry["masked"]
+        walk_or_splice(closed_list)
+
+    tb.on_closed = count
+    for b in range(tb.num_banks):
+        random_lists(tb, b, 0x100, rounds=8, max_hits=12, flag_rate=0.3, masked_rate=0.4)
     await tb.run_until_idle(40000)
     tb.check_quiet()
     tb.check_conserved()
-    dut._log.info("lists %d, walked %d, spliced %d", tb.closed_seen, tb.walked, tb.spliced)
+    dut._log.info("lists %d, %d masked, walked %d, spliced %d", tb.closed_seen, masked, tb.walked,
+                  tb.spliced)
+    assert 0 < masked < tb.closed_seen
 
 
 @cocotb.test()
