@@ -126,8 +126,7 @@ module akt_fragment_builder_checker
 
     assign masked_place = 4 + int'(roi) + int'(clustered);
     assign masked_beat = masked && beat == masked_place / 2;
-    assign masked_word = masked_place % 2 == 0 ? tdata[port][HitW-1:0] :
-        tdata[port][2*HitW-1:HitW];
+    assign masked_word = masked_place % 2 == 0 ? tdata[port][HitW-1:0] : tdata[port][2*HitW-1:HitW];
 
     // The mask word shares beat 2 with the masked-links word when there is
     // no cluster mask word

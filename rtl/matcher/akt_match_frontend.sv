@@ -594,7 +594,7 @@ module akt_match_frontend
             end
           end
           SEQ_CLUSTER: seq_phase <= seq_masked ? SEQ_MASKED : SEQ_LINKS;
-          SEQ_MASKED: seq_phase <= SEQ_LINKS;
+          SEQ_MASKED:  seq_phase <= SEQ_LINKS;
           default: begin
             if (!link_done) begin
               link_started <= 1'b1;
