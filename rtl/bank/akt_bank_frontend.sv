@@ -66,7 +66,7 @@ module akt_bank_frontend
   logic close;
   logic advance;
   // verilator lint_off UNUSEDSIGNAL
-  // Only the dropped count and the flags of a marker are used.
+  // Only the dropped count, the flags and the masked flag of a marker are used.
   marker_t marker;
   // verilator lint_on UNUSEDSIGNAL
   logic [DropW:0] dropped_sum;
