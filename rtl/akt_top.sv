@@ -28,7 +28,7 @@ module akt_top #(
     // Register access
     input  logic        s_axil_awvalid,
     output logic        s_axil_awready,
-    input  logic [11:0] s_axil_awaddr,
+    input  logic [15:0] s_axil_awaddr,
     input  logic [ 2:0] s_axil_awprot,
     input  logic        s_axil_wvalid,
     output logic        s_axil_wready,
@@ -39,7 +39,7 @@ module akt_top #(
     output logic [ 1:0] s_axil_bresp,
     input  logic        s_axil_arvalid,
     output logic        s_axil_arready,
-    input  logic [11:0] s_axil_araddr,
+    input  logic [15:0] s_axil_araddr,
     input  logic [ 2:0] s_axil_arprot,
     output logic        s_axil_rvalid,
     input  logic        s_axil_rready,
@@ -104,6 +104,7 @@ module akt_top #(
   akt_pin_if pins ();
   akt_trig_if trig ();
   akt_frag_if frag ();
+  akt_mon_if #(.NUM_LINKS(NUM_LINKS)) mon_bus ();
 
   always_ff @(posedge clk) begin
     datapath_rst <= rst || !cfg.active;
@@ -140,8 +141,18 @@ module akt_top #(
       .xing(xing.reader),
       .stat(stat.regs),
       .quota(quota.reader),
-      .ecc(ecc.regs)
+      .ecc(ecc.regs),
+      .mon(mon_bus.regs)
   );
+
+  // No pixel monitors are placed yet. Every mask write and monitor read is
+  // answered in the cycle it is made, so a mask write is accepted without
+  // effect and a read returns 0, and no monitor counter steps.
+  assign mon_bus.write_done = mon_bus.write_valid;
+  assign mon_bus.write_refused = 1'b0;
+  assign mon_bus.read_done = mon_bus.read_valid;
+  assign mon_bus.read_data = '0;
+  assign mon_bus.counter_step = '0;
 
   // Link ingress
   akt_link_ingress #(

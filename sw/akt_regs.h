@@ -41,6 +41,23 @@
 #define AKT_ECC_INJECT_OFFSET 0x064u
 #define AKT_ECC_CAPTURE_OFFSET 0x068u
 
+/* Pixel monitors, written at any time */
+#define AKT_HOT_INTERVAL_OFFSET 0x700u
+#define AKT_HOT_NOMINATE_OFFSET 0x704u
+#define AKT_HOT_THRESHOLD_OFFSET 0x708u
+#define AKT_MASK_LINKS_OFFSET 0x70Cu
+#define AKT_AUTO_LINKS_OFFSET 0x710u
+#define AKT_HOT_CLEAR_OFFSET 0x714u
+#define AKT_MAP_CLEAR_OFFSET 0x718u
+
+/* Mask tables and occupancy maps, read and written through the monitors */
+#define AKT_MASK_OFFSET(link, k) \
+  (0x1000u + 128u * (unsigned)(link) + 8u * (unsigned)(k))
+#define AKT_MASK_COUNT_OFFSET(link, k) \
+  (0x1004u + 128u * (unsigned)(link) + 8u * (unsigned)(k))
+#define AKT_OCC_OFFSET(link, region) \
+  (0x8000u + 512u * (unsigned)(link) + 4u * (unsigned)(region))
+
 /* Counters, 32-bit saturating */
 #define AKT_GLOBAL_COUNTER_OFFSET(k) (0x100u + 4u * (unsigned)(k))
 #define AKT_LINK_COUNTER_OFFSET(link, k) \
@@ -51,6 +68,9 @@
 
 #define AKT_CLUSTER_COUNTER_OFFSET(link, k) \
   (0x600u + 32u * (unsigned)(link) + 4u * (unsigned)(k))
+
+#define AKT_MONITOR_COUNTER_OFFSET(link, k) \
+  (0x800u + 32u * (unsigned)(link) + 4u * (unsigned)(k))
 
 /* Cells retired in a bank after an uncorrectable free-list pointer */
 #define AKT_RETIRED_CELLS_OFFSET(bank) (0x410u + 32u * (unsigned)(bank))
@@ -88,6 +108,15 @@
 #define AKT_CLU_CNT_SPLITS_FULL 1u
 #define AKT_CLU_CNT_SPLITS_SIZE 2u
 #define AKT_NUM_CLUSTER_COUNTERS 3u
+
+/* Monitor counter indices, per link */
+#define AKT_MON_CNT_MASKED_HITS 0u
+#define AKT_MON_CNT_NOMINATIONS 1u
+#define AKT_MON_CNT_NOMINATIONS_LOST 2u
+#define AKT_MON_CNT_HOT_MASKED 3u
+#define AKT_MON_CNT_MASK_FULL 4u
+#define AKT_MON_CNT_MAP_MISSED 5u
+#define AKT_NUM_MONITOR_COUNTERS 6u
 
 /* Fields */
 #define AKT_BUILD_NUM_LINKS_SHIFT 0u
@@ -144,6 +173,32 @@
 #define AKT_ECC_CAPTURE_VALID_SHIFT 31u
 #define AKT_ECC_CAPTURE_VALID_MASK 0x80000000u
 
+#define AKT_HOT_INTERVAL_INTERVAL_SHIFT 0u
+#define AKT_HOT_INTERVAL_INTERVAL_MASK 0x0000001Fu
+#define AKT_HOT_NOMINATE_LEVEL_SHIFT 0u
+#define AKT_HOT_NOMINATE_LEVEL_MASK 0x0000FFFFu
+#define AKT_HOT_THRESHOLD_LEVEL_SHIFT 0u
+#define AKT_HOT_THRESHOLD_LEVEL_MASK 0x0000FFFFu
+
+#define AKT_MASK_PIXEL_SHIFT 0u
+#define AKT_MASK_PIXEL_MASK 0x007FFFFFu
+#define AKT_MASK_RESERVED_SHIFT 23u
+#define AKT_MASK_RESERVED_MASK 0x3F800000u
+#define AKT_MASK_AUTOMATIC_SHIFT 30u
+#define AKT_MASK_AUTOMATIC_MASK 0x40000000u
+#define AKT_MASK_VALID_SHIFT 31u
+#define AKT_MASK_VALID_MASK 0x80000000u
+
+#define AKT_MASK_COUNT_HITS_SHIFT 0u
+#define AKT_MASK_COUNT_HITS_MASK 0x0000FFFFu
+
+/* Pixel of a hit word (chip, column, row) and its map region */
+#define AKT_HIT_PIXEL_SHIFT 9u
+#define AKT_HIT_PIXEL_MASK 0xFFFFFE00u
+#define AKT_PIXEL_REGION(pixel)                    \
+  ((((unsigned)(pixel) >> 18u) & 0x1Fu) << 2u |    \
+   (((unsigned)(pixel) >> 8u) & 0x3u))
+
 /* RAM selects of ECC_INJECT and ECC_CAPTURE */
 #define AKT_ECC_RAM_DATA 0u
 #define AKT_ECC_RAM_POINTER 1u
@@ -171,6 +226,13 @@
 #define AKT_POLICE_BURST_MAX 4095u
 #define AKT_TRIG_BUSY_LEVEL_MAX(max_trig) ((unsigned)(max_trig))
 #define AKT_BUF_BUSY_LEVEL_MAX(num_links) AKT_TOTAL_CELLS(num_links)
+#define AKT_HOT_INTERVAL_MIN 8u
+#define AKT_HOT_INTERVAL_MAX 20u
+#define AKT_HOT_NOMINATE_MIN 1u
+#define AKT_HOT_NOMINATE_MAX 65535u
+#define AKT_HOT_THRESHOLD_MIN 1u
+#define AKT_HOT_THRESHOLD_MAX 65535u
+#define AKT_LINKS_MAX(num_links) ((1u << (unsigned)(num_links)) - 1u)
 
 /* Build figures */
 #define AKT_BANK_CELLS 2048u
@@ -178,6 +240,8 @@
 #define AKT_RING_GUARD 8u
 #define AKT_ECC_DATA_BITS 39u
 #define AKT_ECC_POINTER_BITS 16u
+#define AKT_MASK_ENTRIES 16u
+#define AKT_MAP_REGIONS 128u
 
 /* Values after reset */
 #define AKT_ID_VALUE 0x414B5401u
@@ -208,5 +272,15 @@
 #define AKT_ECC_INJECT_RESET 0u
 #define AKT_ECC_CAPTURE_RESET 0u
 #define AKT_RETIRED_CELLS_RESET 0u
+#define AKT_HOT_INTERVAL_RESET 12u
+#define AKT_HOT_NOMINATE_RESET 128u
+#define AKT_HOT_THRESHOLD_RESET 64u
+#define AKT_MASK_LINKS_RESET 0u
+#define AKT_AUTO_LINKS_RESET 0u
+#define AKT_HOT_CLEAR_RESET 0u
+#define AKT_MAP_CLEAR_RESET 0u
+#define AKT_MASK_RESET 0u
+#define AKT_MASK_COUNT_RESET 0u
+#define AKT_OCC_RESET 0u
 
 #endif /* AKT_REGS_H */

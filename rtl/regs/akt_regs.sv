@@ -1,9 +1,11 @@
 // Register block on AXI4-Lite: configuration, the run and drain control,
-// status reads from every unit and the event counters. A write waits in
-// holding registers until both its address and its data are in, is checked
-// and performed in one cycle, and raises BVALID at the same edge. The enable
-// crossing comes from NOW in the cycle the write was taken, which can be a
-// few cycles earlier. Reads are answered by akt_regs_read.
+// status reads from every unit, the event counters and the pixel monitors'
+// registers. A write waits in holding registers until both its address and
+// its data are in, is checked and performed in one cycle, and raises BVALID
+// at the same edge. A mask entry write is passed on to the monitors instead,
+// and BVALID follows their answer. The enable crossing comes from NOW in the
+// cycle the write was taken, which can be a few cycles earlier. Reads are
+// answered by akt_regs_read.
 module akt_regs
   import akt_pkg::*;
 #(
@@ -14,31 +16,32 @@ module akt_regs
     input logic clk,
     input logic rst,
 
-    input  logic        s_axil_awvalid,
-    output logic        s_axil_awready,
-    input  logic [11:0] s_axil_awaddr,
-    input  logic [ 2:0] s_axil_awprot,
-    input  logic        s_axil_wvalid,
-    output logic        s_axil_wready,
-    input  logic [31:0] s_axil_wdata,
-    input  logic [ 3:0] s_axil_wstrb,
-    output logic        s_axil_bvalid,
-    input  logic        s_axil_bready,
-    output logic [ 1:0] s_axil_bresp,
-    input  logic        s_axil_arvalid,
-    output logic        s_axil_arready,
-    input  logic [11:0] s_axil_araddr,
-    input  logic [ 2:0] s_axil_arprot,
-    output logic        s_axil_rvalid,
-    input  logic        s_axil_rready,
-    output logic [31:0] s_axil_rdata,
-    output logic [ 1:0] s_axil_rresp,
+    input  logic                s_axil_awvalid,
+    output logic                s_axil_awready,
+    input  logic [RegAddrW-1:0] s_axil_awaddr,
+    input  logic [         2:0] s_axil_awprot,
+    input  logic                s_axil_wvalid,
+    output logic                s_axil_wready,
+    input  logic [        31:0] s_axil_wdata,
+    input  logic [         3:0] s_axil_wstrb,
+    output logic                s_axil_bvalid,
+    input  logic                s_axil_bready,
+    output logic [         1:0] s_axil_bresp,
+    input  logic                s_axil_arvalid,
+    output logic                s_axil_arready,
+    input  logic [RegAddrW-1:0] s_axil_araddr,
+    input  logic [         2:0] s_axil_arprot,
+    output logic                s_axil_rvalid,
+    input  logic                s_axil_rready,
+    output logic [        31:0] s_axil_rdata,
+    output logic [         1:0] s_axil_rresp,
 
     akt_cfg_if.regs     cfg,
     akt_xing_if.reader  xing,
     akt_stat_if.regs    stat,
     akt_quota_if.reader quota,
-    akt_ecc_if.regs     ecc
+    akt_ecc_if.regs     ecc,
+    akt_mon_if.regs     mon
 );
 
   localparam int DataW = 32;
@@ -133,6 +136,26 @@ module akt_regs
   logic [DataW-1:0] ecc_inject_word;
   logic [DataW-1:0] ecc_capture_word;
 
+  // Pixel monitor registers
+  logic sel_monitor;
+  logic monitor_value_ok;
+  logic monitor_mask;
+  logic monitor_pending;
+  logic monitor_answer;
+  logic monitor_refused;
+  logic monitor_read_valid;
+  monitor_read_e monitor_read_kind;
+  link_idx_t monitor_read_link;
+  logic [RegionW-1:0] monitor_read_index;
+  logic monitor_read_done;
+  logic [DataW-1:0] monitor_read_data;
+  logic [HotIntervalW-1:0] hot_interval;
+  logic [HotLevelW-1:0] hot_nominate;
+  logic [HotLevelW-1:0] hot_threshold;
+  logic [NUM_LINKS-1:0] mask_links;
+  logic [NUM_LINKS-1:0] auto_links;
+  logic [NUM_LINKS-1:0][NumMonitorCounters-1:0][CounterW-1:0] monitor_count;
+
   if (NUM_LINKS % GroupSize != 0 || NUM_LINKS > MaxLinks) begin : g_bad_links
     $error("akt_regs: NUM_LINKS must be 4, 8 or 16");
   end
@@ -145,11 +168,16 @@ module akt_regs
   logic unused_axil;
   assign unused_axil = ^{s_axil_awprot, s_axil_arprot, s_axil_awaddr[RegWordLsb-1:0]};
 
-  // AXI4-Lite write outputs, all held off while in reset
+  // AXI4-Lite write outputs, all held off while in reset. A mask write
+  // raises BVALID in the cycle of the monitor's write_done, straight from
+  // that answer, because the monitor's table changes at the edge ending that
+  // cycle and a lane compares a word presented in cycle B in cycle B + 1.
+  // Every other monitor setting and pulse leaves the block at the edge that
+  // sets b_valid_q, so it is seen from the BVALID cycle too.
   assign s_axil_awready = !rst && !aw_held_q;
   assign s_axil_wready = !rst && !w_held_q;
-  assign s_axil_bvalid = !rst && b_valid_q;
-  assign s_axil_bresp = b_resp_q;
+  assign s_axil_bvalid = !rst && (b_valid_q || monitor_answer);
+  assign s_axil_bresp = b_valid_q ? b_resp_q : (monitor_refused ? AxiRespSlvErr : AxiRespOkay);
 
   // Write decode
   logic [RegAddrW-1:0] write_addr;
@@ -238,13 +266,16 @@ module akt_regs
       write_value_ok = ecc_inject_ok;
     end else if (sel_ecc_capture) begin
       write_value_ok = ecc_capture_ok;
+    end else if (sel_monitor) begin
+      write_value_ok = monitor_value_ok;
     end
   end
 
   assign write_ok = write_value_ok && w_strb_q == '1 && !(write_geometry && active_q);
 
   // A CTRL write waits until the consistency check has seen the latest geometry
-  assign write_go = aw_held_q && w_held_q && !b_valid_q && !(sel_ctrl && check_wait_q != '0);
+  assign write_go = aw_held_q && w_held_q && !b_valid_q && !monitor_pending
+      && !(sel_ctrl && check_wait_q != '0);
   assign counter_clear = write_go && write_ok && sel_ctrl && w_data_q[CtrlClearBit];
 
   // Write channel
@@ -264,10 +295,14 @@ module akt_regs
       if (s_axil_bvalid && s_axil_bready) begin
         b_valid_q <= 1'b0;
       end
+      if (monitor_answer && !s_axil_bready) begin
+        b_valid_q <= 1'b1;
+        b_resp_q  <= s_axil_bresp;
+      end
       if (write_go) begin
         aw_held_q <= 1'b0;
         w_held_q  <= 1'b0;
-        b_valid_q <= 1'b1;
+        b_valid_q <= !(write_ok && monitor_mask);
         b_resp_q  <= write_ok ? AxiRespOkay : AxiRespSlvErr;
       end
     end
@@ -464,6 +499,36 @@ module akt_regs
       .ecc(ecc)
   );
 
+  akt_regs_monitor #(
+      .NUM_LINKS(NUM_LINKS)
+  ) u_monitor_regs (
+      .clk(clk),
+      .rst(rst),
+      .counter_clear(counter_clear),
+      .write_addr(write_addr),
+      .write_data(w_data_q),
+      .write_apply(write_go && write_ok),
+      .write_hit(sel_monitor),
+      .write_value_ok(monitor_value_ok),
+      .write_mask(monitor_mask),
+      .write_pending(monitor_pending),
+      .write_answer(monitor_answer),
+      .write_refused(monitor_refused),
+      .read_valid(monitor_read_valid),
+      .read_kind(monitor_read_kind),
+      .read_link(monitor_read_link),
+      .read_index(monitor_read_index),
+      .read_done(monitor_read_done),
+      .read_data(monitor_read_data),
+      .hot_interval(hot_interval),
+      .hot_nominate(hot_nominate),
+      .hot_threshold(hot_threshold),
+      .mask_links(mask_links),
+      .auto_links(auto_links),
+      .monitor_count(monitor_count),
+      .mon(mon)
+  );
+
   akt_regs_read #(
       .NUM_LINKS (NUM_LINKS),
       .RING_DEPTH(RING_DEPTH),
@@ -501,6 +566,18 @@ module akt_regs
       .retired(retired),
       .ecc_inject_word(ecc_inject_word),
       .ecc_capture_word(ecc_capture_word),
+      .hot_interval(hot_interval),
+      .hot_nominate(hot_nominate),
+      .hot_threshold(hot_threshold),
+      .mask_links(mask_links),
+      .auto_links(auto_links),
+      .monitor_count(monitor_count),
+      .monitor_read_valid(monitor_read_valid),
+      .monitor_read_kind(monitor_read_kind),
+      .monitor_read_link(monitor_read_link),
+      .monitor_read_index(monitor_read_index),
+      .monitor_read_done(monitor_read_done),
+      .monitor_read_data(monitor_read_data),
       .xing(xing),
       .stat(stat),
       .quota(quota)

@@ -5,23 +5,23 @@ module akt_regs_checker
     input logic clk,
     input logic rst,
 
-    input logic        s_axil_awvalid,
-    input logic        s_axil_awready,
-    input logic [11:0] s_axil_awaddr,
-    input logic        s_axil_wvalid,
-    input logic        s_axil_wready,
-    input logic [31:0] s_axil_wdata,
-    input logic [ 3:0] s_axil_wstrb,
-    input logic        s_axil_bvalid,
-    input logic        s_axil_bready,
-    input logic [ 1:0] s_axil_bresp,
-    input logic        s_axil_arvalid,
-    input logic        s_axil_arready,
-    input logic [11:0] s_axil_araddr,
-    input logic        s_axil_rvalid,
-    input logic        s_axil_rready,
-    input logic [31:0] s_axil_rdata,
-    input logic [ 1:0] s_axil_rresp,
+    input logic                s_axil_awvalid,
+    input logic                s_axil_awready,
+    input logic [RegAddrW-1:0] s_axil_awaddr,
+    input logic                s_axil_wvalid,
+    input logic                s_axil_wready,
+    input logic [        31:0] s_axil_wdata,
+    input logic [         3:0] s_axil_wstrb,
+    input logic                s_axil_bvalid,
+    input logic                s_axil_bready,
+    input logic [         1:0] s_axil_bresp,
+    input logic                s_axil_arvalid,
+    input logic                s_axil_arready,
+    input logic [RegAddrW-1:0] s_axil_araddr,
+    input logic                s_axil_rvalid,
+    input logic                s_axil_rready,
+    input logic [        31:0] s_axil_rdata,
+    input logic [         1:0] s_axil_rresp,
 
     input logic                   run,
     input logic                   active,
@@ -31,12 +31,13 @@ module akt_regs_checker
     input logic  [  MaxLinks-1:0] cluster_enable
 );
 
-  // A write answer can wait for the consistency check, a read waits for its
-  // two pipeline stages
+  // A write answer can wait for the consistency check or a monitor's answer,
+  // a read for its two pipeline stages or for a monitor read, which takes at
+  // most MapReadWait + 8 cycles from its address
   localparam int WriteWaitMax = 8;
-  localparam int ReadWaitMax = 2;
+  localparam int ReadWaitMax = MapReadWait + 8;
   localparam int OpenW = 3;
-  localparam int WaitW = 4;
+  localparam int WaitW = 6;
 
   logic aw_fire;
   logic w_fire;
@@ -145,9 +146,19 @@ module akt_regs_checker
   a_read_answered :
   assert property (@(posedge clk) disable iff (rst) read_wait <= WaitW'(ReadWaitMax));
 
-  // A read taken with nothing else open is answered exactly two cycles later
+  // A read of the block's own registers taken with nothing else open is
+  // answered exactly two cycles later. Mask and map words are read from the
+  // monitors.
+  localparam int MaskWindowLsb = 11;
+  localparam int MapWindowLsb = 13;
+
+  logic ar_monitor;
+
+  assign ar_monitor = s_axil_araddr[RegAddrW-1:MaskWindowLsb] == RegMaskBase[RegAddrW-1:MaskWindowLsb]
+      || s_axil_araddr[RegAddrW-1:MapWindowLsb] == RegOccBase[RegAddrW-1:MapWindowLsb];
+
   a_read_latency :
-  assert property (@(posedge clk) disable iff (rst) ar_fire && ar_open == '0 |=>
+  assert property (@(posedge clk) disable iff (rst) ar_fire && ar_open == '0 && !ar_monitor |=>
       !s_axil_rvalid [* 2] ##1 s_axil_rvalid);
 
   // Run control. The drain condition is registered, so it is checked two

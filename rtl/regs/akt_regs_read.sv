@@ -1,8 +1,9 @@
 // Read side of the register block. A read is answered two cycles after its
 // address is taken. The first cycle samples every source and registers one
-// word per group of sources (link and cluster counters, bank counters, the
-// rest), and
-// the second merges the three words into RDATA.
+// word per group of sources (link and cluster counters, bank counters,
+// monitor counters, the rest), and the second merges the words into RDATA.
+// A mask or map read is passed on to the monitors instead and waits in the
+// second stage for their answer, and the reads behind it wait in turn.
 module akt_regs_read
   import akt_pkg::*;
 #(
@@ -14,13 +15,13 @@ module akt_regs_read
     input logic clk,
     input logic rst,
 
-    input  logic        s_axil_arvalid,
-    output logic        s_axil_arready,
-    input  logic [11:0] s_axil_araddr,
-    output logic        s_axil_rvalid,
-    input  logic        s_axil_rready,
-    output logic [31:0] s_axil_rdata,
-    output logic [ 1:0] s_axil_rresp,
+    input  logic                s_axil_arvalid,
+    output logic                s_axil_arready,
+    input  logic [RegAddrW-1:0] s_axil_araddr,
+    output logic                s_axil_rvalid,
+    input  logic                s_axil_rready,
+    output logic [        31:0] s_axil_rdata,
+    output logic [         1:0] s_axil_rresp,
 
     input logic                               run,
     input logic                               active,
@@ -46,6 +47,20 @@ module akt_regs_read
     input logic [NUM_LINKS-1:0][RetiredW-1:0] retired,
     input logic [31:0] ecc_inject_word,
     input logic [31:0] ecc_capture_word,
+    input logic [HotIntervalW-1:0] hot_interval,
+    input logic [HotLevelW-1:0] hot_nominate,
+    input logic [HotLevelW-1:0] hot_threshold,
+    input logic [NUM_LINKS-1:0] mask_links,
+    input logic [NUM_LINKS-1:0] auto_links,
+    input logic [NUM_LINKS-1:0][NumMonitorCounters-1:0][CounterW-1:0] monitor_count,
+
+    // Reads answered by the monitors, one at a time
+    output logic                         monitor_read_valid,
+    output monitor_read_e                monitor_read_kind,
+    output link_idx_t                    monitor_read_link,
+    output logic          [ RegionW-1:0] monitor_read_index,
+    input  logic                         monitor_read_done,
+    input  logic          [CounterW-1:0] monitor_read_data,
 
     akt_xing_if.reader  xing,
     akt_stat_if.regs    stat,
@@ -70,6 +85,12 @@ module akt_regs_read
   localparam int BankLsb = $clog2(BankCounterStride);
   localparam int BankBlockLsb = $clog2(MaxLinks * BankCounterStride);
   localparam int BankRetiredWord = NumBankCounters;
+  localparam int MonitorBlockLsb = $clog2(MaxLinks * MonitorCounterStride);
+  localparam int MaskBlockLsb = $clog2(MaxLinks * MaskLinkStride);
+  localparam int MaskLinkLsb = $clog2(MaskLinkStride);
+  localparam int MaskEntryLsb = $clog2(MaskEntryStride);
+  localparam int OccBlockLsb = $clog2(MaxLinks * OccLinkStride);
+  localparam int OccLinkLsb = $clog2(OccLinkStride);
 
   logic ar_held_q;
   logic [WordW-1:0] ar_word_q;
@@ -77,6 +98,13 @@ module akt_regs_read
   logic [DataW-1:0] link_word_q;
   logic [DataW-1:0] bank_word_q;
   logic [DataW-1:0] other_word_q;
+  logic [DataW-1:0] monitor_word_q;
+  logic [DataW-1:0] answer_word_q;
+  logic monitor_wait_q;
+  logic monitor_read_valid_q;
+  monitor_read_e monitor_read_kind_q;
+  link_idx_t monitor_read_link_q;
+  logic [RegionW-1:0] monitor_read_index_q;
   logic read_error_q;
   logic r_valid_q;
   logic [DataW-1:0] r_data_q;
@@ -105,6 +133,17 @@ module akt_regs_read
   logic read_global_block;
   logic read_reserve_block;
   logic read_cap_block;
+  logic read_monitor_block;
+  logic read_mask_block;
+  logic read_occ_block;
+  link_idx_t read_mask_link;
+  link_idx_t read_occ_link;
+  logic read_forward;
+  monitor_read_e read_kind;
+  link_idx_t read_target_link;
+  logic [RegionW-1:0] read_region;
+  logic [DataW-1:0] monitor_word;
+  logic [DataW-1:0] answer_word;
   logic read_take;
   logic read_move;
   logic [DataW-1:0] link_word;
@@ -134,6 +173,29 @@ module akt_regs_read
       == RegLinkReserveBase[RegAddrW-1:RegArrayLsb];
   assign read_cap_block = read_addr[RegAddrW-1:RegArrayLsb]
       == RegLinkCapBase[RegAddrW-1:RegArrayLsb];
+  assign read_monitor_block = read_addr[RegAddrW-1:MonitorBlockLsb]
+      == RegMonitorCounterBase[RegAddrW-1:MonitorBlockLsb];
+  assign read_mask_block = read_addr[RegAddrW-1:MaskBlockLsb]
+      == RegMaskBase[RegAddrW-1:MaskBlockLsb];
+  assign read_occ_block = read_addr[RegAddrW-1:OccBlockLsb] == RegOccBase[RegAddrW-1:OccBlockLsb];
+  assign read_mask_link = read_addr[MaskBlockLsb-1:MaskLinkLsb];
+  assign read_occ_link = read_addr[OccBlockLsb-1:OccLinkLsb];
+
+  // Mask and map words are held by the monitors
+  always_comb begin
+    read_forward = 1'b0;
+    read_kind = MON_READ_MAP;
+    read_target_link = read_occ_link;
+    read_region = read_addr[OccLinkLsb-1:RegWordLsb];
+    if (read_mask_block) begin
+      read_forward = 32'(read_mask_link) < NUM_LINKS;
+      read_target_link = read_mask_link;
+      read_kind = read_addr[MaskCountBit] ? MON_READ_MASK_COUNT : MON_READ_MASK;
+      read_region = RegionW'(read_addr[MaskLinkLsb-1:MaskEntryLsb]);
+    end else if (read_occ_block) begin
+      read_forward = 32'(read_occ_link) < NUM_LINKS;
+    end
+  end
 
   always_comb begin
     status_word = '0;
@@ -172,6 +234,17 @@ module akt_regs_read
       end
       bank_word |= {DataW{read_bank_block && 32'(read_bank) == bank
           && 32'(read_bank_word) == BankRetiredWord}} & DataW'(retired[bank]);
+    end
+  end
+
+  // Monitor counters, a block of their own
+  always_comb begin
+    monitor_word = '0;
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      for (int index = 0; index < NumMonitorCounters; index++) begin
+        monitor_word |= {DataW{read_monitor_block && 32'(read_link) == link
+            && 32'(read_counter) == index}} & monitor_count[link][index];
+      end
     end
   end
 
@@ -220,6 +293,13 @@ module akt_regs_read
       RegEccInject: plain_word = ecc_inject_word;
       RegEccCapture: plain_word = ecc_capture_word;
       RegClusterEnable: plain_word = DataW'(cluster_enable);
+      RegHotInterval: plain_word = DataW'(hot_interval);
+      RegHotNominate: plain_word = DataW'(hot_nominate);
+      RegHotThreshold: plain_word = DataW'(hot_threshold);
+      RegMaskLinks: plain_word = DataW'(mask_links);
+      RegAutoLinks: plain_word = DataW'(auto_links);
+      RegHotClear: plain_word = '0;
+      RegMapClear: plain_word = '0;
       default: plain_hit = 1'b0;
     endcase
   end
@@ -236,15 +316,21 @@ module akt_regs_read
       read_error = 32'(read_counter) >= NumGlobalCounters;
     end else if (read_reserve_block || read_cap_block) begin
       read_error = 32'(read_index) >= NUM_LINKS;
+    end else if (read_monitor_block) begin
+      read_error = 32'(read_link) >= NUM_LINKS || 32'(read_counter) >= NumMonitorCounters;
+    end else if (read_mask_block || read_occ_block) begin
+      read_error = !read_forward;
     end else begin
       read_error = !plain_hit;
     end
   end
 
-  // Read channel. The three words are zero outside their own blocks, so
-  // the second stage only ORs them.
-  assign read_take = ar_held_q && !read_stage_q;
-  assign read_move = read_stage_q && !r_valid_q;
+  // Read channel. The words are zero outside their own blocks, so the
+  // second stage only ORs them. A forwarded read leaves the stage in the
+  // cycle of its answer, or later if RREADY holds the previous response.
+  assign read_take   = ar_held_q && !read_stage_q;
+  assign read_move   = read_stage_q && !r_valid_q && (!monitor_wait_q || monitor_read_done);
+  assign answer_word = monitor_wait_q ? monitor_read_data : answer_word_q;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -268,7 +354,7 @@ module akt_regs_read
       end
       if (read_move) begin
         r_valid_q <= 1'b1;
-        r_data_q  <= link_word_q | bank_word_q | other_word_q;
+        r_data_q  <= link_word_q | bank_word_q | other_word_q | monitor_word_q | answer_word;
         r_resp_q  <= read_error_q ? AxiRespSlvErr : AxiRespOkay;
       end
     end
@@ -276,12 +362,44 @@ module akt_regs_read
 
   always_ff @(posedge clk) begin
     if (read_take) begin
-      link_word_q  <= link_word;
-      bank_word_q  <= bank_word;
+      link_word_q <= link_word;
+      bank_word_q <= bank_word;
       other_word_q <= other_word;
+      monitor_word_q <= monitor_word;
       read_error_q <= read_error;
     end
   end
+
+  // Monitor read request and its answer
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      monitor_wait_q <= 1'b0;
+      monitor_read_valid_q <= 1'b0;
+    end else begin
+      monitor_read_valid_q <= read_take && read_forward;
+      if (read_take && read_forward) begin
+        monitor_wait_q <= 1'b1;
+      end else if (monitor_read_done) begin
+        monitor_wait_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_take) begin
+      answer_word_q <= '0;
+      monitor_read_kind_q <= read_kind;
+      monitor_read_link_q <= read_target_link;
+      monitor_read_index_q <= read_region;
+    end else if (monitor_wait_q && monitor_read_done) begin
+      answer_word_q <= monitor_read_data;
+    end
+  end
+
+  assign monitor_read_valid = monitor_read_valid_q;
+  assign monitor_read_kind  = monitor_read_kind_q;
+  assign monitor_read_link  = monitor_read_link_q;
+  assign monitor_read_index = monitor_read_index_q;
 
   always_ff @(posedge clk) begin
     if (s_axil_arvalid && s_axil_arready) begin

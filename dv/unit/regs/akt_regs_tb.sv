@@ -1,4 +1,5 @@
-// Flat-port wrapper of akt_regs for the cocotb testbench
+// Flat-port wrapper of akt_regs for the cocotb testbench. The monitor side
+// of akt_mon_if is driven by the testbench's own responder.
 module akt_regs_tb
   import akt_pkg::*;
 #(
@@ -11,7 +12,7 @@ module akt_regs_tb
 
     input  logic        s_axil_awvalid,
     output logic        s_axil_awready,
-    input  logic [11:0] s_axil_awaddr,
+    input  logic [15:0] s_axil_awaddr,
     input  logic [ 2:0] s_axil_awprot,
     input  logic        s_axil_wvalid,
     output logic        s_axil_wready,
@@ -22,7 +23,7 @@ module akt_regs_tb
     output logic [ 1:0] s_axil_bresp,
     input  logic        s_axil_arvalid,
     output logic        s_axil_arready,
-    input  logic [11:0] s_axil_araddr,
+    input  logic [15:0] s_axil_araddr,
     input  logic [ 2:0] s_axil_arprot,
     output logic        s_axil_rvalid,
     input  logic        s_axil_rready,
@@ -97,7 +98,31 @@ module akt_regs_tb
     output logic [NUM_LINKS*(QuotaW+1)-1:0] cfg_link_reserve,
     output logic [NUM_LINKS*(QuotaW+1)-1:0] cfg_link_cap,
     output logic [           NUM_LINKS-1:0] cfg_resync,
-    output logic [           NUM_LINKS-1:0] cfg_cluster_enable
+    output logic [           NUM_LINKS-1:0] cfg_cluster_enable,
+
+    // Pixel monitors
+    output logic [                HotIntervalW-1:0] mon_hot_interval,
+    output logic [                   HotLevelW-1:0] mon_hot_nominate,
+    output logic [                   HotLevelW-1:0] mon_hot_threshold,
+    output logic [                   NUM_LINKS-1:0] mon_mask_links,
+    output logic [                   NUM_LINKS-1:0] mon_auto_links,
+    output logic [                   NUM_LINKS-1:0] mon_restart,
+    output logic [                   NUM_LINKS-1:0] mon_hot_clear,
+    output logic [                   NUM_LINKS-1:0] mon_map_clear,
+    output logic                                    mon_write_valid,
+    output logic [                    LinkIdxW-1:0] mon_write_link,
+    output logic [                    MaskIdxW-1:0] mon_write_entry,
+    output logic                                    mon_write_set,
+    output logic [                      PixelW-1:0] mon_write_pixel,
+    input  logic                                    mon_write_done,
+    input  logic                                    mon_write_refused,
+    output logic                                    mon_read_valid,
+    output logic [                             1:0] mon_read_kind,
+    output logic [                    LinkIdxW-1:0] mon_read_link,
+    output logic [                     RegionW-1:0] mon_read_index,
+    input  logic                                    mon_read_done,
+    input  logic [                            31:0] mon_read_data,
+    input  logic [NUM_LINKS*NumMonitorCounters-1:0] mon_counter_step
 );
 
   akt_cfg_if #(.NUM_LINKS(NUM_LINKS)) cfg ();
@@ -105,6 +130,30 @@ module akt_regs_tb
   akt_stat_if #(.NUM_LINKS(NUM_LINKS)) stat ();
   akt_quota_if #(.NUM_BANKS(NUM_LINKS)) quota ();
   akt_ecc_if #(.NUM_BANKS(NUM_LINKS)) ecc ();
+  akt_mon_if #(.NUM_LINKS(NUM_LINKS)) mon ();
+
+  assign mon_hot_interval = mon.hot_interval;
+  assign mon_hot_nominate = mon.hot_nominate;
+  assign mon_hot_threshold = mon.hot_threshold;
+  assign mon_mask_links = mon.mask_links;
+  assign mon_auto_links = mon.auto_links;
+  assign mon_restart = mon.restart;
+  assign mon_hot_clear = mon.hot_clear;
+  assign mon_map_clear = mon.map_clear;
+  assign mon_write_valid = mon.write_valid;
+  assign mon_write_link = mon.write_link;
+  assign mon_write_entry = mon.write_entry;
+  assign mon_write_set = mon.write_set;
+  assign mon_write_pixel = mon.write_pixel;
+  assign mon.write_done = mon_write_done;
+  assign mon.write_refused = mon_write_refused;
+  assign mon_read_valid = mon.read_valid;
+  assign mon_read_kind = mon.read_kind;
+  assign mon_read_link = mon.read_link;
+  assign mon_read_index = mon.read_index;
+  assign mon.read_done = mon_read_done;
+  assign mon.read_data = mon_read_data;
+  assign mon.counter_step = mon_counter_step;
 
   assign ecc.inject_used = ecc_inject_used;
   assign ecc.data_status = ecc_data_status;
@@ -211,7 +260,8 @@ module akt_regs_tb
       .xing(xing),
       .stat(stat),
       .quota(quota),
-      .ecc(ecc)
+      .ecc(ecc),
+      .mon(mon)
   );
 
 endmodule

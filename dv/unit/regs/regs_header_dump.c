@@ -10,7 +10,7 @@
 
 static void row(const char *family, const char *name, unsigned offset, const char *access,
                 long reset, long min, long max) {
-  printf("%s %s 0x%03X %s", family, name, offset, access);
+  printf("%s %s 0x%04X %s", family, name, offset, access);
   if (reset == NONE) {
     printf(" -");
   } else {
@@ -54,6 +54,14 @@ int main(int argc, char **argv) {
       [AKT_CLU_CNT_CLUSTERS_SENT] = "CLUSTERS_SENT",
       [AKT_CLU_CNT_SPLITS_FULL] = "SPLITS_FULL",
       [AKT_CLU_CNT_SPLITS_SIZE] = "SPLITS_SIZE",
+  };
+  static const char *const monitor_names[AKT_NUM_MONITOR_COUNTERS] = {
+      [AKT_MON_CNT_MASKED_HITS] = "MASKED_HITS",
+      [AKT_MON_CNT_NOMINATIONS] = "NOMINATIONS",
+      [AKT_MON_CNT_NOMINATIONS_LOST] = "NOMINATIONS_LOST",
+      [AKT_MON_CNT_HOT_MASKED] = "HOT_MASKED",
+      [AKT_MON_CNT_MASK_FULL] = "MASK_FULL",
+      [AKT_MON_CNT_MAP_MISSED] = "MAP_MISSED",
   };
   char name[64];
   unsigned num_links;
@@ -116,6 +124,32 @@ int main(int argc, char **argv) {
   plain("ECC_INJECT", AKT_ECC_INJECT_OFFSET, "INJECT", AKT_ECC_INJECT_RESET, NONE, NONE);
   plain("ECC_CAPTURE", AKT_ECC_CAPTURE_OFFSET, "W1C", AKT_ECC_CAPTURE_RESET, NONE, NONE);
 
+  plain("HOT_INTERVAL", AKT_HOT_INTERVAL_OFFSET, "RW", AKT_HOT_INTERVAL_RESET, AKT_HOT_INTERVAL_MIN,
+        AKT_HOT_INTERVAL_MAX);
+  plain("HOT_NOMINATE", AKT_HOT_NOMINATE_OFFSET, "RW", AKT_HOT_NOMINATE_RESET, AKT_HOT_NOMINATE_MIN,
+        AKT_HOT_NOMINATE_MAX);
+  plain("HOT_THRESHOLD", AKT_HOT_THRESHOLD_OFFSET, "RW", AKT_HOT_THRESHOLD_RESET,
+        AKT_HOT_THRESHOLD_MIN, AKT_HOT_THRESHOLD_MAX);
+  plain("MASK_LINKS", AKT_MASK_LINKS_OFFSET, "RW", AKT_MASK_LINKS_RESET, 0,
+        AKT_LINKS_MAX(num_links));
+  plain("AUTO_LINKS", AKT_AUTO_LINKS_OFFSET, "RW", AKT_AUTO_LINKS_RESET, 0,
+        AKT_LINKS_MAX(num_links));
+  plain("HOT_CLEAR", AKT_HOT_CLEAR_OFFSET, "WO", AKT_HOT_CLEAR_RESET, 0, AKT_LINKS_MAX(num_links));
+  plain("MAP_CLEAR", AKT_MAP_CLEAR_OFFSET, "WO", AKT_MAP_CLEAR_RESET, 0, AKT_LINKS_MAX(num_links));
+  for (unsigned link = 0; link < num_links; link++) {
+    for (unsigned entry = 0; entry < AKT_MASK_ENTRIES; entry++) {
+      snprintf(name, sizeof name, "MASK%u_%u", link, entry);
+      row("MASK", name, AKT_MASK_OFFSET(link, entry), "MASK", AKT_MASK_RESET, NONE, NONE);
+      snprintf(name, sizeof name, "MASK_COUNT%u_%u", link, entry);
+      row("MASK_COUNT", name, AKT_MASK_COUNT_OFFSET(link, entry), "RO", AKT_MASK_COUNT_RESET, NONE,
+          NONE);
+    }
+    for (unsigned region = 0; region < AKT_MAP_REGIONS; region++) {
+      snprintf(name, sizeof name, "OCC%u_%u", link, region);
+      row("OCC", name, AKT_OCC_OFFSET(link, region), "RO", AKT_OCC_RESET, NONE, NONE);
+    }
+  }
+
   for (unsigned index = 0; index < AKT_NUM_GLOBAL_COUNTERS; index++) {
     snprintf(name, sizeof name, "CNT_%s", global_names[index]);
     row("GLOBAL_COUNTER", name, AKT_GLOBAL_COUNTER_OFFSET(index), "RO", AKT_COUNTER_RESET, NONE,
@@ -132,6 +166,13 @@ int main(int argc, char **argv) {
     for (unsigned index = 0; index < AKT_NUM_CLUSTER_COUNTERS; index++) {
       snprintf(name, sizeof name, "LINK%u_CNT_%s", link, cluster_names[index]);
       row("CLUSTER_COUNTER", name, AKT_CLUSTER_COUNTER_OFFSET(link, index), "RO",
+          AKT_COUNTER_RESET, NONE, NONE);
+    }
+  }
+  for (unsigned link = 0; link < num_links; link++) {
+    for (unsigned index = 0; index < AKT_NUM_MONITOR_COUNTERS; index++) {
+      snprintf(name, sizeof name, "LINK%u_CNT_%s", link, monitor_names[index]);
+      row("MONITOR_COUNTER", name, AKT_MONITOR_COUNTER_OFFSET(link, index), "RO",
           AKT_COUNTER_RESET, NONE, NONE);
     }
   }
