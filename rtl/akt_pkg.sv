@@ -499,13 +499,13 @@ package akt_pkg;
   localparam int ClusterCounterStride = 32;
 
   // Pixel monitors: settings, counters, mask tables and maps
-  localparam logic [RegAddrW-1:0] RegHotInterval = 16'h0700;
-  localparam logic [RegAddrW-1:0] RegHotNominate = 16'h0704;
-  localparam logic [RegAddrW-1:0] RegHotThreshold = 16'h0708;
-  localparam logic [RegAddrW-1:0] RegMaskLinks = 16'h070C;
-  localparam logic [RegAddrW-1:0] RegAutoLinks = 16'h0710;
-  localparam logic [RegAddrW-1:0] RegHotClear = 16'h0714;
-  localparam logic [RegAddrW-1:0] RegMapClear = 16'h0718;
+  localparam logic [RegAddrW-1:0] RegHotInterval = 16'h0A00;
+  localparam logic [RegAddrW-1:0] RegHotNominate = 16'h0A04;
+  localparam logic [RegAddrW-1:0] RegHotThreshold = 16'h0A08;
+  localparam logic [RegAddrW-1:0] RegMaskLinks = 16'h0A0C;
+  localparam logic [RegAddrW-1:0] RegAutoLinks = 16'h0A10;
+  localparam logic [RegAddrW-1:0] RegHotClear = 16'h0A14;
+  localparam logic [RegAddrW-1:0] RegMapClear = 16'h0A18;
   localparam logic [RegAddrW-1:0] RegMonitorCounterBase = 16'h0800;
   localparam int MonitorCounterStride = 32;
   localparam logic [RegAddrW-1:0] RegMaskBase = 16'h1000;

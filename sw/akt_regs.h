@@ -42,13 +42,13 @@
 #define AKT_ECC_CAPTURE_OFFSET 0x068u
 
 /* Pixel monitors, written at any time */
-#define AKT_HOT_INTERVAL_OFFSET 0x700u
-#define AKT_HOT_NOMINATE_OFFSET 0x704u
-#define AKT_HOT_THRESHOLD_OFFSET 0x708u
-#define AKT_MASK_LINKS_OFFSET 0x70Cu
-#define AKT_AUTO_LINKS_OFFSET 0x710u
-#define AKT_HOT_CLEAR_OFFSET 0x714u
-#define AKT_MAP_CLEAR_OFFSET 0x718u
+#define AKT_HOT_INTERVAL_OFFSET 0xA00u
+#define AKT_HOT_NOMINATE_OFFSET 0xA04u
+#define AKT_HOT_THRESHOLD_OFFSET 0xA08u
+#define AKT_MASK_LINKS_OFFSET 0xA0Cu
+#define AKT_AUTO_LINKS_OFFSET 0xA10u
+#define AKT_HOT_CLEAR_OFFSET 0xA14u
+#define AKT_MAP_CLEAR_OFFSET 0xA18u
 
 /* Mask tables and occupancy maps, read and written through the monitors */
 #define AKT_MASK_OFFSET(link, k) \

@@ -28,12 +28,14 @@ module akt_regs_checker
     input xing_t                  enable_xing,
     input logic  [TrigCountW-1:0] in_flight,
     input logic  [NumClasses-1:0] port_idle,
-    input logic  [  MaxLinks-1:0] cluster_enable
+    input logic  [  MaxLinks-1:0] cluster_enable,
+    input logic                   monitor_pending
 );
 
-  // A write answer can wait for the consistency check or a monitor's answer,
-  // a read for its two pipeline stages or for a monitor read, which takes at
-  // most MapReadWait + 8 cycles from its address
+  // A write answer can wait for the consistency check, and a mask write also
+  // for the monitor's answer, which is not counted here. A read waits for its
+  // two pipeline stages, or for a monitor read, which takes at most
+  // MapReadWait + 8 cycles from its address.
   localparam int WriteWaitMax = 8;
   localparam int ReadWaitMax = MapReadWait + 8;
   localparam int OpenW = 3;
@@ -68,7 +70,8 @@ module akt_regs_checker
       aw_open <= aw_open + OpenW'(aw_fire) - OpenW'(b_fire);
       w_open <= w_open + OpenW'(w_fire) - OpenW'(b_fire);
       ar_open <= ar_open + OpenW'(ar_fire) - OpenW'(r_fire);
-      write_wait <= (aw_open != '0 && w_open != '0 && !s_axil_bvalid) ? write_wait + 1'b1 : '0;
+      write_wait <= (aw_open != '0 && w_open != '0 && !s_axil_bvalid && !monitor_pending) ?
+          write_wait + 1'b1 : '0;
       read_wait <= (ar_open != '0 && !s_axil_rvalid) ? read_wait + 1'b1 : '0;
     end
   end
@@ -229,5 +232,6 @@ bind akt_regs akt_regs_checker u_akt_regs_checker (
     .enable_xing(enable_xing_q),
     .in_flight(stat.in_flight),
     .port_idle(stat.port_idle),
-    .cluster_enable(MaxLinks'(cluster_enable_q))
+    .cluster_enable(MaxLinks'(cluster_enable_q)),
+    .monitor_pending(monitor_pending)
 );

@@ -10,6 +10,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 from cycle_watchdog import CycleWatchdog
+from monitor_responder import MonitorResponder
 
 HERE = Path(__file__).resolve().parent
 HEADER = HERE.parents[2] / "sw" / "akt_regs.h"
@@ -94,6 +95,7 @@ class Env:
         self.reg = {reg.name: reg for reg in self.table}
         self.total_cells = self.h["AKT_BANK_CELLS"] * self.num_links
         self.master = None
+        self.monitors = None
         self.cycle = 0
         self.watchdog = CycleWatchdog(CLOCK_NS, "regs")
 
@@ -106,7 +108,9 @@ class Env:
             getattr(dut, name).value = 0
         dut.stat_port_idle.value = 3
         dut.rst.value = 1
+        self.monitors = MonitorResponder(dut, self.num_links)
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        self.monitors.start()
         cocotb.start_soon(self._count_cycles())
         if master:
             self.master = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst)
