@@ -3,7 +3,7 @@
 // registers. A write waits in holding registers until both its address and
 // its data are in, is checked and performed in one cycle, and raises BVALID
 // at the same edge. A mask entry write is passed on to the monitors instead,
-// and BVALID follows their answer. The enable crossing comes from NOW in the
+// and BVALID rises at the edge after their answer. The enable crossing comes from NOW in the
 // cycle the write was taken, which can be a few cycles earlier. Reads are
 // answered by akt_regs_read.
 module akt_regs
@@ -168,16 +168,11 @@ module akt_regs
   logic unused_axil;
   assign unused_axil = ^{s_axil_awprot, s_axil_arprot, s_axil_awaddr[RegWordLsb-1:0]};
 
-  // AXI4-Lite write outputs, all held off while in reset. A mask write
-  // raises BVALID in the cycle of the monitor's write_done, straight from
-  // that answer, because the monitor's table changes at the edge ending that
-  // cycle and a lane compares a word presented in cycle B in cycle B + 1.
-  // Every other monitor setting and pulse leaves the block at the edge that
-  // sets b_valid_q, so it is seen from the BVALID cycle too.
+  // AXI4-Lite write outputs, all held off while in reset
   assign s_axil_awready = !rst && !aw_held_q;
   assign s_axil_wready = !rst && !w_held_q;
-  assign s_axil_bvalid = !rst && (b_valid_q || monitor_answer);
-  assign s_axil_bresp = b_valid_q ? b_resp_q : (monitor_refused ? AxiRespSlvErr : AxiRespOkay);
+  assign s_axil_bvalid = !rst && b_valid_q;
+  assign s_axil_bresp = b_resp_q;
 
   // Write decode
   logic [RegAddrW-1:0] write_addr;
@@ -295,9 +290,14 @@ module akt_regs
       if (s_axil_bvalid && s_axil_bready) begin
         b_valid_q <= 1'b0;
       end
-      if (monitor_answer && !s_axil_bready) begin
+      // The monitor answers a mask write in cycle W + 1 and changes its table
+      // at the end of W + 2, and a lane compares a word presented in cycle T
+      // in T + 1. BVALID therefore rises in the cycle after the answer, W + 2.
+      // Every other monitor setting and pulse changes at the edge that sets
+      // b_valid_q, so it is seen from its BVALID cycle too.
+      if (monitor_answer) begin
         b_valid_q <= 1'b1;
-        b_resp_q  <= s_axil_bresp;
+        b_resp_q  <= monitor_refused ? AxiRespSlvErr : AxiRespOkay;
       end
       if (write_go) begin
         aw_held_q <= 1'b0;

@@ -117,15 +117,16 @@ module akt_regs_monitor_checker
       {read_kind, read_link, read_index}
   ));
 
-  // A mask write is answered on the write channel in the cycle of write_done,
-  // and not before
-  a_mask_response_with_done :
-  assert property (@(posedge clk) disable iff (rst) (write_open || write_valid) && write_done |->
-      s_axil_bvalid && s_axil_bresp == (write_refused ? AxiRespSlvErr : AxiRespOkay));
+  // A mask write is answered on the write channel in the cycle after
+  // write_done, and not before
+  a_mask_response_after_done :
+  assert property (@(posedge clk) disable iff (rst) (write_open || write_valid) && write_done |=>
+      s_axil_bvalid && s_axil_bresp == ($past(
+      write_refused
+  ) ? AxiRespSlvErr : AxiRespOkay));
 
   a_mask_no_response_before_done :
-  assert property (@(posedge clk) disable iff (rst) (write_open || write_valid) && !write_done |->
-      !s_axil_bvalid);
+  assert property (@(posedge clk) disable iff (rst) write_open || write_valid |-> !s_axil_bvalid);
 
   // Settings and pulses change only in the cycle BVALID rises
   logic bvalid_last;
@@ -255,7 +256,7 @@ module akt_regs_monitor_checker
   cover property (@(posedge clk) disable iff (rst) write_done && write_refused);
 
   c_mask_write_held_response :
-  cover property (@(posedge clk) disable iff (rst) write_done && !s_axil_bready);
+  cover property (@(posedge clk) disable iff (rst) $past(write_done) && !s_axil_bready);
 
   c_mask_free :
   cover property (@(posedge clk) disable iff (rst) write_valid && !write_set);
@@ -279,7 +280,7 @@ module akt_regs_monitor_checker
   cover property (@(posedge clk) disable iff (rst) map_clear != '0);
 
   c_mask_response_taken_at_once :
-  cover property (@(posedge clk) disable iff (rst) write_done && b_fire);
+  cover property (@(posedge clk) disable iff (rst) $past(write_done) && b_fire);
 
 endmodule
 

@@ -236,7 +236,7 @@ async def pulses_meet_the_response(dut):
 @cocotb.test()
 async def mask_writes(dut):
     """Mask writes are forwarded with their link, entry, valid and pixel; BVALID rises in the
-    cycle of write_done; local and monitor refusals get SLVERR."""
+    cycle after write_done; local and monitor refusals get SLVERR."""
     env = Env(dut)
     await env.start()
     links = env.num_links
@@ -258,7 +258,7 @@ async def mask_writes(dut):
             (link, entry, valid, value & (PIXELS - 1) if valid else 0)
         assert request.answer_cycle == request.cycle + delay
         bvalid = rises(trace, "bvalid")
-        assert bvalid == [request.answer_cycle], \
+        assert bvalid == [request.answer_cycle + 1], \
             f"write_valid in {request.cycle}, write_done in {request.answer_cycle}, BVALID rose in {bvalid}"
         first = next(cycle for cycle in trace if cycle.number == bvalid[0])
         assert first.bresp == expect_resp
