@@ -226,7 +226,7 @@ async def pulses_meet_the_response(dut):
         await check(name, 1 << links, SLVERR, (0, 0, 0))
 
     # With the response held by BREADY the pulse still comes with its first cycle
-    pause = iter([1] * 0 + [0, 1, 1, 1, 1, 1] * 100)
+    pause = iter([0, 1, 1, 1, 1, 1] * 100)
     env.master.write_if.b_channel.set_pause_generator(pause)
     value = rng.getrandbits(links) | 2
     await check("HOT_CLEAR", value, OKAY, (0, value, 0))
@@ -409,9 +409,9 @@ async def monitor_read_cycles(dut):
         assert request.cycle == taken[0] + 2, f"address in {taken[0]}, read_valid in {request.cycle}"
         assert answers[0] == request.answer_cycle + 1, \
             f"read_done in {request.answer_cycle}, RVALID in {answers[0]}"
-        assert answers[0] - taken[0] <= MAP_READ_WAIT + 8 or delay > 20
-        assert answers[1] == max(answers[0], taken[1]) + 2 or answers[1] == taken[1] + 3, \
-            f"local read taken in {taken[1]}, answered in {answers[1]}"
+        assert answers[0] - taken[0] <= MAP_READ_WAIT + 8
+        assert answers[1] == answers[0] + 2, \
+            f"local read taken in {taken[1]}, answered in {answers[1]}, after {answers[0]}"
         dut.s_axil_rready.value = 0
         await ClockCycles(dut.clk, 2)
 
@@ -512,3 +512,104 @@ async def reset_with_requests_open(dut):
         assert await raw.read(mask_address(0, 2)) == (VALID | 1234, OKAY)
         assert await raw.write(mask_address(0, 3), VALID | 1234) == SLVERR
         assert await raw.write(mask_address(0, 2), 0) == OKAY
+
+
+class MonitorModel:
+    """The monitor registers and mask tables as the specification describes them."""
+
+    def __init__(self, links, counts, occ):
+        self.links = links
+        self.settings = dict(RESETS)
+        self.mask = {(link, entry): (0, 0) for link in range(links) for entry in range(16)}
+        self.count = {(link, entry): counts[link][entry] for link in range(links) for entry in range(16)}
+        self.occ = occ
+
+    def write(self, address, value):
+        limits = {"HOT_INTERVAL": (8, 20), "HOT_NOMINATE": (1, 65535), "HOT_THRESHOLD": (1, 65535)}
+        for name, offset in SETTINGS.items():
+            if address == offset:
+                if name in limits:
+                    low, high = limits[name]
+                    ok = low <= value <= high
+                else:
+                    ok = value < (1 << self.links)
+                if ok and name in self.settings:
+                    self.settings[name] = value
+                return OKAY if ok else SLVERR
+        link, rest = divmod(address - 0x1000, 128)
+        if not (0 <= link < self.links) or rest % 8:
+            return SLVERR
+        entry = rest // 8
+        valid = value >> 31
+        pixel = value & (PIXELS - 1)
+        if value & 0x3F80_0000 or (not valid and pixel):
+            return SLVERR
+        if valid and any(self.mask[(link, other)] == (1, pixel) for other in range(16) if other != entry):
+            return SLVERR
+        self.mask[(link, entry)] = (1, pixel) if valid else (0, 0)
+        self.count[(link, entry)] = 0
+        return OKAY
+
+    def read(self, address):
+        for name, offset in SETTINGS.items():
+            if address == offset:
+                return self.settings.get(name, 0)
+        if address >= 0x8000:
+            link, rest = divmod(address - 0x8000, 512)
+            return self.occ[link][rest // 4]
+        link, rest = divmod(address - 0x1000, 128)
+        entry = rest // 8
+        if rest % 8:
+            return self.count[(link, entry)]
+        valid, pixel = self.mask[(link, entry)]
+        return (valid << 31) | pixel
+
+
+@cocotb.test()
+async def random_monitor_accesses(dut):
+    """Random settings, mask writes and monitor reads with backpressure and random answer delays,
+    against the model."""
+    env = Env(dut)
+    await env.start()
+    env.backpressure(71)
+    links = env.num_links
+    monitors = env.monitors
+    rng = random.Random(73)
+    counts = [[rng.getrandbits(16) for _ in range(16)] for _ in range(links)]
+    occ = [[rng.getrandbits(32) for _ in range(128)] for _ in range(links)]
+    monitors.count = [list(row) for row in counts]
+    monitors.occ = [list(row) for row in occ]
+    model = MonitorModel(links, counts, occ)
+    pixels = [rng.getrandbits(23) for _ in range(6)]
+
+    def address():
+        link = rng.randrange(links)
+        return rng.choice([SETTINGS[rng.choice(list(SETTINGS))], mask_address(link, rng.randrange(16)),
+                           mask_count_address(link, rng.randrange(16)), occ_address(link, rng.randrange(128))])
+
+    for step in range(400):
+        monitors.write_delay = rng.randint(1, 3)
+        monitors.read_delay = rng.randint(1, 20)
+        if rng.random() < 0.5:
+            target = address()
+            if target >= 0x1000 and (target - 0x1000) % 8 == 0 and target < 0x8000:
+                kind = rng.random()
+                if kind < 0.6:
+                    value = VALID | rng.choice(pixels) | (AUTOMATIC * rng.getrandbits(1))
+                elif kind < 0.8:
+                    value = 0
+                else:
+                    value = rng.choice([1 << rng.randint(23, 29), VALID | (1 << 25), 5])
+            else:
+                value = rng.choice([rng.randint(0, 40), rng.getrandbits(links), rng.getrandbits(17),
+                                    rng.getrandbits(32)])
+            writable = target < 0x1000 or (target < 0x8000 and (target - 0x1000) % 8 == 0)
+            expected = model.write(target, value) if writable else SLVERR
+            assert await env.write(target, value) == expected, f"step {step}: write {value:#x} to {target:#06x}"
+        else:
+            target = address()
+            value = await env.read_ok(target)
+            assert value == model.read(target), f"step {step}: read {target:#06x} gave {value:#x}"
+    assert int(dut.mon_hot_interval.value) == model.settings["HOT_INTERVAL"]
+    assert int(dut.mon_mask_links.value) == model.settings["MASK_LINKS"]
+    assert int(dut.mon_auto_links.value) == model.settings["AUTO_LINKS"]
