@@ -138,10 +138,10 @@ async def wide_map_errors(dut):
     await env.start()
     links = env.num_links
     monitors = env.monitors
-    unmapped = [0xA1C, 0xA20, 0xBFC, 0x818, 0x81C, 0x9FC, 0x1800, 0x1FFC, 0x2000, 0x2008, 0x4010,
-                0x7FFC, 0xA000, 0xC000, 0xFFFC, 0x1000 + 0x10000 - 0x1000 - 4]
+    unmapped = [0xA1C, 0xA20, 0xBFC, 0x818, 0x81C, 0x9FC, 0x1800, 0x1FFC, 0x2000, 0x4010, 0x7FFC,
+                0xA000, 0xC000, 0xFFFC]
     # Words that a 12-bit decode took for CTRL, STATUS and ID
-    unmapped += [0x1008 + 0x1000, 0x3010, 0xF000]
+    unmapped += [0x2008, 0x3010, 0xF000]
     if links < 16:
         unmapped += [counter_address(links, 0), mask_address(links, 0), mask_count_address(links, 3),
                      occ_address(links, 0), occ_address(15, 127)]
