@@ -3,7 +3,7 @@
 // writes and the six counters of every link. The register block decodes the
 // write's strobes and hands us the held write in the cycle it is performed.
 // A mask write is passed on as a write_valid pulse in the next cycle, and
-// the monitor's write_done answers it; the response waits for that answer.
+// its response waits for the monitor's write_done.
 module akt_regs_monitor
   import akt_pkg::*;
 #(

@@ -158,7 +158,7 @@ module akt_regs_monitor_checker
       && ((auto_links ^ auto_links_last) & ~restart) == '0);
 
   // Read responses in request order. Each read taken is queued with its
-  // decode; monitor requests must follow the queue, and a forwarded read's
+  // decode. Monitor requests must follow the queue, and a forwarded read's
   // response must carry the monitor's answer.
   read_entry_t [Depth-1:0] queue_q;
   logic [SlotW-1:0] head_q;
