@@ -511,10 +511,11 @@ async def test_register_map_rules(dut):
         if seen:
             env.problems.append(f"counter {address:#05x} reads {seen} after reset")
 
-    unmapped = [0x03C, 0x070, 0x07C, 0x120, 0x41C, 0x60C, 0x61C + 32 * (links - 1), 0x600 + 32 * links]
+    unmapped = [0x03C, 0x070, 0x07C, 0x120, 0x41C, 0x60C, 0x61C + 32 * (links - 1)]
     if links < 16:
-        # at 16 links the bank blocks end where the cluster counters begin
-        unmapped.append(0x400 + 32 * links)
+        # at 16 links the bank blocks end where the cluster counters begin,
+        # and the cluster counters where the monitor counters begin
+        unmapped += [0x400 + 32 * links, 0x600 + 32 * links]
     for address in unmapped:
         seen = await env.read(address, expect_resp=SLVERR)
         if seen:
