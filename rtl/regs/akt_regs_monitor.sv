@@ -92,15 +92,15 @@ module akt_regs_monitor
   assign mask_value_ok = write_data[MaskReservedLsb+:MaskReservedW] == '0
       && (write_data[MaskValidBit] || write_data[PixelW-1:0] == '0);
 
+  // The register block reads this only for the monitor's own addresses
   always_comb begin
-    write_value_ok = 1'b0;
     if (sel_hot_interval) begin
       write_value_ok = in_range(write_data, HotIntervalMin, HotIntervalMax);
     end else if (sel_hot_nominate || sel_hot_threshold) begin
       write_value_ok = in_range(write_data, 1, HotLevelMax);
     end else if (sel_mask_links || sel_auto_links || sel_hot_clear || sel_map_clear) begin
       write_value_ok = links_ok;
-    end else if (sel_link_mask) begin
+    end else begin
       write_value_ok = mask_value_ok;
     end
   end
