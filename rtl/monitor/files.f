@@ -1,0 +1,2 @@
+akt_pixel_monitor.sv
+akt_pixel_monitors.sv
