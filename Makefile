@@ -17,7 +17,7 @@ include tools/tools.mk
 include tools/synth.mk
 include tools/pnr.mk
 
-UNITS := ingress cluster queues network bank directory matcher regs
+UNITS := ingress cluster queues network bank directory matcher regs monitor
 PRESENT_UNITS := $(foreach unit,$(UNITS),$(if $(wildcard rtl/$(unit)/files.f),$(unit)))
 BUILDS := 16 8 4
 

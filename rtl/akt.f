@@ -7,4 +7,5 @@
 -F directory/files.f
 -F matcher/files.f
 -F regs/files.f
+-F monitor/files.f
 akt_top.sv

@@ -1,5 +1,7 @@
-// Pixel monitor of one link: its mask table, occupancy map and hot-pixel
-// candidates.
+// Pixel monitor of one link. The mask table goes to the lane, which reports
+// each masked hit and taps every other hit of a locked link. The taps feed
+// the occupancy map, and the map's nominations feed the hot-pixel candidates,
+// whose confirmed pixels come back into the table as automatic entries.
 module akt_pixel_monitor
   import akt_pkg::*;
 (
@@ -16,18 +18,18 @@ module akt_pixel_monitor
     input logic                    hot_clear,
     input logic                    map_clear,
 
-    input  logic                write_valid,
-    input  logic [MaskIdxW-1:0] write_entry,
-    input  logic                write_set,
-    input  pixel_t              write_pixel,
-    output logic                write_done,
-    output logic                write_refused,
+    input  logic                  write_valid,
+    input  logic   [MaskIdxW-1:0] write_entry,
+    input  logic                  write_set,
+    input  pixel_t                write_pixel,
+    output logic                  write_done,
+    output logic                  write_refused,
 
-    input  logic               read_valid,
-    input  monitor_read_e      read_kind,
-    input  logic [RegionW-1:0] read_index,
-    output logic               read_done,
-    output logic [       31:0] read_data,
+    input  logic                        read_valid,
+    input  monitor_read_e               read_kind,
+    input  logic          [RegionW-1:0] read_index,
+    output logic                        read_done,
+    output logic          [       31:0] read_data,
 
     output logic                          mask_on,
     output mask_entry_t [MaskEntries-1:0] entry,
@@ -39,5 +41,158 @@ module akt_pixel_monitor
 
     output logic [NumMonitorCounters-1:0] counter_step
 );
+
+  localparam int EndW = XingW < HotIntervalMax + 2 ? XingW : HotIntervalMax + 2;
+
+  // Mask table
+  logic                                     insert_valid;
+  pixel_t                                   insert_pixel;
+  logic   [MaskEntries-1:0][MaskCountW-1:0] entry_count;
+  logic                                     masked_hit;
+  logic                                     hot_masked;
+  logic                                     mask_full;
+
+  akt_pixel_mask u_mask (
+      .clk(clk),
+      .rst(rst),
+      .mask_link(mask_link),
+      .hot_clear(hot_clear),
+      .write_valid(write_valid),
+      .write_entry(write_entry),
+      .write_set(write_set),
+      .write_pixel(write_pixel),
+      .write_done(write_done),
+      .write_refused(write_refused),
+      .insert_valid(insert_valid),
+      .insert_pixel(insert_pixel),
+      .masked(masked),
+      .masked_entry(masked_entry),
+      .mask_on(mask_on),
+      .entry(entry),
+      .entry_count(entry_count),
+      .masked_hit(masked_hit),
+      .hot_masked(hot_masked),
+      .mask_full(mask_full)
+  );
+
+  // Occupancy map. Only the pixel bits of a tapped hit are used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  hit_word_t tap_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+  pixel_t tap_pixel;
+  logic map_read;
+  logic map_read_done;
+  logic [MapCountW-1:0] map_read_count;
+  logic hit_valid;
+  pixel_t hit_pixel;
+  logic hit_nominate;
+  logic missed;
+
+  assign tap_word  = tap_data;
+  assign tap_pixel = tap_word[HitW-1:PixelLsb];
+  assign map_read  = read_valid && read_kind == MON_READ_MAP;
+
+  akt_pixel_map u_map (
+      .clk(clk),
+      .rst(rst),
+      .hot_interval(hot_interval),
+      .hot_nominate(hot_nominate),
+      .map_clear(map_clear),
+      .tap_valid(tap_valid),
+      .tap_pixel(tap_pixel),
+      .now(now),
+      .read_valid(map_read),
+      .read_region(read_index),
+      .read_done(map_read_done),
+      .read_count(map_read_count),
+      .hit_valid(hit_valid),
+      .hit_pixel(hit_pixel),
+      .hit_nominate(hit_nominate),
+      .missed(missed)
+  );
+
+  // Hot-pixel candidates. Their entries are read by the checker alone.
+  logic                                            nominated;
+  logic                                            nomination_lost;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic   [HotCandidates-1:0]                      candidate_valid;
+  pixel_t [HotCandidates-1:0]                      candidate_pixel;
+  logic   [HotCandidates-1:0][CandidateCountW-1:0] candidate_count;
+  logic   [HotCandidates-1:0][           EndW-1:0] candidate_end;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  akt_pixel_candidates u_candidates (
+      .clk(clk),
+      .rst(rst),
+      .datapath_rst(datapath_rst),
+      .hot_interval(hot_interval),
+      .hot_threshold(hot_threshold),
+      .auto_link(auto_link),
+      .restart(restart),
+      .now(now),
+      .hit_valid(hit_valid),
+      .hit_pixel(hit_pixel),
+      .hit_nominate(hit_nominate),
+      .entry(entry),
+      .insert_valid(insert_valid),
+      .insert_pixel(insert_pixel),
+      .nominated(nominated),
+      .nomination_lost(nomination_lost),
+      .candidate_valid(candidate_valid),
+      .candidate_pixel(candidate_pixel),
+      .candidate_count(candidate_count),
+      .candidate_end(candidate_end)
+  );
+
+  // Table reads answer in the next cycle, map reads when the map does
+  logic table_read_done;
+  logic [31:0] table_read_data;
+  logic [MaskIdxW-1:0] read_slot;
+  mask_entry_t read_entry;
+
+  assign read_slot  = read_index[MaskIdxW-1:0];
+  assign read_entry = entry[read_slot];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      table_read_done <= 1'b0;
+    end else begin
+      table_read_done <= read_valid && read_kind != MON_READ_MAP;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_kind == MON_READ_MASK_COUNT) begin
+      table_read_data <= 32'(entry_count[read_slot]);
+    end else begin
+      table_read_data <= {
+        read_entry.valid, read_entry.automatic_entry, {(30 - PixelW) {1'b0}}, read_entry.pixel
+      };
+    end
+  end
+
+  assign read_done = table_read_done || map_read_done;
+  assign read_data = map_read_done ? map_read_count : table_read_data;
+
+  // Counter steps
+  logic missed_step;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      missed_step <= 1'b0;
+    end else begin
+      missed_step <= missed;
+    end
+  end
+
+  always_comb begin
+    counter_step = '0;
+    counter_step[MON_CNT_MASKED_HITS] = masked_hit;
+    counter_step[MON_CNT_NOMINATIONS] = nominated;
+    counter_step[MON_CNT_NOMINATIONS_LOST] = nomination_lost;
+    counter_step[MON_CNT_HOT_MASKED] = hot_masked;
+    counter_step[MON_CNT_MASK_FULL] = mask_full;
+    counter_step[MON_CNT_MAP_MISSED] = missed_step;
+  end
 
 endmodule
