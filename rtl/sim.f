@@ -7,3 +7,4 @@
 -F directory/checkers.f
 -F matcher/checkers.f
 -F regs/checkers.f
+-F monitor/checkers.f

@@ -1,0 +1,2 @@
+akt_pixel_monitor_checker.sv
+akt_pixel_monitor_cover.sv
