@@ -85,6 +85,19 @@ synth-matcher:
 	@grep -m 1 '^Endpoint' $(SYNTH_MATCHER_BUILD)/register_paths.txt || \
 	  { echo "synth-matcher: no register-to-register path in the report"; exit 1; }
 
+# One pixel monitor alone, for the timing of its map pipeline and its table
+# and candidate compares
+SYNTH_MONITOR_BUILD = $(BUILD)/synth-monitor
+
+.PHONY: synth-monitor
+synth-monitor:
+	@$(MAKE) --no-print-directory synth SYNTH_TOP=akt_pixel_monitor SYNTH_LIST=syn/pixel_monitor.f \
+	  SYNTH_SDC=syn/akt_pixel_monitor.sdc SYNTH_PARAMS= SYNTH_UNITS=top \
+	  SYNTH_BUILD=$(SYNTH_MONITOR_BUILD) SYNTH_THREADS=$(SYNTH_THREADS)
+	@echo "worst register-to-register endpoint:"
+	@grep -m 1 '^Endpoint' $(SYNTH_MONITOR_BUILD)/register_paths.txt || \
+	  { echo "synth-monitor: no register-to-register path in the report"; exit 1; }
+
 # The ingress queues alone, under the block's own constraints, for the
 # timing of the steering
 SYNTH_QUEUES_BUILD = $(BUILD)/synth-queues
