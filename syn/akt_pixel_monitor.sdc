@@ -20,6 +20,12 @@ set output_min -15
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -clock clk -max $input_max $data_inputs
 set_input_delay -clock clk -min $input_min $data_inputs
+
+# The settings are the register block's own flops, levels that change only on
+# a register write, so they get a flop's output and a wire (150 ps) rather
+# than a port's budget.
+set settings [get_ports {hot_interval* hot_nominate* hot_threshold* mask_link auto_link}]
+set_input_delay -clock clk -max 150 $settings
 set_output_delay -clock clk -max $output_max [all_outputs]
 set_output_delay -clock clk -min $output_min [all_outputs]
 
