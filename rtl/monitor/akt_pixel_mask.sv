@@ -96,7 +96,9 @@ module akt_pixel_mask
 
   // The write in flight claims its entry and its pixel from the answer until
   // it is applied, so an insert in either cycle can neither land in that
-  // entry nor duplicate that pixel.
+  // entry nor duplicate that pixel. The entry's old pixel still counts as held
+  // until the edge that overwrites it, because the lane compares against it
+  // until then.
   logic [MaskEntries-1:0] claim_slot;
   logic claim_pixel_valid;
   pixel_t claim_pixel;
@@ -114,7 +116,8 @@ module akt_pixel_mask
 
   for (genvar k = 0; k < MaskEntries; k++) begin : g_insert_check
     assign kept[k] = entry[k].valid && !(hot_clear && entry[k].automatic_entry);
-    assign insert_holds[k] = kept[k] && !claim_slot[k] && entry[k].pixel == insert_pixel;
+    assign insert_holds[k] = kept[k] && !(apply_valid && apply_slot[k]) &&
+        entry[k].pixel == insert_pixel;
   end
 
   assign insert_seen = insert_holds != '0 || (claim_pixel_valid && claim_pixel == insert_pixel);
