@@ -6,7 +6,9 @@
 // rides the same pipeline, so it sees every hit tapped before it.
 module akt_pixel_map
   import akt_pkg::*;
-(
+#(
+    parameter int READ_WAIT = MapReadWait
+) (
     input logic clk,
     input logic rst,
 
@@ -29,7 +31,7 @@ module akt_pixel_map
     output logic   missed
 );
 
-  localparam int WaitW = $clog2(MapReadWait + 1);
+  localparam int WaitW = $clog2(READ_WAIT + 1);
 
   typedef logic [IntervalNumberW-1:0] interval_number_t;
   typedef logic [IntervalCountW-1:0] interval_count_t;
@@ -40,7 +42,7 @@ module akt_pixel_map
   region_t read_region_q;
   logic port_read;
 
-  assign port_read = read_pending && (!tap_valid || read_wait == WaitW'(MapReadWait));
+  assign port_read = read_pending && (!tap_valid || read_wait == WaitW'(READ_WAIT));
   assign missed = port_read && tap_valid;
 
   always_ff @(posedge clk) begin
