@@ -67,6 +67,7 @@ help:
 	@echo "make synth-cluster  synthesis and timing of one cluster finder alone, outside CI (output in $(BUILD)/synth-cluster)"
 	@echo "make synth-matcher  synthesis and timing of the matcher alone, outside CI (output in $(BUILD)/synth-matcher)"
 	@echo "make synth-queues  synthesis and timing of the ingress queues alone, outside CI (output in $(BUILD)/synth-queues)"
+	@echo "make synth-monitor  synthesis and timing of one pixel monitor alone, outside CI (output in $(BUILD)/synth-monitor)"
 	@echo "make pnr     synthesis and layout of the 8-link, 128-crossing build, outside CI (output in $(BUILD)/pnr)"
 	@echo "make pnr-eq  equivalence of the routed netlist with the RTL, after make pnr"
 	@echo "make pnr-macro-test  layout of four register-file macros in a test block, outside CI (output in $(BUILD)/pnr-macro-test)"
@@ -264,7 +265,8 @@ murphi-%: model/%.m
 # The directory proof runs on narrow crossings, and its pins task holds for
 # any lag of g behind NOW. The trigger proof takes any command stream and any
 # inputs. The cluster proof runs one finder with two open clusters and a size
-# limit of three pixels.
+# limit of three pixels. The monitor proof takes the mask table with the
+# candidates, and the map, each alone.
 # Each queue task proves one group of properties from all of them holding a
 # cycle before. Each reach task shows that the proof's assumptions still
 # allow the cases that matter. The long directory pins task and the long
@@ -277,12 +279,13 @@ FORMAL_DIRECTORY_TASKS := writes pins order progress reach
 FORMAL_SECDED_TASKS := codes
 FORMAL_TRIGGER_TASKS := framing links16 held reach
 FORMAL_CLUSTER_TASKS := conserve order reach
+FORMAL_MONITOR_TASKS := conserve unique reach_table reach_map
 FORMAL_TASKS := directory-pins $(addprefix queue-,$(FORMAL_QUEUE_TASKS)) \
   $(addprefix directory-,$(filter-out pins,$(FORMAL_DIRECTORY_TASKS))) \
   $(addprefix network-,$(FORMAL_NETWORK_TASKS)) \
   $(addprefix bank-,$(FORMAL_BANK_TASKS)) $(addprefix fragment-,$(FORMAL_FRAGMENT_TASKS)) \
   $(addprefix secded-,$(FORMAL_SECDED_TASKS)) $(addprefix trigger-,$(FORMAL_TRIGGER_TASKS)) \
-  $(addprefix cluster-,$(FORMAL_CLUSTER_TASKS))
+  $(addprefix cluster-,$(FORMAL_CLUSTER_TASKS)) $(addprefix monitor-,$(FORMAL_MONITOR_TASKS))
 
 .PHONY: formal
 formal: $(addprefix formal-,$(FORMAL_TASKS))

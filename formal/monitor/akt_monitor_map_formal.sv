@@ -1,0 +1,142 @@
+// Proof harness of one monitor's occupancy map
+module akt_monitor_map_formal
+  import akt_pkg::*;
+#(
+    parameter int READ_WAIT = 4
+) (
+    input logic clk,
+    input logic rst,
+
+    input logic [HotIntervalW-1:0] hot_interval,
+    input logic [   HotLevelW-1:0] hot_nominate,
+    input logic                    map_clear,
+
+    input logic   tap_valid,
+    input pixel_t tap_pixel,
+    input xing_t  now,
+
+    input logic    read_valid,
+    input region_t read_region,
+
+    input region_t tracked
+);
+
+  logic                   read_done;
+  logic   [MapCountW-1:0] read_count;
+  logic                   hit_valid;
+  pixel_t                 hit_pixel;
+  logic                   hit_nominate;
+  logic                   missed;
+
+  akt_pixel_map #(
+      .READ_WAIT(READ_WAIT)
+  ) u_map (
+      .clk(clk),
+      .rst(rst),
+      .hot_interval(hot_interval),
+      .hot_nominate(hot_nominate),
+      .map_clear(map_clear),
+      .tap_valid(tap_valid),
+      .tap_pixel(tap_pixel),
+      .now(now),
+      .read_valid(read_valid),
+      .read_region(read_region),
+      .read_done(read_done),
+      .read_count(read_count),
+      .hit_valid(hit_valid),
+      .hit_pixel(hit_pixel),
+      .hit_nominate(hit_nominate),
+      .missed(missed)
+  );
+
+  // The run opens with a reset, and a reset can come at any time after it
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  // One read at a time, the tracked region held for the run, and taps,
+  // regions, clears and NOW otherwise free
+  logic read_open;
+  region_t tracked_first;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      read_open <= 1'b0;
+    end else if (read_valid) begin
+      read_open <= 1'b1;
+    end else if (read_done) begin
+      read_open <= 1'b0;
+    end
+    tracked_first <= tracked;
+  end
+
+  always_comb begin
+    if (!started) begin
+      assume (rst);
+    end else begin
+      assume (tracked == tracked_first);
+    end
+    assume (!(read_valid && read_open && !read_done));
+    assume (hot_nominate != '0);
+  end
+
+  // Conservation for the tracked region: every write of its row carries the
+  // hits tapped since the last clear less those missed, and so does every
+  // read of it. The hit written in a cycle was tapped two cycles before.
+  logic tap_tracked;
+  logic [MapCountW-1:0] tapped;
+  logic [MapCountW-1:0] lost;
+  logic [MapCountW-1:0] tapped_last;
+  logic [MapCountW-1:0] lost_last;
+  logic [1:0] read_expect_valid;
+  logic [1:0][MapCountW-1:0] read_expect;
+  logic write_right;
+  logic read_right;
+
+  assign tap_tracked = tap_valid && pixel_region(tap_pixel) == tracked;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      tapped <= '0;
+      lost <= '0;
+      read_expect_valid <= '0;
+    end else begin
+      if (map_clear) begin
+        tapped <= '0;
+        lost   <= '0;
+      end else if (tap_tracked) begin
+        tapped <= tapped + 1'b1;
+        lost   <= lost + MapCountW'(missed);
+      end
+      read_expect_valid <= {read_expect_valid[0], u_map.port_read && u_map.port_region == tracked};
+    end
+    tapped_last <= tapped;
+    lost_last <= lost;
+    read_expect[0] <= map_clear ? '0 : tapped - lost;
+    read_expect[1] <= read_expect[0];
+  end
+
+  assign write_right = !(u_map.c_count && !map_clear && u_map.c_region == tracked) ||
+      u_map.c_row.count + lost_last == tapped_last;
+  assign read_right = !(read_expect_valid[1] && read_done) || read_count == read_expect[1];
+
+  always_comb begin
+    if (started && !rst) begin
+`ifdef CONSERVE
+      a_write_conserved : assert (write_right);
+      a_read_conserved : assert (read_right);
+`endif
+`ifdef REACH
+      c_forward_one : cover (u_map.b_count && u_map.b_near_c && u_map.c_count);
+      c_forward_two : cover (u_map.b_count && u_map.b_near_d && u_map.d_count);
+      c_from_ram : cover (u_map.b_count && u_map.b_row_valid && !u_map.b_near_c && !u_map.b_near_d);
+      c_clear_in_write : cover (map_clear && u_map.c_count);
+      c_read_tracked : cover (read_expect_valid[1] && read_done && read_expect[1] > 2);
+      c_missed : cover (missed);
+`endif
+    end
+  end
+
+endmodule
