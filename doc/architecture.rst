@@ -1454,6 +1454,58 @@ Interfaces
      - ``akt_cfg_if.unit``
      - For ``cluster_enable``
 
+Pixel monitors
+--------------
+
+Each link has a pixel monitor (``akt_pixel_monitor``, under
+``akt_pixel_monitors`` in ``rtl/monitor``). It holds the link's mask table,
+its occupancy map and its hot-pixel candidates, and it talks to the lane on
+``akt_mask_if`` and to the register block on ``akt_mon_if``. The monitor is
+built from three parts: the table (``akt_pixel_mask``), the map
+(``akt_pixel_map``) and the candidates (``akt_pixel_candidates``).
+
+The table is 16 entries of flops that go to the lane as they are, so the
+lane's compare sees every change from the cycle after the edge that makes
+it. A software write is checked against the other entries in the cycle
+after the register block hands it over, answered in that cycle, and applied
+one cycle later. The register block raises BVALID in the apply cycle, which
+is what makes the change reach exactly the words presented from BVALID on.
+An insert of a confirmed pixel lands in the cycle it arrives. While a write
+is between its answer and its apply edge, the insert keeps out of the
+written entry and is dropped if the write sets the same pixel, so no pixel
+is ever held twice, even for one cycle.
+
+The map runs every tapped hit through three stages: the tap stage reads the
+region's row from the register file, the add stage picks the newest copy of
+the row and adds one, and the write stage writes it back. The newest copy
+is the write stage's row when the hit just ahead has the same region, the
+row written one cycle before when the hit two ahead has it, and otherwise
+the register file's word, or zero when the row's valid bit is clear. The
+second case matters because the register file gives an undefined word when
+a row is read in the cycle it is written. The region compares are made one
+stage early and registered. A clear zeroes the valid vector and drops the
+hits in the add and write stages, so none of the hits tapped up to the
+clear's cycle reaches the map.
+
+A map read waits in a register until a cycle with no tap, and after 16
+cycles of waiting it takes the port anyway, and the tap of that cycle is
+dropped and counted in MAP_MISSED. The read then rides the pipeline like a
+hit with nothing to write, so it sees the same forwarding and returns the
+count of every hit tapped before its port cycle.
+
+The candidates sit after the map's write stage, where each hit arrives with
+its nomination decided. Every hit is compared with the four candidates and
+the table there, a nomination takes the lowest free candidate at once, and
+a second hit of the same pixel one cycle later already finds it. A
+candidate counts the hits whose NOW is before its end crossing, and the
+lowest candidate whose end NOW (two cycles late, to match the hits in
+flight) has reached is freed each cycle. Its pixel goes to the table in the
+next cycle when its count reached the threshold.
+
+Synthesized alone at 2.5 ns (``make synth-monitor``), one monitor is 8,333
+cells with 1,457 registers and one register-file macro, and its worst
+register-to-register path has 603 ps of slack.
+
 Protocol models
 ---------------
 
