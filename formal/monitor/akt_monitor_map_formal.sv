@@ -2,7 +2,7 @@
 module akt_monitor_map_formal
   import akt_pkg::*;
 #(
-    parameter int READ_WAIT = 4
+    parameter int READ_WAIT = MapReadWait
 ) (
     input logic clk,
     input logic rst,
@@ -82,20 +82,26 @@ module akt_monitor_map_formal
     assume (hot_nominate != '0);
   end
 
-  // Conservation for the tracked region: every write of its row carries the
-  // hits tapped since the last clear less those missed, and so does every
-  // read of it. The hit written in a cycle was tapped two cycles before.
+  // Conservation for the tracked region. The hits tapped since the last
+  // clear less those missed, up to the cycle before, are in tapped - lost.
+  // Each write of the region's row carries them up to its own hit, which is
+  // all but the hit in the add stage, and each read returns them up to the
+  // cycle in which it took the port.
   logic tap_tracked;
+  logic b_tracked;
+  logic c_tracked;
   logic [MapCountW-1:0] tapped;
   logic [MapCountW-1:0] lost;
-  logic [MapCountW-1:0] tapped_last;
-  logic [MapCountW-1:0] lost_last;
+  logic [MapCountW-1:0] counted;
   logic [1:0] read_expect_valid;
   logic [1:0][MapCountW-1:0] read_expect;
   logic write_right;
   logic read_right;
 
   assign tap_tracked = tap_valid && pixel_region(tap_pixel) == tracked;
+  assign b_tracked = u_map.b_count && u_map.b_region == tracked;
+  assign c_tracked = u_map.c_count && u_map.c_region == tracked;
+  assign counted = tapped - lost;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -112,21 +118,67 @@ module akt_monitor_map_formal
       end
       read_expect_valid <= {read_expect_valid[0], u_map.port_read && u_map.port_region == tracked};
     end
-    tapped_last <= tapped;
-    lost_last <= lost;
-    read_expect[0] <= map_clear ? '0 : tapped - lost;
+    read_expect[0] <= map_clear ? '0 : counted;
     read_expect[1] <= read_expect[0];
   end
 
-  assign write_right = !(u_map.c_count && !map_clear && u_map.c_region == tracked) ||
-      u_map.c_row.count + lost_last == tapped_last;
-  assign read_right = !(read_expect_valid[1] && read_done) || read_count == read_expect[1];
+  // Saturation is left out: the count stays below 2^32 - 2 hits
+  always_comb begin
+    assume (tapped < '1 - 1'b1);
+  end
+
+  assign write_right = !c_tracked || u_map.c_row.count == counted - MapCountW'(b_tracked);
+  assign read_right  = !(read_expect_valid[1] && read_done) || read_count == read_expect[1];
+
+`ifdef LEMMAS
+  // Lemmas of the pipeline: the register file's row (zero while its valid bit
+  // is clear) holds every counted hit not in the add or write stage, the row
+  // written a cycle before is the register file's row, the registered region
+  // compares match the regions, and a hit or read in the add stage read the
+  // valid bit and the row that still stand unless the last write changed
+  // them
+  region_t d_region;
+  map_row_t stored;
+  logic stored_right;
+  logic last_write_right;
+  logic near_right;
+  logic b_source_right;
+  logic read_expect_right;
+  logic b_reads;
+
+  always_ff @(posedge clk) begin
+    d_region <= u_map.c_region;
+  end
+
+  assign stored = u_map.u_rows.g_tiles.g_tile[0].u_macro.mem[tracked];
+  assign stored_right = (u_map.row_valid[tracked] ? stored.count : '0) ==
+      counted - MapCountW'(b_tracked) - MapCountW'(c_tracked);
+  assign last_write_right = !(u_map.d_count && d_region == tracked) ||
+      (u_map.row_valid[tracked] && u_map.d_row == stored);
+  assign near_right = u_map.b_near_c == (u_map.b_region == u_map.c_region) &&
+      u_map.b_near_d == (u_map.b_region == d_region);
+  assign b_reads = (b_tracked || (u_map.b_read && u_map.b_fresh && u_map.b_region == tracked)) &&
+      !(u_map.b_near_d && u_map.d_count);
+  assign b_source_right = !b_reads || (u_map.b_row_valid == u_map.row_valid[tracked] &&
+      (!u_map.b_row_valid || u_map.ram_row == stored));
+  assign read_expect_right = read_expect_valid[0] == (u_map.b_read && u_map.b_region == tracked) &&
+      (!read_expect_valid[0] || read_expect[0] == counted) &&
+      (!read_expect_valid[1] || read_done);
+`endif
 
   always_comb begin
     if (started && !rst) begin
 `ifdef CONSERVE
       a_write_conserved : assert (write_right);
       a_read_conserved : assert (read_right);
+`endif
+`ifdef LEMMAS
+      a_lost_within : assert (lost <= tapped);
+      a_stored : assert (stored_right);
+      a_last_write : assert (last_write_right);
+      a_near : assert (near_right);
+      a_b_source : assert (b_source_right);
+      a_read_expect : assert (read_expect_right);
 `endif
 `ifdef REACH
       c_forward_one : cover (u_map.b_count && u_map.b_near_c && u_map.c_count);
