@@ -154,7 +154,7 @@ bind akt_pixel_monitor akt_pixel_monitor_cover u_cover (
         !(u_map.b_near_d && u_map.d_count)),
     .interval_restart(u_map.b_count && u_map.interval_reached),
     .port_read(u_map.port_read),
-    .port_forced(u_map.port_read && int'(u_map.read_wait) == MapReadWait),
+    .port_forced(u_map.port_read && int'(u_map.read_wait) == akt_pkg::MapReadWait),
     .apply_valid(u_mask.apply_valid),
     .insert_valid(u_mask.insert_valid),
     .insert_seen(u_mask.insert_seen),
