@@ -166,7 +166,7 @@ run/model/pytest:
 	@echo "model/pytest: $$(tail -n 1 $(BUILD)/test/model/pytest/log.txt)"
 
 # Long runs, outside CI
-LONG_TEST_DIRS := dv/top/long/ dv/unit/bank/long/
+LONG_TEST_DIRS := dv/top/long/ dv/unit/bank/long/ dv/unit/monitor/long/
 .PHONY: test-long
 test-long:
 	$(MAKE) test TEST_DIRS="$(LONG_TEST_DIRS)" TEST_TIMEOUT=3600 BUILD=$(BUILD)/long

@@ -58,6 +58,8 @@ class Bench:
         self.masked_count = 0
         self.cycles_checked = 0
         self.write_answer = None
+        self.guard = False
+        self.unstable = {}
 
     # Setup
 
@@ -226,14 +228,32 @@ class Bench:
             assert self.reading is None, f"{self.where()}: bench issues a read while one is open"
             kind, index = drive["read"]
             self.reading = (kind, index, self.cycle)
+        if self.guard:
+            self.mark_unstable(drive)
         pixel, strobe = request.get("hit"), request.get("strobe", 0)
         if "hit" not in request and self.traffic is not None and not self.levels["datapath_rst"]:
             pixel, traffic_strobe = self.traffic(self)
             strobe = strobe or traffic_strobe
+            if self.guard and self.unstable.get(pixel, -1) >= self.cycle:
+                pixel = None
         if pixel is not None:
             self.lane(make_hit(pixel, self.rng.getrandbits(4), self.rng.getrandbits(5)), drive)
         drive["strobe"] = int(bool(strobe))
         return drive
+
+    def mark_unstable(self, drive):
+        """Pixels whose table entry changes in the next few cycles, which guarded traffic leaves alone."""
+        until = self.cycle + 6
+        if "write" in drive:
+            index, _, pixel = drive["write"]
+            self.unstable[pixel] = until
+            entry = self.model.table[index]
+            if entry.valid:
+                self.unstable[entry.pixel] = until
+        if drive.get("hot_clear"):
+            for entry in self.model.table:
+                if entry.valid and entry.automatic:
+                    self.unstable[entry.pixel] = until
 
     def apply(self, drive, now_load=None):
         self.set("rst", int(bool(drive.get("rst"))))

@@ -373,7 +373,7 @@ class MonitorModel:
             return
         ending = [held for held in self.candidates if held.ended is not None]
         waiting_pixel = any(held.pixel == tap.pixel for held in self.pending)
-        inserted = self.holder(tap.pixel) is not None
+        inserted = any(pixel == tap.pixel and cycle_in >= tap.cycle for cycle_in, pixel, _ in self.confirmed)
         if ending or waiting_pixel or inserted or tap.cleared or tap.restarted:
             # Within a confirmation's cycles the design may find it held or
             # freed. The specification does not say whether a hit in flight

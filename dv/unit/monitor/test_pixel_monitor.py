@@ -5,7 +5,7 @@ import zlib
 import cocotb
 
 from monitor_bench import Bench
-from monitor_model import (CANDIDATES, CONFIRM_LIMIT, ENTRY_COUNT_MAX, HOT_MASKED, MAP_MISSED, MAP_READ_WAIT, MASK_ENTRIES,
+from monitor_model import (CANDIDATES, CONFIRM_LIMIT, HOT_NOMINATE_RESET, HOT_THRESHOLD_RESET, ENTRY_COUNT_MAX, HOT_MASKED, MAP_MISSED, MAP_READ_WAIT, MASK_ENTRIES,
                            MASK_FULL, MASKED_HITS, NOMINATIONS, NOMINATIONS_LOST, READ_MAP, READ_MASK,
                            READ_MASK_COUNT, REGIONS, XING_MASK, make_pixel, pixel_in_region, region_of)
 
@@ -518,13 +518,14 @@ def random_traffic(rng, hot, background, rate, strobe_period):
     return traffic
 
 
-async def random_run(bench, cycles, interval=8, nominate=6, threshold=20):
+async def random_run(bench, cycles, interval=8, nominate=6, threshold=20, guard=False):
     rng = bench.rng
+    bench.guard = guard
     hot = [make_pixel(rng.randrange(16), rng.randrange(512), rng.randrange(1024)) for _ in range(6)]
     background = [make_pixel(rng.randrange(16), rng.randrange(512), rng.randrange(1024)) for _ in range(200)]
-    bench.traffic = random_traffic(rng, hot, background, 0.6, 3)
     await registers(bench, auto_link=1, mask_link=1, hot_interval=interval, hot_nominate=nominate,
                     hot_threshold=threshold)
+    bench.traffic = random_traffic(rng, hot, background, 0.6, 3)
     end = bench.cycle + cycles
     while bench.cycle < end:
         choice = rng.random()
@@ -536,6 +537,8 @@ async def random_run(bench, cycles, interval=8, nominate=6, threshold=20):
             pixel = rng.choice(hot + background[:4]) if rng.random() < 0.7 else 0
             await bench.write(rng.randrange(MASK_ENTRIES), int(pixel != 0 or rng.random() < 0.1), pixel)
         elif choice < 0.038:
+            if bench.guard:
+                await bench.step(hit=None)
             await bench.step(hot_clear=1)
         elif choice < 0.039:
             await bench.step(map_clear=1)
@@ -568,15 +571,27 @@ async def random_traffic_busy_regions(dut):
 
 
 @cocotb.test()
+async def random_traffic_guarded(dut):
+    """As the random runs, but no hit of a pixel comes in the cycles in which a write or HOT_CLEAR changes
+    its entry, which the directed case of a nomination against the table of its word covers."""
+    bench = await new_bench(dut)
+    await random_run(bench, 12_000, guard=True)
+    await random_run(bench, 12_000, interval=9, nominate=3, threshold=8, guard=True)
+    await bench.settle()
+    finish(dut, bench)
+
+
+@cocotb.test()
 async def reset_in_mid_traffic(dut):
     """Reset with reads, candidates and inserts under way, and every kind of access in the first cycle
     after it."""
     bench = await new_bench(dut)
     rng = bench.rng
+    bench.guard = True
     for round_number in range(6):
         hot = [make_pixel(round_number, 7 * index, 9) for index in range(4)]
-        bench.traffic = random_traffic(rng, hot, hot, 0.9, 1)
         await registers(bench, auto_link=1, mask_link=1, hot_interval=8, hot_nominate=2, hot_threshold=3)
+        bench.traffic = random_traffic(rng, hot, hot, 0.9, 1)
         await bench.write(round_number % MASK_ENTRIES, 1, hot[0])
         for _ in range(300 + 37 * round_number):
             await bench.step()
@@ -600,6 +615,7 @@ async def datapath_reset_in_mid_traffic(dut):
     bench = await new_bench(dut)
     rng = bench.rng
     hot = [make_pixel(9, 9 * index, 99) for index in range(5)]
+    bench.guard = True
     await registers(bench, auto_link=1, mask_link=1, hot_interval=8, hot_nominate=2, hot_threshold=3)
     for round_number in range(4):
         bench.traffic = random_traffic(rng, hot, hot, 0.9, 2)
@@ -617,37 +633,55 @@ async def datapath_reset_in_mid_traffic(dut):
     finish(dut, bench)
 
 
-@cocotb.test()
-async def settings_at_every_tap_offset(dut):
+async def setting_at_every_tap_offset(bench, old, new):
     """A detection register write acts on the taps of words presented in its cycle B or later, and a tap
-    comes a cycle after its word, so taps up to B keep the old value."""
-    bench = await new_bench(dut)
-    cases = (
-        ({"hot_nominate": 2}, {"hot_nominate": 5}),
-        ({"auto_link": 1}, {"auto_link": 0}),
-        ({"hot_interval": 8}, {"hot_interval": 12}),
-    )
-    for old, new in cases:
-        for offset in range(-3, 4):
-            base = {"auto_link": 1, "hot_nominate": 2, "hot_threshold": 1, "hot_interval": 8}
-            base.update(old)
-            await registers(bench, **base)
-            await bench.step(strobe=1)
-            region = 60 + offset
-            await bench.step(hit=pixel_in_region(region, 1))
-            await bench.idle(3)
-            change = bench.cycle + 3
-            while bench.cycle < change + max(offset, 0) + 1:
-                hit = pixel_in_region(region, 2) if bench.cycle == change + offset else None
-                if bench.cycle == change:
-                    await registers(bench, hit=hit, **new)
-                else:
-                    await bench.step(hit=hit)
-            await bench.idle(4)
-            await bench.step(restart=1)
-            await bench.step(map_clear=1)
-            await bench.idle(3)
+    comes a cycle after its word, so taps up to B keep the old value. The register block presents the new
+    value and the restart in B."""
+    for offset in range(-3, 4):
+        base = {"auto_link": 1, "hot_nominate": 2, "hot_threshold": 1, "hot_interval": 8}
+        base.update(old)
+        await registers(bench, **base)
+        await bench.step(strobe=1)
+        region = 60 + offset
+        await bench.step(hit=pixel_in_region(region, 1))
+        await bench.idle(3)
+        change = bench.cycle + 3
+        while bench.cycle < change + max(offset, 0) + 1:
+            hit = pixel_in_region(region, 2) if bench.cycle == change + offset else None
+            if bench.cycle == change:
+                await registers(bench, hit=hit, **new)
+            else:
+                await bench.step(hit=hit)
+        await bench.idle(4)
+        await bench.step(restart=1)
+        await bench.step(map_clear=1)
+        await bench.idle(3)
     await bench.settle()
+
+
+@cocotb.test()
+async def hot_nominate_at_every_tap_offset(dut):
+    bench = await new_bench(dut)
+    await setting_at_every_tap_offset(bench, {"hot_nominate": 2}, {"hot_nominate": 5})
+    await setting_at_every_tap_offset(bench, {"hot_nominate": 5}, {"hot_nominate": 2})
+    finish(dut, bench)
+
+
+@cocotb.test()
+async def auto_links_at_every_tap_offset(dut):
+    bench = await new_bench(dut)
+    await setting_at_every_tap_offset(bench, {"auto_link": 1}, {"auto_link": 0})
+    await setting_at_every_tap_offset(bench, {"auto_link": 0}, {"auto_link": 1})
+    finish(dut, bench)
+
+
+@cocotb.test()
+async def hot_interval_at_every_tap_offset(dut):
+    bench = await new_bench(dut)
+    # from NOW 256 on, intervals 8 and 12 give different interval numbers
+    await bench.hold(256, strobe=1)
+    await setting_at_every_tap_offset(bench, {"hot_interval": 8}, {"hot_interval": 12})
+    await setting_at_every_tap_offset(bench, {"hot_interval": 12}, {"hot_interval": 8})
     finish(dut, bench)
 
 
@@ -686,4 +720,29 @@ async def nomination_sees_the_table_of_its_word(dut):
         await bench.idle(4)
         await end_interval(bench)
     await bench.settle()
+    finish(dut, bench)
+
+
+async def stuck_pixel(bench, interval):
+    """A pixel firing in every cycle and every crossing is nominated, counts past 65,535 without wrapping
+    and is masked when its interval ends."""
+    await registers(bench, auto_link=1, mask_link=1, hot_interval=interval, hot_nominate=HOT_NOMINATE_RESET,
+                    hot_threshold=HOT_THRESHOLD_RESET)
+    pixel = make_pixel(14, 200, 900)
+    await bench.hold(HOT_NOMINATE_RESET, hit=pixel, strobe=1)
+    await bench.idle(3, hit=pixel, strobe=1)
+    end = bench.model.candidates[0].end
+    await bench.hold(((end - bench.now) & XING_MASK) - 8, hit=pixel, strobe=1)
+    await bench.idle(8 + CONFIRM_LIMIT + 8, hit=pixel, strobe=1)
+    assert bench.model.holder(pixel) is not None
+    await bench.read(READ_MASK, 0)
+    await bench.read(READ_MASK_COUNT, 0)
+    await bench.settle()
+
+
+@cocotb.test()
+async def stuck_pixel_at_interval_16(dut):
+    bench = await new_bench(dut)
+    await stuck_pixel(bench, 16)
+    assert bench.totals[HOT_MASKED] == 1
     finish(dut, bench)

@@ -1,0 +1,1 @@
+-F ../sim.f
