@@ -3,3 +3,4 @@
 -F ../../../rtl/monitor/files.f
 -F ../../../rtl/monitor/checkers.f
 akt_pixel_monitor_tb.sv
+akt_pixel_monitors_tb.sv
