@@ -6,7 +6,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
 from cycle_watchdog import CycleWatchdog
-from monitor_bench import CLOCK_NS, ENTRY_W, PIXEL_MASK, READ_LIMIT, Mismatch, value_of
+from monitor_bench import CLOCK_NS, ENTRY_W, PIXEL_MASK, READ_LIMIT, Mismatch, quiet_inputs, value_of
 from monitor_model import (COUNTER_NAMES, FOLLOWED, MASK_ENTRIES, NOMINATIONS, NOMINATIONS_LOST, READ_NAMES,
                            XING_MASK, MonitorModel, describe, make_hit)
 
@@ -37,7 +37,8 @@ class LinksBench:
         self.cycles_checked = 0
 
     async def start(self):
-        cocotb.start_soon(Clock(self.dut.clk, round(CLOCK_NS * 1000), unit="ps").start())
+        quiet_inputs(self.dut)
+        cocotb.start_soon(Clock(self.dut.clk, round(CLOCK_NS * 1000), unit="ps").start(start_high=False))
         for _ in range(3):
             await self.step(rst=1)
         self.checking = True

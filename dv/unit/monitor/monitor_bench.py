@@ -25,6 +25,12 @@ class Mismatch(AssertionError):
     pass
 
 
+def quiet_inputs(dut):
+    for name in ("rst", "datapath_rst", "strobe", "now_load", "now_value", "write_valid", "read_valid", "masked",
+                 "masked_entry", "tap_valid", "tap_data", "restart", "hot_clear", "map_clear"):
+        getattr(dut, name).value = 1 if name == "rst" else 0
+
+
 def value_of(handle):
     """The value of a signal as an int, or None when a bit is not 0 or 1."""
     value = handle.value
@@ -64,7 +70,10 @@ class Bench:
     # Setup
 
     async def start(self, now=0):
-        cocotb.start_soon(Clock(self.dut.clk, round(CLOCK_NS * 1000), unit="ps").start())
+        # Reset and quiet inputs before the first edge, so that the bound
+        # checkers never see the random start state out of reset
+        quiet_inputs(self.dut)
+        cocotb.start_soon(Clock(self.dut.clk, round(CLOCK_NS * 1000), unit="ps").start(start_high=False))
         await self.reset(3, now)
         self.checking = True
 
