@@ -386,7 +386,8 @@ class Bench:
         counts = ", ".join(f"{name} {total}" for name, total in zip(COUNTER_NAMES, self.totals))
         return (f"{self.cycles_checked} cycles checked, {model.tapped} taps, {self.masked_count} masked hits, "
                 f"{len(model.nominated)} candidates taken, {len(model.confirmed)} automatic entries, "
-                f"{len(self.answers)} reads; steps: {counts}")
+                f"{len(self.answers)} reads, confirmations in the table at most {model.confirm_delay} cycles after "
+                f"NOW reached their end; steps: {counts}")
 
 
 def regions_map(model):

@@ -187,6 +187,7 @@ async def map_clear_every_phase(dut):
     bench = await new_bench(dut)
     region = 5
     burst = 6
+    await registers(bench, auto_link=1, hot_nominate=3, hot_threshold=1000, hot_interval=8)
     for spacing in (1, 2):
         for phase in range(-2, burst * spacing + 4):
             start = bench.cycle + 2
@@ -597,6 +598,8 @@ async def reset_in_mid_traffic(dut):
             await bench.step()
         await bench.step(read=(READ_MAP, region_of(hot[1])))
         await bench.idle(round_number % 4)
+        if round_number % 3 == 1:
+            await bench.step(write=(5, 1, hot[3]))
         bench.traffic = None
         await bench.reset(1 + round_number % 2)
         first = {"write": (1, 1, hot[2]), "read": (READ_MAP, region_of(hot[2])), "hit": hot[2]}
