@@ -7,7 +7,7 @@ from cocotb.triggers import FallingEdge, Timer
 
 from cycle_watchdog import CycleWatchdog
 from monitor_model import (COUNTER_NAMES, FOLLOWED, MAP_READ_ANSWER, MAP_READ_WAIT, MASK_ENTRIES, NOMINATIONS,
-                           NOMINATIONS_LOST, READ_MAP, READ_NAMES, XING_MASK, MonitorModel, make_hit, region_of)
+                           NOMINATIONS_LOST, READ_MAP, READ_NAMES, XING_MASK, MonitorModel, make_hit)
 
 CLOCK_NS = 2.5
 ENTRY_W = 25
@@ -60,7 +60,6 @@ class Bench:
         self.answers = []
         self.totals = [0] * len(COUNTER_NAMES)
         self.check_totals = False
-        self.seen_steps = [0] * len(COUNTER_NAMES)
         self.masked_count = 0
         self.cycles_checked = 0
         self.write_answer = None
@@ -207,7 +206,6 @@ class Bench:
         match = self.model.lane_match(pixel)
         if match is not None:
             drive["masked"] = match
-            drive["masked_word"] = word
             self.masked_count += 1
         else:
             drive["tap"] = pixel
@@ -389,13 +387,3 @@ class Bench:
                 f"{len(self.answers)} reads, confirmations in the table at most {model.confirm_delay} cycles after "
                 f"NOW reached their end; steps: {counts}")
 
-
-def regions_map(model):
-    return {region: model.map.get(region, 0) for region in range(128)}
-
-
-def region_hits(pixels):
-    counts = {}
-    for pixel in pixels:
-        counts[region_of(pixel)] = counts.get(region_of(pixel), 0) + 1
-    return counts
