@@ -366,6 +366,36 @@ async def write_against_insert(dut):
 
 
 @cocotb.test()
+async def hot_clear_against_insert(dut):
+    """HOT_CLEAR in every cycle around a confirmation's insert. An entry added at the edge of the clear may
+    be freed by it or kept."""
+    bench = await new_bench(dut)
+    pixel = make_pixel(10, 20, 30)
+    for offset in range(-2, 9):
+        await bench.reset()
+        await registers(bench, auto_link=1, hot_nominate=1, hot_threshold=1, hot_interval=8)
+        await bench.write(0, 1, make_pixel(0, 0, 1))
+        await bench.step(hit=make_pixel(10, 21, 30))
+        await bench.step(hit=pixel)
+        await bench.idle(4)
+        await end_interval(bench)
+        await bench.step(hit=make_pixel(10, 22, 30))
+        await bench.idle(4)
+        end = bench.model.candidates[0].end
+        while bench.now != end:
+            await bench.step(strobe=1)
+        marked = bench.cycle
+        while bench.cycle < marked + offset:
+            await bench.step()
+        await bench.step(hot_clear=1)
+        await bench.idle(CONFIRM_LIMIT + 4)
+        for index in range(3):
+            await bench.read(READ_MASK, index)
+    await bench.settle()
+    finish(dut, bench)
+
+
+@cocotb.test()
 async def hot_clear(dut):
     bench = await new_bench(dut)
     await bench.write(0, 1, make_pixel(1, 1, 1))
