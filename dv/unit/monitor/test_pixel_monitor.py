@@ -10,13 +10,15 @@ from monitor_model import (CANDIDATES, CONFIRM_LIMIT, HOT_NOMINATE_RESET, HOT_TH
                            READ_MASK_COUNT, REGIONS, XING_MASK, make_pixel, pixel_in_region, region_of)
 
 # Cycle budget of one test, for the watchdog
-TEST_CYCLES = 400_000
+TEST_CYCLES = 1_500_000
 
 
 async def new_bench(dut, now=0):
     """A bench seeded by the run's seed and the calling test's name, so a test replays alone."""
     name = inspect.stack()[1].function
     bench = Bench(dut, cocotb.RANDOM_SEED * 1000003 + zlib.crc32(name.encode()), name)
+    # The whole test runs under one deadline, left open until the test ends
+    bench.watchdog.deadline(TEST_CYCLES, "test").__enter__()
     await bench.start(now)
     return bench
 
@@ -538,6 +540,26 @@ async def candidate_end_at_every_strobe_rate(dut):
     finish(dut, bench)
 
 
+@cocotb.test()
+async def end_crossing_across_the_wrap_of_now(dut):
+    """NOW wraps modulo 2^32 in a long run. The bench loads it near the wrap in reset, which leaves the
+    monitor as a long-running one would be after a reset."""
+    bench = await new_bench(dut, now=XING_MASK - 100)
+    await registers(bench, auto_link=1, hot_nominate=2, hot_threshold=3, hot_interval=8)
+    pixels = [make_pixel(15, 3 * index, 77) for index in range(3)]
+    for step_number in range(700):
+        pixel = pixels[step_number % 3] if step_number % 4 == 0 else None
+        await bench.step(hit=pixel, strobe=1)
+        if step_number == 40:
+            assert any(candidate.end < 1000 for candidate in bench.model.candidates), "no end across the wrap"
+    await end_interval(bench)
+    for index in range(3):
+        await bench.read(READ_MASK, index)
+    await bench.settle()
+    assert bench.now < 1000 and bench.totals[HOT_MASKED] >= 1
+    finish(dut, bench)
+
+
 # Random traffic, resets
 
 def random_traffic(rng, hot, background, rate, strobe_period):
@@ -657,7 +679,8 @@ async def datapath_reset_in_mid_traffic(dut):
         await bench.idle(3)
         await bench.step(datapath_rst=1)
         await bench.idle(2 + round_number, datapath_rst=1)
-        await bench.step(datapath_rst=0, hit=hot[round_number])
+        await bench.step(datapath_rst=0, hit=hot[round_number], write=(round_number, 1, hot[4]),
+                         read=(READ_MAP, region_of(hot[round_number])))
         await bench.idle(5)
     await end_interval(bench)
     for index in range(MASK_ENTRIES):

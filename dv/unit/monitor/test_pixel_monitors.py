@@ -11,6 +11,7 @@ from monitor_model import MASK_ENTRIES, READ_MAP, READ_MASK, READ_MASK_COUNT, RE
 async def new_bench(dut):
     name = inspect.stack()[1].function
     bench = LinksBench(dut, cocotb.RANDOM_SEED * 1000003 + zlib.crc32(name.encode()), name)
+    bench.watchdog.deadline(100_000, "test").__enter__()
     await bench.start()
     return bench
 
