@@ -262,12 +262,22 @@ async def read_bound_under_full_load(dut):
     for region in (0, 5, 10, 11, 127, 64, 3, 3, 3, 3):
         await bench.read_map(region)
         reads += 1
+    # MAP_CLEAR around the cycle in which a waiting read takes the port
+    for offset in (MAP_READ_WAIT, MAP_READ_WAIT + 1, MAP_READ_WAIT + 2):
+        start = bench.cycle
+        await bench.step(read=(READ_MAP, 10))
+        while bench.reading is not None:
+            clear = bench.cycle == start + offset
+            await bench.step(map_clear=int(clear))
+            if clear:
+                tapped, missed = bench.model.tapped, bench.model.missed
+        reads += 1
     await bench.idle(5)
     bench.traffic = None
     await bench.settle()
     assert bench.totals[MAP_MISSED] == reads
     values = await read_all_regions(bench)
-    assert sum(values.values()) + bench.totals[MAP_MISSED] == bench.model.tapped
+    assert sum(values.values()) + bench.model.missed - missed == bench.model.tapped - tapped
     await bench.settle()
     finish(dut, bench)
 
