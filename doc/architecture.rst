@@ -1497,77 +1497,53 @@ added in front of it only if every control that the lane samples (ENABLE,
 RESYNC, LOADED, NOW and the register values) is delayed with the word, so
 that the controls still act on the same words as today.
 
-The mask table
-~~~~~~~~~~~~~~
+Inside the monitor
+~~~~~~~~~~~~~~~~~~
 
-Each monitor keeps its 16 entries in flops: a valid bit, an automatic bit,
-the 23-bit pixel and a 16-bit saturating count. The table has three writers.
-A software write from the register block (``write_valid`` on
-``akt_mon_if``) is compared with the other 15 entries and answered with
-``write_done`` or ``write_refused``. A confirmation takes the lowest free
-entry, found by a priority pick over the valid bits. ``hot_clear`` frees
-every automatic entry of the link. When a software write and a confirmation
-meet, the write takes its entry and the confirmation picks again from what
-is left, or is dropped when the write sets its pixel. Counts step from the
-lanes' one-hot ``masked_entry`` and are cleared with the entry.
+The monitor is built from three parts: the table (``akt_pixel_mask``), the map
+(``akt_pixel_map``) and the candidates (``akt_pixel_candidates``).
 
-The table, the counts and the map's valid vector are reset by the block
-reset only, so they hold through the drain and the idle time, when the
-rest of the data path is held in reset. The candidates are reset by the
-data path's reset, which frees them at the end of a drain.
+The table is 16 entries of flops that go to the lane as they are, so the
+lane's compare sees every change from the cycle after the edge that makes
+it. A software write is checked against the other entries in the cycle
+after the register block hands it over, answered in that cycle, and applied
+one cycle later. The register block raises BVALID in the apply cycle, which
+is what makes the change reach exactly the words presented from BVALID on.
+An insert of a confirmed pixel lands in the cycle it arrives. While a write
+is between its answer and its apply edge, the insert keeps out of the
+written entry and is dropped if the write sets the same pixel, so no pixel
+is ever held twice, even for one cycle.
 
-The map
-~~~~~~~
+The map runs every tapped hit through three stages: the tap stage reads the
+region's row from the register file, the add stage picks the newest copy of
+the row and adds one, and the write stage writes it back. The newest copy
+is the write stage's row when the hit just ahead has the same region, the
+row written one cycle before when the hit two ahead has it, and otherwise
+the register file's word, or zero when the row's valid bit is clear. The
+second case matters because the register file gives an undefined word when
+a row is read in the cycle it is written. The region compares are made one
+stage early and registered. A clear zeroes the valid vector and drops the
+hits in the add and write stages, so none of the hits tapped up to the
+clear's cycle reaches the map.
 
-The map of a link is one 128 x 64 register file behind ``akt_ram_1r1w``, one
-row per region (``map_row_t``): the 32-bit count, the 16-bit interval count
-and the low 8 bits of that count's interval number. A 128-bit valid vector in
-flops says which rows were written since reset or the last ``MAP_CLEAR``. A
-row that is not valid reads as zero, so a clear takes one cycle and no RAM
-word is read before it is written.
+A map read waits in a register until a cycle with no tap, and after 16
+cycles of waiting it takes the port anyway, and the tap of that cycle is
+dropped and counted in MAP_MISSED. The read then rides the pipeline like a
+hit with nothing to write, so it sees the same forwarding and returns the
+count of every hit tapped before its port cycle.
 
-Each tapped hit goes through a read, add and write pipeline, one hit a cycle,
-with the register file's read port and write port each used at most once a
-cycle. A hit whose region already has a hit further down the pipeline takes
-that hit's new row by forwarding instead of reading the RAM, so hits of one
-region in consecutive cycles count exactly and the link is never held back.
-The add stage also restarts the interval count when the row's interval
-number differs from the hit's, and compares the new interval count with
-HOT_NOMINATE.
+The candidates sit after the map's write stage, where each hit arrives with
+its nomination decided. Every hit is compared with the four candidates and
+the table there, a nomination takes the lowest free candidate at once, and
+a second hit of the same pixel one cycle later already finds it. A
+candidate counts the hits whose NOW is before its end crossing, and the
+lowest candidate whose end NOW (two cycles late, to match the hits in
+flight) has reached is freed each cycle. Its pixel goes to the table in the
+next cycle when its count reached the threshold.
 
-``MAP_CLEAR`` enters the pipeline beside the tap of the word presented in
-cycle B. The taps ahead of it write nothing more, the valid vector clears
-as it passes, and forwarded rows from ahead of it count as zero. So a hit that read
-its row just before the clear cannot write the old count back, and the map
-counts exactly the hits of words from B on.
-
-A map read from the register block waits for a cycle in which the link's
-pipeline does not read the RAM. A counter of waiting cycles lets it take the
-port after ``MapReadWait`` (16) cycles, and the tap that needed the port in
-that cycle is dropped and stepped into ``MAP_MISSED``. The read's decode, the
-request to the monitor, the RAM read and the answer through ``read_done``
-must fit in the 8 cycles left of the interface's bound of 24. Only one
-monitor read is open at a time, and later register reads wait behind it, so
-responses stay in request order.
-
-Candidates
-~~~~~~~~~~
-
-Each monitor keeps 4 candidates in flops: a valid bit, the pixel, a 16-bit
-saturating count and the end crossing. Every tap is compared with the 4
-pixels, and a match steps that candidate's count when the tap's NOW is
-before its end. A tap whose interval count reaches HOT_NOMINATE nominates its
-pixel unless a candidate or the table holds it. The nomination takes the
-lowest free candidate, and the candidate compare of the next tap includes
-the candidate being written, so two hits of one pixel in consecutive cycles
-give one nomination.
-
-At each strobe the candidates whose end crossing NOW has reached are
-confirmed one at a time into the table, which with 4 candidates and the
-pipeline in front of them stays well inside the interface's bound of 16
-cycles. A write of a detection register, or of a link's ``MASK_LINKS`` or
-``AUTO_LINKS`` bit, reaches the monitors as the one-cycle ``restart`` pulse
-of the links concerned, timed like the table's changes.
+Synthesized alone at 2.5 ns (``make synth-monitor``), one monitor is 8,333
+cells with 1,457 registers and one register-file macro, and its worst
+register-to-register path has 603 ps of slack.
 
 Downstream
 ~~~~~~~~~~
