@@ -105,6 +105,7 @@ module akt_top #(
   akt_trig_if trig ();
   akt_frag_if frag ();
   akt_mon_if #(.NUM_LINKS(NUM_LINKS)) mon_bus ();
+  akt_mask_if #(.NUM_LINKS(NUM_LINKS)) mask_bus ();
 
   always_ff @(posedge clk) begin
     datapath_rst <= rst || !cfg.active;
@@ -145,14 +146,23 @@ module akt_top #(
       .mon(mon_bus.regs)
   );
 
-  // No pixel monitors are placed yet. Every mask write and monitor read is
-  // answered in the cycle it is made, so a mask write is accepted without
-  // effect and a read returns 0, and no monitor counter steps.
-  assign mon_bus.write_done = mon_bus.write_valid;
-  assign mon_bus.write_refused = 1'b0;
-  assign mon_bus.read_done = mon_bus.read_valid;
-  assign mon_bus.read_data = '0;
-  assign mon_bus.counter_step = '0;
+  // Pixel monitors
+  akt_pixel_monitors #(
+      .NUM_LINKS(NUM_LINKS)
+  ) u_pixel_monitors (
+      .clk(clk),
+      .rst(rst),
+      .datapath_rst(datapath_rst),
+      .mon(mon_bus.monitor),
+      .mask(mask_bus.monitor)
+  );
+
+  // The lanes do not compare or tap yet
+  assign mask_bus.masked = '0;
+  assign mask_bus.masked_entry = '0;
+  assign mask_bus.tap_valid = '0;
+  assign mask_bus.tap_data = '0;
+  assign mask_bus.now = '0;
 
   // Link ingress
   akt_link_ingress #(
