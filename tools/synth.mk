@@ -12,7 +12,7 @@ SYNTH_CELL_LIMIT := 40000
 # share one row, and so do the 16 cell allocators.
 SYNTH_UNITS := u_link_ingress u_ingress_queues u_network u_banks/u_frontend \
   u_banks/u_allocator u_buffer_manager u_crossing_directory u_garbage_collector \
-  u_trigger_unit u_matcher u_fragment_builder u_regs top
+  u_trigger_unit u_matcher u_fragment_builder u_regs u_pixel_monitors top
 
 # Slow-corner RVT cells of the ASAP7 platform, then the macros. The first
 # library sets the time unit (ps), and the macro libraries are in ns.
