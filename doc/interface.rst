@@ -396,7 +396,9 @@ Queue overflow
    full is dropped and counted in ``OVERFLOW_DROPS``. The queue fills only
    when the buffer is blocked (see Buffer retention) or under sustained
    overload. Closes are never lost. When several closes meet a full queue they
-   are merged, and the merged lists carry the lost flag. On a clustered link
+   are merged, and the merged lists carry the lost flag. The first of the
+   merged lists also carries the masked flag when any of them had it. On a
+   clustered link
    the two words of a cluster are taken or dropped together (see
    Clustering).
 
