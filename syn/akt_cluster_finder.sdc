@@ -3,6 +3,12 @@
 set clock_period 2500
 create_clock -name clk -period $clock_period [get_ports clk]
 
+# The setup uncertainty and design rules of the whole block, so that this
+# run predicts the unit's paths in the full build
+set_clock_uncertainty -setup 200 [get_clocks clk]
+set_max_transition 250 [current_design]
+set_max_fanout 16 [current_design]
+
 # The lane entry comes from the link lane's entry register into the finder's
 # own, and the outputs are registers that feed the ingress queue's input
 # register through the bypass select. We give the lane's register and its

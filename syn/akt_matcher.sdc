@@ -1,9 +1,9 @@
-# Matcher synthesized alone, with the design rules of the whole block. Times
-# are in picoseconds.
+# Matcher synthesized alone, with the setup uncertainty and design rules of
+# the whole block. Times are in picoseconds.
 
 set clock_period 2500
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -setup 200 [get_clocks clk]
 
 set_max_transition 250 [current_design]
 set_max_fanout 16 [current_design]
