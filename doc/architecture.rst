@@ -143,9 +143,9 @@ crossings back. Both come out of the wrap base for zero and one page.
 
 The alias test needs the crossing that the header's low bits would also
 match (256, r or r + 256 crossings further back, with r = ORBIT_LEN mod
-256). The extension stage only selects that distance. The check stage adds
-it to the steps back, both for the test against h and for the late-margin
-test.
+256). The extension stage selects that distance and adds it to the steps
+back, and the check stage compares the sum with the distance of h and with
+LATE_MARGIN.
 
 The check stage holds no 32-bit compare, because its decision drives the
 lane entry and the open crossing, and a 32-bit compare in front of it left
@@ -157,16 +157,17 @@ no time for the rest. The tests work in two ways.
   open crossing at full width. Each lock test then compares the steps with
   the low bits of a distance, and the distance's high bits only decide what
   a borrow out of them does. A header's step is held for a cycle before it
-  enters the lane's distance, and the lock tests add it to their own steps
-  meanwhile, so that the distance does not wait on the successor's sums.
+  enters the lane's distance (``open_pending``), so that the distance does
+  not wait on the successor's sums. The lock test adds that step to its own
+  steps back, and the extension stage forms this sum a cycle ahead.
   The distance of e is taken from the e of the cycle before, which is safe
   because e only changes while the datapath is in reset.
-* Whether the open crossing is behind h is registered, and worked out a
-  cycle ahead. The next h is the current one or one of the two candidates
-  (the minimum over the lanes and the floor), and the close horizon hands
-  these and its selects to the lanes. The next open crossing is the current
-  one, a successor, the one after it, the locking crossing or h. The lane
-  tests every pair from registers and picks one by the two selects.
+* Whether the open crossing is behind h is one compare of two registered
+  distances back from the same NOW, that of h from the close horizon and
+  that of the open crossing (``open_back``). Because a - b equals
+  (NOW - b) - (NOW - a) in modular arithmetic, the sign of the difference of
+  the distances is exactly the modular order of the two crossings, however
+  far NOW has run. The horizon's candidates and selects never reach a lane.
 
 For example, with e = 1000 and NOW = 1040 when a header arrived, the
 close horizon holds 40 as the distance of e. A header that locks 30 steps
@@ -187,7 +188,110 @@ adds them to the open list, which takes the truncated and error flags but
 keeps storing its own hits, so a relock on e before the list of e is closed
 carries them as well.
 
+Lane stages
+~~~~~~~~~~~
 
+The check stage decides the lock, and its decision drives about fifty loads
+of the open crossing's registers. No sum is formed in that cycle on the way
+to the decision. Every operand of a lock test is formed in the extension
+stage and registered with the word, and the check stage holds the compares,
+``lock_ok`` and the selects alone. Two operands depend on the header only
+(the steps back of the alias and the distance that a lock loads). The third
+adds the lane's pending step, which the check stage of the same cycle is
+still deciding for the word ahead. The extension stage therefore forms the
+sum for each move that the word ahead can make (a successor, whose three
+cases are summed side by side, a late step of one, or no pending step) and
+the move enables pick one. The moves are decoded once into one enable each
+(``move_next``, ``move_step``, ``move_lock``, ``move_horizon``, all low for a
+hold), and each enable drives the selects of the state registers directly.
+
+Let a word be presented in cycle P. The lane's registers then hold the
+following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Registers
+     - Contents
+   * - P + 1 (sample and extension)
+     - ``sample_valid``, ``sample_header``, ``sample_error``,
+       ``sample_data``, ``sample_resync``, ``sample_run``
+     - The word as presented, with RESYNC bit and ENABLE of cycle P
+   * -
+     - ``sample_above_last``, ``sample_below_remainder``
+     - The header's low byte compared with the orbit's last low byte and
+       with ORBIT_LEN mod 256
+   * - P + 2 (check)
+     - ``check_valid``, ``check_header``, ``check_error``, ``check_data``,
+       ``check_resync``, ``check_run``
+     - The sampled word, moved on
+   * -
+     - ``check_now_step``
+     - The strobe of cycle P, which moved NOW after the word was presented
+   * -
+     - ``check_lock_found``, ``check_lock_bcid``, ``check_lock_xing``,
+       ``check_lock_last``
+     - The locking crossing of a header, its bcid and the crossing before it
+   * -
+     - ``check_lock_back``
+     - Steps from NOW of cycle P back to the locking crossing
+   * -
+     - ``check_alias_back``
+     - ``check_lock_back`` plus the step back to the alias
+   * -
+     - ``check_lock_distance``
+     - ``check_lock_back`` plus ``check_now_step``, the distance and lag that
+       a lock loads
+   * -
+     - ``check_pending_back``
+     - ``check_lock_back`` plus ``open_pending`` of cycle P + 2
+   * - P + 3 (lane state)
+     - ``locked``, ``late_mode``
+     - Lock state after the word, and whether hits are late
+   * -
+     - ``open_xing``, ``open_bcid``
+     - The open crossing and its bcid
+   * -
+     - ``open_distance``, ``open_pending``, ``pending_header``
+     - Distance of the open crossing back from NOW of the next word's cycle,
+       less the pending step, the pending step, and whether a header set it
+   * -
+     - ``open_back``
+     - Distance of the open crossing back from NOW of the next word's cycle,
+       in full, for the horizon test
+   * -
+     - ``lag``
+     - Lag of the open crossing behind NOW, for the order test
+   * -
+     - ``list_dropped``, ``list_flags``, ``truncated``,
+       ``unlocked_dropped``, ``carry_drops``, ``tokens``
+     - The open list's drops and flags, the drops while unlocked, and the
+       policer's bucket
+   * -
+     - ``entry_valid``, ``entry``, ``late_hit``, ``police_drop``,
+       ``unlocked_drop``, ``link_fault``
+     - The lane entry (a stored hit or a close) and the counter events of
+       the word
+
+The other input of the decision is whether the open crossing is before h.
+It is the sign of the horizon's registered distance less ``open_back``, a
+compare of two registers in the check cycle. ``open_back`` takes the same
+moves as the open crossing, and for a successor the step comes off it in
+the cycle of the header. That sum is not on the way to the decision, only
+on the way into the register. An earlier form registered the test a cycle
+ahead from the horizon's next candidates, which put the horizon's own
+32-bit compares, the selects they drive and a subtract in series from the
+lanes' minimum into every lane.
+
+The checker bound to each lane (``akt_link_lane_checker``) checks every
+registered operand on every word against the sum it replaces, ``open_back``
+against ``open_distance`` less ``open_pending`` and the horizon test
+against the modular compare of the open crossing with h in every cycle, and
+that at most one move enable is set.
+
+Ingress queues
+--------------
 
 Each link's queue (see Queue overflow in ``doc/interface.rst``) is a RAM FIFO
 whose four oldest entries sit in a head window of flops. A hit entry is one

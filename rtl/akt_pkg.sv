@@ -194,19 +194,12 @@ package akt_pkg;
     logic [HeaderBcidW-1:0] remainder;
   } wrap_terms_t;
 
-  // Follows the close horizon. The lanes take the horizon's next value from
-  // the two candidates and the selects, and test crossings against it by
-  // their distance back from the NOW of the word in their check stage.
-  // distance is registered, with the now of two cycles before.
-  // forced_distance and reset_distance use word_now, the now of the cycle
-  // before, for the next cycle's word.
+  // Follows the close horizon. The lanes test crossings against h by their
+  // distance back from the NOW of the word in their check stage. distance
+  // is registered, with the now of two cycles before. forced_distance and
+  // reset_distance use word_now, the now of the cycle before, for the next
+  // cycle's word.
   typedef struct packed {
-    xing_t lanes;
-    xing_t floor;
-    logic  to_lanes;
-    logic  to_floor;
-    logic  below_lanes;
-    logic  below_floor;
     xing_t distance;
     xing_t forced_distance;
     xing_t reset_distance;

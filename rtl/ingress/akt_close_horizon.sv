@@ -210,12 +210,11 @@ module akt_close_horizon
 
   assign horizon_last = horizon - 1'b1;
 
-  // Terms for the lanes. A lane decides its own horizon tests a cycle ahead
-  // from the candidates and these selects, and its lock tests from distances
-  // back from now, so that no 32-bit compare lies in its decision. The
-  // distances are taken from the count of the cycle before (word_now),
-  // because the lane extends and checks each word against NOW as it stood
-  // when the word arrived.
+  // Terms for the lanes. A lane tests its lock and its open crossing
+  // against h by distances back from now, so that the horizon's candidates
+  // and selects never reach its decision. The distances are taken from the
+  // count of the cycle before (word_now), because the lane extends and
+  // checks each word against NOW as it stood when the word arrived.
   logic  raise;
   xing_t now_less_horizon;
   xing_t now_less_lanes;
@@ -229,12 +228,6 @@ module akt_close_horizon
   assign now_less_floor = word_now - floor_second;
   assign now_less_enable = word_now - enable_xing;
 
-  assign horizon_terms.lanes = lanes_min;
-  assign horizon_terms.floor = floor_second;
-  assign horizon_terms.to_lanes = raise && floor_below_lanes;
-  assign horizon_terms.to_floor = raise && !floor_below_lanes;
-  assign horizon_terms.below_lanes = horizon_below_lanes;
-  assign horizon_terms.below_floor = horizon_below_floor;
   assign horizon_terms.distance = horizon_distance;
   assign horizon_terms.forced_distance = now_less_horizon;
   assign horizon_terms.reset_distance = now_less_enable;

@@ -2,8 +2,10 @@
 // next cycle against NOW as it stood when the word arrived, and in the cycle
 // after that the late-check stage decides everything about it with the
 // registered horizon: lock and unlock, the successor extension, the policer,
-// and every close of the lane. The closes and the stored hits leave on one
-// registered entry per cycle, in the order decided here.
+// and every close of the lane. The extension stage also forms each sum that
+// the lock tests need, so the deciding cycle holds compares and selects
+// alone. The closes and the stored hits leave on one registered entry per
+// cycle, in the order decided here.
 module akt_link_lane
   import akt_pkg::*;
 (
@@ -61,12 +63,6 @@ module akt_link_lane
   typedef logic [StepW-1:0] step_t;
   typedef logic [DropW-1:0] drop_t;
 
-  function automatic logic precedes(xing_t a, xing_t b);
-    xing_t difference;
-    difference = a - b;
-    return difference[XingW-1];
-  endfunction
-
   // Whether the crossing `back` steps before now precedes the one `distance`
   // steps before it. back is below 2^(StepW+2), so only the low bits of the
   // distance are compared, and its high bits decide what a borrow does.
@@ -81,14 +77,6 @@ module akt_link_lane
     logic borrow;
     borrow = distance[StepW+1:0] < back;
     return distance[XingW-1] ^ (borrow && (distance & MiddleBits) == '0);
-  endfunction
-
-  // Whether a + step precedes b, given the gap a - b and a step below
-  // 2^StepW
-  function automatic logic after_step_before(xing_t gap, step_t step);
-    logic [StepW:0] low;
-    low = {1'b0, gap[StepW-1:0]} + {1'b0, step};
-    return gap[XingW-1] ^ (low[StepW] && &gap[XingW-2:StepW]);
   endfunction
 
   function automatic drop_t drop_add(drop_t a, drop_t b);
@@ -174,7 +162,9 @@ module akt_link_lane
   step_t check_lock_back;
   xing_t check_lock_xing;
   xing_t check_lock_last;
-  logic [AliasStepW-1:0] check_alias_step;
+  logic [StepW:0] check_alias_back;
+  logic [StepW:0] check_lock_distance;
+  back_t check_pending_back;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -198,7 +188,6 @@ module akt_link_lane
     check_lock_back  <= lock_back;
     check_lock_xing  <= lock_xing;
     check_lock_last  <= lock_last;
-    check_alias_step <= alias_step;
   end
 
   // Lane state. The lag counts from the open crossing up to the NOW that
@@ -209,10 +198,11 @@ module akt_link_lane
   // open_distance less open_pending, so that a header's step waits a cycle
   // in open_pending instead of going through a sum after the successor's.
   // The lag takes the pending step only after a header (pending_header).
-  // behind is the open crossing's test against the horizon, registered.
+  // open_back is the same distance with the pending step taken, for the
+  // horizon test.
   logic late_mode;
-  logic behind;
   xing_t open_distance;
+  xing_t open_back;
   step_t open_pending;
   logic pending_header;
   logic [LagW-1:0] lag_folded;
@@ -227,8 +217,8 @@ module akt_link_lane
 
   logic locked_next;
   logic late_mode_next;
-  logic behind_next;
   xing_t open_distance_next;
+  xing_t open_back_next;
   step_t open_pending_next;
   xing_t open_xing_next;
   bcid_t open_bcid_next;
@@ -338,6 +328,22 @@ module akt_link_lane
   endfunction
 
   xing_t distance_folded;
+  high_t back_high;
+  high_t back_high_up;
+  high_t back_high_down;
+  xing_t back_held;
+  xing_t back_stepped;
+  xing_t back_advanced;
+
+  assign back_high = open_back[XingW-1:StepW];
+  assign back_high_up = back_high + 1'b1;
+  assign back_high_down = back_high - 1'b1;
+  assign back_held = distance_moved(
+      open_back, back_high_up, back_high_down, delta_t'(check_now_step)
+  );
+  assign back_stepped = distance_moved(
+      open_back, back_high_up, back_high_down, delta_t'(check_now_step) - delta_t'(1)
+  );
 
   assign lag_folded = lag - (pending_header ? LagW'(open_pending) : '0);
   assign distance_folded = distance_moved(
@@ -374,6 +380,21 @@ module akt_link_lane
     in_order   = next_found && case_in_lag[pick];
   end
 
+  assign back_advanced = distance_moved(
+      open_back, back_high_up, back_high_down, delta_t'(check_now_step) - delta_t'(next_step)
+  );
+
+  // Horizon test. h's distance back from the same NOW comes registered from
+  // the close horizon, and a - b equals (NOW - b) - (NOW - a) in modular
+  // arithmetic, so the open crossing is before h exactly when the sign of
+  // the distances' difference is set. One 32-bit compare of two registers
+  // thus stands where a registered test worked out a cycle ahead used to.
+  xing_t horizon_gap;
+  logic  behind;
+
+  assign horizon_gap = horizon_terms.distance - open_back;
+  assign behind = horizon_gap[XingW-1];
+
   // The crossing after the open one, for the late close
   xing_t open_step;
   logic [StepW:0] open_low_step;
@@ -383,10 +404,9 @@ module akt_link_lane
 
   // Lock tests. The locking crossing lies check_lock_back steps before the
   // now it was extended against, so each test compares that step with the
-  // other crossing's distance back from the same now.
-  logic [StepW:0] lock_steps;
-  logic [StepW:0] alias_back;
-  back_t pending_back;
+  // other crossing's distance back from the same now. Every sum that a test
+  // needs was formed in the extension stage and registered with the word,
+  // so this stage holds the compares alone.
   logic lock_recent;
   logic lock_unclosed;
   logic alias_far;
@@ -394,20 +414,17 @@ module akt_link_lane
   logic lock_ok;
   logic lock_run;
 
-  assign lock_steps = (StepW + 1)'(check_lock_back);
-  assign pending_back = back_t'(lock_steps) + back_t'(open_pending);
-  assign alias_back = lock_steps + (StepW + 1)'(check_alias_step);
   // A lock at or after h is never before e, because h starts at e and only
   // moves forward. We leave out a test against e, which would alias once NOW
   // is half the crossing range past it.
-  assign lock_recent = !further_back(back_t'(lock_steps), horizon_terms.distance);
-  assign lock_unclosed = !further_back(pending_back, open_distance);
+  assign lock_recent = !further_back(back_t'(check_lock_back), horizon_terms.distance);
+  assign lock_unclosed = !further_back(check_pending_back, open_distance);
   // The alias must also lie beyond the late margin, because h sits at e just
   // after enable and would let a late link's old header lock one orbit ahead.
-  assign alias_far = alias_back > (StepW + 1)'(late_margin);
-  assign lock_unique = further_back(back_t'(alias_back), horizon_terms.distance) && alias_far;
+  assign alias_far = check_alias_back > (StepW + 1)'(late_margin);
+  assign lock_unique = further_back(back_t'(check_alias_back), horizon_terms.distance) && alias_far;
   assign lock_ok = check_lock_found && lock_recent && lock_unclosed && lock_unique;
-  assign lock_run = open_distance != xing_t'(pending_back);
+  assign lock_run = open_distance != xing_t'(check_pending_back);
 
   // Policer
   logic [TokenW:0] token_cap;
@@ -430,18 +447,25 @@ module akt_link_lane
     end
   end
 
-  // Decision
-  typedef enum logic [2:0] {
-    OPEN_HOLD,
-    OPEN_NEXT,
-    OPEN_STEP,
-    OPEN_LOCK,
-    OPEN_HORIZON
-  } open_move_e;
-
-  open_move_e open_move;
+  // Moves of the open crossing, one enable each and none for a hold. They
+  // are decoded here once and drive the selects of the open crossing, its
+  // distance, the pending step, the horizon test and the next word's lock
+  // operands directly.
   logic abort;
   logic held;
+  logic move_next;
+  logic move_step;
+  logic move_lock;
+  logic move_horizon;
+
+  assign abort = locked && (check_resync || !check_run);
+  assign held = locked && !abort;
+  assign move_next = held && word_header && in_order;
+  assign move_step = held && !word_error && !word_header && behind;
+  assign move_lock = !held && word_header && lock_ok;
+  assign move_horizon = !held && !(word_header && lock_ok) && behind;
+
+  // Decision
   logic late_now;
   list_flags_t flags_now;
   drop_t run_dropped;
@@ -454,9 +478,12 @@ module akt_link_lane
   logic unlocked_drop_next;
   logic link_fault_next;
 
-  assign abort = locked && (check_resync || !check_run);
-  assign held = locked && !abort;
   assign late_now = late_mode && !check_resync && check_run;
+
+  // A stored hit is decided apart from the header cases above it, so that
+  // the policer's update does not wait for the successor's order test
+  assign store_hit = held && word_hit && !behind && !truncated && token_full;
+  assign token_take = store_hit;
   assign run_dropped = drop_add(list_dropped, unlocked_dropped);
 
   always_comb begin
@@ -467,7 +494,6 @@ module akt_link_lane
   always_comb begin
     locked_next = held;
     late_mode_next = late_now;
-    open_move = OPEN_HOLD;
     open_bcid_next = open_bcid;
     lag_next = lag_folded + LagW'(check_now_step && lag_folded != '1);
     list_dropped_next = list_dropped;
@@ -477,8 +503,6 @@ module akt_link_lane
     close_valid = 1'b0;
     close_last = open_xing;
     close_info = '0;
-    store_hit = 1'b0;
-    token_take = 1'b0;
     late_hit_next = 1'b0;
     police_drop_next = 1'b0;
     unlocked_drop_next = 1'b0;
@@ -498,7 +522,6 @@ module akt_link_lane
         close_last = next_last;
         close_info.flags = flags_now;
         close_info.dropped = list_dropped;
-        open_move = OPEN_NEXT;
         open_bcid_next = next_bcid;
         lag_next = lag_folded + LagW'(check_now_step);
         list_dropped_next = '0;
@@ -510,32 +533,25 @@ module akt_link_lane
         close_info.flags = flags_now;
         close_info.flags.late = 1'b1;
         close_info.dropped = list_dropped;
-        open_move = OPEN_STEP;
         locked_next = 1'b0;
         late_mode_next = 1'b1;
         list_dropped_next = '0;
         list_flags_next = '0;
         truncated_next = 1'b0;
         late_hit_next = word_hit;
-      end else if (word_hit) begin
-        if (!truncated && token_full) begin
-          store_hit  = 1'b1;
-          token_take = 1'b1;
-        end else begin
-          // Truncation is sticky for the rest of the list
-          police_drop_next = 1'b1;
-          list_dropped_next = drop_add(list_dropped, drop_t'(1));
-          list_flags_next.truncated = 1'b1;
-          truncated_next = 1'b1;
-        end
+      end else if (word_hit && !store_hit) begin
+        // Truncation is sticky for the rest of the list
+        police_drop_next = 1'b1;
+        list_dropped_next = drop_add(list_dropped, drop_t'(1));
+        list_flags_next.truncated = 1'b1;
+        truncated_next = 1'b1;
       end
     end else if (word_header && lock_ok) begin
       // Lock, closing what the lane missed below the new crossing
       locked_next = 1'b1;
       late_mode_next = 1'b0;
-      open_move = OPEN_LOCK;
       open_bcid_next = check_lock_bcid;
-      lag_next = LagW'(check_lock_back) + LagW'(check_now_step);
+      lag_next = LagW'(check_lock_distance);
       unlocked_dropped_next = '0;
       if (lock_run) begin
         close_valid = 1'b1;
@@ -581,7 +597,6 @@ module akt_link_lane
         close_info.flags = flags_now;
         close_info.flags.error = 1'b1;
         close_info.dropped = run_dropped;
-        open_move = OPEN_HORIZON;
         list_dropped_next = '0;
         list_flags_next = '0;
         truncated_next = 1'b0;
@@ -590,90 +605,58 @@ module akt_link_lane
     end
   end
 
+  // Open crossing, its distance and the pending step. At most one enable is
+  // set, so each select is an AND-OR of its cases.
   always_comb begin
-    open_distance_next = distance_folded;
-    open_pending_next  = '0;
-    case (open_move)
-      OPEN_NEXT: begin
-        open_xing_next = next_xing;
-        open_pending_next = next_step;
-      end
-      OPEN_STEP: begin
-        open_xing_next = open_step;
-        open_pending_next = step_t'(1);
-      end
-      OPEN_LOCK: begin
-        open_xing_next = check_lock_xing;
-        open_distance_next = xing_t'(lock_steps) + xing_t'(check_now_step);
-      end
-      OPEN_HORIZON: begin
-        open_xing_next = horizon;
-        open_distance_next = horizon_terms.forced_distance;
-      end
-      default: begin
-        open_xing_next = open_xing;
-      end
-    endcase
+    open_xing_next = ({XingW{move_next}} & next_xing)
+        | ({XingW{move_step}} & open_step)
+        | ({XingW{move_lock}} & check_lock_xing)
+        | ({XingW{move_horizon}} & horizon)
+        | ({XingW{!(move_next || move_step || move_lock || move_horizon)}} & open_xing);
+    open_distance_next = ({XingW{move_lock}} & xing_t'(check_lock_distance))
+        | ({XingW{move_horizon}} & horizon_terms.forced_distance)
+        | ({XingW{!(move_lock || move_horizon)}} & distance_folded);
+    open_pending_next = ({StepW{move_next}} & next_step) | step_t'(move_step);
+    open_back_next = ({XingW{move_next}} & back_advanced)
+        | ({XingW{move_step}} & back_stepped)
+        | ({XingW{move_lock}} & xing_t'(check_lock_distance))
+        | ({XingW{move_horizon}} & horizon_terms.forced_distance)
+        | ({XingW{!(move_next || move_step || move_lock || move_horizon)}} & back_held);
   end
 
-  // Horizon test of the next cycle. The horizon holds or takes one of the
-  // two candidates, and the open crossing holds or takes one of its moves,
-  // so each pair is tested here from registers and the selects pick one.
-  localparam int Targets = 3;
-  localparam int TargetHold = 0;
-  localparam int TargetLanes = 1;
-  localparam int TargetFloor = 2;
+  // Lock operands of the word now in the extension stage, formed against
+  // the open crossing's next state. The steps back of a lock and of its
+  // alias, and the distance that a lock loads, depend on the header alone.
+  // The pending step is that of this cycle's move, so each move's sum is
+  // formed beside the others and the enables pick one.
+  back_t [Cases-1:0] pending_case;
+  back_t pending_after_next;
+  back_t pending_back_next;
 
-  xing_t [Targets-1:0] target;
-  logic  [Targets-1:0] target_behind;
-
-  assign target[TargetHold]  = horizon;
-  assign target[TargetLanes] = horizon_terms.lanes;
-  assign target[TargetFloor] = horizon_terms.floor;
-
-  for (genvar index = 0; index < Targets; index++) begin : g_target
-    xing_t gap;
-    logic  lock_before;
-    logic  horizon_before;
-
-    assign gap = open_xing - target[index];
-
-    if (index == TargetHold) begin : g_hold
-      assign lock_before = !lock_recent;
-      assign horizon_before = 1'b0;
-    end else begin : g_move
-      assign lock_before = precedes(check_lock_xing, target[index]);
-      assign horizon_before = index == TargetLanes ? horizon_terms.below_lanes :
-          horizon_terms.below_floor;
-    end
-
-    always_comb begin
-      case (open_move)
-        OPEN_NEXT: target_behind[index] = after_step_before(gap, next_step);
-        OPEN_STEP: target_behind[index] = after_step_before(gap, step_t'(1));
-        OPEN_LOCK: target_behind[index] = lock_before;
-        OPEN_HORIZON: target_behind[index] = horizon_before;
-        default: target_behind[index] = gap[XingW-1];
-      endcase
-    end
+  for (genvar index = 0; index < Cases; index++) begin : g_pending
+    assign pending_case[index] = back_t'(lock_back) + back_t'(case_step[index]);
   end
 
+  assign pending_after_next = pending_case[pick];
+
   always_comb begin
-    if (horizon_terms.to_lanes) begin
-      behind_next = target_behind[TargetLanes];
-    end else if (horizon_terms.to_floor) begin
-      behind_next = target_behind[TargetFloor];
-    end else begin
-      behind_next = target_behind[TargetHold];
-    end
+    pending_back_next = ({(StepW + 2) {move_next}} & pending_after_next)
+        | ({(StepW + 2) {move_step}} & (back_t'(lock_back) + 1'b1))
+        | ({(StepW + 2) {!(move_next || move_step)}} & back_t'(lock_back));
+  end
+
+  always_ff @(posedge clk) begin
+    check_alias_back <= (StepW + 1)'(lock_back) + (StepW + 1)'(alias_step);
+    check_lock_distance <= (StepW + 1)'(lock_back) + (StepW + 1)'(now_step);
+    check_pending_back <= pending_back_next;
   end
 
   always_ff @(posedge clk) begin
     if (rst) begin
       locked <= 1'b0;
       late_mode <= 1'b0;
-      behind <= 1'b0;
       open_distance <= horizon_terms.reset_distance;
+      open_back <= horizon_terms.reset_distance;
       open_pending <= '0;
       pending_header <= 1'b0;
       open_xing <= enable_xing;
@@ -688,10 +671,10 @@ module akt_link_lane
     end else begin
       locked <= locked_next;
       late_mode <= late_mode_next;
-      behind <= behind_next;
       open_distance <= open_distance_next;
+      open_back <= open_back_next;
       open_pending <= open_pending_next;
-      pending_header <= open_move == OPEN_NEXT;
+      pending_header <= move_next;
       open_xing <= open_xing_next;
       open_bcid <= open_bcid_next;
       lag <= lag_next;

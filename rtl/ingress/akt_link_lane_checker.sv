@@ -1,0 +1,94 @@
+// Link lane invariants: the registered operands of the check stage's tests
+module akt_link_lane_checker
+  import akt_pkg::*;
+(
+    input logic clk,
+    input logic rst,
+
+    input logic check_valid,
+    input logic check_now_step,
+    input logic [XingStepW-1:0] check_lock_back,
+    input logic [XingStepW-1:0] open_pending,
+    input xing_t open_distance,
+    input xing_t open_back,
+    input xing_t open_xing,
+    input xing_t horizon,
+    input logic behind,
+
+    input logic [AliasStepW-1:0] alias_step,
+
+    input logic [  XingStepW:0] check_alias_back,
+    input logic [  XingStepW:0] check_lock_distance,
+    input logic [XingStepW+1:0] check_pending_back,
+
+    input logic move_next,
+    input logic move_step,
+    input logic move_lock,
+    input logic move_horizon
+);
+
+  localparam int StepW = XingStepW;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  // Alias step of the word now in the check stage, which the lane no
+  // longer keeps
+  logic [AliasStepW-1:0] word_alias_step;
+
+  always_ff @(posedge clk) begin
+    word_alias_step <= alias_step;
+  end
+
+  // Lock operands against the sums they replace
+  a_pending_back :
+  assert property (disable iff (rst)
+      check_valid |-> check_pending_back == (StepW + 2)'(check_lock_back) + (StepW + 2)'(open_pending));
+
+  a_alias_back :
+  assert property (disable iff (rst)
+      check_valid |-> check_alias_back == (StepW + 1)'(check_lock_back) + (StepW + 1)'(word_alias_step));
+
+  a_lock_distance :
+  assert property (disable iff (rst)
+      check_valid |-> check_lock_distance == (StepW + 1)'(check_lock_back) + (StepW + 1)'(check_now_step));
+
+  // The horizon test by distances against the plain modular compare of the
+  // open crossing with h, which the lane registered a cycle ahead before
+  xing_t open_less_horizon;
+
+  assign open_less_horizon = open_xing - horizon;
+
+  a_open_back :
+  assert property (disable iff (rst) open_back == open_distance - xing_t'(open_pending));
+
+  a_behind :
+  assert property (disable iff (rst) behind == open_less_horizon[XingW-1]);
+
+  // The open crossing takes one move at most
+  a_one_move :
+  assert property (disable iff (rst) $onehot0({move_next, move_step, move_lock, move_horizon}));
+
+endmodule
+
+bind akt_link_lane akt_link_lane_checker u_lane_checker (
+    .clk                (clk),
+    .rst                (rst),
+    .check_valid        (check_valid),
+    .check_now_step     (check_now_step),
+    .check_lock_back    (check_lock_back),
+    .open_pending       (open_pending),
+    .open_distance      (open_distance),
+    .open_back          (open_back),
+    .open_xing          (open_xing),
+    .horizon            (horizon),
+    .behind             (behind),
+    .alias_step         (alias_step),
+    .check_alias_back   (check_alias_back),
+    .check_lock_distance(check_lock_distance),
+    .check_pending_back (check_pending_back),
+    .move_next          (move_next),
+    .move_step          (move_step),
+    .move_lock          (move_lock),
+    .move_horizon       (move_horizon)
+);
