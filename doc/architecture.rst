@@ -156,10 +156,9 @@ no time for the rest. The tests work in two ways.
   e lie back from that same NOW, and the lane keeps the distance of its own
   open crossing at full width. Each lock test then compares the steps with
   the low bits of a distance, and the distance's high bits only decide what
-  a borrow out of them does. A header's step is held for a cycle before it
-  enters the lane's distance (``open_pending``), so that the distance does
-  not wait on the successor's sums. The lock test adds that step to its own
-  steps back, and the extension stage forms this sum a cycle ahead.
+  a borrow out of them does. The lane's distance (``open_back``) takes a
+  successor's step in the cycle of the header, a sum that lies on the way
+  into the register and not on the way to the decision.
   The distance of e is taken from the e of the cycle before, which is safe
   because e only changes while the datapath is in reset.
 * Whether the open crossing is behind h is one compare of two registered
@@ -168,6 +167,9 @@ no time for the rest. The tests work in two ways.
   (NOW - b) - (NOW - a) in modular arithmetic, the sign of the difference of
   the distances is exactly the modular order of the two crossings, however
   far NOW has run. The horizon's candidates and selects never reach a lane.
+  The close horizon registers the distances of its two candidates (the
+  lanes' minimum and the floor) in the stage that finds them, so its own
+  distance register only selects among registers after its compares.
 
 For example, with e = 1000 and NOW = 1040 when a header arrived, the
 close horizon holds 40 as the distance of e. A header that locks 30 steps
@@ -191,19 +193,28 @@ carries them as well.
 Lane stages
 ~~~~~~~~~~~
 
-The check stage decides the lock, and its decision drives about fifty loads
-of the open crossing's registers. No sum is formed in that cycle on the way
-to the decision. Every operand of a lock test is formed in the extension
-stage and registered with the word, and the check stage holds the compares,
-``lock_ok`` and the selects alone. Two operands depend on the header only
-(the steps back of the alias and the distance that a lock loads). The third
-adds the lane's pending step, which the check stage of the same cycle is
-still deciding for the word ahead. The extension stage therefore forms the
-sum for each move that the word ahead can make (a successor, whose three
-cases are summed side by side, a late step of one, or no pending step) and
-the move enables pick one. The moves are decoded once into one enable each
+The check stage decides the lock, and its decision drives about eighty
+loads of the open crossing's registers. No sum is formed in that cycle on
+the way to the decision. Every operand of a lock test is a register, and the
+check stage holds the compares, ``lock_ok`` and the selects alone. The
+operands that depend on the header (the steps back of the alias and the
+distance that a lock loads) are formed in the extension stage and
+registered with the word. The distance of the open crossing (``open_back``)
+is formed by the check stage of the word ahead, as the next state of the
+open crossing. The moves are decoded once into one enable each
 (``move_next``, ``move_step``, ``move_lock``, ``move_horizon``, all low for a
 hold), and each enable drives the selects of the state registers directly.
+
+The enables' fan-out takes about a quarter of the cycle in the timing
+report, so whatever decides them must be short. Earlier forms of this stage
+missed the clock in the full build for that reason: a sum in the deciding
+cycle (a header's pending step added to the steps back) ahead of the
+enables, and later a second copy of the open crossing's distance that added
+load to them. Synthesis also builds a sum whose result net is kept
+(``keep``) as a ripple adder, since logic is not merged across it, so the stage keeps no
+such net. A change to the lane should keep the enables' inputs to compares
+of registers and the successor's order test, and add no load to the enables
+beyond the registers in the table below.
 
 Let a word be presented in cycle P. The lane's registers then hold the
 following.
@@ -243,9 +254,6 @@ following.
      - ``check_lock_distance``
      - ``check_lock_back`` plus ``check_now_step``, the distance and lag that
        a lock loads
-   * -
-     - ``check_pending_back``
-     - ``check_lock_back`` plus ``open_pending`` of cycle P + 2
    * - P + 3 (lane state)
      - ``locked``, ``late_mode``
      - Lock state after the word, and whether hits are late
@@ -253,16 +261,13 @@ following.
      - ``open_xing``, ``open_bcid``
      - The open crossing and its bcid
    * -
-     - ``open_distance``, ``open_pending``, ``pending_header``
-     - Distance of the open crossing back from NOW of the next word's cycle,
-       less the pending step, the pending step, and whether a header set it
-   * -
      - ``open_back``
      - Distance of the open crossing back from NOW of the next word's cycle,
-       in full, for the horizon test
+       for the lock and horizon tests
    * -
-     - ``lag``
-     - Lag of the open crossing behind NOW, for the order test
+     - ``lag``, ``open_pending``, ``pending_header``
+     - Lag of the open crossing behind NOW, for the order test, and a
+       header's step, which the lag takes in the next cycle
    * -
      - ``list_dropped``, ``list_flags``, ``truncated``,
        ``unlocked_dropped``, ``carry_drops``, ``tokens``
@@ -276,19 +281,17 @@ following.
 
 The other input of the decision is whether the open crossing is before h.
 It is the sign of the horizon's registered distance less ``open_back``, a
-compare of two registers in the check cycle. ``open_back`` takes the same
-moves as the open crossing, and for a successor the step comes off it in
-the cycle of the header. That sum is not on the way to the decision, only
-on the way into the register. An earlier form registered the test a cycle
-ahead from the horizon's next candidates, which put the horizon's own
-32-bit compares, the selects they drive and a subtract in series from the
-lanes' minimum into every lane.
+compare of two registers in the check cycle. An earlier form registered the
+test a cycle ahead from the horizon's next candidates, which put the
+horizon's own 32-bit compares, the selects they drive and a subtract in
+series from the lanes' minimum into every lane.
 
-The checker bound to each lane (``akt_link_lane_checker``) checks every
-registered operand on every word against the sum it replaces, ``open_back``
-against ``open_distance`` less ``open_pending`` and the horizon test
-against the modular compare of the open crossing with h in every cycle, and
-that at most one move enable is set.
+The checker bound to each lane (``akt_link_lane_checker``) checks the
+registered operands against the sums they replace on every word, checks in
+every cycle that ``open_back`` and the open crossing add up to the NOW that
+the stage works against and that the horizon test equals the modular
+compare of the open crossing with h, and checks that at most one move
+enable is set.
 
 Ingress queues
 --------------

@@ -160,9 +160,17 @@ module akt_close_horizon
     end
   end
 
+  // Distances back from the count of the next cycle's word_now, registered
+  // with the candidates, so that the horizon's own distance only selects
+  // among registers after its compares
+  xing_t lanes_distance;
+  xing_t floor_distance;
+
   always_ff @(posedge clk) begin
     lanes_min <= lanes_earliest;
     floor_second <= floor_first;
+    lanes_distance <= now - lanes_earliest;
+    floor_distance <= now - floor_first;
   end
 
   // Stage valids, so that nothing from before the reset reaches the horizon
@@ -217,15 +225,11 @@ module akt_close_horizon
   // checks each word against NOW as it stood when the word arrived.
   logic  raise;
   xing_t now_less_horizon;
-  xing_t now_less_lanes;
-  xing_t now_less_floor;
   xing_t now_less_enable;
   xing_t horizon_distance;
 
   assign raise = second_valid && (horizon_below_floor || horizon_below_lanes);
   assign now_less_horizon = word_now - horizon;
-  assign now_less_lanes = word_now - lanes_min;
-  assign now_less_floor = word_now - floor_second;
   assign now_less_enable = word_now - enable_xing;
 
   assign horizon_terms.distance = horizon_distance;
@@ -236,9 +240,9 @@ module akt_close_horizon
     if (rst) begin
       horizon_distance <= now_less_enable;
     end else if (raise && floor_below_lanes) begin
-      horizon_distance <= now_less_lanes;
+      horizon_distance <= lanes_distance;
     end else if (raise) begin
-      horizon_distance <= now_less_floor;
+      horizon_distance <= floor_distance;
     end else begin
       horizon_distance <= now_less_horizon;
     end

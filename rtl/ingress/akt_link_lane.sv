@@ -164,7 +164,6 @@ module akt_link_lane
   xing_t check_lock_last;
   logic [StepW:0] check_alias_back;
   logic [StepW:0] check_lock_distance;
-  back_t check_pending_back;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -193,15 +192,12 @@ module akt_link_lane
   // Lane state. The lag counts from the open crossing up to the NOW that
   // the word in this stage was extended against, so the order test compares
   // the successor's step with it instead of putting a 32-bit compare on the
-  // loop through the open crossing. The lock tests need the same count at
-  // full width, without saturation and in every state. It is kept as
-  // open_distance less open_pending, so that a header's step waits a cycle
-  // in open_pending instead of going through a sum after the successor's.
-  // The lag takes the pending step only after a header (pending_header).
-  // open_back is the same distance with the pending step taken, for the
-  // horizon test.
+  // loop through the open crossing. A header's step waits a cycle in
+  // open_pending before the lag takes it (pending_header), so that the lag
+  // does not wait on the successor's sums. The lock and horizon tests need
+  // the same count at full width, without saturation and in every state,
+  // which open_back keeps.
   logic late_mode;
-  xing_t open_distance;
   xing_t open_back;
   step_t open_pending;
   logic pending_header;
@@ -217,7 +213,6 @@ module akt_link_lane
 
   logic locked_next;
   logic late_mode_next;
-  xing_t open_distance_next;
   xing_t open_back_next;
   step_t open_pending_next;
   xing_t open_xing_next;
@@ -243,8 +238,7 @@ module akt_link_lane
   // low bcid bits, stepping into the next orbit at the orbit length. The
   // three cases (later in the open page, in the next page, in the next
   // orbit) are summed and tested side by side and chosen at the end, which
-  // keeps the page and orbit compares out of the 32-bit sums. The sums are
-  // kept, or synthesis shares one adder among them behind the choice.
+  // keeps the page and orbit compares out of the 32-bit sums.
   localparam int Cases = 3;
 
   page_t open_page;
@@ -252,8 +246,8 @@ module akt_link_lane
   step_t [1:0] near_raw;
   logic [1:0] near_fits;
   step_t [Cases-1:0] case_step;
-  (* keep *) xing_t [Cases-1:0] case_xing;
-  (* keep *) xing_t [Cases-1:0] case_last;
+  xing_t [Cases-1:0] case_xing;
+  xing_t [Cases-1:0] case_last;
   logic [Cases-1:0] case_in_lag;
   logic [1:0] pick;
   logic next_found;
@@ -281,36 +275,20 @@ module akt_link_lane
   assign case_step[1] = step_t'({~page_step[HeaderBcidW], page_step[HeaderBcidW-1:0]});
   assign case_step[2] = step_t'(orbit_len) - step_t'(open_bcid) + step_t'(check_low);
 
-  // The order test takes its own copy of the steps, so that the sums behind
-  // the crossings do not load the carries on its path
-  (* keep *) step_t [Cases-1:0] order_step;
-
-  assign order_step[0] = step_t'(page_step[HeaderBcidW-1:0]);
-  assign order_step[1] = step_t'({~page_step[HeaderBcidW], page_step[HeaderBcidW-1:0]});
-  assign order_step[2] = step_t'(orbit_len) - step_t'(open_bcid) + step_t'(check_low);
-
   // Every step is below 2^13, so each sum adds it to the low bits of the
   // open crossing alone and lets the carry choose between the high bits and
   // their increment. A full 32-bit adder here would ripple behind the
   // 13-bit step.
   high_t open_high;
-  (* keep *) logic [XingW-StepW-1:0] open_high_up;
+  high_t open_high_up;
 
   assign open_high = open_xing[XingW-1:StepW];
   assign open_high_up = open_high + 1'b1;
 
   // The distance back from NOW moves with the strobe and takes in the
-  // pending step. As with the crossings, a narrow sum's carry picks the high
-  // bits or their increment or decrement.
+  // open crossing's step. As with the crossings, a narrow sum's carry picks
+  // the high bits or their increment or decrement.
   typedef logic signed [StepW+1:0] delta_t;
-
-  high_t distance_high;
-  high_t distance_high_up;
-  high_t distance_high_down;
-
-  assign distance_high = open_distance[XingW-1:StepW];
-  assign distance_high_up = distance_high + 1'b1;
-  assign distance_high_down = distance_high - 1'b1;
 
   function automatic xing_t distance_moved(xing_t distance, high_t high_up, high_t high_down,
                                            delta_t delta);
@@ -327,7 +305,6 @@ module akt_link_lane
     return {high, low[StepW-1:0]};
   endfunction
 
-  xing_t distance_folded;
   high_t back_high;
   high_t back_high_up;
   high_t back_high_down;
@@ -345,13 +322,8 @@ module akt_link_lane
       open_back, back_high_up, back_high_down, delta_t'(check_now_step) - delta_t'(1)
   );
 
+
   assign lag_folded = lag - (pending_header ? LagW'(open_pending) : '0);
-  assign distance_folded = distance_moved(
-      open_distance,
-      distance_high_up,
-      distance_high_down,
-      delta_t'(check_now_step) - delta_t'(open_pending)
-  );
 
   for (genvar index = 0; index < Cases; index++) begin : g_case
     step_t span;
@@ -363,7 +335,7 @@ module akt_link_lane
     assign low_last = {1'b0, open_xing[StepW-1:0]} + {1'b0, span};
     assign case_xing[index] = {low_sum[StepW] ? open_high_up : open_high, low_sum[StepW-1:0]};
     assign case_last[index] = {low_last[StepW] ? open_high_up : open_high, low_last[StepW-1:0]};
-    assign case_in_lag[index] = LagW'(order_step[index]) <= lag_folded;
+    assign case_in_lag[index] = LagW'(case_step[index]) <= lag_folded;
   end
 
   always_comb begin
@@ -404,9 +376,9 @@ module akt_link_lane
 
   // Lock tests. The locking crossing lies check_lock_back steps before the
   // now it was extended against, so each test compares that step with the
-  // other crossing's distance back from the same now. Every sum that a test
-  // needs was formed in the extension stage and registered with the word,
-  // so this stage holds the compares alone.
+  // other crossing's distance back from the same now. Every operand is a
+  // register, and the sums behind them were formed a cycle before, so this
+  // stage holds the compares alone.
   logic lock_recent;
   logic lock_unclosed;
   logic alias_far;
@@ -418,13 +390,13 @@ module akt_link_lane
   // moves forward. We leave out a test against e, which would alias once NOW
   // is half the crossing range past it.
   assign lock_recent = !further_back(back_t'(check_lock_back), horizon_terms.distance);
-  assign lock_unclosed = !further_back(check_pending_back, open_distance);
+  assign lock_unclosed = !further_back(back_t'(check_lock_back), open_back);
   // The alias must also lie beyond the late margin, because h sits at e just
   // after enable and would let a late link's old header lock one orbit ahead.
   assign alias_far = check_alias_back > (StepW + 1)'(late_margin);
   assign lock_unique = further_back(back_t'(check_alias_back), horizon_terms.distance) && alias_far;
   assign lock_ok = check_lock_found && lock_recent && lock_unclosed && lock_unique;
-  assign lock_run = open_distance != xing_t'(check_pending_back);
+  assign lock_run = open_back != xing_t'(check_lock_back);
 
   // Policer
   logic [TokenW:0] token_cap;
@@ -449,8 +421,7 @@ module akt_link_lane
 
   // Moves of the open crossing, one enable each and none for a hold. They
   // are decoded here once and drive the selects of the open crossing, its
-  // distance, the pending step, the horizon test and the next word's lock
-  // operands directly.
+  // distance and the pending step directly.
   logic abort;
   logic held;
   logic move_next;
@@ -613,54 +584,31 @@ module akt_link_lane
         | ({XingW{move_lock}} & check_lock_xing)
         | ({XingW{move_horizon}} & horizon)
         | ({XingW{!(move_next || move_step || move_lock || move_horizon)}} & open_xing);
-    open_distance_next = ({XingW{move_lock}} & xing_t'(check_lock_distance))
-        | ({XingW{move_horizon}} & horizon_terms.forced_distance)
-        | ({XingW{!(move_lock || move_horizon)}} & distance_folded);
-    open_pending_next = ({StepW{move_next}} & next_step) | step_t'(move_step);
     open_back_next = ({XingW{move_next}} & back_advanced)
         | ({XingW{move_step}} & back_stepped)
         | ({XingW{move_lock}} & xing_t'(check_lock_distance))
         | ({XingW{move_horizon}} & horizon_terms.forced_distance)
         | ({XingW{!(move_next || move_step || move_lock || move_horizon)}} & back_held);
+    open_pending_next = ({StepW{move_next}} & next_step) | step_t'(move_step);
   end
 
-  // Lock operands of the word now in the extension stage, formed against
-  // the open crossing's next state. The steps back of a lock and of its
-  // alias, and the distance that a lock loads, depend on the header alone.
-  // The pending step is that of this cycle's move, so each move's sum is
-  // formed beside the others and the enables pick one.
-  back_t [Cases-1:0] pending_case;
-  back_t pending_after_next;
-  back_t pending_back_next;
-
-  for (genvar index = 0; index < Cases; index++) begin : g_pending
-    assign pending_case[index] = back_t'(lock_back) + back_t'(case_step[index]);
-  end
-
-  assign pending_after_next = pending_case[pick];
-
-  always_comb begin
-    pending_back_next = ({(StepW + 2) {move_next}} & pending_after_next)
-        | ({(StepW + 2) {move_step}} & (back_t'(lock_back) + 1'b1))
-        | ({(StepW + 2) {!(move_next || move_step)}} & back_t'(lock_back));
-  end
-
+  // Lock operands of the word now in the extension stage. The steps back of
+  // a lock and of its alias, and the distance that a lock loads, depend on
+  // the header alone.
   always_ff @(posedge clk) begin
     check_alias_back <= (StepW + 1)'(lock_back) + (StepW + 1)'(alias_step);
     check_lock_distance <= (StepW + 1)'(lock_back) + (StepW + 1)'(now_step);
-    check_pending_back <= pending_back_next;
   end
 
   always_ff @(posedge clk) begin
     if (rst) begin
       locked <= 1'b0;
       late_mode <= 1'b0;
-      open_distance <= horizon_terms.reset_distance;
       open_back <= horizon_terms.reset_distance;
-      open_pending <= '0;
-      pending_header <= 1'b0;
       open_xing <= enable_xing;
       open_bcid <= '0;
+      open_pending <= '0;
+      pending_header <= 1'b0;
       lag <= '0;
       list_dropped <= '0;
       list_flags <= '0;
@@ -671,12 +619,11 @@ module akt_link_lane
     end else begin
       locked <= locked_next;
       late_mode <= late_mode_next;
-      open_distance <= open_distance_next;
       open_back <= open_back_next;
-      open_pending <= open_pending_next;
-      pending_header <= move_next;
       open_xing <= open_xing_next;
       open_bcid <= open_bcid_next;
+      open_pending <= open_pending_next;
+      pending_header <= move_next;
       lag <= lag_next;
       list_dropped <= list_dropped_next;
       list_flags <= list_flags_next;

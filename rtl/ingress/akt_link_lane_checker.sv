@@ -8,18 +8,16 @@ module akt_link_lane_checker
     input logic check_valid,
     input logic check_now_step,
     input logic [XingStepW-1:0] check_lock_back,
-    input logic [XingStepW-1:0] open_pending,
-    input xing_t open_distance,
     input xing_t open_back,
     input xing_t open_xing,
     input xing_t horizon,
+    input xing_t horizon_distance,
     input logic behind,
 
     input logic [AliasStepW-1:0] alias_step,
 
-    input logic [  XingStepW:0] check_alias_back,
-    input logic [  XingStepW:0] check_lock_distance,
-    input logic [XingStepW+1:0] check_pending_back,
+    input logic [XingStepW:0] check_alias_back,
+    input logic [XingStepW:0] check_lock_distance,
 
     input logic move_next,
     input logic move_step,
@@ -41,10 +39,6 @@ module akt_link_lane_checker
   end
 
   // Lock operands against the sums they replace
-  a_pending_back :
-  assert property (disable iff (rst)
-      check_valid |-> check_pending_back == (StepW + 2)'(check_lock_back) + (StepW + 2)'(open_pending));
-
   a_alias_back :
   assert property (disable iff (rst)
       check_valid |-> check_alias_back == (StepW + 1)'(check_lock_back) + (StepW + 1)'(word_alias_step));
@@ -59,8 +53,27 @@ module akt_link_lane_checker
 
   assign open_less_horizon = open_xing - horizon;
 
+  // open_back and the open crossing add up to the NOW of the word in the
+  // check stage, which moves by the strobe of that word's cycle
+  xing_t now_seen;
+  logic  now_seen_valid;
+
+  assign now_seen = open_back + open_xing;
+
+  always_ff @(posedge clk) begin
+    now_seen_valid <= !rst;
+  end
+
   a_open_back :
-  assert property (disable iff (rst) open_back == open_distance - xing_t'(open_pending));
+  assert property (disable iff (rst) now_seen_valid |-> now_seen == $past(
+      now_seen
+  ) + xing_t'($past(
+      check_now_step
+  )));
+
+  // h's registered distance is taken from the same NOW
+  a_horizon_distance :
+  assert property (disable iff (rst) horizon_distance + horizon == now_seen);
 
   a_behind :
   assert property (disable iff (rst) behind == open_less_horizon[XingW-1]);
@@ -77,16 +90,14 @@ bind akt_link_lane akt_link_lane_checker u_lane_checker (
     .check_valid        (check_valid),
     .check_now_step     (check_now_step),
     .check_lock_back    (check_lock_back),
-    .open_pending       (open_pending),
-    .open_distance      (open_distance),
     .open_back          (open_back),
     .open_xing          (open_xing),
     .horizon            (horizon),
+    .horizon_distance   (horizon_terms.distance),
     .behind             (behind),
     .alias_step         (alias_step),
     .check_alias_back   (check_alias_back),
     .check_lock_distance(check_lock_distance),
-    .check_pending_back (check_pending_back),
     .move_next          (move_next),
     .move_step          (move_step),
     .move_lock          (move_lock),
