@@ -181,13 +181,14 @@ constraints and the RTL of the release before.
      - ``make mutants``
    * - Full-size synthesis (16 links, 512 crossings, 16 triggers) at
        2,500 ps (target: no negative setup slack at the slow corner)
-     - 645,589 cells (182 macros), 184,949.1 um2, 105,144 registers, of
+     - 633,101 cells (182 macros), 183,774.0 um2, 105,447 registers, of
        which the matcher holds 11,790. Worst slow-corner setup slack
-       -85.1 ps in the timing report (link ingress; every other unit met,
-       the cluster finders with +38.4 ps), +87 ps in synthesis's layout
-       estimate. Not met on the final tree. The tree before the lanes'
-       change to NOW of a word's own cycle met with +8.5 ps. The table by
-       unit is below
+       -72.7 ps in the timing report (matcher, whose RTL did not change;
+       link ingress -38.8 ps, every other unit met), +22 ps in synthesis's
+       layout estimate. Not met on the final tree. Before the lanes' check
+       stage was rebuilt the worst slack was -85.1 ps in the link ingress,
+       and the tree before the lanes' change to NOW of a word's own cycle
+       met with +8.5 ps. The table by unit is below
      - ``make synth``
    * - Lossless matching: 16 links at 75 % load, skew up to 8 crossings,
        latency 400, window 3, Poisson triggers at 1 MHz, 100,000 cycles
@@ -342,11 +343,14 @@ macros belong to the unit named in their instance, and each gate is counted
 with the unit of the register or macro it feeds. The slack is that of the
 worst slow-corner path that ends in the unit, with ideal clocks and before
 layout. The cells and registers are those of the final tree of this
-release. The four slack columns are the release before (its RTL and
+release. The five slack columns are the release before (its RTL and
 constraints), that RTL under this release's design rules and a setup
 uncertainty of 150 ps (one run while the constraints were chosen; the final
 constraints have 200 ps), this release's tree before its last three changes
-(the tree of the eight-link layout), and the final tree.
+(the tree of the eight-link layout), the tree before the lanes' check stage
+was rebuilt, and the final tree. Only the link ingress changed between the
+last two columns, so the other units' figures there show how far a unit
+moves between runs.
 
 .. list-table::
    :header-rows: 1
@@ -357,105 +361,120 @@ constraints have 200 ps), this release's tree before its last three changes
      - Slack before (ps)
      - Constraints alone (ps)
      - Before the last changes (ps)
+     - Before the lane change (ps)
      - Final (ps)
    * - Link ingress
-     - 49,588
-     - 6,779
+     - 42,962
+     - 7,083
      - -194.2
      - -105.7
      - 8.5
      - -85.1
+     - -38.8
    * - Cluster finders
-     - 89,899
+     - 89,973
      - 15,824
      - not built
      - not built
      - 71.9
      - 38.4
+     - 119.0
    * - Ingress queues
-     - 116,689 and 16 macros
+     - 114,920 and 16 macros
      - 12,362
      - 161.5
      - 19.5
      - 81.0
      - 91.5
+     - 171.8
    * - Network
-     - 32,189
+     - 31,797
      - 7,424
      - 544.3
      - 652.9
      - 791.8
      - 657.4
+     - 679.6
    * - Bank front ends (16)
-     - 44,906 and 80 macros
+     - 44,668 and 80 macros
      - 5,913
      - 301.3
      - 335.9
      - 344.5
      - 322.6
+     - 395.0
    * - Cell allocators (16)
-     - 64,530
+     - 61,317
      - 17,552
      - 238.1
      - 59.9
      - 179.2
      - 164.9
+     - 120.7
    * - Buffer manager
-     - 35,420
+     - 35,310
      - 5,318
      - 260.3
      - 311.3
      - 119.2
      - 104.6
+     - 108.9
    * - Crossing directory
-     - 30,020 and 64 macros
+     - 30,014 and 64 macros
      - 4,388
      - 143.7
      - 74.6
      - 167.8
      - 166.2
+     - 37.0
    * - Garbage collector
-     - 14,207
-     - 3,956
+     - 14,204
+     - 3,955
      - -41.0
      - 151.6
      - 239.2
      - 192.9
+     - 53.8
    * - Trigger unit
-     - 19,390
+     - 19,423
      - 4,195
      - -27.5
      - 118.6
      - 173.1
      - 211.3
+     - 128.0
    * - Matcher
-     - 98,908 and 22 macros
+     - 98,545 and 22 macros
      - 11,790
      - -108.4
      - -60.7
      - 131.3
      - 319.4
+     - -72.7
    * - Fragment builder
-     - 1,028
+     - 994
      - 272
      - 684.5
      - 689.3
      - 718.3
      - 729.3
+     - 963.1
    * - Registers and counters
-     - 48,631
+     - 48,789
      - 9,370
      - 413.4
      - 177.2
      - 216.1
      - 209.4
+     - 273.8
    * - Block
-     - 645,407 and 182 macros
-     - 105,144
+     - 632,919 and 182 macros
+     - 105,447
      - -194.2
      - -105.7
      - 8.5
      - -85.1
+     - -72.7
 
 How coverage is counted
 -----------------------
@@ -482,24 +501,30 @@ design as it stands are also listed in ``dv/known_failures.txt``, which
 limits of the specification, none of them corrupts data or hangs the block.
 
 * Full-size synthesis misses 400 MHz in its timing report (``make synth``)
-  by 85.1 ps on the final tree, in the link ingress, with 645,589 cells
-  (182 macros), 184,949.1 um2 and 105,144 registers. Synthesis's own
-  layout estimate meets the clock by 87 ps, and every other unit meets in
-  the report. The failing path runs from a lane's ``check_lock_back``
-  through the lock test's 15-bit sum and compare into the select of
-  ``open_xing``. On the tree before the lanes' change to NOW of a word's
-  own cycle, the whole build met with +8.5 ps (the link ingress +8.5 ps,
-  the queues +81.0 ps, the cluster finders +71.9 ps), which is the best
-  figure of this release. The change that checks every word against NOW of
-  its own cycle is a correction of the specification's rule, and it put
-  the lane's lock test back into the decision's cycle. Two attempts at the
-  lane's check stage were made (a split of its 32-bit compares into
-  halves, which made the build worse, and the distances back from NOW
-  that met), so the miss is listed here with its best figure. The figures
-  of a unit move by up to about 150 ps between runs when other units
-  change: the queues, with unchanged RTL, gave +79.8, +28.1, -51.9 and
-  -96.5 ps in four runs before their steering view was rebuilt, and +91.5
-  ps after it.
+  by 72.7 ps on the final tree, with 633,101 cells (182 macros),
+  183,774.0 um2 and 105,447 registers. Synthesis's own layout estimate
+  meets the clock by 22 ps. The worst path is in the matcher's output patch
+  (``rot_stop_q``), whose RTL did not change and which met with +319.4 ps
+  in the run before. The link ingress misses by 38.8 ps, on the subtract
+  that gives the close horizon the distance of the lanes' minimum. The
+  lanes' check stage was rebuilt so that the deciding cycle holds compares
+  of registers only (see Link ingress in ``doc/architecture.rst``). Before
+  that, the build missed by 85.1 ps on a path from a lane's
+  ``check_lock_back`` through the lock test's 15-bit sum and compare into
+  the select of ``open_xing``. Runs on the rebuilt stage while it was
+  being worked on gave between -196.1 ps and -38.8 ps in the link ingress,
+  and the lanes themselves met by +37.2 ps in one of them. On the tree
+  before the lanes' change to NOW of a word's own cycle, the whole build
+  met with +8.5 ps (the link ingress +8.5 ps, the queues +81.0 ps, the
+  cluster finders +71.9 ps), which is the best figure of this release. The
+  change that checks every word against NOW of its own cycle is a
+  correction of the specification's rule, and it put the lane's lock test
+  back into the decision's cycle, from which the rebuilt stage takes it
+  out again. The figures of a unit move by more than 150 ps between runs
+  when other units change: the matcher, with unchanged RTL, gave +319.4,
+  +281.2, +51.6, +192.6 and -72.7 ps in five runs while the lanes were
+  rebuilt, and the queues gave +79.8, +28.1, -51.9 and -96.5 ps in four
+  runs before their steering view was rebuilt, and +91.5 ps after it.
 
   Three kinds of change moved the figures. The constraints give synthesis
   design-rule limits on transition (250 ps) and fan-out (16), so that it
