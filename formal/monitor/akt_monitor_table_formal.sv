@@ -1,5 +1,6 @@
 // Proof harness of one monitor's mask table and candidates. The map is cut
-// away, so the hits it hands on, with their nominations, are free.
+// away, so the taps and the hits it hands on, with their nominations, are
+// free.
 module akt_monitor_table_formal
   import akt_pkg::*;
 (
@@ -23,6 +24,7 @@ module akt_monitor_table_formal
     input logic                   masked,
     input logic [MaskEntries-1:0] masked_entry,
 
+    input pixel_t tap_pixel,
     input logic   hit_valid,
     input pixel_t hit_pixel,
     input logic   hit_nominate
@@ -79,6 +81,7 @@ module akt_monitor_table_formal
       .auto_link(auto_link),
       .restart(restart),
       .now(now),
+      .tap_pixel(tap_pixel),
       .hit_valid(hit_valid),
       .hit_pixel(hit_pixel),
       .hit_nominate(hit_nominate),

@@ -2,6 +2,8 @@
 // candidate, which then counts every tapped hit of that pixel until its end
 // crossing. Once NOW passes the end, the lowest ended candidate is freed each
 // cycle and, if its count reached the threshold, offered to the mask table.
+// The settings and the table that a hit meets are taken in its tap cycle and
+// follow it through the map's two stages.
 module akt_pixel_candidates
   import akt_pkg::*;
 #(
@@ -11,14 +13,15 @@ module akt_pixel_candidates
     input logic rst,
     input logic datapath_rst,
 
-    input logic  [HotIntervalW-1:0] hot_interval,
-    input logic  [   HotLevelW-1:0] hot_threshold,
-    input logic                     auto_link,
-    input logic                     restart,
+    input logic   [HotIntervalW-1:0] hot_interval,
+    input logic   [   HotLevelW-1:0] hot_threshold,
+    input logic                      auto_link,
+    input logic                      restart,
     // Only the low bits of NOW reach the end compare
     /* verilator lint_off UNUSEDSIGNAL */
-    input xing_t                    now,
+    input xing_t                     now,
     /* verilator lint_on UNUSEDSIGNAL */
+    input pixel_t                    tap_pixel,
 
     input logic   hit_valid,
     input pixel_t hit_pixel,
@@ -43,19 +46,38 @@ module akt_pixel_candidates
     return bits & ~(bits - 1'b1);
   endfunction
 
-  // NOW of the hits in the last stage of the map, two cycles behind the tap
+  // Tap context, two cycles behind the tap like the map's hits. A mask
+  // entry blocks a nomination as the table stood in the tap cycle, which is
+  // the table that the lane compared the hit's word with.
+  logic [MaskEntries-1:0] tap_in_table;
   end_t now_tap;
   end_t now_hit;
+  logic [HotIntervalW-1:0] interval_tap;
+  logic [HotIntervalW-1:0] interval_hit;
+  logic auto_tap;
+  logic auto_hit;
+  logic held_tap;
+  logic held_hit;
+
+  for (genvar k = 0; k < MaskEntries; k++) begin : g_tap_table
+    assign tap_in_table[k] = entry[k].valid && entry[k].pixel == tap_pixel;
+  end
 
   always_ff @(posedge clk) begin
     now_tap <= end_t'(now);
     now_hit <= now_tap;
+    interval_tap <= hot_interval;
+    interval_hit <= interval_tap;
+    auto_tap <= auto_link;
+    auto_hit <= auto_tap;
+    held_tap <= tap_in_table != '0;
+    held_hit <= held_tap;
   end
 
   // Pixel compares
   logic [HotCandidates-1:0] match;
   logic [HotCandidates-1:0] ended;
-  logic [  MaskEntries-1:0] in_table;
+  logic [  MaskEntries-1:0] inserted;
   logic                     pending_insert;
 
   for (genvar j = 0; j < HotCandidates; j++) begin : g_compare
@@ -66,8 +88,10 @@ module akt_pixel_candidates
     assign ended[j]  = candidate_valid[j] && (remaining == '0 || remaining[EndW-1]);
   end
 
+  // A pixel confirmed while its hit was in the map is held by then, although
+  // the hit's own table did not have it
   for (genvar k = 0; k < MaskEntries; k++) begin : g_table
-    assign in_table[k] = entry[k].valid && entry[k].pixel == hit_pixel;
+    assign inserted[k] = entry[k].valid && entry[k].automatic_entry && entry[k].pixel == hit_pixel;
   end
 
   assign pending_insert = insert_valid && insert_pixel == hit_pixel;
@@ -79,8 +103,8 @@ module akt_pixel_candidates
   logic [HotCandidates-1:0] take;
 
   assign flush = restart || datapath_rst;
-  assign nominate = hit_valid && hit_nominate && auto_link && !datapath_rst &&
-      match == '0 && in_table == '0 && !pending_insert;
+  assign nominate = hit_valid && hit_nominate && auto_hit && !datapath_rst &&
+      match == '0 && !held_hit && inserted == '0 && !pending_insert;
   assign free = restart ? '1 : ~candidate_valid;
   assign take = nominate ? lowest_one(free) : '0;
 
@@ -127,7 +151,7 @@ module akt_pixel_candidates
   // Candidate entries
   end_t end_xing;
 
-  assign end_xing = now_hit + (end_t'(1) << hot_interval);
+  assign end_xing = now_hit + (end_t'(1) << interval_hit);
 
   always_ff @(posedge clk) begin
     if (rst) begin

@@ -44,6 +44,30 @@ module akt_pixel_monitor
 
   localparam int EndW = XingW < HotIntervalMax + 2 ? XingW : HotIntervalMax + 2;
 
+  // The register block presents a new setting and its restart in the cycle
+  // in which the lane taps the word presented a cycle before. One register
+  // stage lines both up with the tap of the first word that they apply to.
+  logic [HotIntervalW-1:0] hot_interval_q;
+  logic [   HotLevelW-1:0] hot_nominate_q;
+  logic [   HotLevelW-1:0] hot_threshold_q;
+  logic                    auto_link_q;
+  logic                    restart_q;
+
+  always_ff @(posedge clk) begin
+    hot_interval_q <= hot_interval;
+    hot_nominate_q <= hot_nominate;
+    hot_threshold_q <= hot_threshold;
+    auto_link_q <= auto_link;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      restart_q <= 1'b0;
+    end else begin
+      restart_q <= restart;
+    end
+  end
+
   // Mask table
   logic                                     insert_valid;
   pixel_t                                   insert_pixel;
@@ -95,8 +119,8 @@ module akt_pixel_monitor
   akt_pixel_map u_map (
       .clk(clk),
       .rst(rst),
-      .hot_interval(hot_interval),
-      .hot_nominate(hot_nominate),
+      .hot_interval(hot_interval_q),
+      .hot_nominate(hot_nominate_q),
       .map_clear(map_clear),
       .tap_valid(tap_valid),
       .tap_pixel(tap_pixel),
@@ -125,11 +149,12 @@ module akt_pixel_monitor
       .clk(clk),
       .rst(rst),
       .datapath_rst(datapath_rst),
-      .hot_interval(hot_interval),
-      .hot_threshold(hot_threshold),
-      .auto_link(auto_link),
-      .restart(restart),
+      .hot_interval(hot_interval_q),
+      .hot_threshold(hot_threshold_q),
+      .auto_link(auto_link_q),
+      .restart(restart_q),
       .now(now),
+      .tap_pixel(tap_pixel),
       .hit_valid(hit_valid),
       .hit_pixel(hit_pixel),
       .hit_nominate(hit_nominate),

@@ -24,17 +24,32 @@ module akt_pixel_monitor_cover
     input logic port_read,
     input logic port_forced,
 
-    input logic                   apply_valid,
-    input logic                   insert_valid,
-    input logic                   insert_seen,
-    input logic [MaskEntries-1:0] claim_slot,
-    input logic [MaskEntries-1:0] insert_take,
-    input logic                   entry_count_full,
+    input logic                                   apply_valid,
+    input logic                                   insert_valid,
+    input logic                                   insert_seen,
+    input logic [MaskEntries-1:0]                 claim_slot,
+    input logic [MaskEntries-1:0]                 insert_take,
+    input logic [MaskEntries-1:0][MaskCountW-1:0] entry_count,
 
     input logic [HotCandidates-1:0] candidate_valid,
-    input logic                     candidate_count_full,
-    input logic                     nomination_blocked
+    input logic [HotCandidates-1:0][CandidateCountW-1:0] candidate_count,
+    input logic nomination_blocked
 );
+
+  // Saturated counts, in any entry or candidate
+  logic entry_count_full;
+  logic candidate_count_full;
+
+  always_comb begin
+    entry_count_full = 1'b0;
+    for (int k = 0; k < MaskEntries; k++) begin
+      entry_count_full = entry_count_full || entry_count[k] == '1;
+    end
+    candidate_count_full = 1'b0;
+    for (int j = 0; j < HotCandidates; j++) begin
+      candidate_count_full = candidate_count_full || (candidate_valid[j] && candidate_count[j] == '1);
+    end
+  end
 
   default clocking @(posedge clk);
   endclocking
@@ -139,7 +154,7 @@ bind akt_pixel_monitor akt_pixel_monitor_cover u_cover (
     .rst(rst),
     .write_refused(write_refused),
     .hot_clear(hot_clear),
-    .restart(restart),
+    .restart(restart_q),
     .map_clear(map_clear),
     .tap_valid(tap_valid),
     .automatic_held(entry[0].automatic_entry || entry[MaskEntries-1].automatic_entry),
@@ -160,9 +175,9 @@ bind akt_pixel_monitor akt_pixel_monitor_cover u_cover (
     .insert_seen(u_mask.insert_seen),
     .claim_slot(u_mask.claim_slot),
     .insert_take(u_mask.take),
-    .entry_count_full(u_mask.entry_count[0] == '1),
+    .entry_count(u_mask.entry_count),
     .candidate_valid(candidate_valid),
-    .candidate_count_full(candidate_valid[0] && candidate_count[0] == '1),
-    .nomination_blocked(hit_valid && hit_nominate && auto_link &&
-        (u_candidates.match != '0 || u_candidates.in_table != '0))
+    .candidate_count(candidate_count),
+    .nomination_blocked(hit_valid && hit_nominate && u_candidates.auto_hit &&
+        (u_candidates.match != '0 || u_candidates.held_hit || u_candidates.inserted != '0))
 );
