@@ -1494,13 +1494,28 @@ hit with nothing to write, so it sees the same forwarding and returns the
 count of every hit tapped before its port cycle.
 
 The candidates sit after the map's write stage, where each hit arrives with
-its nomination decided. Every hit is compared with the four candidates and
-the table there, a nomination takes the lowest free candidate at once, and
-a second hit of the same pixel one cycle later already finds it. A
-candidate counts the hits whose NOW is before its end crossing, and the
+its nomination decided. What a nomination depends on is taken in the hit's
+tap cycle and travels with it: whether the table holds the pixel (the
+table that the lane compared the hit's word with), the link's AUTO_LINKS
+bit and HOT_INTERVAL, from which the end crossing is formed. At the write
+stage the hit is compared with the four candidates, and once more with the
+automatic entries, because a pixel confirmed while the hit was in the map
+is in the table by then. A nomination takes the lowest free candidate at
+once, and a second hit of the same pixel one cycle later already finds it.
+A candidate counts the hits whose NOW is before its end crossing, and the
 lowest candidate whose end NOW (two cycles late, to match the hits in
 flight) has reached is freed each cycle. Its pixel goes to the table in the
 next cycle when its count reached the threshold.
+
+The register block presents a new HOT_INTERVAL, HOT_NOMINATE,
+HOT_THRESHOLD or AUTO_LINKS value, with its restart, in the write's BVALID
+cycle B. The lane taps a word one cycle after it is presented, so the tap
+of cycle B still carries a word from before B. The monitor therefore
+registers the settings and the restart once, and the tap of cycle B + 1,
+which carries the first word presented in B, is the first to see them. The
+restart frees the candidates at the end of B + 1. A hit tapped in B - 1 or
+B reaches the candidates after that, so its nomination can take a candidate
+with the settings of its own word.
 
 Synthesized alone at 2.5 ns (``make synth-monitor``), one monitor is 8,333
 cells with 1,457 registers and one register-file macro, and its worst
