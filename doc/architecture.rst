@@ -1511,15 +1511,15 @@ The register block presents a new HOT_INTERVAL, HOT_NOMINATE,
 HOT_THRESHOLD or AUTO_LINKS value, with its restart, in the write's BVALID
 cycle B. The lane taps a word one cycle after it is presented, so the tap
 of cycle B still carries a word from before B. The monitor therefore
-registers the settings and the restart once, and the tap of cycle B + 1,
-which carries the first word presented in B, is the first to see them. The
-restart frees the candidates at the end of B + 1. A hit tapped in B - 1 or
-B reaches the candidates after that, so its nomination can take a candidate
-with the settings of its own word.
+registers the settings once, and the tap of cycle B + 1, which carries the
+first word presented in B, is the first to see them. The restart is not
+delayed, because it frees the candidates at the end of B. Hits tapped in
+B - 2 to B reach the candidates after that, so their nominations can take a
+candidate with the settings of their own words.
 
-Synthesized alone at 2.5 ns (``make synth-monitor``), one monitor is 8,333
-cells with 1,457 registers and one register-file macro, and its worst
-register-to-register path has 603 ps of slack.
+Synthesized alone at 2.5 ns (``make synth-monitor``), one monitor is 8,941
+cells with 1,509 registers and one register-file macro, and its worst
+register-to-register path has 614 ps of slack.
 
 Protocol models
 ---------------

@@ -44,28 +44,20 @@ module akt_pixel_monitor
 
   localparam int EndW = XingW < HotIntervalMax + 2 ? XingW : HotIntervalMax + 2;
 
-  // The register block presents a new setting and its restart in the cycle
-  // in which the lane taps the word presented a cycle before. One register
-  // stage lines both up with the tap of the first word that they apply to.
+  // The register block presents a new setting in the cycle in which the
+  // lane taps the word presented a cycle before, so one register stage
+  // lines it up with the tap of the first word that it applies to. The
+  // restart is not delayed, because it frees the candidates in that cycle.
   logic [HotIntervalW-1:0] hot_interval_q;
   logic [   HotLevelW-1:0] hot_nominate_q;
   logic [   HotLevelW-1:0] hot_threshold_q;
   logic                    auto_link_q;
-  logic                    restart_q;
 
   always_ff @(posedge clk) begin
     hot_interval_q <= hot_interval;
     hot_nominate_q <= hot_nominate;
     hot_threshold_q <= hot_threshold;
     auto_link_q <= auto_link;
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      restart_q <= 1'b0;
-    end else begin
-      restart_q <= restart;
-    end
   end
 
   // Mask table
@@ -152,7 +144,7 @@ module akt_pixel_monitor
       .hot_interval(hot_interval_q),
       .hot_threshold(hot_threshold_q),
       .auto_link(auto_link_q),
-      .restart(restart_q),
+      .restart(restart),
       .now(now),
       .tap_pixel(tap_pixel),
       .hit_valid(hit_valid),

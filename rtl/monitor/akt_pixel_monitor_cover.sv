@@ -154,7 +154,7 @@ bind akt_pixel_monitor akt_pixel_monitor_cover u_cover (
     .rst(rst),
     .write_refused(write_refused),
     .hot_clear(hot_clear),
-    .restart(restart_q),
+    .restart(restart),
     .map_clear(map_clear),
     .tap_valid(tap_valid),
     .automatic_held(entry[0].automatic_entry || entry[MaskEntries-1].automatic_entry),
