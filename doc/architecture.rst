@@ -293,6 +293,59 @@ the stage works against and that the horizon test equals the modular
 compare of the open crossing with h, and checks that at most one move
 enable is set.
 
+Mask compare and map tap
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each lane compares a hit's pixel (bits 31:9) with the 16 entries of its
+link's mask table in parallel, in the extension stage. That stage has
+nothing to do for a hit, so no cycle is added and enable, disable, resync
+and the NOW of every word act as before. The 16 matches, cleared when the
+link's ``mask_on`` is low, are registered with the word
+(``check_mask_match``), and the check stage decides with them.
+
+A hit of a link that is locked in the check stage (not aborted by a resync
+or a disable in that cycle) and whose match is not zero is masked. The
+order is the lock and order checks, then the mask, then the late check and
+the policer. A masked hit takes no token, truncates nothing, counts as no
+late hit, and is neither stored nor passed on. It sets ``list_masked``, the
+open list's masked flag, which the list's close carries as the ``masked``
+bit of the close information whatever kind of close it is. In a late close
+the hit of the same cycle belongs to the list being closed, so its flag
+goes with that close. Every other hit of a locked lane is tapped for the
+map, whether it is then stored, policed or late. Headers, error words and
+the words of an unlocked or aborted lane are never masked or tapped.
+
+For a word presented in cycle P the lane does the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Mask and tap
+   * - P + 1
+     - The lane reads ``mask_on`` and the entries of its link and compares
+       the word's pixel with them
+   * - P + 2
+     - The check stage decides: masked, tapped or neither
+   * - P + 3
+     - ``masked`` with the one-hot ``masked_entry``, or ``tap_valid`` with
+       ``tap_data``, each for one cycle, together with the lane's entry.
+       ``now`` holds NOW of cycle P in the same cycle
+
+So a table change that is on the interface from cycle C on applies to every
+word presented in cycle C - 1 and later, and to no word before. The rule of
+the specification asks that a change apply to every word presented in or
+after the cycle B in which BVALID of its write is first raised. The
+monitors therefore show a change from cycle B + 1 on, and not earlier. For
+example, with BVALID first high in cycle 100, the new entry must be on the
+interface in cycle 101, and the word of cycle 99 is compared in cycle 100
+with the old table. The same holds for ``mask_on`` (MASK_LINKS) and for
+HOT_CLEAR.
+
+``now`` is the crossing counter's copy for the lanes (``word_now``), two
+cycles later, so a tap and the NOW that the monitor files it under come
+together.
+
 Ingress queues
 --------------
 

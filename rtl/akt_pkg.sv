@@ -216,7 +216,9 @@ package akt_pkg;
   // Close of one run of crossings, from the lane's open crossing up to xing.
   // The first crossing of the run takes dropped and flags. The later ones
   // are empty, and take the flags too only when run_flagged is set.
+  // masked: the link's mask removed at least one hit of the first crossing
   typedef struct packed {
+    logic masked;
     logic run_flagged;
     list_flags_t flags;
     logic [DropW-1:0] dropped;

@@ -104,6 +104,12 @@ module akt_top #(
   akt_pin_if pins ();
   akt_trig_if trig ();
   akt_frag_if frag ();
+  akt_mask_if #(.NUM_LINKS(NUM_LINKS)) mask_bus ();
+
+  // The pixel monitors drive the mask tables. Until they are connected the
+  // tables stay empty and every mask is off, which is their reset state.
+  assign mask_bus.mask_on = '0;
+  assign mask_bus.entry   = '0;
 
   always_ff @(posedge clk) begin
     datapath_rst <= rst || !cfg.active;
@@ -159,7 +165,8 @@ module akt_top #(
       .cfg(cfg.unit),
       .xing(xing.ingress),
       .lanes(ingress_lanes.source),
-      .stat(stat.ingress)
+      .stat(stat.ingress),
+      .mask(mask_bus.lane)
   );
 
   // Cluster finders, bypassed on links that are not clustered

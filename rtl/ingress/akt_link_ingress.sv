@@ -23,7 +23,8 @@ module akt_link_ingress
     akt_cfg_if.unit     cfg,
     akt_xing_if.ingress xing,
     akt_lane_if.source  lanes,
-    akt_stat_if.ingress stat
+    akt_stat_if.ingress stat,
+    akt_mask_if.lane    mask
 );
 
   // ORBIT_LEN changes only while the block is idle, so we register its last
@@ -71,6 +72,17 @@ module akt_link_ingress
       .page_terms        (page_terms),
       .wrap_terms        (wrap_terms)
   );
+
+  // NOW of each word, in the cycle of its mask outcome and tap
+  xing_t tap_now_check;
+  xing_t tap_now;
+
+  always_ff @(posedge clk) begin
+    tap_now_check <= word_now;
+    tap_now <= tap_now_check;
+  end
+
+  assign mask.now = tap_now;
 
   assign xing.strobe = now_step;
   assign xing.loaded = loaded;
@@ -138,7 +150,13 @@ module akt_link_ingress
         .late_hit          (stat.late_hit[lane]),
         .police_drop       (stat.police_drop[lane]),
         .unlocked_drop     (stat.unlocked_drop[lane]),
-        .link_fault        (stat.link_error[lane])
+        .link_fault        (stat.link_error[lane]),
+        .mask_on           (mask.mask_on[lane]),
+        .mask_entry        (mask.entry[lane]),
+        .masked            (mask.masked[lane]),
+        .masked_entry      (mask.masked_entry[lane]),
+        .tap_valid         (mask.tap_valid[lane]),
+        .tap_data          (mask.tap_data[lane])
     );
   end
 

@@ -11,7 +11,10 @@ module akt_link_ingress_checker
     input logic xing_strobe,
     input logic xing_bc0,
 
+    input logic [NUM_LINKS-1:0] link_valid,
     input logic [NUM_LINKS-1:0] link_header,
+    input logic [NUM_LINKS-1:0] link_error,
+    input logic [NUM_LINKS-1:0][31:0] link_data,
 
     input logic  run,
     input bcid_t orbit_len,
@@ -38,7 +41,14 @@ module akt_link_ingress_checker
     input logic [NUM_LINKS-1:0] late_hit,
     input logic [NUM_LINKS-1:0] police_drop,
     input logic [NUM_LINKS-1:0] unlocked_drop,
-    input logic [NUM_LINKS-1:0] link_error
+    input logic [NUM_LINKS-1:0] link_error_event,
+
+    // Mask tables and what the lanes did with each hit
+    input logic [NUM_LINKS-1:0] mask_on,
+    input mask_entry_t [NUM_LINKS-1:0][MaskEntries-1:0] mask_entry,
+    input logic [NUM_LINKS-1:0] masked,
+    input logic [NUM_LINKS-1:0][MaskEntries-1:0] masked_entry,
+    input logic [NUM_LINKS-1:0] tap_valid
 );
 
   // A lane may stay behind the horizon while a run of headers walks it
@@ -75,9 +85,11 @@ module akt_link_ingress_checker
   logic [NUM_LINKS-1:0] locked_last;
   logic [WordDelay-1:0] run_history;
   logic [WordDelay-1:0][NUM_LINKS-1:0] header_history;
+  logic [WordDelay-1:0][NUM_LINKS-1:0] hit_history;
 
   always_ff @(posedge clk) begin
     header_history <= {header_history[WordDelay-2:0], link_header};
+    hit_history <= {hit_history[WordDelay-2:0], link_valid & ~link_header & ~link_error};
     now_last <= now;
     bcid_last <= bcid;
     loaded_last <= loaded;
@@ -243,7 +255,9 @@ module akt_link_ingress_checker
     assign entry_xing = lane_entry[lane].xing;
     assign entry_info = close_info_t'(lane_entry[lane].data[CloseInfoW-1:0]);
     assign info_clear = lane_entry[lane].data[HitW-1:CloseInfoW] == '0;
-    assign events = {late_hit[lane], police_drop[lane], unlocked_drop[lane], link_error[lane]};
+    assign events = {
+      late_hit[lane], police_drop[lane], unlocked_drop[lane], link_error_event[lane]
+    };
 
     // First crossing the lane has not closed, seen from its stream
     always_ff @(posedge clk) begin
@@ -327,6 +341,61 @@ module akt_link_ingress_checker
     a_event_run :
     assert property (disable iff (datapath_rst) events != '0 |-> run_history[WordDelay-1]);
 
+    // Mask. A word presented in cycle P is compared with the table of cycle
+    // P + 1, and its outcome leaves in cycle P + 3 with the lane's entry.
+    pixel_t pixel_sampled;
+    logic [MaskEntries-1:0] table_match;
+    logic [WordDelay-2:0][MaskEntries-1:0] match_history;
+    logic masked_outstanding;
+
+    always_ff @(posedge clk) begin
+      pixel_sampled <= link_data[lane][HitW-1:PixelLsb];
+    end
+
+    for (genvar index = 0; index < MaskEntries; index++) begin : g_entry
+      assign table_match[index] = mask_on[lane] && mask_entry[lane][index].valid
+          && mask_entry[lane][index].pixel == pixel_sampled;
+    end
+
+    always_ff @(posedge clk) begin
+      match_history <= {match_history[WordDelay-3:0], table_match};
+    end
+
+    always_ff @(posedge clk) begin
+      if (datapath_rst || entry_close) begin
+        masked_outstanding <= 1'b0;
+      end else if (masked[lane]) begin
+        masked_outstanding <= 1'b1;
+      end
+    end
+
+    // No hit whose pixel the table held for it passes the lane
+    a_mask_holds_back :
+    assert property (disable iff (datapath_rst)
+        entry_hit || tap_valid[lane] |-> match_history[WordDelay-2] == '0);
+
+    // A masked word was a hit of a locked link that the table held, and its
+    // outcome names the entry
+    a_masked_hit :
+    assert property (disable iff (datapath_rst)
+        masked[lane] |-> hit_history[WordDelay-1][lane] && locked_last[lane]);
+
+    a_masked_entry :
+    assert property (disable iff (datapath_rst) masked[lane] |-> $onehot(
+        masked_entry[lane]
+    ) && masked_entry[lane] == match_history[WordDelay-2]);
+
+    a_masked_quiet :
+    assert property (disable iff (datapath_rst) !masked[lane] |-> masked_entry[lane] == '0);
+
+    a_masked_not_tapped :
+    assert property (disable iff (datapath_rst) !(masked[lane] && (tap_valid[lane] || entry_hit)));
+
+    // A close carries the masked flag when its list lost a hit to the mask
+    a_close_masked :
+    assert property (disable iff (datapath_rst)
+        entry_close |-> entry_info.masked == (masked_outstanding || masked[lane]));
+
     c_late_close :
     cover property (entry_close && entry_info.flags.late);
 
@@ -360,7 +429,10 @@ bind akt_link_ingress akt_link_ingress_checker #(
     .datapath_rst      (datapath_rst),
     .xing_strobe       (xing_strobe),
     .xing_bc0          (xing_bc0),
+    .link_valid        (link_valid),
     .link_header       (link_header),
+    .link_error        (link_error),
+    .link_data         (link_data),
     .run               (cfg.run),
     .orbit_len         (cfg.orbit_len),
     .orbit_len_written (cfg.orbit_len_written),
@@ -383,5 +455,10 @@ bind akt_link_ingress akt_link_ingress_checker #(
     .late_hit          (stat.late_hit),
     .police_drop       (stat.police_drop),
     .unlocked_drop     (stat.unlocked_drop),
-    .link_error        (stat.link_error)
+    .link_error_event  (stat.link_error),
+    .mask_on           (mask.mask_on),
+    .mask_entry        (mask.entry),
+    .masked            (mask.masked),
+    .masked_entry      (mask.masked_entry),
+    .tap_valid         (mask.tap_valid)
 );

@@ -51,7 +51,11 @@ module akt_link_ingress_cover
   // Lane closes
   for (genvar lane = 0; lane < NUM_LINKS; lane++) begin : g_lane
     logic entry_close;
+    // The masked flag has no cover point here. Only the unit testbench
+    // drives the mask tables, and its checker follows the flag.
+    /* verilator lint_off UNUSEDSIGNAL */
     close_info_t entry_info;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     assign entry_close = lane_valid[lane] && lane_entry[lane].kind == LANE_CLOSE;
     assign entry_info = close_info_t'(lane_entry[lane].data[CloseInfoW-1:0]);

@@ -49,7 +49,15 @@ module akt_link_lane
     output logic late_hit,
     output logic police_drop,
     output logic unlocked_drop,
-    output logic link_fault
+    output logic link_fault,
+
+    // Mask table of the link, and what became of each hit of a locked link
+    input logic mask_on,
+    input mask_entry_t [MaskEntries-1:0] mask_entry,
+    output logic masked,
+    output logic [MaskEntries-1:0] masked_entry,
+    output logic tap_valid,
+    output hit_word_t tap_data
 );
 
   localparam int StepW = XingStepW;
@@ -148,6 +156,16 @@ module akt_link_lane
       .alias_step            (alias_step)
   );
 
+  // Mask compare against the table as it stands in this cycle, the one
+  // after the word's own. A hit has nothing else to do in this stage, so
+  // the compare adds no cycle to any word.
+  logic [MaskEntries-1:0] mask_match;
+
+  for (genvar index = 0; index < MaskEntries; index++) begin : g_mask
+    assign mask_match[index] = mask_entry[index].valid &&
+        mask_entry[index].pixel == sample_data[HitW-1:PixelLsb];
+  end
+
   // Late-check stage inputs. check_now_step is the strobe of the cycle the
   // word arrived in, which moves NOW as the check stage sees it.
   logic check_now_step;
@@ -164,6 +182,7 @@ module akt_link_lane
   xing_t check_lock_last;
   logic [StepW:0] check_alias_back;
   logic [StepW:0] check_lock_distance;
+  logic [MaskEntries-1:0] check_mask_match;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -187,6 +206,7 @@ module akt_link_lane
     check_lock_back  <= lock_back;
     check_lock_xing  <= lock_xing;
     check_lock_last  <= lock_last;
+    check_mask_match <= mask_on ? mask_match : '0;
   end
 
   // Lane state. The lag counts from the open crossing up to the NOW that
@@ -206,6 +226,7 @@ module akt_link_lane
   logic [LagW-1:0] lag;
   drop_t list_dropped;
   list_flags_t list_flags;
+  logic list_masked;
   logic truncated;
   drop_t unlocked_dropped;
   logic carry_drops;
@@ -220,6 +241,7 @@ module akt_link_lane
   logic [LagW-1:0] lag_next;
   drop_t list_dropped_next;
   list_flags_t list_flags_next;
+  logic list_masked_next;
   logic truncated_next;
   drop_t unlocked_dropped_next;
 
@@ -436,6 +458,12 @@ module akt_link_lane
   assign move_lock = !held && word_header && lock_ok;
   assign move_horizon = !held && !(word_header && lock_ok) && behind;
 
+  // A hit of a locked link that its mask holds goes no further. It comes
+  // ahead of the late check and the policer.
+  logic mask_hit;
+
+  assign mask_hit = held && word_hit && check_mask_match != '0;
+
   // Decision
   logic late_now;
   list_flags_t flags_now;
@@ -453,7 +481,7 @@ module akt_link_lane
 
   // A stored hit is decided apart from the header cases above it, so that
   // the policer's update does not wait for the successor's order test
-  assign store_hit = held && word_hit && !behind && !truncated && token_full;
+  assign store_hit = held && word_hit && !mask_hit && !behind && !truncated && token_full;
   assign token_take = store_hit;
   assign run_dropped = drop_add(list_dropped, unlocked_dropped);
 
@@ -469,6 +497,7 @@ module akt_link_lane
     lag_next = lag_folded + LagW'(check_now_step && lag_folded != '1);
     list_dropped_next = list_dropped;
     list_flags_next = flags_now;
+    list_masked_next = list_masked;
     truncated_next = truncated;
     unlocked_dropped_next = unlocked_dropped;
     close_valid = 1'b0;
@@ -491,16 +520,19 @@ module akt_link_lane
         // after the horizon passed it, and this close covers it anyway.
         close_valid = 1'b1;
         close_last = next_last;
+        close_info.masked = list_masked;
         close_info.flags = flags_now;
         close_info.dropped = list_dropped;
         open_bcid_next = next_bcid;
         lag_next = lag_folded + LagW'(check_now_step);
         list_dropped_next = '0;
         list_flags_next = '0;
+        list_masked_next = 1'b0;
         truncated_next = 1'b0;
       end else if (behind) begin
         // Late close of the open crossing
         close_valid = 1'b1;
+        close_info.masked = list_masked || mask_hit;
         close_info.flags = flags_now;
         close_info.flags.late = 1'b1;
         close_info.dropped = list_dropped;
@@ -508,8 +540,11 @@ module akt_link_lane
         late_mode_next = 1'b1;
         list_dropped_next = '0;
         list_flags_next = '0;
+        list_masked_next = 1'b0;
         truncated_next = 1'b0;
-        late_hit_next = word_hit;
+        late_hit_next = word_hit && !mask_hit;
+      end else if (mask_hit) begin
+        list_masked_next = 1'b1;
       end else if (word_hit && !store_hit) begin
         // Truncation is sticky for the rest of the list
         police_drop_next = 1'b1;
@@ -527,6 +562,7 @@ module akt_link_lane
       if (lock_run) begin
         close_valid = 1'b1;
         close_last = check_lock_last;
+        close_info.masked = list_masked;
         close_info.run_flagged = 1'b1;
         close_info.flags = flags_now;
         close_info.flags.error = 1'b1;
@@ -534,6 +570,7 @@ module akt_link_lane
         close_info.dropped = run_dropped;
         list_dropped_next = '0;
         list_flags_next = '0;
+        list_masked_next = 1'b0;
         truncated_next = 1'b0;
       end else if (unlocked_dropped != '0 && carry_drops) begin
         // A lock on h, or on the crossing the lane unlocked in, closes
@@ -564,12 +601,14 @@ module akt_link_lane
       if (behind) begin
         close_valid = 1'b1;
         close_last = horizon_last;
+        close_info.masked = list_masked;
         close_info.run_flagged = 1'b1;
         close_info.flags = flags_now;
         close_info.flags.error = 1'b1;
         close_info.dropped = run_dropped;
         list_dropped_next = '0;
         list_flags_next = '0;
+        list_masked_next = 1'b0;
         truncated_next = 1'b0;
         unlocked_dropped_next = drop_t'(word_hit && !late_now);
       end
@@ -612,6 +651,7 @@ module akt_link_lane
       lag <= '0;
       list_dropped <= '0;
       list_flags <= '0;
+      list_masked <= 1'b0;
       truncated <= 1'b0;
       unlocked_dropped <= '0;
       carry_drops <= 1'b0;
@@ -627,6 +667,7 @@ module akt_link_lane
       lag <= lag_next;
       list_dropped <= list_dropped_next;
       list_flags <= list_flags_next;
+      list_masked <= list_masked_next;
       truncated <= truncated_next;
       unlocked_dropped <= unlocked_dropped_next;
       carry_drops <= carry_drops || close_valid || locked_next;
@@ -667,5 +708,27 @@ module akt_link_lane
 
   // The entry register lags the reset by a cycle, so we mask it here
   assign entry_valid = entry_valid_q && !rst;
+
+  // Mask outcome and map tap, in the cycle of the entry
+  logic masked_q;
+  logic tap_valid_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      masked_q <= 1'b0;
+      tap_valid_q <= 1'b0;
+    end else begin
+      masked_q <= mask_hit;
+      tap_valid_q <= held && word_hit && !mask_hit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    masked_entry <= mask_hit ? check_mask_match : '0;
+    tap_data <= check_data;
+  end
+
+  assign masked = masked_q && !rst;
+  assign tap_valid = tap_valid_q && !rst;
 
 endmodule

@@ -31,6 +31,17 @@ module akt_link_ingress_tb
     input xing_t xing_sealed,
     input xing_t xing_collect,
 
+    // Mask tables, entries packed as mask_entry_t
+    input logic [NUM_LINKS-1:0] mask_on,
+    input logic [NUM_LINKS-1:0][MaskEntries-1:0][$bits(mask_entry_t)-1:0] mask_entry,
+
+    // Mask outcome and map tap
+    output logic [NUM_LINKS-1:0] masked,
+    output logic [NUM_LINKS-1:0][MaskEntries-1:0] masked_entry,
+    output logic [NUM_LINKS-1:0] tap_valid,
+    output logic [NUM_LINKS-1:0][31:0] tap_data,
+    output xing_t mask_now,
+
     // Time base
     output logic   xing_strobe_out,
     output logic   xing_loaded,
@@ -56,6 +67,21 @@ module akt_link_ingress_tb
   akt_xing_if xing ();
   akt_lane_if #(.NUM_LINKS(NUM_LINKS)) lanes ();
   akt_stat_if #(.NUM_LINKS(NUM_LINKS)) stat ();
+  akt_mask_if #(.NUM_LINKS(NUM_LINKS)) mask_bus ();
+
+  assign mask_bus.mask_on = mask_on;
+
+  for (genvar link = 0; link < NUM_LINKS; link++) begin : g_mask
+    for (genvar index = 0; index < MaskEntries; index++) begin : g_entry
+      assign mask_bus.entry[link][index] = mask_entry_t'(mask_entry[link][index]);
+    end
+  end
+
+  assign masked = mask_bus.masked;
+  assign masked_entry = mask_bus.masked_entry;
+  assign tap_valid = mask_bus.tap_valid;
+  assign tap_data = mask_bus.tap_data;
+  assign mask_now = mask_bus.now;
 
   // Configuration the ingress reads
   assign cfg.run = cfg_run;
@@ -97,7 +123,8 @@ module akt_link_ingress_tb
       .cfg         (cfg),
       .xing        (xing),
       .lanes       (lanes),
-      .stat        (stat)
+      .stat        (stat),
+      .mask        (mask_bus)
   );
 
   assign xing_strobe_out = xing.strobe;

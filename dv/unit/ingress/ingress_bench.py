@@ -6,10 +6,11 @@ import random
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
-from ingress_model import (LANE_CLOSE, LANE_HIT, TRUNCATED, XING_MASK, IngressModel, Inputs,
-                           precedes, split_close_info)
+from ingress_model import (LANE_CLOSE, LANE_HIT, MASK_ENTRIES, PIXEL_LSB, TRUNCATED, XING_MASK,
+                           IngressModel, Inputs, close_masked, precedes, split_close_info)
 
 ENTRY_BITS = 65
+MASK_ENTRY_BITS = 25
 EVENTS = ("late_hit", "police_drop", "unlocked_drop", "link_error")
 
 
@@ -64,6 +65,10 @@ class Link:
         self.backlog = 64
         self.tainted = False
         self.skip_bcids = set()
+        # Pixels that fire often, and the share of hits that take one
+        self.hot_pixels = []
+        self.hot_share = 0.0
+        self.hot_sequence = 0
 
     def crossing(self, xing, bcid):
         """Queue the words of one crossing. A link whose own buffer is full
@@ -74,6 +79,11 @@ class Link:
         for _ in range(self._count()):
             data = (self.index << 28) | ((xing & 0xFFF) << 16) | (self.sequence & 0xFFFF)
             self.sequence += 1
+            if self.hot_pixels and self.rng.random() < self.hot_share:
+                # The low bits keep the words of one pixel apart
+                pixel = self.rng.choice(self.hot_pixels)
+                data = (pixel << PIXEL_LSB) | (self.hot_sequence & 0x1FF)
+                self.hot_sequence += 1
             self.truth[data] = xing
             self.sent.setdefault(xing, []).append(data)
             self.queue.append(("hit", data, xing))
@@ -140,6 +150,7 @@ class LaneRecord:
         self.open = enable_xing
         self.enable_xing = enable_xing
         self.closes = []
+        self.masked_flags = []
         self.hits = []
 
     def add(self, cycle, entry, problems, lane):
@@ -149,6 +160,7 @@ class LaneRecord:
                 problems.append(f"cycle {cycle} lane {lane}: close {xing} behind open {self.open}")
             dropped, flags, run_flagged = split_close_info(data)
             self.closes.append((cycle, self.open, xing, dropped, flags, run_flagged))
+            self.masked_flags.append(close_masked(data))
             self.open = (xing + 1) & XING_MASK
         else:
             if xing != self.open:
@@ -162,7 +174,8 @@ class Bench:
         self.num_links = num_links or len(dut.link_valid)
         self.rng = random.Random(seed)
         self.model = IngressModel(self.num_links)
-        self.inp = Inputs(data=[0] * self.num_links)
+        self.inp = Inputs(data=[0] * self.num_links,
+                          mask_entries=[[(0, 0)] * MASK_ENTRIES for _ in range(self.num_links)])
         self.cycle = 0
         self.compared = 0
         self.problems = []
@@ -172,6 +185,10 @@ class Bench:
         self.links = []
         self.records = None
         self.event_counts = {name: [0] * self.num_links for name in EVENTS}
+        self.masked_counts = [0] * self.num_links
+        self.tap_counts = [0] * self.num_links
+        # Cycle and kind ("masked" or "tap") of each mask outcome, per lane
+        self.outcomes = [[] for _ in range(self.num_links)]
         self.orbit_errors = 0
         self.stream = []
         self.word_log = [[] for _ in range(self.num_links)]
@@ -254,6 +271,14 @@ class Bench:
     def write_orbit_len(self, orbit_len):
         self.inp.orbit_len = orbit_len
         self.pending_orbit_written = True
+
+    def set_mask_entry(self, lane, index, pixel=None):
+        """Show a table change to the lanes from the next cycle on. None frees
+        the entry."""
+        self.inp.mask_entries[lane][index] = (0, 0) if pixel is None else (1, pixel)
+
+    def set_mask_on(self, lanes):
+        self.inp.mask_on = lanes
 
     # Running
 
@@ -354,6 +379,13 @@ class Bench:
         dut.cfg_police_rate.value = inp.police_rate
         dut.cfg_police_burst.value = inp.police_burst
         dut.cfg_resync.value = inp.resync
+        dut.mask_on.value = inp.mask_on
+        packed = 0
+        for lane in reversed(range(self.num_links)):
+            for index in reversed(range(MASK_ENTRIES)):
+                valid, pixel = inp.mask_entries[lane][index]
+                packed = (packed << MASK_ENTRY_BITS) | (valid << (MASK_ENTRY_BITS - 1)) | pixel
+        dut.mask_entry.value = packed
 
     # Checking
 
@@ -388,6 +420,7 @@ class Bench:
                 for lane in range(self.num_links):
                     self.event_counts[name][lane] += (got >> lane) & 1
         self.orbit_errors += expect["orbit_error"]
+        self._compare_mask(expect)
         if not expect["entries"]:
             return
         bits = str(dut.lane_entry.value)
@@ -411,6 +444,38 @@ class Bench:
                         self.problems.append(f"cycle {self.cycle}: lane {lane} hit {got[2]:#x} "
                                              f"tagged {got[1]}, sent for {self.truth[got[2]]}")
 
+    def _compare_mask(self, expect):
+        """Mask outcome and tap of every lane, and NOW with them."""
+        dut = self.dut
+        for name, handle in (("masked", dut.masked), ("tap_valid", dut.tap_valid)):
+            got = self._read(handle, name)
+            if got is not None and got != expect[name]:
+                self.problems.append(f"cycle {self.cycle}: {name} is {got:#x}, model "
+                                     f"{expect[name]:#x}")
+        entries = self._read(dut.masked_entry, "masked_entry")
+        taps = self._read(dut.tap_data, "tap_data")
+        for lane in range(self.num_links):
+            want = expect["masked_entry"].get(lane, 0)
+            if entries is not None and (entries >> (MASK_ENTRIES * lane)) & 0xFFFF != want:
+                self.problems.append(f"cycle {self.cycle}: lane {lane} masked_entry is "
+                                     f"{(entries >> (MASK_ENTRIES * lane)) & 0xFFFF:#x}, model "
+                                     f"{want:#x}")
+            if lane in expect["masked_entry"]:
+                self.masked_counts[lane] += 1
+                self.outcomes[lane].append((self.cycle, "masked"))
+            if lane in expect["tap_data"]:
+                self.tap_counts[lane] += 1
+                self.outcomes[lane].append((self.cycle, "tap"))
+                got = None if taps is None else (taps >> (32 * lane)) & XING_MASK
+                if got != expect["tap_data"][lane]:
+                    self.problems.append(f"cycle {self.cycle}: lane {lane} tap_data {got}, model "
+                                         f"{expect['tap_data'][lane]:#x}")
+        if expect["masked"] or expect["tap_valid"]:
+            got = self._read(dut.mask_now, "mask_now")
+            if got is not None and got != expect["mask_now"]:
+                self.problems.append(f"cycle {self.cycle}: mask_now is {got}, model "
+                                     f"{expect['mask_now']}")
+
     def check_closed_up_to_horizon(self):
         horizon = self.model.horizon.horizon
         for lane, record in enumerate(self.records):
@@ -429,13 +494,27 @@ class Bench:
             stored = collections.defaultdict(list)
             for _, xing, data in record.hits:
                 stored[xing].append(data)
-            for _, start, last, dropped, flags, run_flagged in record.closes:
+            masked = collections.defaultdict(list)
+            for xing, data in self.model.lanes[lane].masked_words:
+                masked[xing].append(data)
+            for (_, start, last, dropped, flags, run_flagged), masked_flag in zip(
+                    record.closes, record.masked_flags):
+                if masked_flag != bool(masked.get(start)):
+                    self.problems.append(f"lane {lane} crossing {start}: masked flag "
+                                         f"{masked_flag}, {len(masked.get(start, []))} hits masked")
                 xing = start
                 while True:
                     first = xing == start
                     xing_flags = flags if first or run_flagged else 0
                     xing_dropped = dropped if first else 0
-                    sent = self.links[lane].sent.get(xing, [])
+                    # A list holds the hits that its link's mask left
+                    sent = list(self.links[lane].sent.get(xing, []))
+                    for data in masked.get(xing, []):
+                        if data in sent:
+                            sent.remove(data)
+                        else:
+                            self.problems.append(f"lane {lane} crossing {xing}: masked hit "
+                                                 f"{data:#x} was not sent for it")
                     kept = stored.get(xing, [])
                     if xing_flags == 0 and (kept != sent or xing_dropped):
                         self.problems.append(

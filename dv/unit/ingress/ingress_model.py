@@ -9,6 +9,9 @@ TOKEN_UNIT = 256
 LANE_HIT = 0
 LANE_CLOSE = 1
 
+MASK_ENTRIES = 16
+PIXEL_LSB = 9
+
 # list_flags_t bits
 TRUNCATED = 1
 LATE = 2
@@ -28,12 +31,16 @@ def latest(a, b):
     return b if precedes(a, b) else a
 
 
-def close_info(dropped, flags, run_flagged):
-    return (run_flagged << 16) | (flags << 12) | min(dropped, DROP_MAX)
+def close_info(dropped, flags, run_flagged, masked=False):
+    return (int(masked) << 17) | (run_flagged << 16) | (flags << 12) | min(dropped, DROP_MAX)
 
 
 def split_close_info(data):
     return data & 0xFFF, (data >> 12) & 0xF, (data >> 16) & 1
+
+
+def close_masked(data):
+    return (data >> 17) & 1
 
 
 @dataclass
@@ -55,6 +62,10 @@ class Inputs:
     police_rate: int = 256
     police_burst: int = 64
     resync: int = 0
+    # Mask tables as the lanes see them in this cycle: MASK_LINKS bits, and
+    # per link a list of (valid, pixel)
+    mask_on: int = 0
+    mask_entries: list = field(default_factory=list)
 
 
 @dataclass
@@ -130,6 +141,9 @@ class Word:
     run: int
     now: int = 0
     lock: tuple = None
+    # Entries of its link that hold the word's pixel, one-hot, taken with the
+    # table of the cycle after the word's own
+    mask: int = 0
 
 
 class Lane:
@@ -143,6 +157,7 @@ class Lane:
         self.open_bcid = 0
         self.list_dropped = 0
         self.list_flags = 0
+        self.list_masked = False
         self.truncated = False
         self.unlocked_dropped = 0
         self.carries = False
@@ -151,10 +166,12 @@ class Lane:
         self.check = Word(0, 0, 0, 0, 0, 0)
         self.entry = None
         self.events = {}
+        self.masked_words = []
 
     def clear_list(self):
         self.list_dropped = 0
         self.list_flags = 0
+        self.list_masked = False
         self.truncated = False
 
     def decide(self, inp, horizon):
@@ -173,6 +190,15 @@ class Lane:
         is_hit = word.valid and not word.error and not word.header
         low = word.data & 0xFF
         behind = precedes(self.open, horizon)
+        # The mask acts on hits of a locked link only, ahead of the late
+        # check and the policer. Every other hit of a locked link is tapped.
+        masked = held and is_hit and word.mask != 0
+        if masked:
+            events["masked"] = word.mask
+            self.masked_words.append((self.open, word.data))
+        elif held and is_hit:
+            events["tap"] = word.data
+        list_masked = self.list_masked or masked
 
         self.locked = held
         self.late_mode = late_mode
@@ -188,17 +214,20 @@ class Lane:
                 self.list_flags |= ERROR
             elif is_header:
                 entry = Entry(LANE_CLOSE, (found[0] - 1) & XING_MASK,
-                              close_info(self.list_dropped, flags, 0))
+                              close_info(self.list_dropped, flags, 0, self.list_masked))
                 self.open, self.open_bcid = found
                 self.clear_list()
             elif behind:
-                entry = Entry(LANE_CLOSE, self.open, close_info(self.list_dropped, flags | LATE, 0))
+                entry = Entry(LANE_CLOSE, self.open,
+                              close_info(self.list_dropped, flags | LATE, 0, list_masked))
                 self.open = (self.open + 1) & XING_MASK
                 self.locked = False
                 self.late_mode = True
                 self.clear_list()
-                if is_hit:
+                if is_hit and not masked:
                     events["late_hit"] = 1
+            elif masked:
+                self.list_masked = True
             elif is_hit:
                 if not self.truncated and self.tokens >= TOKEN_UNIT:
                     entry = Entry(LANE_HIT, self.open, word.data)
@@ -220,7 +249,8 @@ class Lane:
                 candidate, candidate_bcid, _ = lock
                 if candidate != self.open:
                     entry = Entry(LANE_CLOSE, (candidate - 1) & XING_MASK,
-                                  close_info(run_dropped, flags | ERROR | TRUNCATED, 1))
+                                  close_info(run_dropped, flags | ERROR | TRUNCATED, 1,
+                                             self.list_masked))
                     self.clear_list()
                 elif self.unlocked_dropped and self.carries:
                     # Nothing closes, so the list of the lock takes the drops.
@@ -249,7 +279,7 @@ class Lane:
                     self.unlocked_dropped = min(self.unlocked_dropped + 1, DROP_MAX)
                 if behind:
                     entry = Entry(LANE_CLOSE, (horizon - 1) & XING_MASK,
-                                  close_info(run_dropped, flags | ERROR, 1))
+                                  close_info(run_dropped, flags | ERROR, 1, self.list_masked))
                     self.open = horizon
                     self.clear_list()
                     self.unlocked_dropped = 1 if dropped_now else 0
@@ -295,6 +325,20 @@ class IngressModel:
         self.horizon = Horizon()
         self.lanes = [Lane() for _ in range(num_links)]
         self.datapath_rst = 1
+        # NOW of the last three cycles, newest first
+        self.now_pipe = [0, 0, 0]
+
+    @staticmethod
+    def mask_match(inp, index, data):
+        """One-hot entries of the link that hold the hit's pixel."""
+        if not (inp.mask_on >> index) & 1 or index >= len(inp.mask_entries):
+            return 0
+        pixel = data >> PIXEL_LSB
+        match = 0
+        for entry, (valid, entry_pixel) in enumerate(inp.mask_entries[index]):
+            if valid and entry_pixel == pixel:
+                match |= 1 << entry
+        return match
 
     def clock(self, inp):
         """Advance one clock edge with the inputs sampled at it."""
@@ -305,6 +349,7 @@ class IngressModel:
                 lane.reset(inp.enable_xing, inp.police_burst)
                 continue
             lane.decide(inp, horizon)
+            lane.sample.mask = self.mask_match(inp, index, lane.sample.data)
             lane.check = lane.sample
             # Every test of a word uses NOW as it stands in the word's own
             # cycle, before a strobe of that cycle counts
@@ -319,6 +364,7 @@ class IngressModel:
                 word.lock = locking_candidate(self.counter.now, self.counter.bcid,
                                               inp.orbit_len, word.data & 0xFF)
             lane.sample = word
+        self.now_pipe = [self.counter.now] + self.now_pipe[:2]
         self.counter.clock(inp)
 
     def outputs(self, datapath_rst):
@@ -327,12 +373,22 @@ class IngressModel:
         entries = {}
         events = {name: 0 for name in ("late_hit", "police_drop", "unlocked_drop", "link_error")}
         locked = 0
+        masked = tap_valid = 0
+        masked_entry = {}
+        tap_data = {}
         for index, lane in enumerate(self.lanes):
             if lane.entry is not None and not datapath_rst:
                 valid |= 1 << index
                 entries[index] = lane.entry
             for name in lane.events:
-                events[name] |= 1 << index
+                if name in events:
+                    events[name] |= 1 << index
+            if "masked" in lane.events and not datapath_rst:
+                masked |= 1 << index
+                masked_entry[index] = lane.events["masked"]
+            if "tap" in lane.events and not datapath_rst:
+                tap_valid |= 1 << index
+                tap_data[index] = lane.events["tap"]
             locked |= int(lane.locked) << index
         return {
             "lane_valid": valid,
@@ -346,4 +402,9 @@ class IngressModel:
             "orbit": self.counter.orbit,
             "orbit_error": self.counter.orbit_error,
             "horizon": self.horizon.horizon,
+            "masked": masked,
+            "masked_entry": masked_entry,
+            "tap_valid": tap_valid,
+            "tap_data": tap_data,
+            "mask_now": self.now_pipe[2],
         }

@@ -7,7 +7,7 @@ import cocotb
 from cocotb.triggers import Timer
 
 from ingress_bench import Bench
-from ingress_model import ERROR, LATE, TRUNCATED, XING_MASK, precedes
+from ingress_model import ERROR, LATE, MASK_ENTRIES, TRUNCATED, XING_MASK, precedes
 
 RELOCK_FLAGS = ERROR | TRUNCATED
 
@@ -942,3 +942,152 @@ async def test_random_faults(dut):
     dut._log.info("events %s, orbit errors %d",
                   {name: sum(counts) for name, counts in bench.event_counts.items()},
                   bench.orbit_errors)
+
+
+def hot_links(bench, share, pixels=3):
+    """Give every link a few pixels of its own that take a share of its hits."""
+    for link in bench.links:
+        link.hot_pixels = [bench.rng.getrandbits(23) for _ in range(pixels)]
+        link.hot_share = share
+
+
+@cocotb.test()
+async def test_mask_hot_pixels(dut):
+    """Mask tables on most links, one link with entries but its mask off.
+    Masked hits leave nothing but the pulse and their lists' flag, every other
+    hit of a locked link is tapped, and the tables change in mid-run."""
+    bench = new_bench(dut)
+    rng = bench.rng
+    await bench.start()
+    bench.add_machine()
+    bench.add_links(hits=4.0)
+    hot_links(bench, 0.3)
+    for lane, link in enumerate(bench.links):
+        for pixel in link.hot_pixels[:2]:
+            bench.set_mask_entry(lane, rng.randrange(MASK_ENTRIES), pixel)
+    mask_off = 1
+    bench.set_mask_on(((1 << bench.num_links) - 1) & ~(1 << mask_off))
+    await load_counter(bench)
+    await bench.enable()
+    await bench.run_crossings(40)
+    for lane, link in enumerate(bench.links):
+        free = [index for index in range(MASK_ENTRIES)
+                if bench.inp.mask_entries[lane][index][0] == 0]
+        bench.set_mask_entry(lane, rng.choice(free), link.hot_pixels[2])
+        await bench.step()
+    await bench.run_crossings(40)
+    end = bench.model.counter.now - 9
+    await drain_all(bench, end)
+    await bench.disable()
+    assert bench.masked_counts[mask_off] == 0
+    assert bench.tap_counts[mask_off] > 0
+    for lane in range(bench.num_links):
+        assert bench.tap_counts[lane] > 0, lane
+        if lane != mask_off:
+            assert bench.masked_counts[lane] > 0, lane
+            assert any(bench.records[lane].masked_flags), lane
+
+
+def outcomes_of(bench, lane, first_cycle, last_cycle):
+    """Each hit the link presented in [first_cycle, last_cycle] while running,
+    with its mask outcome three cycles later."""
+    outcomes = dict(bench.outcomes[lane])
+    pairs = []
+    for cycle, record, run in bench.word_log[lane]:
+        if first_cycle <= cycle <= last_cycle and record is not None and record[0] == "hit" and run:
+            pairs.append((cycle, outcomes.get(cycle + 3)))
+    return pairs
+
+
+@cocotb.test()
+async def test_mask_change_around_word(dut):
+    """A link sends one pixel in every cycle it can. A table change shown to
+    the lanes from cycle C on applies to the word presented in cycle C - 1
+    and later, and not to the word of cycle C - 2. The same holds for
+    freeing the entry and for the link's mask bit."""
+    bench = new_bench(dut)
+    await bench.start()
+    bench.add_machine()
+    bench.add_links(delays=[0] * bench.num_links)
+    lane = 0
+    link = bench.links[lane]
+    link.hits = 9.0
+    link.send = 1.0
+    pixel = bench.rng.getrandbits(23)
+    link.hot_pixels = [pixel]
+    link.hot_share = 1.0
+    bench.set_mask_on(1 << lane)
+    await load_counter(bench)
+    await bench.enable()
+    await bench.run_crossings(12)
+    assert bench.model.lanes[lane].locked
+
+    async def change(action):
+        """Show the change once the link's last two words were hits."""
+        first = bench.cycle
+        await bench.run(4)
+        while True:
+            recent = bench.word_log[lane][-2:]
+            if ([cycle for cycle, _, _ in recent] == [bench.cycle - 2, bench.cycle - 1]
+                    and all(record[0] == "hit" for _, record, _ in recent)):
+                break
+            await bench.step()
+        shown = bench.cycle
+        action()
+        await bench.run(12)
+        return first, shown
+
+    changes = [
+        (lambda: bench.set_mask_entry(lane, 9, pixel), "masked"),
+        (lambda: bench.set_mask_entry(lane, 9), "tap"),
+        (lambda: bench.set_mask_entry(lane, 4, pixel), "masked"),
+        (lambda: bench.set_mask_on(0), "tap"),
+        (lambda: bench.set_mask_on(1 << lane), "masked"),
+    ]
+    for action, after in changes:
+        before = "tap" if after == "masked" else "masked"
+        first, shown = await change(action)
+        pairs = outcomes_of(bench, lane, first, shown + 8)
+        assert any(cycle == shown - 1 for cycle, _ in pairs), "no hit in the cycle before"
+        assert any(cycle == shown - 2 for cycle, _ in pairs), "no hit two cycles before"
+        for cycle, outcome in pairs:
+            assert outcome == (after if cycle >= shown - 1 else before), (cycle, shown, outcome)
+    await bench.disable()
+
+
+@cocotb.test()
+async def test_mask_random(dut):
+    """Masking under random table changes, resyncs, late links and a tight
+    policer, every outcome against the model."""
+    bench = new_bench(dut)
+    rng = bench.rng
+    margin = 4
+    # The bucket refills slower than the links send, so lists get truncated
+    await bench.start(late_margin=margin, police_rate=rng.randint(40, 90),
+                      police_burst=rng.randint(2, 20))
+    bench.add_machine(period=(4, 10))
+    bench.add_links(delays=[rng.randint(0, margin + 1) for _ in range(bench.num_links)],
+                    hits=3.0, send=0.9)
+    hot_links(bench, 0.4, pixels=4)
+    bench.set_mask_on(rng.getrandbits(bench.num_links))
+    await load_counter(bench)
+    await bench.enable()
+    for _ in range(150):
+        await bench.run_crossings(2)
+        lane = rng.randrange(bench.num_links)
+        choice = rng.random()
+        if choice < 0.5:
+            pixel = rng.choice(bench.links[lane].hot_pixels)
+            held = [entry for entry in bench.inp.mask_entries[lane] if entry == (1, pixel)]
+            if not held:
+                bench.set_mask_entry(lane, rng.randrange(MASK_ENTRIES), pixel)
+        elif choice < 0.8:
+            bench.set_mask_entry(lane, rng.randrange(MASK_ENTRIES))
+        elif choice < 0.9:
+            bench.set_mask_on(bench.inp.mask_on ^ (1 << lane))
+        else:
+            bench.resync(lane)
+    await bench.disable()
+    assert sum(bench.masked_counts) > 0
+    assert sum(bench.tap_counts) > 0
+    assert sum(bench.event_counts["late_hit"]) + sum(bench.event_counts["police_drop"]) > 0
