@@ -181,14 +181,16 @@ constraints and the RTL of the release before.
      - ``make mutants``
    * - Full-size synthesis (16 links, 512 crossings, 16 triggers) at
        2,500 ps (target: no negative setup slack at the slow corner)
-     - 633,101 cells (182 macros), 183,774.0 um2, 105,447 registers, of
+     - 637,312 cells (182 macros), 184,005.6 um2, 105,464 registers, of
        which the matcher holds 11,790. Worst slow-corner setup slack
-       -72.7 ps in the timing report (matcher, whose RTL did not change;
-       link ingress -38.8 ps, every other unit met), +22 ps in synthesis's
-       layout estimate. Not met on the final tree. Before the lanes' check
-       stage was rebuilt the worst slack was -85.1 ps in the link ingress,
-       and the tree before the lanes' change to NOW of a word's own cycle
-       met with +8.5 ps. The table by unit is below
+       -167.9 ps in the timing report (link ingress, every other unit met),
+       +18 ps in synthesis's layout estimate. Not met on the final tree.
+       The tree with the lanes' check stage rebuilt and without the mask
+       gave -72.7 ps (matcher, whose RTL did not change; link ingress
+       -38.8 ps). Before the check stage was rebuilt the worst slack was
+       -85.1 ps in the link ingress, and the tree before the lanes' change
+       to NOW of a word's own cycle met with +8.5 ps. The table by unit is
+       below
      - ``make synth``
    * - Lossless matching: 16 links at 75 % load, skew up to 8 crossings,
        latency 400, window 3, Poisson triggers at 1 MHz, 100,000 cycles
@@ -343,14 +345,17 @@ macros belong to the unit named in their instance, and each gate is counted
 with the unit of the register or macro it feeds. The slack is that of the
 worst slow-corner path that ends in the unit, with ideal clocks and before
 layout. The cells and registers are those of the final tree of this
-release. The five slack columns are the release before (its RTL and
+release. The six slack columns are the release before (its RTL and
 constraints), that RTL under this release's design rules and a setup
 uncertainty of 150 ps (one run while the constraints were chosen; the final
 constraints have 200 ps), this release's tree before its last three changes
 (the tree of the eight-link layout), the tree before the lanes' check stage
-was rebuilt, and the final tree. Only the link ingress changed between the
-last two columns, so the other units' figures there show how far a unit
-moves between runs.
+was rebuilt, the tree with it rebuilt, and the final tree, which adds the
+lanes' mask compare and map tap. Only the link ingress changed across the
+last three columns, so the other units' figures there show how far a unit
+moves between runs. The top level ties the mask tables to zero until the
+pixel monitors are connected, so synthesis removes the compare and the tap
+from the final tree.
 
 .. list-table::
    :header-rows: 1
@@ -362,119 +367,134 @@ moves between runs.
      - Constraints alone (ps)
      - Before the last changes (ps)
      - Before the lane change (ps)
+     - Check stage rebuilt (ps)
      - Final (ps)
    * - Link ingress
-     - 42,962
+     - 42,944
      - 7,083
      - -194.2
      - -105.7
      - 8.5
      - -85.1
      - -38.8
+     - -167.9
    * - Cluster finders
-     - 89,973
+     - 90,322
      - 15,824
      - not built
      - not built
      - 71.9
      - 38.4
      - 119.0
+     - 82.6
    * - Ingress queues
-     - 114,920 and 16 macros
-     - 12,362
+     - 115,220 and 16 macros
+     - 12,378
      - 161.5
      - 19.5
      - 81.0
      - 91.5
      - 171.8
+     - 224.1
    * - Network
-     - 31,797
+     - 32,050
      - 7,424
      - 544.3
      - 652.9
      - 791.8
      - 657.4
      - 679.6
+     - 562.5
    * - Bank front ends (16)
-     - 44,668 and 80 macros
+     - 45,443 and 80 macros
      - 5,913
      - 301.3
      - 335.9
      - 344.5
      - 322.6
      - 395.0
+     - 328.1
    * - Cell allocators (16)
-     - 61,317
+     - 63,450
      - 17,552
      - 238.1
      - 59.9
      - 179.2
      - 164.9
      - 120.7
+     - 121.9
    * - Buffer manager
-     - 35,310
+     - 35,025
      - 5,318
      - 260.3
      - 311.3
      - 119.2
      - 104.6
      - 108.9
+     - 130.1
    * - Crossing directory
-     - 30,014 and 64 macros
+     - 30,190 and 64 macros
      - 4,388
      - 143.7
      - 74.6
      - 167.8
      - 166.2
      - 37.0
+     - 131.7
    * - Garbage collector
-     - 14,204
-     - 3,955
+     - 14,148
+     - 3,956
      - -41.0
      - 151.6
      - 239.2
      - 192.9
      - 53.8
+     - 141.0
    * - Trigger unit
-     - 19,423
+     - 19,506
      - 4,195
      - -27.5
      - 118.6
      - 173.1
      - 211.3
      - 128.0
+     - 190.3
    * - Matcher
-     - 98,545 and 22 macros
+     - 98,851 and 22 macros
      - 11,790
      - -108.4
      - -60.7
      - 131.3
      - 319.4
      - -72.7
+     - 263.4
    * - Fragment builder
-     - 994
+     - 1,002
      - 272
      - 684.5
      - 689.3
      - 718.3
      - 729.3
      - 963.1
+     - 755.4
    * - Registers and counters
-     - 48,789
+     - 48,976
      - 9,370
      - 413.4
      - 177.2
      - 216.1
      - 209.4
      - 273.8
+     - 178.5
    * - Block
-     - 632,919 and 182 macros
-     - 105,447
+     - 637,130 and 182 macros
+     - 105,464
      - -194.2
      - -105.7
      - 8.5
      - -85.1
      - -72.7
+     - -167.9
 
 How coverage is counted
 -----------------------
@@ -501,13 +521,17 @@ design as it stands are also listed in ``dv/known_failures.txt``, which
 limits of the specification, none of them corrupts data or hangs the block.
 
 * Full-size synthesis misses 400 MHz in its timing report (``make synth``)
-  by 72.7 ps on the final tree, with 633,101 cells (182 macros),
-  183,774.0 um2 and 105,447 registers. Synthesis's own layout estimate
-  meets the clock by 22 ps. The worst path is in the matcher's output patch
-  (``rot_stop_q``), whose RTL did not change and which met with +319.4 ps
-  in the run before. The link ingress misses by 38.8 ps, on the subtract
-  that gives the close horizon the distance of the lanes' minimum. The
-  lanes' check stage was rebuilt so that the deciding cycle holds compares
+  by 167.9 ps on the final tree, with 637,312 cells (182 macros),
+  184,005.6 um2 and 105,464 registers. Synthesis's own layout estimate
+  meets the clock by 18 ps, and every other unit meets in the report. The
+  worst path is the subtract that gives the close horizon the distance of
+  the lanes' minimum (``lanes_distance``), behind the compares that find
+  that minimum. The lanes' own paths miss by up to 35.6 ps, from the
+  successor's sums through the order test into the move enables. On the
+  tree before the mask was added, the worst path was in the matcher's
+  output patch (``rot_stop_q``, -72.7 ps), whose RTL did not change and
+  which met with +319.4 ps in the run before, and the link ingress missed
+  by 38.8 ps on the same subtract. The lanes' check stage was rebuilt so that the deciding cycle holds compares
   of registers only (see Link ingress in ``doc/architecture.rst``). Before
   that, the build missed by 85.1 ps on a path from a lane's
   ``check_lock_back`` through the lock test's 15-bit sum and compare into
