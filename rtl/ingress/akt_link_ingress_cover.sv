@@ -51,7 +51,7 @@ module akt_link_ingress_cover
   // Lane closes
   for (genvar lane = 0; lane < NUM_LINKS; lane++) begin : g_lane
     logic entry_close;
-    // The masked flag is not checked here
+    // The masked flag has no cover point here
     /* verilator lint_off UNUSEDSIGNAL */
     close_info_t entry_info;
     /* verilator lint_on UNUSEDSIGNAL */
