@@ -161,11 +161,14 @@ test says so.
 Features
 --------
 
-The rows of hot-pixel masking and occupancy maps (F75 to F90, E18 to E21,
-C21 to C31 and R58 to R63) name tests and runs that are not yet written.
-The monitor unit testbench (``dv/unit/monitor``) drives a monitor's
-interfaces directly and sets NOW itself, so that intervals of
-2\ :sup:`16` and 2\ :sup:`20` crossings run in reasonable time.
+The top-level tests of hot-pixel masking and occupancy maps run at 16, 8
+and 4 links (runs mask16a to mask16h, mask8a to mask8h and mask4a to
+mask4h), except the two shortened target tests, which run at 16 links in
+targets_mask. The monitor unit testbench (``dv/unit/monitor``) drives a
+monitor's interfaces directly and sets NOW itself, so that intervals of
+2\ :sup:`16` and 2\ :sup:`20` crossings run in reasonable time. A second
+testbench there (the monitors unit) drives every monitor of a 4- or 16-link
+build, and the register unit's monitor tests run at 16, 8 and 4 links.
 
 .. list-table::
    :header-rows: 1
@@ -871,106 +874,188 @@ interfaces directly and sets NOW itself, so that intervals of
        count, takes no policer token, is neither late nor dropped and
        reaches neither the finder nor the map, while headers, error words
        and the words of an unlocked link are never masked
-     - ``test_mask_software_entries`` (top, entries written while traffic
-       runs, pixels at the region edges)
-     - None yet
+     - ``test_mask_software_entries`` (top, pixels at the corners of
+       regions, entries written while traffic runs, and links with entries
+       but no ``MASK_LINKS`` bit); ``test_masking_with_quota_drops``,
+       ``test_map_counts_and_clear`` (top); ``test_mask_hot_pixels``,
+       ``test_mask_random`` (ingress unit, every outcome against the lane
+       model, with resyncs, late links and a tight policer);
+       ``masked_hit_counts``, ``masked_count_saturates`` (monitor unit);
+       ``a_masked_hit``, ``a_masked_not_tapped`` (ingress checker)
+     - ``akt_pixel_monitor_cover.c_masked_hit``,
+       ``akt_pixel_monitor_cover.c_entry_count_saturated``
    * - F76
      - The masked flag of a list, bit 25 of header word 0 and the
        masked-links word after the mask word and the cluster mask word, the
        flag not ending a part, stored + dropped + masked equal to the hits
        sent, and no word in an expired fragment
-     - ``test_mask_hot_pixel_mid_window``, ``test_mask_roi_and_cluster_fragments``
-       (top)
-     - None yet
+     - ``test_mask_hot_pixel_mid_window``,
+       ``test_mask_roi_and_cluster_fragments``,
+       ``test_masking_with_quota_drops``, ``test_masking_with_bank_errors``
+       (top); ``test_masked_links_word``, ``test_masked_with_cluster_words``,
+       ``test_masked_random`` (matcher unit); ``test_masked_lists``,
+       ``test_masked_random`` (bank unit); ``masked_markers`` (queues unit,
+       merged closes among them); ``test_masked_list_then_a_truncated_one``,
+       ``test_roi_cluster_and_masked_words_in_order``,
+       ``test_link_left_out_of_the_roi_is_not_named`` (model);
+       ``a_close_masked`` (ingress checker); ``a_masked_flag``,
+       ``a_masked_links_word``, ``a_masked_links_carried`` (matcher front
+       end checker)
+     - ``akt_match_frontend_checker.c_masked_fragment``,
+       ``akt_match_frontend_checker.c_masked_roi_clustered_fragment``,
+       ``akt_match_frontend_checker.c_masked_link_left_out``
    * - F77
      - The occupancy map counts every unmasked hit of a locked link in its
        region, whether it is then stored, policed, late or dropped, hits of
        one region in consecutive cycles count exactly, and COUNTER_CLEAR
        leaves the map alone. The saturation at 2\ :sup:`32` - 1 is not
        tested
-     - ``test_map_counts_and_clear`` (top); ``test_map_forwarding_same_region``
-       (monitor unit)
-     - None yet
+     - ``test_map_counts_and_clear`` (top, with a policed link, a late link,
+       a masked link and COUNTER_CLEAR in mid-traffic);
+       ``forwarding_distances`` (monitor unit, hits of one region 1 to 6
+       cycles apart); ``map_count_beyond_sixteen_bits`` (monitor unit, a
+       count past 2\ :sup:`17`); ``random_traffic_every_link`` (monitors
+       unit); ``a_map_write_conserved``, ``a_map_read_conserved`` (monitor
+       checker)
+     - ``akt_pixel_monitor_cover.c_forward_one``,
+       ``akt_pixel_monitor_cover.c_forward_two``,
+       ``akt_pixel_monitor_cover.c_forward_ram``
    * - F78
      - ``MAP_CLEAR`` counts exactly the hits of words presented from its
        ``BVALID`` cycle on, and restarts the interval counts
-     - ``test_map_clear_every_phase`` (monitor unit, the clear at every
-       cycle phase of a burst on one region); ``test_map_counts_and_clear``
-       (top)
-     - None yet
+     - ``map_clear_every_phase`` (monitor unit, the clear at every cycle
+       phase of a burst on one region, and in the cycle in which a read
+       takes the port); ``test_map_clear_mid_burst`` (top, with the
+       nominations that the restart moves); ``test_map_counts_and_clear``
+       (top); ``test_map_clear_is_exact`` (model)
+     - ``akt_pixel_monitor_cover.c_clear_at_tap``,
+       ``akt_pixel_monitor_cover.c_clear_in_add``,
+       ``akt_pixel_monitor_cover.c_clear_in_write``,
+       ``akt_pixel_monitor_cover.c_clear_after_write``,
+       ``akt_pixel_monitor_cover.c_clear_meets_read``,
+       ``akt_regs_monitor_checker.c_map_clear``
    * - F79
      - An OCC read waits for a free read port, takes it after 16 cycles,
        costs at most one count, counted in MAP_MISSED, and answers within 24
        cycles of its address, in request order
-     - ``test_map_read_bound_no_strobe`` (top); ``test_map_read_wait_bound``
-       (monitor unit)
-     - None yet
+     - ``test_map_read_bound_no_strobe`` (top); ``read_waits_for_a_free_port``,
+       ``read_bound_under_full_load`` (monitor unit);
+       ``monitor_read_cycles``, ``monitor_reads_in_order`` (regs unit,
+       against a monitor answering in 1 to 20 cycles);
+       ``test_occ_read_may_cost_one_hit`` (model); ``a_read_bound``,
+       ``a_missed_forced`` (monitor checker)
+     - ``akt_pixel_monitor_cover.c_read_free_port``,
+       ``akt_pixel_monitor_cover.c_read_bound_idle``,
+       ``akt_pixel_monitor_cover.c_map_missed``,
+       ``akt_regs_monitor_checker.c_slow_monitor_read``,
+       ``akt_regs_monitor_checker.c_read_behind_monitor_read``
    * - F80
      - Intervals aligned to NOW, an interval count that starts again at a new
        interval number, nomination at HOT_NOMINATE unless a candidate or an
        entry holds the pixel, NOMINATIONS and NOMINATIONS_LOST
-     - ``test_nomination_and_confirmation`` (monitor unit)
-     - None yet
+     - ``nomination_once_for_consecutive_hits``, ``lost_nominations``,
+       ``candidate_end_at_every_strobe_rate``,
+       ``end_crossing_across_the_wrap_of_now``,
+       ``random_traffic_short_intervals``, ``random_traffic_busy_regions``,
+       ``random_traffic_guarded`` (monitor unit); ``every_link_detects``
+       (monitors unit); ``test_hot_pixels_masked_automatically`` (top);
+       ``test_region_count_restarts_at_nomination`` (model);
+       ``a_candidates_unique`` (monitor checker)
+     - ``akt_pixel_monitor_cover.c_nomination``,
+       ``akt_pixel_monitor_cover.c_nomination_blocked``,
+       ``akt_pixel_monitor_cover.c_interval_restart``
    * - F81
      - Confirmation, with a candidate's count saturating at 65,535, the lowest
        free entry with the automatic bit, HOT_MASKED, MASK_FULL, a pixel
        already held dropped, the entry in place within 16 cycles of the
        strobe, and HOT_CLEAR freeing the automatic entries
-     - ``test_nomination_and_confirmation``,
-       ``test_stuck_pixel_interval_16_and_20`` (monitor unit);
-       ``test_mask_hot_pixel_mid_window`` (top)
-     - None yet
+     - ``candidate_count_saturates``, ``mask_full``, ``hot_clear``,
+       ``stuck_pixel_at_interval_16`` (monitor unit);
+       ``stuck_pixel_at_interval_20`` (monitor unit, long);
+       ``test_hot_pixels_masked_automatically``,
+       ``test_full_mask_table_and_candidates``,
+       ``test_hot_clear_and_freed_entries``,
+       ``test_mask_hot_pixel_mid_window`` (top);
+       ``test_hot_pixel_confirmed_and_masked``,
+       ``test_hot_clear_frees_automatic_entries`` (model)
+     - ``akt_pixel_monitor_cover.c_confirmation``,
+       ``akt_pixel_monitor_cover.c_candidate_saturated``,
+       ``akt_pixel_monitor_cover.c_insert_dropped``,
+       ``akt_pixel_monitor_cover.c_hot_clear_automatic``,
+       ``akt_regs_monitor_checker.c_hot_clear``
    * - F82
      - A write of HOT_INTERVAL, HOT_NOMINATE or HOT_THRESHOLD restarts every
        candidate, and one of ``MASK_LINKS`` or ``AUTO_LINKS`` the candidates
        of the links whose bit changed, with the region counts kept
-     - ``test_restart_on_register_writes`` (monitor unit)
-     - None yet
+     - ``register_changes_mid_interval``, ``restart_and_datapath_reset``
+       (monitor unit); ``pulses_meet_the_response`` (regs unit, the restart
+       bits in the ``BVALID`` cycle); ``test_detection_registers_written_mid_interval``
+       (top); ``test_restart_on_a_register_write`` (model)
+     - ``akt_pixel_monitor_cover.c_restart_held``,
+       ``akt_regs_monitor_checker.c_restart_some_links``
    * - F83
      - The mask tables and maps hold through a disable, the drain and the
        idle time, and candidates are confirmed during the drain and freed at
        its end
-     - ``test_monitor_disable_drain`` (top)
-     - None yet
+     - ``test_monitor_disable_drain`` (top);
+       ``test_candidates_confirm_in_the_drain_and_go_at_its_end`` (model)
+     - None
    * - F84
      - Reset frees every entry and candidate and empties every map, and an
        access in the first cycle after reset is taken
-     - ``test_monitor_reset_in_mid_traffic_and_first_cycle`` (top)
-     - None yet
+     - ``test_monitor_reset_in_mid_traffic_and_first_cycle`` (top);
+       ``reset_in_mid_traffic``, ``datapath_reset_in_mid_traffic`` (monitor
+       unit); ``reset_with_every_link_busy`` (monitors unit);
+       ``reset_with_requests_open`` (regs unit)
+     - None
    * - F85
      - The monitor registers at their offsets with their reset values, the
        16-bit register address, MASK reads and writes, MASK_COUNT, OCC,
        and the six monitor counters of each link, saturating and cleared by
        COUNTER_CLEAR, which leaves the entries' counts and the map alone
-     - ``test_mask_register_rules`` (top, links16 and links4)
-     - None yet
+     - ``test_mask_register_rules`` (top); ``header_matches_the_map``,
+       ``settings_ranges_and_outputs``, ``mask_writes``,
+       ``monitor_counters``, ``random_monitor_accesses`` (regs unit); ``table_writes_and_reads`` (monitor unit);
+       ``link_selection`` (monitors unit); ``test_register_reads_and_ranges``,
+       ``test_counter_clear_and_model_without_monitors`` (model)
+     - ``akt_regs_monitor_checker.c_mask_free``,
+       ``akt_regs_monitor_checker.c_mask_write_held_response``,
+       ``akt_regs_monitor_checker.c_mask_response_taken_at_once``,
+       ``akt_regs_monitor_checker.c_read_and_write_at_monitors``
    * - F86
      - With every monitor register at its reset value, fragments and
        counters are as without the monitors
-     - Every existing top-level test, unchanged
-     - None yet
+     - Every existing top-level test, unchanged;
+       ``test_hand_cases_unchanged_with_the_monitors_at_reset`` (model)
+     - None
    * - F87
      - At HOT_INTERVAL 12 and HOT_THRESHOLD 64, every pixel firing in 5 % of
        crossings or more is masked within three intervals of starting to
        fire, and no pixel firing in under 1 % of crossings is ever masked
-     - ``test_hot_pixel_targets`` (long)
+     - ``test_hot_pixel_targets`` (long, hotpixel160k);
+       ``test_hot_pixel_targets_shortened`` (top, targets_mask, at
+       HOT_INTERVAL 8, which holds the pixels at 5 % or more to being masked
+       by the end of the run and reports their delays)
      - None
    * - F88
      - A link whose stuck pixel was being policed has no policer drops once
        the pixel is masked
-     - ``test_stuck_pixel_policer_drops_stop`` (top)
+     - ``test_stuck_pixel_policer_drops_stop`` (top, targets_mask, at
+       HOT_INTERVAL 8); ``test_stuck_pixel_policer_drops_stop_at_interval_12``
+       (long, policer60k)
      - None
    * - F89
      - With masking and detection on for every link, at the load of F46,
        nothing is lost and the readout time's 99.9th percentile stays under
        600 cycles
-     - ``test_lossless_with_monitors_100k_cycles`` (long)
+     - ``test_lossless_with_monitors_100k_cycles`` (long, monitors100k)
      - None
    * - F90
      - On a clustered link masked hits never reach the finder, and the rule
        of Stored and dropped words holds for the unmasked hits
-     - ``test_mask_clustered_links`` (top, cluster16)
-     - None yet
+     - ``test_mask_clustered_links``, ``test_mask_roi_and_cluster_fragments``
+       (top); ``test_masked_with_cluster_words`` (matcher unit)
+     - None
 
 Error cases
 -----------
@@ -1083,27 +1168,37 @@ Error cases
      - A MASK write with any of bits 29:23 set, with VALID 0 and a pixel
        bit set, or with a pixel that another entry of the link holds gets
        SLVERR and changes nothing
-     - ``test_mask_register_rules`` (top);
-       ``test_mask_duplicate_write_and_insert`` (monitor unit)
-     - None yet
+     - ``test_mask_register_rules``, ``test_duplicate_mask_write_refused``
+       (top, duplicates of automatic and of software entries);
+       ``duplicate_write_refused`` (monitor unit); ``mask_writes``,
+       ``random_monitor_accesses`` (regs unit);
+       ``test_duplicate_pixel_refused``, ``test_table_rules`` (model)
+     - ``akt_pixel_monitor_cover.c_write_refused``,
+       ``akt_regs_monitor_checker.c_mask_write_refused``
    * - E19
      - HOT_INTERVAL outside 8 to 20, HOT_NOMINATE or HOT_THRESHOLD of 0, and
        bits at or above NUM_LINKS in ``MASK_LINKS``, ``AUTO_LINKS``,
        ``HOT_CLEAR`` or ``MAP_CLEAR`` get SLVERR
-     - ``test_mask_register_rules`` (top, links16 and links4)
-     - None yet
+     - ``test_mask_register_rules`` (top); ``settings_ranges_and_outputs``,
+       ``pulses_meet_the_response`` (regs unit);
+       ``test_register_reads_and_ranges`` (model)
+     - None. The refusals are seen at the port only
    * - E20
      - Writes to MASK_COUNT, OCC and the monitor counters, the words 0x818
        and 0x81C + 32l, the monitor blocks of links at or above NUM_LINKS and
        every other unmapped 16-bit address get SLVERR, and reads of them
        return 0
-     - ``test_mask_register_rules`` (top, links16 and links4)
-     - None yet
+     - ``test_mask_register_rules`` (top); ``wide_map_errors`` (regs unit)
+     - None. The refusals are seen at the port only
    * - E21
      - A confirmation into a full mask table counts in MASK_FULL, and a
        nomination with every candidate held in NOMINATIONS_LOST
-     - ``test_nomination_and_confirmation`` (monitor unit)
-     - None yet
+     - ``mask_full``, ``lost_nominations`` (monitor unit);
+       ``test_full_mask_table_and_candidates`` (top);
+       ``test_mask_full``, ``test_nomination_lost_with_four_candidates``
+       (model)
+     - ``akt_pixel_monitor_cover.c_mask_full``,
+       ``akt_pixel_monitor_cover.c_nomination_lost``
 
 Corner cases
 ------------
@@ -1249,61 +1344,88 @@ specification of ``doc/interface.rst``.
    * - C21
      - A hit masked in the cycle in which h closes its crossing sets that
        list's masked flag or none, and never another list's
-     - ``test_masked_hits_in_the_cycle_of_a_closing_strobe`` (top)
-     - None yet
+     - ``test_masked_hits_in_the_cycle_of_a_closing_strobe`` (top, the
+       closing strobe at every phase); ``a_close_masked`` (ingress checker)
+     - None
    * - C22
      - A mask write, ``MASK_LINKS``, ``HOT_CLEAR``, ``MAP_CLEAR`` or a
        detection register write applies exactly to the words presented from
        its ``BVALID`` cycle on
      - ``test_mask_write_applies_from_bvalid`` (top, hits in every cycle
-       around the write); ``test_map_clear_every_phase`` (monitor unit)
-     - None yet
+       around the write), ``test_map_clear_mid_burst`` (top);
+       ``test_mask_change_around_word`` (ingress unit);
+       ``masked_hit_counts``, ``map_clear_every_phase``,
+       ``hot_nominate_at_every_tap_offset``,
+       ``auto_links_at_every_tap_offset``,
+       ``hot_interval_at_every_tap_offset``,
+       ``nomination_sees_the_table_of_its_word`` (monitor unit);
+       ``pulses_meet_the_response`` (regs unit);
+       ``test_masking_from_the_bvalid_cycle_of_the_write``,
+       ``test_hot_clear_unmasks_from_its_bvalid_cycle`` (model)
+     - None
    * - C23
      - A MASK write and a confirmation into the same entry, or of the same
        pixel, in one cycle, and a write of a pixel that a confirmation has
        just put in another entry
-     - ``test_mask_duplicate_write_and_insert`` (monitor unit)
-     - None yet
+     - ``write_against_insert`` (monitor unit, the write in every cycle
+       around the insert); ``test_mask_write_meets_confirmation`` (top);
+       ``test_write_wins_over_an_insert_of_the_same_cycle``,
+       ``test_write_in_the_span_of_an_insert`` (model)
+     - ``akt_pixel_monitor_cover.c_write_meets_insert``,
+       ``akt_pixel_monitor_cover.c_insert_beside_claim``
    * - C24
      - HOT_CLEAR and a confirmation in one cycle, either outcome
-     - ``test_mask_duplicate_write_and_insert`` (monitor unit)
-     - None yet
+     - ``hot_clear_against_insert`` (monitor unit, the clear in every cycle
+       around the insert); ``test_hot_clear_or_restart_just_after_a_confirming_strobe``
+       (model)
+     - ``akt_pixel_monitor_cover.c_hot_clear_meets_insert``
    * - C25
      - An OCC read and a hit of its region in one cycle, either order
-     - ``test_map_forwarding_same_region`` (monitor unit)
-     - None yet
+     - ``read_waits_for_a_free_port`` (monitor unit, each read presented
+       with a hit of its region); ``forwarding_distances``, and the random
+       runs of the monitor unit
+     - ``akt_pixel_monitor_cover.c_read_forward``
    * - C26
      - An OCC read while the link taps a hit of a new region in every cycle
-     - ``test_map_read_bound_no_strobe`` (top);
-       ``test_map_read_wait_bound`` (monitor unit)
-     - None yet
+     - ``test_map_read_bound_no_strobe`` (top); ``read_bound_under_full_load``
+       (monitor unit); ``test_occ_read_with_the_port_held_costs_exactly_one``
+       (model)
+     - ``akt_pixel_monitor_cover.c_read_bound``
    * - C27
      - Two hits of one pixel in consecutive cycles that reach the nomination
        count nominate it once
-     - ``test_nomination_once_for_consecutive_hits`` (monitor unit)
-     - None yet
+     - ``nomination_once_for_consecutive_hits`` (monitor unit, hits 1 to 4
+       cycles apart); ``test_two_hits_of_one_pixel_nominate_once`` (model)
+     - ``akt_pixel_monitor_cover.c_nomination_blocked``
    * - C28
      - Detection register, ``MASK_LINKS`` and ``AUTO_LINKS`` writes in the
        middle of an interval
-     - ``test_restart_on_register_writes`` (monitor unit)
-     - None yet
+     - ``register_changes_mid_interval`` (monitor unit);
+       ``test_detection_registers_written_mid_interval`` (top)
+     - ``akt_pixel_monitor_cover.c_restart_held``
    * - C29
      - Hits and nominations of a pixel in the 16 cycles after the strobe
        that ends its candidate's interval
-     - ``test_nomination_and_confirmation`` (monitor unit, hits in every
-       cycle after the strobe)
-     - None yet
+     - ``stuck_pixel_at_interval_16`` (monitor unit, hits in every cycle
+       after the strobe, none of them nominating), and the random runs of
+       the monitor unit. A directed test of nominations in those cycles is
+       not written
+     - None
    * - C30
      - A disable or reset while candidates are held
      - ``test_monitor_disable_drain``,
-       ``test_monitor_reset_in_mid_traffic_and_first_cycle`` (top)
-     - None yet
+       ``test_monitor_reset_in_mid_traffic_and_first_cycle`` (top);
+       ``restart_and_datapath_reset``, ``reset_in_mid_traffic``,
+       ``datapath_reset_in_mid_traffic`` (monitor unit)
+     - None
    * - C31
      - A region counted again 256 intervals later carries its interval count
        on, and a change of HOT_INTERVAL does the same, which only brings a
        spurious nomination
-     - ``test_interval_number_aliasing`` (monitor unit)
-     - None yet
+     - ``interval_number_wrap`` (monitor unit, 255, 256, 257 and 512
+       intervals later); ``test_interval_number_wraps_after_256_intervals``
+       (model). A test of the change of HOT_INTERVAL is not written
+     - None
 
 Design review
 -------------
@@ -1627,25 +1749,36 @@ Row R1 maps case 1 of ``doc/design_review.rst``, R2 maps case 2, and so on.
    * - R58
      - Masked lists are flagged and named in the masked-links word, and the
        accounting holds with the masked hits
-     - ``test_mask_hot_pixel_mid_window`` (top)
-     - None yet
+     - ``test_mask_hot_pixel_mid_window``, ``test_masking_with_quota_drops``
+       (top); ``test_masked_links_word`` (matcher unit)
+     - ``akt_match_frontend_checker.c_masked_fragment``
    * - R59
      - MAP_CLEAR does not bring back the count of a hit in flight
-     - ``test_map_clear_every_phase`` (monitor unit)
-     - None yet
+     - ``map_clear_every_phase`` (monitor unit);
+       ``test_map_clear_mid_burst`` (top)
+     - ``akt_pixel_monitor_cover.c_clear_in_add``,
+       ``akt_pixel_monitor_cover.c_clear_in_write``
    * - R60
      - A pixel firing in every crossing at HOT_INTERVAL 16 and 20 is masked
-     - ``test_stuck_pixel_interval_16_and_20`` (monitor unit)
-     - None yet
+     - ``stuck_pixel_at_interval_16`` (monitor unit);
+       ``stuck_pixel_at_interval_20`` (monitor unit, long);
+       ``candidate_count_saturates`` (monitor unit)
+     - ``akt_pixel_monitor_cover.c_candidate_saturated``
    * - R61
      - Masking moves no enable, disable or resync by a cycle
-     - ``test_mask_enable_disable_resync_cycles`` (top)
-     - None yet
+     - ``test_mask_enable_disable_resync_cycles``,
+       ``test_enable_and_disable_take_effect_at_bvalid_masked``,
+       ``test_relock_on_e_carries_the_drops_since_the_unlock_masked`` (top)
+     - None
    * - R62
      - No pixel is held by two mask entries
-     - ``test_mask_duplicate_write_and_insert`` (monitor unit)
-     - None yet
+     - ``duplicate_write_refused``, ``write_against_insert`` (monitor unit);
+       ``test_duplicate_mask_write_refused``,
+       ``test_mask_write_meets_confirmation`` (top); ``a_mask_unique``
+       (monitor checker)
+     - ``akt_pixel_monitor_cover.c_write_meets_insert``
    * - R63
      - A map read answers within 24 cycles when the strobe stops
-     - ``test_map_read_bound_no_strobe`` (top)
-     - None yet
+     - ``test_map_read_bound_no_strobe`` (top); ``monitor_read_cycles``
+       (regs unit)
+     - ``akt_pixel_monitor_cover.c_read_bound``
