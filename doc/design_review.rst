@@ -18,7 +18,7 @@ to 63. That pass also recounted the monitors' flops (about 1,400 a link)
 and the margin of a quiet pixel below the confirmation count (over
 4 x 10\ :sup:`4` times its rate), which the architecture now gives. Each
 row gives the failing case, its severity, the fix, and the test or run that
-covers it. The tests named for cases 58 to 63 are not yet written.
+covers it.
 
 .. list-table::
    :header-rows: 1
@@ -595,7 +595,8 @@ covers it. The tests named for cases 58 to 63 are not yet written.
        lists has bit 25 of header word 0 set and a masked-links word, and
        for those parts stored + dropped + masked equals the hits sent. The
        flag does not end a part.
-     - ``test_mask_hot_pixel_mid_window`` (top)
+     - ``test_mask_hot_pixel_mid_window``, ``test_masking_with_quota_drops``
+       (top); ``test_masked_links_word`` (matcher unit)
    * - 59
      - ``MAP_CLEAR`` brings back the old count of a hit in flight. A hit
        reads row r with a count of 10\ :sup:`6` a cycle before the clear
@@ -605,7 +606,8 @@ covers it. The tests named for cases 58 to 63 are not yet written.
      - The clear also marks as invalid the row data that hits in flight
        have read, so the map counts exactly the hits of words presented
        from the write's ``BVALID`` cycle on.
-     - ``test_map_clear_every_phase`` (monitor unit)
+     - ``map_clear_every_phase`` (monitor unit, the clear at every cycle
+       phase of a burst on one region); ``test_map_clear_mid_burst`` (top)
    * - 60
      - A stuck pixel escapes through a wrapping candidate count. At
        HOT_INTERVAL 16 a pixel firing in every crossing brings a 16-bit count
@@ -613,8 +615,10 @@ covers it. The tests named for cases 58 to 63 are not yet written.
        every interval.
      - medium
      - The candidate count saturates at 65,535.
-     - ``test_stuck_pixel_interval_16_and_20`` (monitor unit, a pixel
-       firing in every cycle and in every crossing)
+     - ``stuck_pixel_at_interval_16`` (monitor unit) and
+       ``stuck_pixel_at_interval_20`` (monitor unit, long), a pixel firing
+       in every cycle and in every crossing; ``candidate_count_saturates``
+       (monitor unit)
    * - 61
      - A stage added for the mask moves enable, disable and resync by a
        cycle. With the word delayed and the controls not, the hit of the
@@ -624,8 +628,10 @@ covers it. The tests named for cases 58 to 63 are not yet written.
      - The compare runs in the lane's extension stage and adds no cycle.
        Should a stage be added, every control that the lane samples is
        delayed with the word.
-     - ``test_mask_enable_disable_resync_cycles`` (top, the enable, disable
-       and resync cycle checks with masking on)
+     - ``test_mask_enable_disable_resync_cycles``,
+       ``test_enable_and_disable_take_effect_at_bvalid_masked``,
+       ``test_relock_on_e_carries_the_drops_since_the_unlock_masked`` (top,
+       the enable, disable and resync cycle checks with masking on)
    * - 62
      - One pixel can sit in two mask entries. Software writes P into entry 7
        while P is automatic entry 2, or a confirmation of P meets a software
@@ -634,8 +640,10 @@ covers it. The tests named for cases 58 to 63 are not yet written.
      - low
      - A write of a pixel that another valid entry holds gets SLVERR, and a
        confirmation whose pixel a write of the same cycle sets is dropped.
-     - ``test_mask_duplicate_write_and_insert`` (monitor unit, with the
-       monitor checker's assertion that no pixel is held twice)
+     - ``duplicate_write_refused``, ``write_against_insert`` (monitor
+       unit, with the monitor checker's assertion that no pixel is held
+       twice); ``test_duplicate_mask_write_refused``,
+       ``test_mask_write_meets_confirmation`` (top)
    * - 63
      - A map read has no bound in cycles. When the strobe stops and a
        locked link sends a hit of a new region in every cycle, the read
@@ -645,4 +653,5 @@ covers it. The tests named for cases 58 to 63 are not yet written.
      - After 16 cycles of waiting the read takes the port, and the one hit
        that loses its count is counted in ``MAP_MISSED``. The response comes
        at most 24 cycles after the address.
-     - ``test_map_read_bound_no_strobe`` (top)
+     - ``test_map_read_bound_no_strobe`` (top); ``read_bound_under_full_load``
+       (monitor unit); ``monitor_read_cycles`` (regs unit)
