@@ -1723,6 +1723,15 @@ register-to-register path has 614 ps of slack.
 Downstream
 ~~~~~~~~~~
 
+The masked flag travels with the list's close, the same way as the list's
+dropped count. Say link 5 masks pixel P and sends A, P and B in crossing
+100. The lane closes crossing 100 with ``masked`` set, and the ingress queue
+writes the flag into the marker of crossing 100. The network carries the
+marker like any other word, and bank 9, which holds that list, copies the
+flag into the list's directory entry. A fragment whose window holds
+crossing 100 then has bit 25 of header word 0 set and names link 5 in its
+masked-links word, and its link word counts A and B as stored.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 78
@@ -1732,16 +1741,26 @@ Downstream
    * - Link ingress
      - The mask compare in the extension stage, the masked hit in the check
        stage, the tap, and the ``masked`` bit of ``close_info_t``
-   * - Ingress queues, network, banks
-     - The marker carries the ``masked`` bit, taken from the top of its
-       reserved bits, into the directory entry
+   * - Ingress queues
+     - The marker carries the ``masked`` bit in the bit above its flags,
+       taken from its reserved bits. A close that merges with the pending
+       close ORs its masked bit into it, so the merged run has the flag on
+       its first crossing. The later crossings of a run are sent with the
+       masked bit clear, as their dropped count is
+   * - Network
+     - None. The bit rides in the marker's data
+   * - Banks
+     - A closing marker's masked bit goes into the list's directory entry
+       unchanged. The bank's own drops never set it
    * - Crossing directory
      - One more flag bit per list entry
    * - Matcher front end
-     - ORs the lists' masked bits of every carried link over the window into
-       the masked-links word. The sequencer adds a header step for it after
-       the mask word and the cluster mask word, and sets bit 25 of header
-       word 0. The masked bit does not end a part
+     - ORs the masked bits of the lists of each carried link over the
+       window into the masked-links word, also from the lists read after the
+       link's part has ended. An expired fragment reads no list, so it is
+       never marked. The sequencer adds a header step (``SEQ_MASKED``) for
+       the word after the mask word and the cluster mask word, and sets
+       bit 25 of header word 0. The masked bit does not end a part
    * - Registers
      - The detection registers, ``MASK_LINKS``, ``AUTO_LINKS``,
        ``HOT_CLEAR``, ``MAP_CLEAR``, the ``MASK``, ``MASK_COUNT`` and
