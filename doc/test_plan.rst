@@ -910,8 +910,9 @@ build, and the register unit's monitor tests run at 16, 8 and 4 links.
        one region in consecutive cycles count exactly, and COUNTER_CLEAR
        leaves the map alone. The saturation at 2\ :sup:`32` - 1 is not
        tested
-     - ``test_map_counts_and_clear`` (top, with a policed link, a late link,
-       a masked link and COUNTER_CLEAR in mid-traffic);
+     - ``test_map_counts_and_clear`` (top, with a policed link, a masked
+       link and COUNTER_CLEAR in mid-traffic); ``test_mask_random`` (ingress
+       unit, the tap of policed and late hits against the lane model);
        ``forwarding_distances`` (monitor unit, hits of one region 1 to 6
        cycles apart); ``map_count_beyond_sixteen_bits`` (monitor unit, a
        count past 2\ :sup:`17`); ``random_traffic_every_link`` (monitors
