@@ -121,14 +121,17 @@ module akt_close_horizon
   // compared straight from the registers and the standings pick the winner,
   // so only one 32-bit compare lies between group_min and lanes_min.
   xing_t [GroupSize-1:0] group_pick;
+  xing_t [GroupSize-1:0] group_distance;
   logic [GroupSize-1:0][GroupSize-1:0] group_ahead;
   logic [GroupSize-1:0] group_wins;
   xing_t lanes_earliest;
+  xing_t lanes_earliest_distance;
   xing_t lanes_min;
   xing_t floor_second;
 
   for (genvar group = 0; group < GroupSize; group++) begin : g_pick
     assign group_pick[group] = group_min[group%NumGroups];
+    assign group_distance[group] = now - group_min[group%NumGroups];
   end
 
   // group_ahead[j][i]: group j is strictly earlier than group i, for j above
@@ -155,21 +158,25 @@ module akt_close_horizon
       end
     end
     lanes_earliest = '0;
+    lanes_earliest_distance = '0;
     for (int i = 0; i < GroupSize; i++) begin
       lanes_earliest = lanes_earliest | (group_wins[i] ? group_pick[i] : '0);
+      lanes_earliest_distance = lanes_earliest_distance | (group_wins[i] ? group_distance[i] : '0);
     end
   end
 
   // Distances back from the count of the next cycle's word_now, registered
   // with the candidates, so that the horizon's own distance only selects
-  // among registers after its compares
+  // among registers after its compares. Each group's distance is taken
+  // beside the compares and the winner's is picked, so that no subtract
+  // follows the minimum.
   xing_t lanes_distance;
   xing_t floor_distance;
 
   always_ff @(posedge clk) begin
     lanes_min <= lanes_earliest;
     floor_second <= floor_first;
-    lanes_distance <= now - lanes_earliest;
+    lanes_distance <= lanes_earliest_distance;
     floor_distance <= now - floor_first;
   end
 

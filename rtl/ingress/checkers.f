@@ -1,3 +1,4 @@
 akt_link_ingress_checker.sv
 akt_link_lane_checker.sv
+akt_close_horizon_checker.sv
 akt_link_ingress_cover.sv
