@@ -103,6 +103,7 @@ module akt_match_output
 
   logic [SlotW-1:0] base_slot;
   logic [SlotW-1:0] base_after;
+  logic [WindowW-1:0] head0_lists_q;
   logic patch_found;
   logic [HitW-1:0] patch_word_now;
   logic [ListCountW-1:0] patch_pad_now;
@@ -238,8 +239,11 @@ module akt_match_output
   // First slot of the head item, after the lists left of the current item.
   // It is kept in a register that steps past a link item's lists when the
   // item is taken, because the sum of the oldest slot and the lists left
-  // reached every rotation of the patch after its adder.
-  assign base_after = base_slot + SlotW'(head0_lists);
+  // reached every rotation of the patch after its adder. The head's lists
+  // come from a register for the same reason, because the item queue's read
+  // multiplexer ahead of this adder put the second patch's rotation past the
+  // cycle.
+  assign base_after = base_slot + SlotW'(head0_lists_q);
 
   // Patch of the head item, and of the item behind it, whose first list
   // follows the head's lists
@@ -282,13 +286,14 @@ module akt_match_output
       .head_empty(patch_empty_now)
   );
 
-  // The head item's link flag is a register, found a cycle ahead for each
-  // count of items the fetch can take and for reset, with this cycle's
-  // writes. This keeps the item queue's read multiplexer off the fetch
-  // decision.
+  // The head item's link flag and lists are registers, found a cycle ahead
+  // for each count of items the fetch can take and for reset, with this
+  // cycle's writes. This keeps the item queue's read multiplexer off the
+  // fetch decision and the patch rotation.
   logic [ITEM_DEPTH-1:0] queue_item_link;
   logic [3:0][ItemPtrW-1:0] link_ptr;
   logic [3:0] link_after;
+  logic [3:0][WindowW-1:0] lists_after;
 
   for (genvar entry = 0; entry < ITEM_DEPTH; entry++) begin : g_item_link
     assign queue_item_link[entry] = queue_item_lists[entry] != '0;
@@ -301,10 +306,12 @@ module akt_match_output
 
   for (genvar taken = 0; taken < 4; taken++) begin : g_link_after
     always_comb begin
-      link_after[taken] = queue_item_link[link_ptr[taken]];
+      link_after[taken]  = queue_item_link[link_ptr[taken]];
+      lists_after[taken] = queue_item_lists[link_ptr[taken]];
       for (int index = 0; index < 2; index++) begin
         if (item_valid[index] && ItemPtrW'(item_write_ptr + index) == link_ptr[taken]) begin
-          link_after[taken] = item_lists[index] != '0;
+          link_after[taken]  = item_lists[index] != '0;
+          lists_after[taken] = item_lists[index];
         end
       end
     end
@@ -316,6 +323,14 @@ module akt_match_output
     end else begin
       head0_link <= (pop_items == 2'd0 && link_after[0]) || (pop_items == 2'd1 && link_after[1]) ||
           (pop_items == 2'd2 && link_after[2]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      head0_lists_q <= lists_after[3];
+    end else begin
+      head0_lists_q <= lists_after[pop_items];
     end
   end
 

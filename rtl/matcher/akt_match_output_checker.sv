@@ -16,6 +16,7 @@ module akt_match_output_checker #(
     input int         lists_left,
     input logic       base_in_step,
     input logic       link_in_step,
+    input logic       lists_in_step,
     input logic       out_valid,
     input logic       out_ready,
     input logic       out_last,
@@ -55,6 +56,11 @@ module akt_match_output_checker #(
   // on an empty queue.
   a_head_link :
   assert property (@(posedge clk) disable iff (rst) link_in_step);
+
+  // So do the head item's registered lists, which give the second patch its
+  // first slot
+  a_head_lists :
+  assert property (@(posedge clk) disable iff (rst) lists_in_step);
 
   // The transfer holds while the builder is not ready
   a_out_stable :
@@ -102,6 +108,7 @@ bind akt_match_output akt_match_output_checker #(
     .lists_left(int'(lists_left)),
     .base_in_step(base_slot == oldest_slot + (in_list ? SlotW'(lists_left) : '0)),
     .link_in_step(!head0_ok || head0_link == (head0_lists != '0)),
+    .lists_in_step(!head0_ok || head0_lists_q == head0_lists),
     .out_valid(out_valid),
     .out_ready(out_ready),
     .out_last(out_last),
