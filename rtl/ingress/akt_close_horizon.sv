@@ -120,7 +120,16 @@ module akt_close_horizon
   // leaves the minimum unchanged. As in the first stage, every pair is
   // compared straight from the registers and the standings pick the winner,
   // so only one 32-bit compare lies between group_min and lanes_min.
+  // Each group's distance is summed in two halves, the upper one for either
+  // carry. The halves are kept, because synthesis otherwise moves the
+  // winner's select ahead of one shared subtract, which puts the subtract
+  // back behind the compares.
+  localparam int HalfW = XingW / 2;
+
   xing_t [GroupSize-1:0] group_pick;
+  (* keep *) logic [GroupSize-1:0][HalfW:0] distance_lower;
+  (* keep *) logic [GroupSize-1:0][XingW-HalfW-1:0] distance_upper;
+  (* keep *) logic [GroupSize-1:0][XingW-HalfW-1:0] distance_upper_carried;
   xing_t [GroupSize-1:0] group_distance;
   logic [GroupSize-1:0][GroupSize-1:0] group_ahead;
   logic [GroupSize-1:0] group_wins;
@@ -131,7 +140,15 @@ module akt_close_horizon
 
   for (genvar group = 0; group < GroupSize; group++) begin : g_pick
     assign group_pick[group] = group_min[group%NumGroups];
-    assign group_distance[group] = now - group_min[group%NumGroups];
+    assign distance_lower[group] = {1'b0, now[HalfW-1:0]} +
+        {1'b0, ~group_min[group%NumGroups][HalfW-1:0]} + 1'b1;
+    assign distance_upper[group] = now[XingW-1:HalfW] + ~group_min[group%NumGroups][XingW-1:HalfW];
+    assign distance_upper_carried[group] = now[XingW-1:HalfW] -
+        group_min[group%NumGroups][XingW-1:HalfW];
+    assign group_distance[group] = {
+      distance_lower[group][HalfW] ? distance_upper_carried[group] : distance_upper[group],
+      distance_lower[group][HalfW-1:0]
+    };
   end
 
   // group_ahead[j][i]: group j is strictly earlier than group i, for j above
@@ -168,8 +185,7 @@ module akt_close_horizon
   // Distances back from the count of the next cycle's word_now, registered
   // with the candidates, so that the horizon's own distance only selects
   // among registers after its compares. Each group's distance is taken
-  // beside the compares and the winner's is picked, so that no subtract
-  // follows the minimum.
+  // beside the compares and the winner's is picked.
   xing_t lanes_distance;
   xing_t floor_distance;
 
