@@ -173,7 +173,13 @@ no time for the rest. The tests work in two ways.
   far NOW has run. The horizon's candidates and selects never reach a lane.
   The close horizon registers the distances of its two candidates (the
   lanes' minimum and the floor) in the stage that finds them, so its own
-  distance register only selects among registers after its compares.
+  distance register only selects among registers after its compares. The
+  lanes' minimum is one of up to four group minimums, so we subtract each
+  group's minimum from NOW beside the compares and let the compares pick
+  one of the four distances. Each of these subtracts is summed in two
+  16-bit halves, the upper one for either carry, and the halves are kept
+  apart in synthesis, which would otherwise share one subtract behind the
+  select.
 
 For example, with e = 1000 and NOW = 1040 when a header arrived, the
 close horizon holds 40 as the distance of e. A header that locks 30 steps
@@ -874,9 +880,10 @@ rotation, so they reach the rest of the stage late, behind long buffer
 trees. The patch compares its item with the head of the next cycle instead,
 once for each count of items the fetch can take (none, one or two), and the
 fetch's count picks one of the three results into a match register. The
-head item's link flag is registered in the same way, with the items written
-in that cycle, so the fetch decision starts from registers and not from the
-item queue's read multiplexer. The lists after an early cut are walked as usual,
+head item's link flag and its lists are registered in the same way, with
+the items written in that cycle, so the fetch decision and the first slot of
+the item behind the head (the head's first slot plus its lists) start from
+registers and not from the item queue's read multiplexer. The lists after an early cut are walked as usual,
 and the output stage fetches their rows and drops them, which frees their
 slots in order. The stage adds each early cut's left-out hits to the
 fragment's pad count and sets a link's trailer bit as each of its lists
