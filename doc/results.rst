@@ -181,14 +181,14 @@ constraints and the RTL of the release before.
      - ``make mutants``
    * - Full-size synthesis (16 links, 512 crossings, 16 triggers) at
        2,500 ps (target: no negative setup slack at the slow corner)
-     - 633,101 cells (182 macros), 183,774.0 um2, 105,447 registers, of
-       which the matcher holds 11,790. Worst slow-corner setup slack
-       -72.7 ps in the timing report (matcher, whose RTL did not change;
-       link ingress -38.8 ps, every other unit met), +22 ps in synthesis's
-       layout estimate. Not met on the final tree. Before the lanes' check
-       stage was rebuilt the worst slack was -85.1 ps in the link ingress,
-       and the tree before the lanes' change to NOW of a word's own cycle
-       met with +8.5 ps. The table by unit is below
+     - 679,440 cells (182 macros), 189,618.1 um2, 113,465 registers, of
+       which the matcher holds 11,902. Worst slow-corner setup slack
+       -42.0 ps in the timing report, in the link lanes' check stage
+       (every other unit met, the least by +61.4 ps), +21 ps in
+       synthesis's layout estimate. Not met on the final tree. Before the
+       close horizon's distance and the matcher's patch base were
+       reworked the worst slack was -119.2 ps, on the close horizon's
+       distance of the lanes' minimum. The table by unit is below
      - ``make synth``
    * - Lossless matching: 16 links at 75 % load, skew up to 8 crossings,
        latency 400, window 3, Poisson triggers at 1 MHz, 100,000 cycles
@@ -343,14 +343,17 @@ macros belong to the unit named in their instance, and each gate is counted
 with the unit of the register or macro it feeds. The slack is that of the
 worst slow-corner path that ends in the unit, with ideal clocks and before
 layout. The cells and registers are those of the final tree of this
-release. The five slack columns are the release before (its RTL and
+release. The seven slack columns are the release before (its RTL and
 constraints), that RTL under this release's design rules and a setup
 uncertainty of 150 ps (one run while the constraints were chosen; the final
 constraints have 200 ps), this release's tree before its last three changes
 (the tree of the eight-link layout), the tree before the lanes' check stage
-was rebuilt, and the final tree. Only the link ingress changed between the
-last two columns, so the other units' figures there show how far a unit
-moves between runs.
+was rebuilt, the tree just after it, the tree once the pixel monitors and
+the matcher's masked flag had joined the build, and the final tree, in
+which the close horizon and the matcher's output stage were reworked. Only
+the link ingress changed between the fourth and fifth columns, and only the
+close horizon and the matcher's output stage between the last two, so the
+other units' figures there show how far a unit moves between runs.
 
 .. list-table::
    :header-rows: 1
@@ -362,119 +365,159 @@ moves between runs.
      - Constraints alone (ps)
      - Before the last changes (ps)
      - Before the lane change (ps)
+     - After the lane change (ps)
+     - With the monitors (ps)
      - Final (ps)
    * - Link ingress
-     - 42,962
-     - 7,083
+     - 43,240
+     - 7,082
      - -194.2
      - -105.7
      - 8.5
      - -85.1
      - -38.8
+     - -119.2
+     - -42.0
    * - Cluster finders
-     - 89,973
+     - 90,632
      - 15,824
      - not built
      - not built
      - 71.9
      - 38.4
      - 119.0
+     - 116.7
+     - 61.4
    * - Ingress queues
-     - 114,920 and 16 macros
-     - 12,362
+     - 117,065 and 16 macros
+     - 12,378
      - 161.5
      - 19.5
      - 81.0
      - 91.5
      - 171.8
+     - 155.6
+     - 141.3
    * - Network
-     - 31,797
+     - 31,971
      - 7,424
      - 544.3
      - 652.9
      - 791.8
      - 657.4
      - 679.6
+     - 531.1
+     - 676.3
    * - Bank front ends (16)
-     - 44,668 and 80 macros
+     - 44,256 and 80 macros
      - 5,913
      - 301.3
      - 335.9
      - 344.5
      - 322.6
      - 395.0
+     - 257.3
+     - 363.9
    * - Cell allocators (16)
-     - 61,317
+     - 64,128
      - 17,552
      - 238.1
      - 59.9
      - 179.2
      - 164.9
      - 120.7
+     - 99.3
+     - 154.6
    * - Buffer manager
-     - 35,310
+     - 34,645
      - 5,318
      - 260.3
      - 311.3
      - 119.2
      - 104.6
      - 108.9
+     - 138.2
+     - 201.9
    * - Crossing directory
-     - 30,014 and 64 macros
-     - 4,388
+     - 30,336 and 64 macros
+     - 4,404
      - 143.7
      - 74.6
      - 167.8
      - 166.2
      - 37.0
+     - 84.0
+     - 221.3
    * - Garbage collector
-     - 14,204
+     - 14,134
      - 3,955
      - -41.0
      - 151.6
      - 239.2
      - 192.9
      - 53.8
+     - 136.6
+     - 112.3
    * - Trigger unit
-     - 19,423
+     - 19,391
      - 4,195
      - -27.5
      - 118.6
      - 173.1
      - 211.3
      - 128.0
+     - -1.3
+     - 82.2
    * - Matcher
-     - 98,545 and 22 macros
-     - 11,790
+     - 101,299 and 22 macros
+     - 11,902
      - -108.4
      - -60.7
      - 131.3
      - 319.4
      - -72.7
+     - 59.9
+     - 276.2
    * - Fragment builder
-     - 994
+     - 1,060
      - 272
      - 684.5
      - 689.3
      - 718.3
      - 729.3
      - 963.1
+     - 710.3
+     - 852.0
    * - Registers and counters
-     - 48,789
-     - 9,370
+     - 49,372
+     - 9,517
      - 413.4
      - 177.2
      - 216.1
      - 209.4
      - 273.8
+     - 128.7
+     - 248.1
+   * - Pixel monitors
+     - 37,727
+     - 7,728
+     - not built
+     - not built
+     - not built
+     - not built
+     - not built
+     - 721.3
+     - 693.6
    * - Block
-     - 632,919 and 182 macros
-     - 105,447
+     - 679,258 and 182 macros
+     - 113,465
      - -194.2
      - -105.7
      - 8.5
      - -85.1
      - -72.7
+     - -119.2
+     - -42.0
 
 How coverage is counted
 -----------------------
@@ -501,13 +544,19 @@ design as it stands are also listed in ``dv/known_failures.txt``, which
 limits of the specification, none of them corrupts data or hangs the block.
 
 * Full-size synthesis misses 400 MHz in its timing report (``make synth``)
-  by 72.7 ps on the final tree, with 633,101 cells (182 macros),
-  183,774.0 um2 and 105,447 registers. Synthesis's own layout estimate
-  meets the clock by 22 ps. The worst path is in the matcher's output patch
-  (``rot_stop_q``), whose RTL did not change and which met with +319.4 ps
-  in the run before. The link ingress misses by 38.8 ps, on the subtract
-  that gives the close horizon the distance of the lanes' minimum. The
-  lanes' check stage was rebuilt so that the deciding cycle holds compares
+  by 42.0 ps on the final tree, with 679,440 cells (182 macros),
+  189,618.1 um2 and 113,465 registers. Synthesis's own layout estimate
+  meets the clock by 21 ps. Every failing path lies inside a link lane,
+  from the check stage's word (``check_data``) through the successor's
+  case sums and the pick of one case into ``open_back`` and ``entry``.
+  The tree before had missed by 119.2 ps on the close horizon's distance
+  of the lanes' minimum, and by 1.3 ps in the trigger unit. The horizon now
+  subtracts each group's minimum from NOW beside the compares, in kept
+  halves (a first attempt without the keep was merged back into one
+  subtract behind the select and gave -216.7 ps), and the matcher's second
+  patch takes the head item's lists from a register. Earlier, the matcher's
+  output patch (``rot_stop_q``) had missed by 72.7 ps with unchanged RTL,
+  and the close horizon by 38.8 ps. The lanes' check stage was rebuilt so that the deciding cycle holds compares
   of registers only (see Link ingress in ``doc/architecture.rst``). Before
   that, the build missed by 85.1 ps on a path from a lane's
   ``check_lock_back`` through the lock test's 15-bit sum and compare into
