@@ -28,6 +28,17 @@ PROOFS = {
     "M50": dict(top="akt_match_frontend", size="NUM_LINKS",
                 lists=["rtl/akt_common.f", "rtl/macro_models/models.f", "rtl/matcher/files.f"],
                 sources=[], unpaired=None, seen=None),
+    # M80 cuts a lane's step back to 12 bits in the alias sum. A bound module
+    # proves with the pairs that the step is below 768 whenever the extension
+    # finds a lock, taking ORBIT_LEN to change only with its write strobe as the
+    # register block does. The alias sum and its tests are left unpaired, and
+    # the lock decision that reads them is paired.
+    "M80": dict(top="akt_link_ingress_tb", size="NUM_LINKS",
+                lists=["rtl/akt_common.f", "rtl/macro_models/models.f", "rtl/ingress/files.f"],
+                sources=["dv/unit/ingress/akt_link_ingress_tb.sv",
+                         "formal/mutants/akt_lock_back_bound.sv"],
+                unpaired=r"\.u_lane\.(u_lock_back_seen\.)?(check_alias_back|alias_far|lock_unique)$",
+                seen=None),
 }
 
 
