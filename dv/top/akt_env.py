@@ -92,6 +92,8 @@ class TopEnv:
         self.stimulus_base = 0
         self.model_options = {}
         self.unchecked_invariants = set()
+        # pixels that a test plants among the hits, whose words carry no crossing or sequence
+        self.free_pixels = set()
         self.check_reads = True
         self.commands = []
         self.command_presented = None
@@ -607,7 +609,9 @@ class TopEnv:
         def decode(hit):
             link, xing_bits, sequence = decode_hit(hit)
             # a link sending made-up crossings has no window to check its hits against
-            return None if link in self.unchecked_invariants else (link, xing_bits, sequence)
+            if link in self.unchecked_invariants or hit >> 9 in self.free_pixels:
+                return None
+            return link, xing_bits, sequence
 
         for cls, label in ((PHYS, "physics"), (SPY, "spy")):
             frames = epoch.frames[cls]
