@@ -1,21 +1,13 @@
 """Pixel traffic for the mask and map tests: hits spread over a link's pixels, and hot and stuck pixels."""
 
+from akt_regs import pixel_of
 from akt_traffic import COLUMNS, ROWS, hit_word, pixel_hit
 
 CHIPS = 16
 
 
-def pixel_of(hit):
-    return (hit >> 9) & 0x7FFFFF
-
-
 def make_pixel(chip, column, row):
     return ((chip & 0xF) << 19) | ((column & 0x1FF) << 10) | (row & 0x3FF)
-
-
-def region_of(pixel):
-    """Chip, column bit 8 and row bits 9:8, 128 regions a link."""
-    return ((pixel >> 18) << 2) | ((pixel >> 8) & 0x3)
 
 
 def pixel_word(pixel, rng):
@@ -23,15 +15,16 @@ def pixel_word(pixel, rng):
 
 
 class HotPixel:
-    """A pixel that fires in a fraction of the crossings from first to last. A stuck pixel takes every hit of its
-    link's crossings instead."""
+    """A pixel that fires in a fraction of the crossings from first to last, with hits hits each time. A stuck
+    pixel takes every hit of its link's crossings instead."""
 
-    def __init__(self, pixel, rate, first=1, last=1 << 30, stuck=False):
+    def __init__(self, pixel, rate, first=1, last=1 << 30, stuck=False, hits=1):
         self.pixel = pixel
         self.rate = rate
         self.first = first
         self.last = last
         self.stuck = stuck
+        self.hits = hits
         self.fired = []
 
     def active(self, xing):
@@ -42,8 +35,9 @@ class PixelTraffic:
     """The hits of one link's crossings, for a LinkPlan's cluster hook.
 
     build_links asks for every crossing of the plan in order from crossing 1, so the number of calls is the
-    crossing. The plan must therefore have no silent crossings. The background is either random pixels spread
-    over the link's 8.4 million, or the testbench's own hit encoding, which keeps the window and order checks.
+    crossing. The plan must therefore have no silent crossings. The background is random pixels spread over the
+    link's 8.4 million, the testbench's own hit encoding, which keeps the window and order checks, clusters from a
+    ClusterTraffic, or None.
     """
 
     def __init__(self, link, hot=(), background="random", first_xing=1, until=None):
@@ -65,6 +59,8 @@ class PixelTraffic:
         self.xing += 1
         if self.background == "random":
             hits = [self.random_hit(rng) for _ in range(count)]
+        elif hasattr(self.background, "crossing"):
+            hits = self.background.crossing(rng, count)
         elif self.background == "encoded":
             hits = [hit_word(self.link, xing, sequence, rng.getrandbits(9)) for sequence in range(count)]
         else:
@@ -78,7 +74,8 @@ class PixelTraffic:
                 hits = [pixel_word(hot.pixel, rng) for _ in range(count)]
                 hot.fired.append(xing)
             elif rng.random() < hot.rate:
-                hits.insert(rng.randint(0, len(hits)), pixel_word(hot.pixel, rng))
+                for _ in range(hot.hits):
+                    hits.insert(rng.randint(0, len(hits)), pixel_word(hot.pixel, rng))
                 hot.fired.append(xing)
         return hits
 
@@ -101,3 +98,47 @@ def quiet_pixel(rng, link, used=()):
         pixel = make_pixel(link & 0xF, rng.randrange(COLUMNS), rng.randrange(ROWS // 2, ROWS))
         if pixel not in used:
             return pixel
+
+
+def pixel_cycles(stimulus):
+    """The cycles in which each (link, pixel) is presented, in order."""
+    cycles = {}
+    for cycle, link, header, error, data in stimulus.records():
+        if not header and not error:
+            cycles.setdefault((link, pixel_of(data)), []).append(cycle)
+    return cycles
+
+
+def nomination_now(cycles, timeline, interval, nominate):
+    """NOW of the hit that nominates a pixel alone in its region, by the interval counts, or None."""
+    number = None
+    count = 0
+    for cycle in cycles:
+        now = timeline.now_at(cycle)
+        if now >> interval != number:
+            number = now >> interval
+            count = 0
+        count += 1
+        if count >= nominate:
+            return now
+    return None
+
+
+def remove_hits(stimulus, link, pixel, first_cycle, last_cycle):
+    """Take one link's hits of a pixel in cycles first_cycle to last_cycle out of the stimulus. Returns how many."""
+    bit = 1 << link
+    mask = ~(0xFFFFFFFF << (32 * link))
+    kept = []
+    removed = 0
+    for word in stimulus.words:
+        cycle, word_link, header, error, data = word
+        if (word_link == link and not header and not error and first_cycle <= cycle <= last_cycle
+                and pixel_of(data) == pixel):
+            stimulus.valid[cycle] &= ~bit
+            stimulus.data[cycle] &= mask
+            stimulus.sent_hits[link] -= 1
+            removed += 1
+        else:
+            kept.append(word)
+    stimulus.words = kept
+    return removed
