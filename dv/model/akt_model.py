@@ -4,9 +4,9 @@ import bisect
 import copy
 
 from akt_cluster import OPEN_CLUSTERS, PIXELS_MAX, ClusterFinder, cluster_words
-from akt_monitor import DEFERRED, Monitors, mask_alternatives, masked_state
 from akt_ecc import (CAPTURE_VALID, CORRECTED, DATA, INJECT_ARM, POINTER, POINTER_CODE, UNCORRECTABLE, CellErrors,
                      cluster_link_part, inject_mask, inject_refused, link_part, split_inject)
+from akt_monitor import Monitors, mask_alternatives, masked_state
 from akt_regs import (ADDR, BANK_COUNTERS, CTRL_COUNTER_CLEAR, CTRL_ENABLE, ERROR, FIELD_MAX, GLOBAL_COUNTERS, LATE,
                       LINK_CAP_BASE, LINK_COUNTERS, LINK_DROP_MAX, LINK_RESERVE_BASE, LOST, OKAY, OPCODE_ACCEPT,
                       OPCODE_ROI_ACCEPT, PHYS, SLVERR, SPY, TRUNCATED, header_word0, header_word3, link_word,
@@ -445,7 +445,9 @@ class Model:
     cluster_links are the links clustered by CLUSTER_ENABLE, given here until the register block has it. Their
     hits go through the cluster rule, and their lists are followed up to the finder only: the queue and the
     quota drop words after it, which the model leaves to the whole-cluster prefix rule.
-    xing_width is the width of a crossing in the build (AKT_XING_W), which sets the lag limits."""
+    xing_width is the width of a crossing in the build (AKT_XING_W), which sets the lag limits.
+    monitors maps the pixel monitors' registers and follows their mask tables, maps and detection (the monitor
+    attribute); without it their words are unmapped, as in a build without them."""
 
     def __init__(self, num_links=16, ring_depth=512, max_trig=16, arrival_xings=12, wild_links=(), cluster_links=(),
                  open_clusters=OPEN_CLUSTERS, pixels_max=PIXELS_MAX, cluster_register=False, xing_width=32,
@@ -533,7 +535,6 @@ class Model:
         self.injection = None
         self.injections = []
 
-        # With monitors, the pixel monitors' registers are mapped on the 16-bit register address
         self.monitor = Monitors(self) if monitors else None
 
     @property
@@ -1164,6 +1165,8 @@ class Model:
             lane.diverged_from = lane.cur if lane.cur is not None else lane.closed_upto
             self.expect.notes.append(f"link {lane.link}: {note}; its later lists are checked by the prefix rule")
         self.counters_loose[lane.link] = True
+        if self.monitor is not None:
+            self.monitor.loosen(lane.link)
 
     def unlock(self, lane, cycle, reason):
         hit_list = lane.lists[lane.cur]
@@ -1385,7 +1388,7 @@ class Model:
             late_list = lane.late_list
             late_list.sent.append(data)
             if cycle <= lane.late_until:
-                self.monitor_maybe_locked(lane, cycle, data)
+                self.monitor_maybe_locked(lane, late_list, cycle, data)
                 late_list.uncertain_hits("hit at the late close")
                 late_list.stored.append(data)
                 late_list.stored_cycles.append(cycle)
@@ -1399,7 +1402,7 @@ class Model:
             if open_list is not None:
                 open_list.sent.append(data)
                 if cycle <= lane.resync_until:
-                    self.monitor_maybe_locked(lane, cycle, data)
+                    self.monitor_maybe_locked(lane, open_list, cycle, data)
                     open_list.uncertain_hits("resync")
                     open_list.stored.append(data)
                     open_list.stored_cycles.append(cycle)
@@ -1443,15 +1446,18 @@ class Model:
                                       f"followed exactly")
         return True
 
-    def monitor_maybe_locked(self, lane, cycle, hit):
-        """A hit that may or may not have found its link locked is tapped or not."""
+    def monitor_maybe_locked(self, lane, hit_list, cycle, hit):
+        """A hit that may or may not have found its link locked is masked or tapped, or neither. A masked one
+        sets the masked flag of its list or of none."""
         if self.monitor is None:
             return
-        if self.monitor.compare(lane.link, cycle, hit)[0] is not None:
-            self.expect.errors.append(f"link {lane.link}: the hit in cycle {cycle} may find its link locked and "
-                                      f"its pixel masked")
+        verdict, entry = self.monitor.compare(lane.link, cycle, hit)
+        if verdict is None:
+            self.monitor.tap(lane.link, cycle, hit, certain=False)
             return
-        self.monitor.tap(lane.link, cycle, hit, certain=False)
+        self.monitor.mask_hit(lane.link, cycle, entry, certain=False)
+        hit_list.masked_maybe = True
+        self.uncounted[lane.link] += 1
 
     def header(self, lane, cycle, low):
         counters = self.lnk[lane.link]
@@ -2092,7 +2098,7 @@ class Model:
         if any(hit_list.errors for hit_list in lists):
             self.expect.errors.append(f"link {link} of {trigger.describe()}: a bank error in a list with hits "
                                       f"that may be masked")
-        combined = alternatives[0]
+        combined = copy.copy(alternatives[0])
         combined.alternatives = alternatives
         masked = {expectation.masked for expectation in alternatives}
         combined.masked = masked.pop() if len(masked) == 1 else None

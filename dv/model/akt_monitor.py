@@ -1,5 +1,6 @@
 """Reference model of the pixel monitors: mask tables, occupancy maps and hot-pixel detection."""
 
+import bisect
 import itertools
 
 from akt_regs import (CANDIDATES, MAP_REGIONS, MAP_READ_WAIT, MASK_AUTOMATIC, MASK_BASE, MASK_COUNT_OFFSET,
@@ -14,17 +15,27 @@ COUNT_MAX = 0xFFFF
 INTERVAL_NUMBER_MASK = 0xFF
 LATER = 1 << 60
 
-# Timing allowances. An automatic entry lands within CONFIRM_CYCLES of the strobe that ends its candidate, and a
-# counter takes the event of a link word at most COUNT_LAG cycles after the word.
-CONFIRM_CYCLES = 8
-COUNT_LAG = 8
+# A confirmation is made within CONFIRM_CYCLES of the strobe that ends its candidate, and its entry masks every
+# word from then on. Reads show the events of a word COUNT_SHOWN cycles after it, and a confirmation
+# CONFIRM_SHOWN cycles after its strobe, and may show them earlier.
+CONFIRM_CYCLES = 16
+COUNT_SHOWN = 16
+CONFIRM_SHOWN = 32
 
-# An OCC read is answered at most this long after its address is taken
-OCC_READ_CYCLES = MAP_READ_WAIT + 8
+# BVALID of a MASK write comes at most this long after both its channels are taken
+MASK_WRITE_CYCLES = 8
+
+# An OCC read costs a hit only once the tap holds the port this long, and always when the tap uses the port in
+# every cycle, which hits of one region this close together need not
+MISS_SPACING = 8
 
 LIMITS = {"HOT_INTERVAL": (8, 20), "HOT_NOMINATE": (1, 0xFFFF), "HOT_THRESHOLD": (1, 0xFFFF)}
 RESET = {"HOT_INTERVAL": 12, "HOT_NOMINATE": 128, "HOT_THRESHOLD": 64, "MASK_LINKS": 0, "AUTO_LINKS": 0}
 WRITE_ONLY = ("HOT_CLEAR", "MAP_CLEAR")
+
+# The address blocks of the monitors, in which every word that names no register gets SLVERR
+BLOCKS = ((0xF00, 0x1000), (MONITOR_COUNTER_BASE, MONITOR_COUNTER_BASE + MONITOR_COUNTER_STRIDE * 16),
+          (MASK_BASE, MASK_BASE + MASK_LINK_STRIDE * 16), (OCC_BASE, OCC_BASE + OCC_LINK_STRIDE * 16))
 
 # A register write whose response is given when it applies
 DEFERRED = "deferred"
@@ -42,6 +53,7 @@ class Tally:
         self.exact_clears = exact_clears
         self.events = []
         self.clears = []
+        self.loose = False
 
     def add(self, first, last=None, certain=True):
         self.events.append((first, first if last is None else last, certain))
@@ -55,6 +67,8 @@ class Tally:
 
     def at(self, cycle, clear="latest"):
         """(least, most) that a sample in this cycle shows."""
+        if self.loose:
+            return 0, self.cap
         if clear == "latest":
             clear = self.clear_at(cycle)
         low = high = 0
@@ -159,12 +173,16 @@ class LinkMonitor:
         self.words = [Track(0) for _ in range(MASK_ENTRIES)]
         self.entry_counts = [Tally(COUNT_MAX, exact_clears=True) for _ in range(MASK_ENTRIES)]
         self.landing = [None] * MASK_ENTRIES
+        self.unsure = [None] * MASK_ENTRIES
         self.inserts = []
         self.map = [Tally(COUNTER_MAX, exact_clears=True) for _ in range(MAP_REGIONS)]
         self.tapped = Tally(1 << 48, exact_clears=True)
         self.tap_cycles = []
+        self.tap_regions = []
         self.rows = [None] * MAP_REGIONS
         self.candidates = []
+        self.ended = []
+        self.restarts = []
         self.counters = {name: Tally(COUNTER_MAX) for name in MONITOR_COUNTERS}
         self.miss_reads = []
 
@@ -240,15 +258,15 @@ class Monitors:
                       record)
         return DEFERRED
 
-    def schedule(self, cycle, action, *arguments):
-        self.model.pending.append((cycle, -1, action, arguments))
+    def schedule(self, cycle, action, *arguments, order=-1):
+        self.model.pending.append((cycle, order, action, arguments))
         self.model.pending.sort(key=lambda item: (item[0], item[1]))
 
     def set_detection(self, cycle, name, value):
         self.regs[name] = value
         self.tracks[name].set(value, cycle)
         for monitor in self.links:
-            monitor.candidates = []
+            self.restart(monitor, cycle)
 
     def set_links(self, cycle, name, value):
         changed = self.regs[name] ^ value
@@ -256,7 +274,35 @@ class Monitors:
         self.tracks[name].set(value, cycle)
         for monitor in self.links:
             if changed >> monitor.link & 1:
-                monitor.candidates = []
+                self.restart(monitor, cycle)
+
+    def restart(self, monitor, cycle):
+        """Free the candidates with no confirmation. One whose end came in the CONFIRM_CYCLES before may have been
+        confirmed already."""
+        monitor.candidates = []
+        monitor.restarts.append(cycle)
+        for insert in monitor.inserts:
+            self.check_restart(monitor, insert, cycle)
+
+    def check_restart(self, monitor, insert, cycle):
+        """A restart in the cycles after a confirming strobe may come before the confirmation, which then does
+        not happen: its count becomes possible, and its entry may hold the pixel or be free."""
+        if not insert["strobe"] < cycle <= insert["strobe"] + CONFIRM_CYCLES or insert["outcome"] == "present":
+            return
+        tally, position = insert["event"]
+        first, last, _ = tally.events[position]
+        tally.events[position] = (first, last, False)
+        index = insert["outcome"]
+        if index == "full":
+            return
+        if monitor.table[index] != (True, True, insert["pixel"]) or monitor.landing[index] is None:
+            self.error(f"link {monitor.link}: a restart in cycle {cycle} may come before the confirmation of pixel "
+                       f"{insert['pixel']:#08x}, whose entry has changed since")
+            return
+        track = monitor.words[index]
+        start, _, old, new = track.changes[insert["track"]]
+        track.changes[insert["track"]] = (start, LATER, old, new)
+        monitor.unsure[index] = insert["track"]
 
     def hot_clear(self, cycle, links):
         for monitor in self.links:
@@ -276,21 +322,41 @@ class Monitors:
             for tally in monitor.counters.values():
                 tally.clear(cycle)
 
+    def loosen(self, link):
+        """The model lost track of which of the link's words were locked, so its monitor counts and map are
+        left unchecked."""
+        monitor = self.links[link]
+        for tally in monitor.entry_counts + monitor.map + [monitor.tapped] + list(monitor.counters.values()):
+            tally.loose = True
+
     # Mask table
     def table_operation(self, cycle, link, operation, record=None):
         monitor = self.links[link]
         table, result = table_apply(monitor.table, operation)
+        self.check_unsure(monitor, operation, table, result, cycle)
+        kept = None
         monitor.inserts = [insert for insert in monitor.inserts if insert["span"][1] >= cycle]
         for insert in monitor.inserts:
             if insert["span"][0] <= cycle:
                 insert["operations"].append(operation)
-                self.check_insert_order(monitor, insert, cycle)
+                if not self.check_insert_order(monitor, insert):
+                    kept = self.cleared_or_kept(monitor, insert, table)
+                    if kept is None:
+                        self.error(f"link {monitor.link}: a mask table change in cycle {cycle} meets the automatic "
+                                   f"entry of pixel {insert['pixel']:#08x} due in cycles {insert['span'][0]} to "
+                                   f"{insert['span'][1]}, and the order changes the outcome")
         for index, (old, new) in enumerate(zip(monitor.table, table)):
             written = operation[0] == "write" and operation[1] == index and result == OKAY
             if old != new or written:
+                self.settle(monitor, index, cycle)
                 monitor.words[index].set(entry_word(new), cycle)
                 monitor.entry_counts[index].clear(cycle)
                 monitor.landing[index] = None
+        if kept is not None:
+            index, pixel = kept
+            table[index] = (True, True, pixel)
+            monitor.words[index].changes.append((cycle, LATER, 0, entry_word(table[index])))
+            monitor.unsure[index] = len(monitor.words[index].changes) - 1
         monitor.table = table
         if record is not None:
             record["response"] = result
@@ -299,22 +365,55 @@ class Monitors:
             if index is not None and index < len(responses) and responses[index][3] == DEFERRED:
                 responses[index] = responses[index][:3] + (result,)
 
-    def check_insert_order(self, monitor, insert, cycle):
+    def settle(self, monitor, index, cycle):
+        """An entry that may or may not hold its pixel is known again from this cycle."""
+        change = monitor.unsure[index]
+        if change is None:
+            return
+        start, _, old, new = monitor.words[index].changes[change]
+        monitor.words[index].changes[change] = (start, cycle - 1, old, new)
+        monitor.unsure[index] = None
+
+    def check_unsure(self, monitor, operation, table, result, cycle):
+        """With entries that may be free, a change must give the same outcome either way, apart from those
+        entries where it leaves them alone."""
+        unsure = [index for index, change in enumerate(monitor.unsure) if change is not None]
+        if not unsure:
+            return
+        absent = [EMPTY if index in unsure else entry for index, entry in enumerate(monitor.table)]
+        other, other_result = table_apply(absent, operation)
+        if operation[0] == "clear":
+            left = []
+        else:
+            left = [index for index in unsure if operation[0] != "write" or operation[1] != index]
+
+        def seen(entries):
+            return [EMPTY if index in left else entry for index, entry in enumerate(entries)]
+
+        if seen(table) != seen(other) or (result != other_result and not isinstance(result, int)):
+            self.error(f"link {monitor.link}: a mask table change in cycle {cycle} meets an entry that may or may "
+                       f"not hold its pixel, and the outcome depends on it")
+
+    def check_insert_order(self, monitor, insert):
         """An insert lands somewhere in its span, so each software change in that span may come before or after
         it. The model follows one order and needs every order to give the same table and responses."""
         outcomes = set()
-        operations = insert["operations"]
-        for place in range(len(operations) + 1):
-            table = insert["before"]
-            results = []
-            for operation in operations[:place] + [("insert", insert["pixel"])] + operations[place:]:
-                table, result = table_apply(table, operation)
-                results.append(result if operation[0] != "insert" else result == "full")
+        for table, results in insert_orders(insert):
             outcomes.add((tuple(table), tuple(results)))
-        if len(outcomes) > 1:
-            self.error(f"link {monitor.link}: a mask table change in cycle {cycle} meets the automatic entry of "
-                       f"pixel {insert['pixel']:#08x} landing in cycles {insert['span'][0]} to {insert['span'][1]}, "
-                       f"and the order changes the outcome")
+        return len(outcomes) == 1
+
+    def cleared_or_kept(self, monitor, insert, table):
+        """HOT_CLEAR and a confirmation in one span: the clear frees the new entry, or comes first and the
+        confirmation takes the lowest entry free after it. Returns that entry and the pixel when the two orders
+        differ in that alone."""
+        if insert["operations"] != [("clear",)] or not isinstance(insert["outcome"], int):
+            return None
+        cleared, _ = table_hot_clear(insert["before"])
+        kept, outcome = table_insert(cleared, insert["pixel"])
+        if not isinstance(outcome, int) or [EMPTY if index == outcome else entry
+                                            for index, entry in enumerate(kept)] != table:
+            return None
+        return outcome, insert["pixel"]
 
     def compare(self, link, cycle, hit):
         """The mask compare of a hit of a locked link: (None, "masked" or "maybe", the entry)."""
@@ -325,28 +424,30 @@ class Monitors:
         for index, (valid, _, held) in enumerate(monitor.table):
             if valid and held == pixel:
                 landing = monitor.landing[index]
-                if landing is not None and cycle <= landing[1]:
+                if (landing is not None and cycle <= landing[1]) or monitor.unsure[index] is not None:
                     return "maybe", index
                 return "masked", index
         return None, None
 
     def mask_hit(self, link, cycle, entry, certain=True):
         monitor = self.links[link]
-        monitor.entry_counts[entry].add(cycle, cycle + COUNT_LAG, certain)
-        monitor.counters["MASKED_HITS"].add(cycle, cycle + COUNT_LAG, certain)
+        monitor.entry_counts[entry].add(cycle, cycle + COUNT_SHOWN - 1, certain)
+        monitor.counters["MASKED_HITS"].add(cycle, cycle + COUNT_SHOWN - 1, certain)
 
     # Map and detection
     def tap(self, link, cycle, hit, certain=True):
         monitor = self.links[link]
         pixel = pixel_of(hit)
         region = region_of(pixel)
-        monitor.map[region].add(cycle, cycle + COUNT_LAG, certain)
-        monitor.tapped.add(cycle, cycle + COUNT_LAG, certain)
+        monitor.map[region].add(cycle, cycle + COUNT_SHOWN - 1, certain)
+        monitor.tapped.add(cycle, cycle + COUNT_SHOWN - 1, certain)
         monitor.tap_cycles.append(cycle)
-        if self.regs["AUTO_LINKS"] >> link & 1:
-            self.detect(monitor, cycle, pixel, region, certain)
+        monitor.tap_regions.append(region)
+        self.detect(monitor, cycle, pixel, region, certain)
 
     def detect(self, monitor, cycle, pixel, region, certain):
+        """Interval counts run on every tapped hit, and nominate only on a link with its AUTO_LINKS bit. A hit
+        that may not have been tapped leaves its region's count as a set of values."""
         now = self.model.now
         number = (now >> self.regs["HOT_INTERVAL"]) & INTERVAL_NUMBER_MASK
         row = monitor.rows[region]
@@ -358,30 +459,49 @@ class Monitors:
                 if certain:
                     candidate["low"] = min(COUNT_MAX, candidate["low"] + 1)
         nominate = self.regs["HOT_NOMINATE"]
-        if nominate in counts:
-            if len(counts) > 1:
-                self.error(f"link {monitor.link}: whether the hit in cycle {cycle} brings region {region} to "
-                           f"HOT_NOMINATE is not known")
-            counts = {0} | (counts - {nominate})
-            self.nominate(monitor, cycle, pixel, now)
+        reached = {count for count in counts if count >= nominate}
+        if reached:
+            unsure = reached != counts
+            counts = {0} | (counts - reached)
+            if self.regs["AUTO_LINKS"] >> monitor.link & 1:
+                # a hit that may not have been counted, or a count that may have stood lower, may nominate
+                self.nominate(monitor, cycle, pixel, now, unsure)
         monitor.rows[region] = (number, counts)
 
-    def nominate(self, monitor, cycle, pixel, now):
-        if any(candidate["pixel"] == pixel for candidate in monitor.candidates):
+    def nominate(self, monitor, cycle, pixel, now, unsure=False):
+        """A pixel that a candidate or a settled entry holds is not nominated. In the cycles after its candidate
+        ended, it may still be held, so the nomination may or may not be made."""
+        if any(candidate["pixel"] == pixel and not candidate["maybe"] for candidate in monitor.candidates):
             return
         for index, (valid, _, held) in enumerate(monitor.table):
             if valid and held == pixel:
                 landing = monitor.landing[index]
-                if landing is not None and cycle <= landing[1]:
-                    self.error(f"link {monitor.link}: pixel {pixel:#08x} is nominated in cycle {cycle}, while its "
-                               f"automatic entry may not have landed")
-                return
-        if len(monitor.candidates) >= CANDIDATES:
-            monitor.counters["NOMINATIONS_LOST"].add(cycle, cycle + COUNT_LAG)
+                if (landing is None or cycle > landing[1]) and monitor.unsure[index] is None:
+                    return
+                unsure = True
+        monitor.ended = [(ended, strobe) for ended, strobe in monitor.ended if cycle <= strobe + CONFIRM_CYCLES - 1]
+        unsure = unsure or any(ended == pixel for ended, _ in monitor.ended)
+        phantom = next((candidate for candidate in monitor.candidates if candidate["pixel"] == pixel), None)
+        if phantom is not None:
+            # a candidate that may exist already: this nomination is made only where that one was not
+            if not unsure:
+                phantom["maybe"] = False
+                tally, position = phantom["event"]
+                first, last, _ = tally.events[position]
+                tally.events[position] = (first, last, True)
             return
-        monitor.candidates.append({"pixel": pixel, "low": 1, "high": 1,
-                                   "end": now + (1 << self.regs["HOT_INTERVAL"])})
-        monitor.counters["NOMINATIONS"].add(cycle, cycle + COUNT_LAG)
+        settled = sum(1 for candidate in monitor.candidates if not candidate["maybe"])
+        if len(monitor.candidates) < CANDIDATES:
+            tally = monitor.counters["NOMINATIONS"]
+            tally.add(cycle, cycle + COUNT_SHOWN - 1, not unsure)
+            monitor.candidates.append({"pixel": pixel, "low": 1, "high": 1, "maybe": unsure,
+                                       "end": now + (1 << self.regs["HOT_INTERVAL"]),
+                                       "event": (tally, len(tally.events) - 1)})
+        elif settled >= CANDIDATES:
+            monitor.counters["NOMINATIONS_LOST"].add(cycle, cycle + COUNT_SHOWN - 1, not unsure)
+        else:
+            self.error(f"link {monitor.link}: whether the nomination of pixel {pixel:#08x} in cycle {cycle} finds "
+                       f"a free candidate is not known")
 
     def strobe(self, cycle):
         """Candidates whose end crossing NOW has reached are freed, and the hot ones confirmed."""
@@ -397,36 +517,74 @@ class Monitors:
             if drain is not None and cycle + CONFIRM_CYCLES >= drain[0]:
                 self.error(f"link {monitor.link}: candidates end in cycle {cycle}, near the end of the drain")
             monitor.candidates = [candidate for candidate in monitor.candidates if candidate["end"] > now]
+            monitor.ended += [(candidate["pixel"], cycle) for candidate in ending]
             threshold = self.regs["HOT_THRESHOLD"]
             for candidate in ending:
-                if candidate["low"] >= threshold:
-                    self.schedule(cycle + 1, self.insert, monitor.link, candidate["pixel"], cycle)
+                if candidate["maybe"]:
+                    # its pixel was masked by the time it would confirm, unless software freed it since
+                    if not any(valid and held == candidate["pixel"] and monitor.unsure[index] is None
+                               for index, (valid, _, held) in enumerate(monitor.table)):
+                        self.error(f"link {monitor.link}: a candidate that may not exist ends in cycle {cycle} "
+                                   f"with its pixel {candidate['pixel']:#08x} out of the table")
+                elif candidate["low"] >= threshold:
+                    # after the software changes of that cycle, which win over an insert
+                    self.schedule(cycle + 1, self.insert, monitor.link, candidate["pixel"], cycle, order=-0.5)
                 elif candidate["high"] >= threshold:
                     self.error(f"link {monitor.link}: whether pixel {candidate['pixel']:#08x} reached "
                                f"HOT_THRESHOLD by cycle {cycle} is not known")
 
     def insert(self, cycle, link, pixel, strobe_cycle):
+        """A confirmation due at a strobe. The model places it in the cycle after, and the hits of the pixel in
+        the cycles before its entry certainly masks them may or may not be masked."""
         monitor = self.links[link]
         span = (cycle, strobe_cycle + CONFIRM_CYCLES)
+        shown = strobe_cycle + CONFIRM_SHOWN - 1
         before = list(monitor.table)
-        monitor.table, outcome = table_insert(monitor.table, pixel)
+        table, outcome = table_insert(monitor.table, pixel)
+        self.check_unsure(monitor, ("insert", pixel), table, outcome, cycle)
+        monitor.table = table
+        insert = {"span": span, "strobe": strobe_cycle, "before": before, "pixel": pixel, "operations": [],
+                  "outcome": outcome, "event": None, "track": None}
         if outcome == "full":
-            monitor.counters["MASK_FULL"].add(cycle, span[1] + COUNT_LAG)
+            monitor.counters["MASK_FULL"].add(cycle, shown)
+            insert["event"] = (monitor.counters["MASK_FULL"], len(monitor.counters["MASK_FULL"].events) - 1)
         elif outcome != "present":
-            monitor.landing[outcome] = span
-            monitor.words[outcome].set(entry_word(monitor.table[outcome]), *span)
+            monitor.landing[outcome] = (cycle, span[1] - 1)
+            monitor.words[outcome].set(entry_word(monitor.table[outcome]), cycle, shown)
             monitor.entry_counts[outcome].clear(cycle)
-            monitor.counters["HOT_MASKED"].add(cycle, span[1] + COUNT_LAG)
-        monitor.inserts.append({"span": span, "before": before, "pixel": pixel, "operations": []})
+            monitor.counters["HOT_MASKED"].add(cycle, shown)
+            insert["event"] = (monitor.counters["HOT_MASKED"], len(monitor.counters["HOT_MASKED"].events) - 1)
+            insert["track"] = len(monitor.words[outcome].changes) - 1
+        monitor.inserts.append(insert)
+        for restart in monitor.restarts:
+            self.check_restart(monitor, insert, restart)
 
     def start(self):
         for monitor in self.links:
             monitor.candidates = []
 
+    # A testbench that drives one monitor's ports, with no lane, steps the model with these
+    def hit(self, link, cycle, hit):
+        """A hit of a locked link presented in this cycle: "masked", "maybe" or None, once counted."""
+        self.model.apply_pending(cycle, 0)
+        verdict, entry = self.compare(link, cycle, hit)
+        if verdict != "masked":
+            self.tap(link, cycle, hit, certain=verdict is None)
+        if verdict is not None:
+            self.mask_hit(link, cycle, entry, certain=verdict == "masked")
+        return verdict
+
+    def strobe_at(self, cycle):
+        """A strobe in this cycle: NOW counts up after the words of the cycle."""
+        self.model.apply_pending(cycle, 2)
+        self.model.now += 1
+        self.strobe(cycle)
+
     # Reads
     def add_map_misses(self, reads):
         """A read of OCC that waits takes the port after MAP_READ_WAIT cycles, and costs a hit when one needs the
-        port then. Only a read with hits of its link while it waits can cost one."""
+        port then. The tap leaves the port free in every cycle without a hit, so only a read that meets a run of
+        MAP_READ_WAIT hits in consecutive cycles can cost one."""
         if self.misses_added:
             return
         self.misses_added = True
@@ -435,18 +593,22 @@ class Monitors:
             if register is None or register[0] != "OCC" or resp != OKAY:
                 continue
             monitor = self.links[register[1]]
-            if any(start <= cycle <= end for cycle in monitor.tap_cycles):
-                monitor.counters["MAP_MISSED"].add(start, end, certain=False)
+            if longest_run(monitor.tap_cycles, start, end) >= MAP_READ_WAIT:
+                certain = end - start > MAP_READ_WAIT and port_held(monitor, start, end)
+                monitor.counters["MAP_MISSED"].add(start, end, certain)
                 monitor.miss_reads.append(start)
 
     def read_expectation(self, addr, start, end):
         """(response, least, most, values) for a read issued in cycle start and answered in cycle end, values
         being the set allowed when it is not a range; None when addr is no monitor register."""
-        register = self.register_name(addr & ~3 & 0xFFFF)
+        addr &= ~3 & 0xFFFF
+        register = self.register_name(addr)
         if register is None:
+            if any(low <= addr < high for low, high in BLOCKS):
+                return SLVERR, 0, 0, None
             return None
         name, link, index = register
-        first, last = start - 1, end
+        first, last = start, end
         if name in WRITE_ONLY:
             return OKAY, 0, 0, None
         if name in self.tracks:
@@ -477,6 +639,50 @@ class Monitors:
                 problems.append(f"link {link}: OCC[{region}] reads {value}, expected {least}..{most} "
                                 f"less at most {map_missed} missed")
         return problems
+
+
+def insert_orders(insert):
+    """The table and results of an insert placed at each point among the software changes of its span."""
+    operations = insert["operations"]
+    for place in range(len(operations) + 1):
+        table = insert["before"]
+        results = []
+        for operation in operations[:place] + [("insert", insert["pixel"])] + operations[place:]:
+            table, result = table_apply(table, operation)
+            results.append(result if operation[0] != "insert" else result == "full")
+        yield table, results
+
+
+def longest_run(cycles, first, last):
+    """The longest run of consecutive cycles in a sorted list, within first..last."""
+    position = bisect.bisect_left(cycles, first)
+    longest = run = 0
+    previous = None
+    while position < len(cycles) and cycles[position] <= last:
+        cycle = cycles[position]
+        if cycle != previous:
+            run = run + 1 if previous is not None and cycle == previous + 1 else 1
+            longest = max(longest, run)
+        previous = cycle
+        position += 1
+    return longest
+
+
+def port_held(monitor, first, last):
+    """Whether the tap used the map's read port in every cycle first..last: a hit in each, and no two hits of one
+    region closer than MISS_SPACING, so that none shares the read of another."""
+    cycles = monitor.tap_cycles
+    position = bisect.bisect_left(cycles, first - MISS_SPACING)
+    seen = {}
+    covered = set()
+    while position < len(cycles) and cycles[position] <= last:
+        cycle, region = cycles[position], monitor.tap_regions[position]
+        if region in seen and cycle - seen[region] < MISS_SPACING and cycle >= first:
+            return False
+        seen[region] = cycle
+        covered.add(cycle)
+        position += 1
+    return all(cycle in covered for cycle in range(first, last + 1))
 
 
 def mask_alternatives(lists, limit=64):
