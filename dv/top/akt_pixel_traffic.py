@@ -92,10 +92,10 @@ def plant(plans, link, hot=(), background="random", mean_hits=None, fixed_hits=N
     return traffic
 
 
-def quiet_pixel(rng, link, used=()):
-    """A pixel of the top half of the rows, where the testbench's encoded hits never land."""
+def quiet_pixel(rng, used=()):
+    """A pixel of any chip in the top half of the rows, where the testbench's encoded hits never land."""
     while True:
-        pixel = make_pixel(link & 0xF, rng.randrange(COLUMNS), rng.randrange(ROWS // 2, ROWS))
+        pixel = make_pixel(rng.randrange(CHIPS), rng.randrange(COLUMNS), rng.randrange(ROWS // 2, ROWS))
         if pixel not in used:
             return pixel
 

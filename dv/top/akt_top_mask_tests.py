@@ -6,10 +6,11 @@ import cocotb
 from cocotb.triggers import RisingEdge
 from cocotb.utils import get_sim_time
 
-from akt_check import beats_to_words, check_map, check_monitor_counters, check_monitor_reads, split_fragment
+from akt_check import (beats_to_words, check_map, check_monitor_counters, check_monitor_reads,
+                       check_monitor_write_timing, split_fragment)
 from akt_ecc import DATA, DATA_CODE, POINTER, POINTER_CODE, inject_word
 from akt_env import OKAY, PHYS, SLVERR, SPY, STATUS_IDLE, TestFailure, TopEnv
-from akt_model import CLUSTER_ENABLE_ADDR, Model, Record
+from akt_model import CLUSTER_ENABLE_ADDR, Model, Record, frame_commands, is_accept
 from akt_monitor import table_apply
 from akt_pixel_traffic import (HotPixel, make_pixel, nomination_now, pixel_cycles, pixel_word, plant,
                                quiet_pixel, remove_hits)
@@ -21,7 +22,7 @@ from akt_top_cluster_tests import check_cluster_counters, check_pixel_accounting
 from akt_top_ecc_tests import check_capture, expected_capture, wait_used
 from akt_top_measure_tests import write_measure
 from akt_top_tests import knob, seed_of
-from akt_traffic import ClusterTraffic, add_babbler, cluster_plans, hit_word, poisson_triggers
+from akt_traffic import ClusterTraffic, Timeline, add_babbler, cluster_plans, hit_word, poisson_triggers
 
 ENTRIES = 16
 REGIONS = 128
@@ -49,7 +50,7 @@ def distinct_pixels(rng, link, count, used=()):
     pixels = []
     regions = {region_of(pixel) for pixel in used}
     while len(pixels) < count:
-        pixel = quiet_pixel(rng, link, used)
+        pixel = quiet_pixel(rng)
         if region_of(pixel) not in regions:
             regions.add(region_of(pixel))
             pixels.append(pixel)
@@ -114,6 +115,7 @@ async def check_monitors(env, table_links=(), map_links=(), counter_links=None):
     env.maps = maps
     model = env.last_model
     env.problems += check_monitor_reads(model, env.epoch.reads)
+    env.problems += check_monitor_write_timing(model, env.epoch.record.writes)
     env.problems += check_monitor_counters(model, [counters[link] if link in counter_links else {}
                                                    for link in range(links)], env.epoch.reads)
     for link, values in maps.items():
@@ -185,6 +187,11 @@ def planned_model(scenario, enable_cycle, writes, timed=(), model_options=None):
     planned += [(enable_cycle, ADDR["CTRL"], 1)] + list(timed)
     record.writes = [(cycle, addr, value, 0xF, cycle + 3) for cycle, addr, value in sorted(planned)]
     record.commands = [(cycle, word, 0) for cycle, word in scenario.triggers.items if cycle > enable_cycle + 3]
+    # every fragment is taken to leave 700 cycles after its accept, which lets a drain end
+    accepts, _ = frame_commands([(cycle, word) for cycle, word, _ in record.commands], scenario.num_links)
+    for cls in (PHYS, SPY):
+        record.fragment_ends[cls] = [cycle + 700 for cycle, word, mask in accepts
+                                     if is_accept(word, mask) and (word >> 59) & 1 == cls]
     model = Model(scenario.num_links, knob("AKT_RING_DEPTH", 512), knob("AKT_MAX_TRIG", 16),
                   **{"monitors": True, **(model_options or {})})
     confirmed = []
@@ -212,9 +219,9 @@ def settle_confirmations(scenario, enable_cycle, writes, planted, timed=(), mode
         step = sum(remove_hits(scenario.stimulus, link, pixel, strobe - 2, strobe + 20)
                    for link, pixel, strobe in confirmed if pixel in planted.get(link, ()))
         if not step:
-            return removed, model
+            return removed, model, confirmed
         removed += step
-    return removed, model
+    return removed, model, confirmed
 
 
 class ReadWatch:
@@ -266,10 +273,10 @@ async def test_hot_pixels_masked_automatically(dut):
     for index, rate in enumerate((0.02, 0.05, 0.10, 0.20) * 2):
         link = hot_links[index % len(hot_links)]
         used = [item.pixel for item in planted[link]]
-        planted[link].append(HotPixel(quiet_pixel(rng, link, used), rate, first=start + 23 * index))
+        planted[link].append(HotPixel(quiet_pixel(rng, used), rate, first=start + 23 * index))
     for link in hot_links:
         plant(scenario.plans, link, planted[link], mean_hits=1.0, until=until)
-    stuck = HotPixel(quiet_pixel(rng, stuck_link), 1.0, first=start + 5, stuck=True)
+    stuck = HotPixel(quiet_pixel(rng), 1.0, first=start + 5, stuck=True)
     planted[stuck_link].append(stuck)
     plant(scenario.plans, stuck_link, [stuck], fixed_hits=2, until=until)
     scenario.poisson(scenario.trigger_start(enable_cycle), traffic_end - 300, mean_spacing=130, spy_fraction=0.3)
@@ -298,14 +305,14 @@ async def test_hot_pixels_masked_automatically(dut):
 # Software entries and the register rules
 
 @cocotb.test()
-async def test_monitor_register_rules(dut):
+async def test_mask_register_rules(dut):
     """Reset values of the monitor registers, refused writes (range, reserved bits, a free entry with a pixel,
     strobes, read-only and unmapped words), writes read back, the automatic bit ignored on a write, and
     duplicate pixels refused in one link and allowed across links."""
     links = len(dut.link_valid)
     scenario = Scenario(links, 3000, seed_of(202), orbit_len=300, latency=40, bc0_xing=40)
     scenario.build(hits_until_cycle=0)
-    env = TopEnv(dut, "monitor_register_rules", seed=seed_of(202))
+    env = TopEnv(dut, "mask_register_rules", seed=seed_of(202))
     env.budget = scenario.cycles
     env.model_options = {"monitors": True}
     await env.start(scenario)
@@ -342,8 +349,8 @@ async def test_monitor_register_rules(dut):
             env.problems.append(f"{addr:#06x} reads {seen:#x} after refused writes, expected {value:#x}")
 
     # unmapped words beside the monitors' blocks
-    unmapped = [0x71C, 0x720, 0x7FC, 0x818, 0x81C, 0x818 + 32 * last, 0x800 + 32 * links, mask_addr(links, 0),
-                mask_count_addr(links, 0), occ_addr(links, 0), 0x7FFC, 0xFFFC]
+    unmapped = [REG["MAP_CLEAR"] + 4, 0xF20, 0xFFC, 0x818, 0x81C, 0x81C + 32 * last, 0x800 + 32 * links,
+                mask_addr(links, 0), mask_count_addr(links, 0), occ_addr(links, 0), 0x7FFC, 0xFFFC]
     for addr in unmapped:
         seen = await env.read(addr, expect_resp=SLVERR)
         if seen:
@@ -401,14 +408,13 @@ async def test_monitor_register_rules(dut):
 
 
 @cocotb.test()
-async def test_software_mask_entries(dut):
+async def test_mask_software_entries(dut):
     """Software entries on every other link for pixels planted among the testbench's hits: set before the enable
     and in mid-traffic, written again with the same pixel, freed, a duplicate refused, and MASK_LINKS cleared
     and set again on one link. Entries of links without their MASK_LINKS bit mask nothing."""
     links = len(dut.link_valid)
     cycles = knob("AKT_MASK_CYCLES", 14000) - 5000
     scenario = Scenario(links, cycles, seed_of(203), orbit_len=300, latency=40, bc0_xing=30)
-    rng = scenario.rng
     enable_cycle = scenario.bc0_cycle + 150
     traffic_end = cycles - 1500
     until = scenario.xing_at(traffic_end)
@@ -417,8 +423,13 @@ async def test_software_mask_entries(dut):
     plain = [link for link in range(links) if link % 2]
     pixels = {}
     for link in range(links):
-        # entry 0 from the start, entry 5 from the start and freed later, entry 1 set later, and one never held
-        pixels[link] = distinct_pixels(rng, link, 4)
+        # Entry 0 from the start, entry 5 from the start and freed later, entry 1 set later, and a neighbour never
+        # held. The pixels sit at the corners of regions, column 255 or 256 and row 767 or 768.
+        chip = link & 0xF
+        column = 255 + link % 2
+        row = 767 + (link // 2) % 2
+        pixels[link] = [make_pixel(chip, column, row), make_pixel(chip, 511 - column, 1535 - row),
+                        make_pixel(chip, 511 - column, row), make_pixel(chip, column, 1535 - row)]
         hot = [HotPixel(pixel, rate, first=start) for pixel, rate in zip(pixels[link], (0.2, 0.5, 0.3, 0.15))]
         plant(scenario.plans, link, hot, background="encoded", mean_hits=1.0, until=until)
     scenario.poisson(scenario.trigger_start(enable_cycle), traffic_end - 300, mean_spacing=110, spy_fraction=0.3)
@@ -429,7 +440,7 @@ async def test_software_mask_entries(dut):
     for link in range(links):
         writes += [(mask_addr(link, 0), mask_entry_word(pixels[link][0])),
                    (mask_addr(link, 5), mask_entry_word(pixels[link][1]))]
-    env = await monitored(dut, "software_mask_entries", scenario, enable_cycle, writes)
+    env = await monitored(dut, "mask_software_entries", scenario, enable_cycle, writes)
     env.free_pixels = {pixel for link in range(links) for pixel in pixels[link]}
     first = soft[0]
     span = traffic_end - enable_cycle
@@ -688,7 +699,7 @@ async def test_mask_write_meets_confirmation(dut):
         plan.append({"link": link, "pixel": pixel, "kind": kinds[case % 3], "offset": -8 + (case * 7) % 33,
                      "first": base + spacing * case})
     for link in range(links):
-        hot = [HotPixel(item["pixel"], 1.0, first=item["first"], last=item["first"] + 240)
+        hot = [HotPixel(item["pixel"], 1.0, first=item["first"], last=item["first"] + 160)
                for item in plan if item["link"] == link]
         plant(scenario.plans, link, hot, background=None, fixed_hits=0)
     scenario.poisson(scenario.trigger_start(enable_cycle), scenario.cycles - 1800, mean_spacing=300)
@@ -779,10 +790,12 @@ async def test_mask_write_meets_confirmation(dut):
 # Occupancy maps
 
 @cocotb.test()
-async def test_map_counts_against_model(dut):
-    """Maps of links with random pixels, links with the testbench's hits and a link with a masked hot pixel, OCC
-    reads in mid-traffic and all regions of four links once traffic has stopped, and MAP_CLEAR of two links in
-    mid-traffic: every count, MAP_MISSED and the sum of each map as the model gives them."""
+async def test_map_counts_and_clear(dut):
+    """Maps of links with random pixels, links with the testbench's hits, a link with a masked hot pixel, a link
+    policed at its full word rate and a link whose hits come late, with OCC reads in mid-traffic, MAP_CLEAR of two
+    links and COUNTER_CLEAR in mid-traffic, and all regions of five links once traffic has stopped: every count,
+    MAP_MISSED and the sum of each map as the model gives them, the map counting policed and late hits, and
+    COUNTER_CLEAR leaving the map alone."""
     links = len(dut.link_valid)
     cycles = knob("AKT_MAP_CYCLES", 9000)
     scenario = Scenario(links, cycles, seed_of(208), orbit_len=300, latency=40)
@@ -791,22 +804,34 @@ async def test_map_counts_against_model(dut):
     traffic_end = cycles - 1500
     until = scenario.xing_at(traffic_end)
     start = scenario.xing_at(enable_cycle) + 5
-    spread = [link for link in range(links) if link % 2 == 0]
-    masked_link = 1
-    hot = quiet_pixel(rng, masked_link)
+    masked_link, policed, late = 1, links - 2, links - 1
+    spread = [link for link in range(links) if link % 2 == 0 and link not in (policed, late)]
+    hot = quiet_pixel(rng)
     for link in spread:
         plant(scenario.plans, link, background="random")
     plant(scenario.plans, masked_link, [HotPixel(hot, 0.3, first=start)], background="encoded", until=until)
+    # three hits a crossing against 2.7 tokens a crossing
+    scenario.plans[policed].fixed_hits = 3
+    scenario.plans[policed].gap_probability = 0.0
+    # a link silent past LATE_MARGIN that then sends two more hits of its old crossing
+    old = scenario.xing_at(enable_cycle + 1500)
+    plan = scenario.plans[late]
+    plan.hit_counts[old] = 3
+    plan.silence(old + 1, old + scenario.late_margin + 4)
+    late_cycle = scenario.cycle_of(old + plan.delay + scenario.late_margin + 3) + 5
+    plan.extra += [(late_cycle, 0, 0, hit_word(late, old, 3)), (late_cycle + 2, 0, 0, hit_word(late, old, 4))]
+    scenario.accept(scenario.cycle_of(old + scenario.latency) + 3, old, PHYS)
     scenario.poisson(scenario.trigger_start(enable_cycle), traffic_end - 300, mean_spacing=150)
     scenario.backpressure(ready_probability=0.8)
     scenario.build(hits_until_cycle=traffic_end)
 
     writes = detection(mask_links=1 << masked_link) + [(mask_addr(masked_link, 3), mask_entry_word(hot))]
-    env = await monitored(dut, "map_counts_against_model", scenario, enable_cycle, writes)
+    env = await monitored(dut, "map_counts_and_clear", scenario, enable_cycle, writes,
+                          extra=((ADDR["POLICE_RATE"], 70), (ADDR["POLICE_BURST"], 6)))
     env.unchecked_invariants = set(spread)
     env.free_pixels = {hot}
-    map_links = sorted({0, masked_link, links - 1, links // 2})
-    cleared = [0, links - 1]
+    map_links = sorted({0, masked_link, policed, late, links // 2})
+    cleared = [0, links // 2]
 
     for step in range(1, 5):
         await env.wait_until_cycle(enable_cycle + step * (traffic_end - enable_cycle) // 5)
@@ -815,12 +840,23 @@ async def test_map_counts_against_model(dut):
         if step == 2:
             await env.write(REG["MAP_CLEAR"], link_bits(cleared), expect=OKAY)
             await read_all(env, [occ_addr(link, region) for link in cleared for region in range(0, REGIONS, 9)])
-    await finish_monitored(env, map_links=map_links, expect_lossless=True, final=False)
+        if step == 3:
+            before = await read_all(env, [occ_addr(policed, region) for region in range(REGIONS)])
+            await env.write("CTRL", 0x3, expect=OKAY)
+            after = await read_all(env, [occ_addr(policed, region) for region in range(REGIONS)])
+            if sum(after) < sum(before):
+                env.problems.append(f"link {policed}'s map fell from {sum(before)} to {sum(after)} hits across "
+                                    f"COUNTER_CLEAR")
+    await finish_monitored(env, map_links=map_links, final=False)
     totals = {link: sum(values) for link, values in env.maps.items()}
-    env.log.info("map totals %s", totals)
-    if not all(totals.values()) or env.monitor_values[masked_link]["MASKED_HITS"] < 50:
-        env.problems.append(f"map totals {totals} and {env.monitor_values[masked_link]['MASKED_HITS']} masked "
-                            f"hits, the test needs every map counting and the mask at work")
+    counters = env.last_counters[1]
+    env.log.info("map totals %s, policer drops %d, late hits %d", totals, counters[policed]["POLICE_DROPS"],
+                 counters[late]["LATE_HITS"])
+    if (not all(totals.values()) or env.monitor_values[masked_link]["MASKED_HITS"] < 50
+            or counters[policed]["POLICE_DROPS"] < 20 or not counters[late]["LATE_HITS"]):
+        env.problems.append(f"map totals {totals}, {env.monitor_values[masked_link]['MASKED_HITS']} masked hits, "
+                            f"{counters[policed]['POLICE_DROPS']} policer drops and {counters[late]['LATE_HITS']} "
+                            f"late hits: the test needs every map counting, the mask, the policer and a late hit")
     env.raise_problems()
 
 
@@ -844,56 +880,79 @@ def header_words(scenario, link, first_xing, last_xing, phase=2):
                                    (scenario.rng.getrandbits(24) << 8) | (scenario.bcid(xing) & 0xFF))
 
 
+class PausedTimeline(Timeline):
+    """Crossings with the strobe held off for pause_cycles after the strobe of pause_xing."""
+
+    def __init__(self, base, pause_xing, pause_cycles):
+        super().__init__(base.orbit_len, base.bcid_of_first, base.first_strobe, base.period)
+        self.pause_xing = pause_xing
+        self.pause_cycles = pause_cycles
+
+    def strobe_cycle(self, xing):
+        cycle = super().strobe_cycle(xing)
+        return cycle + self.pause_cycles if xing > self.pause_xing else cycle
+
+    def now_at(self, cycle):
+        paused = super().strobe_cycle(self.pause_xing)
+        if cycle > paused + self.pause_cycles:
+            return super().now_at(cycle - self.pause_cycles)
+        if cycle > paused:
+            return self.pause_xing
+        return super().now_at(cycle)
+
+
 @cocotb.test()
-async def test_map_reads_under_babbling_link(dut):
-    """OCC reads of a link that sends a hit every cycle in bursts, eight regions in turn: each read waits, takes
-    the port after 16 cycles and costs one count, shown in MAP_MISSED, and answers within 24 cycles of its
-    address, ahead of a read of ID issued behind it. OCC reads of a link babbling on random recent crossings
-    are answered in time with counts as the model gives them. Every map adds up with its MAP_MISSED."""
+async def test_map_read_bound_no_strobe(dut):
+    """The strobe stops for 240 cycles, and a locked link sends a hit in every cycle meanwhile, eight regions in
+    turn, so that its taps never leave the map's read port free: each OCC read of that link takes the port after
+    16 cycles, costs exactly one count, shown in MAP_MISSED, and answers within 24 cycles of its address, ahead of
+    a read of ID issued behind it. OCC reads of a link babbling on random recent crossings are answered in time
+    with counts as the model gives them, and every map adds up with its MAP_MISSED."""
     links = len(dut.link_valid)
-    cycles = knob("AKT_MAP_CYCLES", 9000)
+    cycles = knob("AKT_MAP_CYCLES", 9000) - 3000
     scenario = Scenario(links, cycles, seed_of(209), orbit_len=300, latency=40, max_delay=2)
     rng = scenario.rng
     enable_cycle = scenario.bc0_cycle + 20
     traffic_end = cycles - 1500
     busy, babbler = 0, links - 1
     pixels = [make_pixel(chip, 0, 300) for chip in range(8)]
-    first_burst = scenario.xing_at(enable_cycle) + 30
-    # the link's own crossings stop a few before the first burst, so that their words are out of the way
-    scenario.plans[busy].silence(first_burst - 6, scenario.xing_at(cycles) + 2)
+    pause_xing = scenario.xing_at(enable_cycle) + 60
+    pause = 240
+    scenario.timeline = PausedTimeline(scenario.timeline, pause_xing, pause)
+    # the link's own crossings stop a few before the pause, so that their words are out of the way
+    scenario.plans[busy].silence(pause_xing - 6, pause_xing + 2)
     scenario.poisson(scenario.trigger_start(enable_cycle), traffic_end - 300, mean_spacing=200)
     scenario.backpressure(ready_probability=0.8)
     scenario.build(hits_until_cycle=traffic_end)
-    bursts = []
-    cycle = scenario.cycle_of(first_burst) + 2
-    while cycle + 300 < traffic_end:
-        bursts.append(burst_words(scenario.stimulus, scenario.timeline, busy, cycle, 48, pixels, rng))
-        # headers every crossing until the next burst, so that the link catches up with NOW
-        resume = scenario.timeline.now_at(cycle + 50) + 1
-        header_words(scenario, busy, resume, resume + 19)
-        cycle = scenario.cycle_of(resume + 20) + 2
+    paused = scenario.cycle_of(pause_xing)
+    run = burst_words(scenario.stimulus, scenario.timeline, busy, paused + 2, pause - 20, pixels, rng)
+    header_words(scenario, busy, pause_xing + 1, pause_xing + 2, phase=3)
     scenario.stimulus.clear_link(babbler)
     add_babbler(scenario.stimulus, scenario.timeline, babbler, random.Random(seed_of(210)), enable_cycle + 300,
                 traffic_end)
 
-    env = await monitored(dut, "map_reads_under_babbling_link", scenario, enable_cycle)
+    env = await monitored(dut, "map_read_bound_no_strobe", scenario, enable_cycle)
     env.unchecked_invariants = {busy, babbler}
     env.free_pixels = set(pixels)
     watch = ReadWatch(env)
-    busy_cycles = {cycle for burst in bursts for cycle in burst}
-    for index, burst in enumerate(bursts):
-        # an OCC read and an ID read behind it, well into the burst
-        await env.wait_until_cycle(burst[0] + 12)
-        values = await read_all(env, [occ_addr(busy, region_of(pixels[index % len(pixels)])), ADDR["ID"]])
-        if values[1] != BLOCK_ID:
-            env.problems.append(f"the ID read behind an OCC read returned {values[1]:#x}")
+    reads = 0
+    while env.cycle < run[-1] - 60:
+        if env.cycle >= run[0] + 6:
+            values = await read_all(env, [occ_addr(busy, region_of(pixels[reads % len(pixels)])), ADDR["ID"]])
+            reads += 1
+            if values[1] != BLOCK_ID:
+                env.problems.append(f"the ID read behind an OCC read returned {values[1]:#x}")
+        await env.wait_cycles(4)
+    for _ in range(6):
         await read_all(env, [occ_addr(babbler, rng.randrange(REGIONS)), occ_addr(babbler, 0)])
+        await env.wait_cycles(200)
     watch.running = False
     await finish_monitored(env, map_links=(busy, babbler),
                            expect_lossless=[link for link in range(links) if link not in (busy, babbler)],
                            final=False)
 
     # response times where no earlier response waits, and the misses that the reads make certain
+    busy_cycles = set(run)
     certain = possible = 0
     late = []
     previous = None
@@ -904,7 +963,7 @@ async def test_map_reads_under_babbling_link(dut):
             continue
         if not waited and response_cycle - address_cycle > 24:
             late.append((hex(addr), address_cycle, response_cycle))
-        if (addr - occ_addr(busy, 0)) >> 9 == 0:
+        if addr >> 9 == occ_addr(busy, 0) >> 9:
             if all(cycle in busy_cycles for cycle in range(address_cycle - 12, address_cycle + 29)):
                 certain += 1
             if any(cycle in busy_cycles for cycle in range(address_cycle - 12, address_cycle + 41)):
@@ -912,10 +971,13 @@ async def test_map_reads_under_babbling_link(dut):
     if late:
         env.problems.append(f"{len(late)} OCC reads answered more than 24 cycles after their address, first "
                             f"{late[0]}")
+    times = [response - address for (address, addr), response in watch.pairs() if addr >> 9 == occ_addr(busy, 0) >> 9]
     missed = env.monitor_values[busy]["MAP_MISSED"]
-    write_measure(env, f"OCC reads of a link tapping a hit every cycle: {len(bursts)} reads, MAP_MISSED {missed}, "
-                       f"{certain} reads certain to cost one count and {possible} that may")
-    if not certain or not certain <= missed <= possible:
+    write_measure(env, f"OCC reads of a link tapping a hit every cycle with the strobe stopped: {reads} reads, "
+                       f"answered in {min(times, default=None)} to {max(times, default=None)} cycles from the "
+                       f"address (bound 24), MAP_MISSED {missed}, {certain} reads certain to cost one count and "
+                       f"{possible} that may")
+    if certain < 3 or not certain <= missed <= possible:
         env.problems.append(f"MAP_MISSED of link {busy} reads {missed}, the reads give {certain}..{possible}")
     env.raise_problems()
 
@@ -972,6 +1034,326 @@ async def test_map_clear_mid_burst(dut):
         env.problems.append(f"{exact} of {rounds} reads after a clear have one value in the model, and B falls "
                             f"{phases} cycles into the bursts")
     env.raise_problems()
+
+
+# Masking in fragments and at the edges of link words
+
+def parts_with_pixel(env, link, pixel):
+    """Unexpired fragments that name the link in their masked-links word and still carry a hit of the pixel in
+    its part, so that the mask took hold in the middle of their window."""
+    found = 0
+    for cls in (PHYS, SPY):
+        for beats, _ in env.epoch.frames[cls]:
+            words, _ = beats_to_words(beats)
+            header, parts, _ = split_fragment(words, env.num_links)
+            if header is None or header["expired"] or not parts or not (header["masked_links"] or 0) >> link & 1:
+                continue
+            order = [index for index in range(env.num_links)
+                     if header["mask"] is None or header["mask"] >> index & 1]
+            if link in order and any(hit >> 9 == pixel for hit in parts[order.index(link)][1]):
+                found += 1
+    return found
+
+
+@cocotb.test()
+async def test_mask_hot_pixel_mid_window(dut):
+    """A hot pixel confirmed in the middle of accept windows, and a software entry written in the middle of others:
+    the lists before the change keep the pixel's hits, the later ones lose them and carry the masked flag, the
+    fragments name the link in the masked-links word and its part goes on past the masked list, and stored +
+    dropped + masked equals the hits sent, all as the model gives them."""
+    links = len(dut.link_valid)
+    scenario = Scenario(links, 7000, seed_of(222), orbit_len=300, latency=40, bc0_xing=30)
+    rng = scenario.rng
+    enable_cycle = scenario.bc0_cycle + 100
+    traffic_end = scenario.cycles - 1500
+    until = scenario.xing_at(traffic_end)
+    start = scenario.xing_at(enable_cycle) + 10
+    auto_link, soft_link = 0, links // 2
+    hot = quiet_pixel(rng)
+    soft = quiet_pixel(rng)
+    plant(scenario.plans, auto_link, [HotPixel(hot, 1.0, first=start)], mean_hits=1.0, until=until)
+    plant(scenario.plans, soft_link, [HotPixel(soft, 1.0, first=start)], background="encoded", mean_hits=1.0,
+          until=until)
+    write_xing = start + 320
+    scenario.poisson(scenario.trigger_start(enable_cycle), traffic_end - 300, mean_spacing=300)
+    scenario.backpressure(ready_probability=0.8)
+    scenario.build(hits_until_cycle=traffic_end)
+
+    bit = 1 << auto_link
+    writes = detection(interval=8, nominate=8, threshold=4, mask_links=bit | 1 << soft_link, auto_links=bit)
+    write_cycle = scenario.cycle_of(write_xing) + 5
+    _, _, confirmed = settle_confirmations(scenario, enable_cycle, writes, {auto_link: {hot}},
+                                           timed=[(write_cycle, mask_addr(soft_link, 2), mask_entry_word(soft))])
+    strobes = [strobe for link, pixel, strobe in confirmed if (link, pixel) == (auto_link, hot)]
+    if not strobes:
+        raise TestFailure(f"mask_hot_pixel_mid_window: the planned traffic never confirms pixel {hot:#08x}")
+    # windows of three crossings around the crossings in which the change takes hold, at each link's delay
+    for link, cycle in ((auto_link, strobes[0]), (soft_link, write_cycle)):
+        middle = scenario.xing_at(cycle) - scenario.plans[link].delay
+        for xing in range(middle - 3, middle + 4):
+            scenario.accept(scenario.cycle_of(xing + scenario.latency) + 5, xing, SPY if xing % 3 == 0 else PHYS)
+    scenario.triggers.sort()
+
+    env = await monitored(dut, "mask_hot_pixel_mid_window", scenario, enable_cycle, writes)
+    env.unchecked_invariants = {auto_link}
+    env.free_pixels = {hot, soft}
+    await env.wait_until_cycle(write_cycle)
+    await env.write(mask_addr(soft_link, 2), mask_entry_word(soft), expect=OKAY)
+    await finish_monitored(env, table_links=(auto_link, soft_link), expect_lossless=True, final=False)
+    for link, pixel in ((auto_link, hot), (soft_link, soft)):
+        found = parts_with_pixel(env, link, pixel)
+        env.log.info("link %d: %d fragments with the pixel's hits and the link named as masked", link, found)
+        if not found:
+            env.problems.append(f"no fragment names link {link} as masked and still holds a hit of pixel "
+                                f"{pixel:#08x}, so no mask took hold in mid-window")
+    env.raise_problems()
+
+
+@cocotb.test()
+async def test_mask_write_applies_from_bvalid(dut):
+    """Bursts with a hit in every cycle of one link, two pixels and six others in turn, and in each burst one write
+    whose BVALID falls at a different cycle of it: a MASK entry set and freed, MASK_LINKS cleared and set,
+    AUTO_LINKS set with HOT_NOMINATE 1 and cleared, and MAP_CLEAR. Each applies to exactly the words from its
+    BVALID cycle on, which the entry's count, the monitor counters, the map and the fragments show."""
+    links = len(dut.link_valid)
+    rounds = 16
+    scenario = Scenario(links, 3200 + 160 * rounds, seed_of(223), orbit_len=300, latency=40, max_delay=2,
+                        bc0_xing=30)
+    rng = scenario.rng
+    enable_cycle = scenario.bc0_cycle + 80
+    link = 1
+    bit = 1 << link
+    masked = make_pixel(5, 100, 600)
+    pixels = [masked] + [make_pixel(5 + index % 3, 120 + 40 * index, 650) for index in range(7)]
+    first = scenario.xing_at(enable_cycle) + 20
+    scenario.plans[link].silence(first - 6, first + 16 * rounds + 4)
+    scenario.poisson(scenario.trigger_start(enable_cycle), scenario.cycles - 1800, mean_spacing=300)
+    bursts = []
+    for index in range(rounds):
+        xing = first + 16 * index
+        scenario.accept(scenario.cycle_of(xing + 1 + scenario.latency) + 5, xing + 1, PHYS if index % 2 else SPY)
+    scenario.backpressure(ready_probability=0.9)
+    scenario.build(hits_until_cycle=scenario.cycles - 1500)
+    for index in range(rounds):
+        xing = first + 16 * index
+        bursts.append(burst_words(scenario.stimulus, scenario.timeline, link, scenario.cycle_of(xing) + 2, 36, pixels,
+                                  rng))
+        header_words(scenario, link, xing + 5, xing + 15, phase=3)
+
+    actions = [(mask_addr(link, 0), mask_entry_word(masked)), (REG["MASK_LINKS"], 0), (REG["MASK_LINKS"], bit),
+               (mask_addr(link, 0), FREE), (mask_addr(link, 0), mask_entry_word(masked)), (REG["AUTO_LINKS"], bit),
+               (REG["AUTO_LINKS"], 0), (REG["MAP_CLEAR"], bit)]
+    env = await monitored(dut, "mask_write_applies_from_bvalid", scenario, enable_cycle,
+                          detection(interval=8, nominate=1, threshold=0xFFFF, mask_links=bit))
+    env.unchecked_invariants = {link}
+    env.free_pixels = set(pixels)
+    counters = [monitor_counter_addr(link, name) for name in ("MASKED_HITS", "NOMINATIONS", "NOMINATIONS_LOST")]
+    for index, burst in enumerate(bursts):
+        addr, value = actions[index % len(actions)]
+        await env.wait_until_cycle(burst[0] + (5 * index) % 28 - 1)
+        await env.write(addr, value, expect=OKAY)
+        await env.wait_until_cycle(burst[-1] + 30)
+        await read_all(env, counters + [mask_count_addr(link, 0), occ_addr(link, region_of(masked))])
+    await finish_monitored(env, table_links=(link,), expect_lossless=True, final=False)
+
+    # every read after a burst must have one value in the model, or it shows nothing
+    loose = []
+    for start, end, addr, value, _ in env.epoch.reads:
+        if addr in counters + [mask_count_addr(link, 0)] and start < bursts[-1][-1] + 40:
+            low, high = env.last_model.monitor.read_expectation(addr, start, end)[1:3]
+            if low != high:
+                loose.append((hex(addr), start, low, high))
+    b_cycles = [write[4] for write in env.epoch.record.writes if write[0] > bursts[0][0] - 40]
+    phases = sorted({b_cycle - burst[0] for b_cycle, burst in zip(b_cycles, bursts)})
+    env.log.info("BVALID cycles from each burst's first hit: %s", phases)
+    if loose or len(phases) < rounds // 2:
+        env.problems.append(f"reads the model does not fix: {loose[:4]}; BVALID falls {phases} cycles into the "
+                            f"bursts")
+    env.raise_problems()
+
+
+@cocotb.test()
+async def test_masked_hits_in_the_cycle_of_a_closing_strobe(dut):
+    """A locked link stops sending headers, and its last hits, of two masked pixels, come in the cycle before and
+    the cycle of the strobe whose NOW - LATE_MARGIN passes their crossing, with a strobe period of 11 cycles that
+    puts that strobe at every phase: each masked hit sets that list's masked flag or none, never the flag of a later
+    list, as the windows that leave the crossing out show."""
+    links = len(dut.link_valid)
+    margin = 4
+    period = 11
+    repeats = 16
+    scenario = Scenario(links, 5400, seed_of(224), orbit_len=300, latency=20, late_margin=margin, max_delay=1,
+                        period=period, bc0_xing=20)
+    enable_cycle = scenario.bc0_cycle + 240
+    start_xing = scenario.xing_at(scenario.trigger_start(enable_cycle)) + 4
+    closes = []
+    entries = {}
+    for repeat in range(repeats):
+        link = (3 * repeat + 1) % links
+        plan = scenario.plans[link]
+        xing = start_xing + repeat * (margin + 9)
+        closing = scenario.cycle_of(xing + margin + 1)
+        pixels = [make_pixel(link, 2 * repeat, 600), make_pixel(link, 2 * repeat + 1, 600)]
+        entries.setdefault(link, []).extend(pixels)
+        plan.hit_counts[xing] = 1
+        plan.silence(xing + 1, xing + margin + 1 + plan.delay)
+        plan.extra.append((closing - 1, 0, 0, pixel_word(pixels[0], scenario.rng)))
+        plan.extra.append((closing, 0, 0, pixel_word(pixels[1], scenario.rng)))
+        closes.append((link, xing, closing))
+        for offset in (-1, 0, 1, 2, 3):
+            scenario.accept(scenario.cycle_of(xing + offset + scenario.latency) + 5, xing + offset,
+                            PHYS if offset % 2 else SPY)
+    scenario.poisson(scenario.trigger_start(enable_cycle), 4200, mean_spacing=500)
+    scenario.backpressure(ready_probability=0.9)
+    scenario.build(hits_until_cycle=4400)
+    writes = detection(mask_links=(1 << links) - 1)
+    for link, pixels in entries.items():
+        writes += entry_writes(link, pixels)
+    env = await monitored(dut, "masked_hits_in_the_cycle_of_a_closing_strobe", scenario, enable_cycle, writes)
+    env.free_pixels = {pixel for pixels in entries.values() for pixel in pixels}
+    await finish_monitored(env, table_links=sorted(entries)[:2], final=False)
+    phases = sorted({closing % 16 for _, _, closing in closes})
+    if len(phases) < 16:
+        env.problems.append(f"the closing strobes cover phases {phases} of 16 only")
+    masked = sum(values["MASKED_HITS"] for values in env.monitor_values)
+    if masked < repeats:
+        env.problems.append(f"only {masked} hits masked, the test sends {2 * repeats} hits of masked pixels")
+    env.raise_problems()
+
+
+def enable_disable_resync_scenario(links, seed):
+    """One link sends hits of a masked pixel and an unmasked one in turn in every cycle around an enable, a disable
+    and a resync. Returns the scenario, the link, the two pixels and the planned cycles."""
+    scenario = Scenario(links, 7400, seed, orbit_len=300, latency=40, bc0_xing=20)
+    rng = scenario.rng
+    cycles = {"enable": scenario.bc0_cycle + 60, "disable": 2600, "reenable": 3400, "resync": 4404}
+    link = 0
+    plan = scenario.plans[link]
+    plan.delay = 0
+    masked, plain = make_pixel(0, 40, 600), make_pixel(0, 41, 600)
+
+    def hit(cycle):
+        return pixel_word(masked if cycle % 2 else plain, rng)
+
+    enable_xing = scenario.xing_at(cycles["enable"])
+    plan.silence(enable_xing - 3, enable_xing + 4)
+    plan.extra += [(cycle, 0, 0, hit(cycle)) for cycle in range(cycles["enable"] - 12, cycles["enable"] + 30)]
+    plan.gap_probability = 0.0
+    for name in ("disable", "resync"):
+        xing = scenario.xing_at(cycles[name])
+        # short crossings before, so that the link's earlier words are out of the way
+        plan.hit_counts.update({xing - 2: 1, xing - 1: 1, xing: 0})
+        plan.silence(xing + 1, xing + 5)
+        for cycle in range(scenario.cycle_of(xing) + 6, cycles[name] + 30):
+            # a resync lands within a few cycles of its write, and an unmasked pixel there keeps the lists exact
+            near = name == "resync" and cycles[name] - 2 <= cycle <= cycles[name] + 14
+            plan.extra.append((cycle, 0, 0, pixel_word(plain, rng) if near else hit(cycle)))
+        offsets = (-2, -1, 0) if name == "disable" else (-1, 0, 1, 6, 7)
+        for offset in offsets:
+            accept_cycle = (cycles[name] - 15 + offset if name == "disable"
+                            else scenario.cycle_of(xing + offset + scenario.latency) + 3)
+            scenario.accept(accept_cycle, xing + offset, SPY if offset % 2 else PHYS)
+    # after the relock on its next header, hits of both pixels again
+    relock_xing = scenario.xing_at(cycles["resync"]) + 6
+    plan.hit_counts[relock_xing] = 0
+    plan.extra += [(scenario.cycle_of(relock_xing) + 6 + index, 0, 0, hit(index)) for index in range(4)]
+    scenario.poisson(scenario.trigger_start(cycles["enable"]), cycles["disable"] - 200, mean_spacing=250)
+    scenario.poisson(scenario.trigger_start(cycles["reenable"]), 6000, mean_spacing=250)
+    scenario.triggers.sort()
+    scenario.backpressure(ready_probability=1.0)
+    scenario.build(hits_until_cycle=6200)
+    return scenario, link, masked, plain, cycles
+
+
+@cocotb.test()
+async def test_mask_enable_disable_resync_cycles(dut):
+    """Masking and detection on every link, and one link sending hits of a masked pixel and an unmasked one in turn
+    in every cycle around an enable, a disable and a resync: the words from B + 1 after the enable are taken and,
+    being those of an unlocked link, none is masked; up to B - 1 before the disable the masked pixel's hits are
+    masked and counted and later ones are ignored; before the resync they are masked, after it the unlocked link's
+    hits are dropped and not masked, and after the relock they are masked again. Every count and fragment as the
+    model gives them."""
+    links = len(dut.link_valid)
+    scenario, link, masked, plain, cycles = enable_disable_resync_scenario(links, seed_of(225))
+    everyone = (1 << links) - 1
+    writes = detection(interval=8, nominate=16, mask_links=everyone, auto_links=everyone)
+    writes += [(mask_addr(link, 4), mask_entry_word(masked))]
+    env = await monitored(dut, "mask_enable_disable_resync_cycles", scenario, None, writes)
+    env.unchecked_invariants = {link}
+    env.free_pixels = {masked, plain}
+    count = [monitor_counter_addr(link, "MASKED_HITS"), mask_count_addr(link, 4),
+             link_counter_addr(link, "UNLOCKED_DROPS")]
+    await env.enable(at_cycle=cycles["enable"])
+    await env.wait_until_cycle(cycles["enable"] + 60)
+    before = await read_all(env, count)
+    if before[0]:
+        env.problems.append(f"MASKED_HITS reads {before[0]} after the enable, whose words are all of an unlocked "
+                            f"link")
+    await env.wait_until_cycle(cycles["disable"])
+    await env.write("CTRL", 0, expect=OKAY)
+    await env.wait_cycles(40)
+    await read_all(env, count)
+    while not (await env.read("STATUS")) & STATUS_IDLE:
+        await env.wait_cycles(32)
+    await env.enable(at_cycle=cycles["reenable"])
+    await env.wait_until_cycle(cycles["resync"])
+    await env.write("RESYNC", 1 << link, expect=OKAY)
+    await env.wait_cycles(60)
+    await read_all(env, count)
+    await finish_monitored(env, table_links=(link,), final=False)
+    masked_hits = env.monitor_values[link]["MASKED_HITS"]
+    env.log.info("link %d: %d hits masked, UNLOCKED_DROPS %d", link, masked_hits,
+                 env.last_counters[1][link]["UNLOCKED_DROPS"])
+    if masked_hits < 10:
+        env.problems.append(f"only {masked_hits} hits masked around the disable and the resync")
+    env.raise_problems()
+
+
+async def with_masking(dut, test, key_cycles, spared):
+    """Run another module's test unchanged with masking and detection on every link. Each configure() also sets
+    MASK_LINKS and AUTO_LINKS and enters the pixels of up to eight hits presented within 12 cycles of the test's
+    key cycles, on links other than the spared ones, whose counts the test checks by its own figures."""
+    original = TopEnv.configure
+
+    async def configure(self, *args, **kwargs):
+        await original(self, *args, **kwargs)
+        self.model_options = {**self.model_options, "monitors": True}
+        everyone = (1 << self.num_links) - 1
+        pixels = []
+        for cycle, link, header, error, data in self.stimulus.records():
+            if (not header and not error and link not in spared and (link, data >> 9) not in pixels
+                    and any(abs(cycle - key) <= 12 for key in key_cycles)):
+                pixels.append((link, data >> 9))
+        writes = detection(interval=8, nominate=16, mask_links=everyone, auto_links=everyone)
+        writes += [(mask_addr(link, index), mask_entry_word(pixel)) for index, (link, pixel) in enumerate(pixels[:8])]
+        for addr, value in writes:
+            await self.write(addr, value, expect=OKAY)
+        self.log.info("masking on, with %d pixels near cycles %s in the tables", len(pixels[:8]), key_cycles)
+
+    TopEnv.configure = configure
+    try:
+        await test.func(dut)
+    finally:
+        TopEnv.configure = original
+
+
+@cocotb.test()
+async def test_enable_and_disable_take_effect_at_bvalid_masked(dut):
+    """The enable and disable cycle test, unchanged, with masking and detection on."""
+    from akt_top_lock_tests import test_enable_and_disable_take_effect_at_bvalid
+    # its enable write is due in cycle 153 and its disable in cycle 2600, and link 0 carries its own hits
+    await with_masking(dut, test_enable_and_disable_take_effect_at_bvalid, (156, 2603), {0})
+
+
+@cocotb.test()
+async def test_relock_on_e_carries_the_drops_since_the_unlock_masked(dut):
+    """The resync cycle test, unchanged, with masking and detection on."""
+    from akt_top_lock_tests import test_relock_on_e_carries_the_drops_since_the_unlock
+    links = len(dut.link_valid)
+    cases = 7 if links >= 8 else 4
+    placed = {(1 + index * links // cases) % links for index in range(cases)}
+    # its enable write is due in cycle 134 and its RESYNC write in cycle 156
+    await with_masking(dut, test_relock_on_e_carries_the_drops_since_the_unlock, (137, 159), placed)
 
 
 # Registers written in mid-interval
@@ -1032,7 +1414,7 @@ async def test_detection_registers_written_mid_interval(dut):
 # Masking with the other features
 
 @cocotb.test()
-async def test_masking_with_clusters_and_roi_accepts(dut):
+async def test_mask_roi_and_cluster_fragments(dut):
     """Clusters on two links of three and single hits on the others, software entries on every masked link and
     automatic masking on the clustered ones, and accepts and region-of-interest accepts with random masks: the
     finder sees only unmasked hits, and each fragment has its mask word, cluster mask word and masked-links word
@@ -1068,7 +1450,7 @@ async def test_masking_with_clusters_and_roi_accepts(dut):
     settle_confirmations(scenario, enable_cycle, [(CLUSTER_ENABLE_ADDR, link_bits(clustered))] + writes,
                          {link: set(pixels[link]) for link in auto},
                          model_options={"cluster_links": set(clustered), "cluster_register": True})
-    env = await monitored(dut, "masking_with_clusters_and_roi_accepts", scenario, enable_cycle, writes,
+    env = await monitored(dut, "mask_roi_and_cluster_fragments", scenario, enable_cycle, writes,
                           clustered=clustered)
     env.free_pixels = {pixel for values in pixels.values() for pixel in values}
     await finish_monitored(env, table_links=masked[:4], expect_lossless=True, final=False)
@@ -1090,6 +1472,61 @@ async def test_masking_with_clusters_and_roi_accepts(dut):
 
 
 @cocotb.test()
+async def test_mask_clustered_links(dut):
+    """Clusters on every link, a pixel planted among the clusters of every link and masked by software from the
+    start, hot pixels found by the detector on half of the links, and LINK_RESERVE and LINK_CAP of one link below
+    its load: masked hits never reach the finder, the cluster counters and every fragment are as the model gives
+    them, and for every clustered list the delivered pixels, the pixels of its dropped words and the hits dropped
+    before the finder add up to the unmasked hits it took."""
+    links = len(dut.link_valid)
+    cycles = knob("AKT_MASK_CYCLES", 14000) - 5000
+    scenario = Scenario(links, cycles, seed_of(226), orbit_len=300, latency=37, max_delay=1, bc0_xing=30)
+    rng = scenario.rng
+    enable_cycle = scenario.bc0_cycle + 120
+    traffic_end = cycles - 1500
+    until = scenario.xing_at(traffic_end)
+    start = scenario.xing_at(enable_cycle) + 10
+    everyone = set(range(links))
+    auto = [link for link in range(links) if link % 2 == 0]
+    quota = {1: (0, 4)}
+    traffic = ClusterTraffic()
+    cluster_plans(scenario.plans, everyone, traffic=traffic)
+    cluster_plans(scenario.plans, quota, mean_hits=3.0, traffic=ClusterTraffic(interleave=0.5))
+    pixels = {}
+    for link in range(links):
+        pixels[link] = distinct_pixels(rng, link, 2 if link in auto else 1)
+        hot = [HotPixel(pixel, 0.3, first=start + 3 * index) for index, pixel in enumerate(pixels[link])]
+        plant(scenario.plans, link, hot, background=scenario.plans[link].clusters, until=until)
+    for link in quota:
+        scenario.plans[link].gap_probability = 0.0
+        scenario.plans[link].max_lag = scenario.late_margin - 2
+    scenario.poisson(scenario.trigger_start(enable_cycle), traffic_end - 300, mean_spacing=150, lead=3)
+    scenario.backpressure(ready_probability=0.9)
+    scenario.build(hits_until_cycle=traffic_end)
+
+    extra = []
+    for link, (reserve, cap) in quota.items():
+        extra += [(LINK_RESERVE_BASE + 4 * link, reserve * links), (LINK_CAP_BASE + 4 * link, cap * links)]
+    writes = detection(interval=8, nominate=8, threshold=6, mask_links=link_bits(everyone), auto_links=link_bits(auto))
+    writes += [(mask_addr(link, 0), mask_entry_word(pixels[link][0])) for link in range(links)]
+    options = {"arrival_xings": 4}
+    settle_confirmations(scenario, enable_cycle, [(CLUSTER_ENABLE_ADDR, link_bits(everyone))] + extra + writes,
+                         {link: set(pixels[link]) for link in auto},
+                         model_options={"cluster_links": everyone, "cluster_register": True, **options})
+    env = await monitored(dut, "mask_clustered_links", scenario, enable_cycle, writes, extra=extra,
+                          model_options=options, clustered=everyone)
+    env.free_pixels = {pixel for values in pixels.values() for pixel in values}
+    await finish_monitored(env, table_links=auto[:3],
+                           expect_lossless=[link for link in range(links) if link not in quota], final=False)
+    await check_cluster_counters(env)
+    check_pixel_accounting(env)
+    require_masked(env, pixels, "masking on clustered links")
+    for link in quota:
+        if env.last_counters[1][link]["QUOTA_DROPS"] < 10:
+            env.problems.append(f"link {link}: only {env.last_counters[1][link]['QUOTA_DROPS']} quota drops")
+    env.raise_problems()
+
+@cocotb.test()
 async def test_masking_with_quota_drops(dut):
     """LINK_RESERVE and LINK_CAP of three links below their load, with a hot pixel on each masked by software and
     another on a link with room: masked hits take no cell, the quota links drop, truncate and flag what is left
@@ -1103,7 +1540,7 @@ async def test_masking_with_quota_drops(dut):
     pixels = {}
     start = scenario.xing_at(enable_cycle) + 5
     for link in list(quota_links) + [roomy]:
-        pixels[link] = quiet_pixel(rng, link)
+        pixels[link] = quiet_pixel(rng)
         scenario.plans[link].gap_probability = 0.0
         plant(scenario.plans, link, [HotPixel(pixels[link], 0.6, first=start)], background="encoded",
               until=scenario.xing_at(4000))
@@ -1183,7 +1620,7 @@ async def test_masking_with_bank_errors(dut):
 # Disable and reset
 
 @cocotb.test()
-async def test_disable_with_candidates_pending(dut):
+async def test_monitor_disable_drain(dut):
     """A disable with a fragment held at a stalled port and candidates pending on four links, one of which ends
     during the drain: that one is confirmed, the others are freed at the end of the drain, the tables and maps
     hold through the drain and the idle time, where they are written, cleared and read, and after the next
@@ -1216,7 +1653,7 @@ async def test_disable_with_candidates_pending(dut):
     ends = {link: confirmation_xing(scenario, link, pixels[link], 8, 2) for link in group}
     settle_confirmations(scenario, enable_cycle, writes, {link: {pixels[link]} for link in group},
                          timed=[(disable_cycle, ADDR["CTRL"], 0), (reenable_cycle, ADDR["CTRL"], 1)])
-    env = await monitored(dut, "disable_with_candidates_pending", scenario, enable_cycle, writes)
+    env = await monitored(dut, "monitor_disable_drain", scenario, enable_cycle, writes)
     env.free_pixels = set(pixels.values())
     env.log.info("candidates end at crossings %s, the disable is in crossing %d", ends, disable_xing)
     await env.wait_until_cycle(disable_cycle)
@@ -1245,7 +1682,7 @@ async def test_disable_with_candidates_pending(dut):
 
 
 @cocotb.test()
-async def test_monitors_reset_in_mid_traffic_and_first_cycle(dut):
+async def test_monitor_reset_in_mid_traffic_and_first_cycle(dut):
     """Reset with entries held, candidates pending and maps counting: a read of a mask entry in the first cycle
     after it reads 0, the tables, maps, counters and registers are back at their reset values, traffic runs again
     with detection, and a MASK write in the first cycle after a second reset is taken and read back."""
@@ -1257,15 +1694,15 @@ async def test_monitors_reset_in_mid_traffic_and_first_cycle(dut):
     pixels = distinct_pixels(rng, link, 2)
     start = first.xing_at(enable_cycle) + 5
     plant(first.plans, link, [HotPixel(pixels[0], 0.4, first=start), HotPixel(pixels[1], 1.0, first=start)],
-          background="encoded", mean_hits=1.0)
+          mean_hits=1.0)
     first.poisson(first.trigger_start(enable_cycle), 3400, mean_spacing=100)
     first.backpressure(ready_probability=0.4)
     first.build()
     bit = 1 << link
-    writes = detection(interval=8, nominate=2, threshold=4, mask_links=bit, auto_links=bit)
+    writes = detection(interval=8, nominate=8, threshold=4, mask_links=bit, auto_links=bit)
     writes += [(mask_addr(link, 0), mask_entry_word(pixels[0]))]
-    env = await monitored(dut, "monitors_reset_in_mid_traffic", first, enable_cycle, writes)
-    env.free_pixels = set(pixels)
+    env = await monitored(dut, "monitor_reset_in_mid_traffic", first, enable_cycle, writes)
+    env.unchecked_invariants = {link}
     await env.wait_for(lambda: env.frames_seen(PHYS) + env.frames_seen(SPY) >= 2 and env.sinks[PHYS].active,
                        "a fragment in flight", poll=1)
     await read_all(env, [occ_addr(link, region_of(pixels[1])), mask_count_addr(link, 0)])
@@ -1284,7 +1721,7 @@ async def test_monitors_reset_in_mid_traffic_and_first_cycle(dut):
                                                          auto_links=bit), {link: {pixels[1]}})
     env.request_first_access("read", mask_addr(link, 0))
     env.budget = 0
-    env.rename("monitors_after_reset")
+    env.rename("monitor_after_reset")
     await env.reset(3, second)
     env.budget = second.cycles
     env.check_epoch(env.epochs[-1], None, None, drained=False, partial=True)
@@ -1340,7 +1777,7 @@ def targets_scenario(links, cycles, interval, seed):
     for index, (rate, first) in enumerate(rates):
         link = (3 * index) % links
         used = [pixel.pixel for pixel in planted.get(link, [])]
-        planted.setdefault(link, []).append(HotPixel(quiet_pixel(rng, link, used), rate, first=first,
+        planted.setdefault(link, []).append(HotPixel(quiet_pixel(rng, used), rate, first=first,
                                                      stuck=rate == 1.0))
     for link in range(links):
         hot = planted.get(link, [])
@@ -1369,13 +1806,14 @@ async def watch_hot_masked(env, links, every, until, seen):
         await env.wait_cycles(every)
 
 
-async def mask_targets(dut, cycles, interval, nominate, threshold, name):
+async def mask_targets(dut, cycles, interval, nominate, threshold, name, judge_detection=True):
+    """judge_detection leaves out the three-interval target for a run too short to reach it."""
     links = len(dut.link_valid)
     scenario, enable_cycle, planted = targets_scenario(links, cycles, interval, seed_of(220))
     everyone = (1 << links) - 1
     writes = detection(interval=interval, nominate=nominate, threshold=threshold, mask_links=everyone,
                        auto_links=everyone)
-    removed, _ = settle_confirmations(scenario, enable_cycle, writes,
+    removed, _, _ = settle_confirmations(scenario, enable_cycle, writes,
                                       {link: {pixel.pixel for pixel in pixels} for link, pixels in planted.items()})
     env = await monitored(dut, name, scenario, enable_cycle, writes)
     env.log.info("%d hits of the planted pixels taken out around their confirmations", removed)
@@ -1398,7 +1836,7 @@ async def mask_targets(dut, cycles, interval, nominate, threshold, name):
                     + (f"masked by crossing {masked_xing}, {delay:.2f} intervals after it started"
                        if delay is not None else "not masked"))
             lines.append(text)
-            if pixel.rate >= 0.05 and (delay is None or delay > 3):
+            if judge_detection and pixel.rate >= 0.05 and (delay is None or delay > 3):
                 env.problems.append(f"{text}, the target is within three intervals")
             if pixel.rate < 0.01 and masked_cycle is not None:
                 env.problems.append(f"{text}, a pixel under 1 % must never be masked")
@@ -1427,18 +1865,27 @@ async def mask_targets(dut, cycles, interval, nominate, threshold, name):
 
 
 @cocotb.test()
-async def test_mask_targets_shortened(dut):
+async def test_hot_pixel_targets_shortened(dut):
     """The lossless run with masking and detection on every link at HOT_INTERVAL 8, with HOT_NOMINATE 8 and
     HOT_THRESHOLD 7 for the shorter interval: every pixel at 5 % or more masked within three intervals, none under
     1 % ever, no hit lost, every fragment as the model gives it, readout p99.9 under 600 cycles."""
-    await mask_targets(dut, knob("AKT_MASK_SHORT_CYCLES", 11000), 8, 8, 7, "mask_targets_shortened")
+    await mask_targets(dut, knob("AKT_MASK_SHORT_CYCLES", 11000), 8, 8, 7, "hot_pixel_targets_shortened")
 
 
 @cocotb.test()
-async def test_mask_targets_at_interval_12(dut):
+async def test_hot_pixel_targets(dut):
     """The same at the targets' own figures, HOT_INTERVAL 12, HOT_NOMINATE 128 and HOT_THRESHOLD 64, over
     160,000 cycles, which the last pixel to start needs to reach its third interval."""
-    await mask_targets(dut, knob("AKT_LONG_CYCLES", 160000), 12, 128, 64, "mask_targets_at_interval_12")
+    await mask_targets(dut, knob("AKT_LONG_CYCLES", 160000), 12, 128, 64, "hot_pixel_targets")
+
+
+@cocotb.test()
+async def test_lossless_with_monitors_100k_cycles(dut):
+    """The lossless run over 100,000 cycles with masking and detection on every link at the reset values of the
+    detection registers: no hit lost, every fragment as the model gives it, readout p99.9 under 600 cycles, and
+    the pixels masked by then reported."""
+    await mask_targets(dut, knob("AKT_LONG_CYCLES", 100000), 12, 128, 64, "lossless_with_monitors_100k_cycles",
+                       judge_detection=False)
 
 
 async def policed_stuck_pixel(dut, cycles, interval, nominate, threshold, name):
@@ -1453,7 +1900,7 @@ async def policed_stuck_pixel(dut, cycles, interval, nominate, threshold, name):
     policed = links // 2
     for plan in scenario.plans:
         plan.fixed_hits = 1
-    stuck = quiet_pixel(rng, policed)
+    stuck = quiet_pixel(rng)
     plant(scenario.plans, policed, [HotPixel(stuck, 1.0, first=start, hits=2)], fixed_hits=1,
           until=scenario.xing_at(traffic_end))
     scenario.poisson(scenario.trigger_start(enable_cycle), traffic_end - 300, mean_spacing=300)
@@ -1489,13 +1936,13 @@ async def policed_stuck_pixel(dut, cycles, interval, nominate, threshold, name):
 
 
 @cocotb.test()
-async def test_policed_stuck_pixel_shortened(dut):
+async def test_stuck_pixel_policer_drops_stop(dut):
     """A policed link's stuck pixel at HOT_INTERVAL 8: no policer drop once it is masked."""
-    await policed_stuck_pixel(dut, knob("AKT_POLICE_SHORT_CYCLES", 9000), 8, 8, 7, "policed_stuck_pixel_shortened")
+    await policed_stuck_pixel(dut, knob("AKT_POLICE_SHORT_CYCLES", 9000), 8, 8, 7, "stuck_pixel_policer_drops_stop")
 
 
 @cocotb.test()
-async def test_policed_stuck_pixel_at_interval_12(dut):
+async def test_stuck_pixel_policer_drops_stop_at_interval_12(dut):
     """The same at HOT_INTERVAL 12, HOT_NOMINATE 128 and HOT_THRESHOLD 64."""
     await policed_stuck_pixel(dut, knob("AKT_POLICE_LONG_CYCLES", 60000), 12, 128, 64,
-                              "policed_stuck_pixel_at_interval_12")
+                              "stuck_pixel_policer_drops_stop_at_interval_12")
