@@ -1230,7 +1230,7 @@ def enable_disable_resync_scenario(links, seed):
     and a resync. Returns the scenario, the link, the two pixels and the planned cycles."""
     scenario = Scenario(links, 7400, seed, orbit_len=300, latency=40, bc0_xing=20)
     rng = scenario.rng
-    cycles = {"enable": scenario.bc0_cycle + 60, "disable": 2600, "reenable": 3400, "resync": 4404}
+    cycles = {"enable": scenario.bc0_cycle + 60, "disable": 2610, "reenable": 3400, "resync": 4430}
     link = 0
     plan = scenario.plans[link]
     plan.delay = 0
@@ -1245,10 +1245,12 @@ def enable_disable_resync_scenario(links, seed):
     plan.gap_probability = 0.0
     for name in ("disable", "resync"):
         xing = scenario.xing_at(cycles[name])
-        # short crossings before, so that the link's earlier words are out of the way
-        plan.hit_counts.update({xing - 2: 1, xing - 1: 1, xing: 0})
-        plan.silence(xing + 1, xing + 5)
-        for cycle in range(scenario.cycle_of(xing) + 6, cycles[name] + 30):
+        # the link's own words stop two crossings before, and it sends one header and then a hit every cycle
+        plan.hit_counts.update({xing - 4: 1, xing - 3: 1})
+        plan.silence(xing - 2, xing + 5)
+        header = scenario.cycle_of(xing - 2) + 2
+        plan.extra.append((header, 1, 0, (rng.getrandbits(24) << 8) | (scenario.bcid(xing - 2) & 0xFF)))
+        for cycle in range(header + 1, cycles[name] + 30):
             # a resync lands within a few cycles of its write, and an unmasked pixel there keeps the lists exact
             near = name == "resync" and cycles[name] - 2 <= cycle <= cycles[name] + 14
             plan.extra.append((cycle, 0, 0, pixel_word(plain, rng) if near else hit(cycle)))
@@ -1260,7 +1262,7 @@ def enable_disable_resync_scenario(links, seed):
     # after the relock on its next header, hits of both pixels again
     relock_xing = scenario.xing_at(cycles["resync"]) + 6
     plan.hit_counts[relock_xing] = 0
-    plan.extra += [(scenario.cycle_of(relock_xing) + 6 + index, 0, 0, hit(index)) for index in range(4)]
+    plan.extra += [(scenario.cycle_of(relock_xing) + 6 + index, 0, 0, hit(index)) for index in range(5)]
     scenario.poisson(scenario.trigger_start(cycles["enable"]), cycles["disable"] - 200, mean_spacing=250)
     scenario.poisson(scenario.trigger_start(cycles["reenable"]), 6000, mean_spacing=250)
     scenario.triggers.sort()
