@@ -223,7 +223,9 @@ package akt_pkg;
   // Close of one run of crossings, from the lane's open crossing up to xing.
   // The first crossing of the run takes dropped and flags. The later ones
   // are empty, and take the flags too only when run_flagged is set.
+  // masked: the link's mask removed at least one hit of the first crossing
   typedef struct packed {
+    logic masked;
     logic run_flagged;
     list_flags_t flags;
     logic [DropW-1:0] dropped;
@@ -243,7 +245,8 @@ package akt_pkg;
 
   // Marker payload in a network word
   typedef struct packed {
-    logic [HitW-DropW-$bits(list_flags_t)-1:0] reserved;
+    logic [HitW-DropW-$bits(list_flags_t)-2:0] reserved;
+    logic masked;
     list_flags_t flags;
     logic [DropW-1:0] dropped;
   } marker_t;
@@ -265,6 +268,7 @@ package akt_pkg;
   // Directory entry of one list
   typedef struct packed {
     logic [DirTagW-1:0] tag;
+    logic masked;
     list_flags_t flags;
     logic [DropW-1:0] dropped;
     logic [ListCountW-1:0] count;
@@ -311,7 +315,8 @@ package akt_pkg;
 
   typedef struct packed {
     logic [3:0] magic;
-    logic [2:0] reserved;
+    logic [1:0] reserved;
+    logic masked;
     logic clustered;
     logic roi;
     logic cmd_error;
@@ -460,43 +465,59 @@ package akt_pkg;
   } monitor_read_e;
 
   // Register map, byte addresses
-  localparam int RegAddrW = 12;
-  localparam logic [RegAddrW-1:0] RegId = 12'h000;
-  localparam logic [RegAddrW-1:0] RegBuild = 12'h004;
-  localparam logic [RegAddrW-1:0] RegCtrl = 12'h008;
-  localparam logic [RegAddrW-1:0] RegResync = 12'h00C;
-  localparam logic [RegAddrW-1:0] RegStatus = 12'h010;
-  localparam logic [RegAddrW-1:0] RegLocked = 12'h014;
-  localparam logic [RegAddrW-1:0] RegBcid = 12'h018;
-  localparam logic [RegAddrW-1:0] RegOrbit = 12'h01C;
-  localparam logic [RegAddrW-1:0] RegNow = 12'h020;
-  localparam logic [RegAddrW-1:0] RegHorizon = 12'h024;
-  localparam logic [RegAddrW-1:0] RegSealed = 12'h028;
-  localparam logic [RegAddrW-1:0] RegCollect = 12'h02C;
-  localparam logic [RegAddrW-1:0] RegUsedCells = 12'h030;
-  localparam logic [RegAddrW-1:0] RegInFlight = 12'h034;
-  localparam logic [RegAddrW-1:0] RegEnableXing = 12'h038;
-  localparam logic [RegAddrW-1:0] RegOrbitLen = 12'h040;
-  localparam logic [RegAddrW-1:0] RegLatency = 12'h044;
-  localparam logic [RegAddrW-1:0] RegWindow = 12'h048;
-  localparam logic [RegAddrW-1:0] RegLateMargin = 12'h04C;
-  localparam logic [RegAddrW-1:0] RegSpyWeight = 12'h050;
-  localparam logic [RegAddrW-1:0] RegPoliceRate = 12'h054;
-  localparam logic [RegAddrW-1:0] RegPoliceBurst = 12'h058;
-  localparam logic [RegAddrW-1:0] RegTrigBusyLevel = 12'h05C;
-  localparam logic [RegAddrW-1:0] RegBufBusyLevel = 12'h060;
-  localparam logic [RegAddrW-1:0] RegLinkReserveBase = 12'h080;
-  localparam logic [RegAddrW-1:0] RegLinkCapBase = 12'h0C0;
-  localparam logic [RegAddrW-1:0] RegGlobalCounterBase = 12'h100;
-  localparam logic [RegAddrW-1:0] RegLinkCounterBase = 12'h200;
+  localparam int RegAddrW = 16;
+  localparam logic [RegAddrW-1:0] RegId = 16'h0000;
+  localparam logic [RegAddrW-1:0] RegBuild = 16'h0004;
+  localparam logic [RegAddrW-1:0] RegCtrl = 16'h0008;
+  localparam logic [RegAddrW-1:0] RegResync = 16'h000C;
+  localparam logic [RegAddrW-1:0] RegStatus = 16'h0010;
+  localparam logic [RegAddrW-1:0] RegLocked = 16'h0014;
+  localparam logic [RegAddrW-1:0] RegBcid = 16'h0018;
+  localparam logic [RegAddrW-1:0] RegOrbit = 16'h001C;
+  localparam logic [RegAddrW-1:0] RegNow = 16'h0020;
+  localparam logic [RegAddrW-1:0] RegHorizon = 16'h0024;
+  localparam logic [RegAddrW-1:0] RegSealed = 16'h0028;
+  localparam logic [RegAddrW-1:0] RegCollect = 16'h002C;
+  localparam logic [RegAddrW-1:0] RegUsedCells = 16'h0030;
+  localparam logic [RegAddrW-1:0] RegInFlight = 16'h0034;
+  localparam logic [RegAddrW-1:0] RegEnableXing = 16'h0038;
+  localparam logic [RegAddrW-1:0] RegOrbitLen = 16'h0040;
+  localparam logic [RegAddrW-1:0] RegLatency = 16'h0044;
+  localparam logic [RegAddrW-1:0] RegWindow = 16'h0048;
+  localparam logic [RegAddrW-1:0] RegLateMargin = 16'h004C;
+  localparam logic [RegAddrW-1:0] RegSpyWeight = 16'h0050;
+  localparam logic [RegAddrW-1:0] RegPoliceRate = 16'h0054;
+  localparam logic [RegAddrW-1:0] RegPoliceBurst = 16'h0058;
+  localparam logic [RegAddrW-1:0] RegTrigBusyLevel = 16'h005C;
+  localparam logic [RegAddrW-1:0] RegBufBusyLevel = 16'h0060;
+  localparam logic [RegAddrW-1:0] RegLinkReserveBase = 16'h0080;
+  localparam logic [RegAddrW-1:0] RegLinkCapBase = 16'h00C0;
+  localparam logic [RegAddrW-1:0] RegGlobalCounterBase = 16'h0100;
+  localparam logic [RegAddrW-1:0] RegLinkCounterBase = 16'h0200;
   localparam int LinkCounterStride = 32;
-  localparam logic [RegAddrW-1:0] RegEccInject = 12'h064;
-  localparam logic [RegAddrW-1:0] RegEccCapture = 12'h068;
-  localparam logic [RegAddrW-1:0] RegBankCounterBase = 12'h400;
+  localparam logic [RegAddrW-1:0] RegEccInject = 16'h0064;
+  localparam logic [RegAddrW-1:0] RegEccCapture = 16'h0068;
+  localparam logic [RegAddrW-1:0] RegBankCounterBase = 16'h0400;
   localparam int BankCounterStride = 32;
-  localparam logic [RegAddrW-1:0] RegClusterEnable = 12'h06C;
-  localparam logic [RegAddrW-1:0] RegClusterCounterBase = 12'h600;
+  localparam logic [RegAddrW-1:0] RegClusterEnable = 16'h006C;
+  localparam logic [RegAddrW-1:0] RegClusterCounterBase = 16'h0600;
   localparam int ClusterCounterStride = 32;
+
+  // Pixel monitors: settings, counters, mask tables and maps
+  localparam logic [RegAddrW-1:0] RegHotInterval = 16'h0F00;
+  localparam logic [RegAddrW-1:0] RegHotNominate = 16'h0F04;
+  localparam logic [RegAddrW-1:0] RegHotThreshold = 16'h0F08;
+  localparam logic [RegAddrW-1:0] RegMaskLinks = 16'h0F0C;
+  localparam logic [RegAddrW-1:0] RegAutoLinks = 16'h0F10;
+  localparam logic [RegAddrW-1:0] RegHotClear = 16'h0F14;
+  localparam logic [RegAddrW-1:0] RegMapClear = 16'h0F18;
+  localparam logic [RegAddrW-1:0] RegMonitorCounterBase = 16'h0800;
+  localparam int MonitorCounterStride = 32;
+  localparam logic [RegAddrW-1:0] RegMaskBase = 16'h1000;
+  localparam int MaskLinkStride = 128;
+  localparam int MaskEntryStride = 8;
+  localparam logic [RegAddrW-1:0] RegOccBase = 16'h8000;
+  localparam int OccLinkStride = 512;
 
   // Register word address and fields
   localparam int RegWordLsb = 2;
@@ -505,6 +526,10 @@ package akt_pkg;
   localparam int CtrlClearBit = 1;
   localparam int CtrlW = 2;
   localparam int WindowOffsetLsb = 8;
+  localparam int MaskValidBit = 31;
+  localparam int MaskAutomaticBit = 30;
+  localparam int MaskReservedLsb = PixelW;
+  localparam int MaskCountBit = 2;
 
   localparam logic [31:0] BlockId = 32'h414B_5401;
 
