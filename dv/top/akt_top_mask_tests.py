@@ -755,8 +755,8 @@ async def test_mask_write_meets_confirmation(dut):
             env.log.info("%s: %s", label, order)
         else:
             env.problems.append(f"{label} got response {write['resp']} and left the table "
-                                f"{[f'{word:#x}' for word in words if word]}, which neither "
-                                f"{' nor '.join(possible)} gives")
+                                f"{[f'{word:#x}' for word in words if word]}, which no order allowed here "
+                                f"({', '.join(possible)}) gives")
             order = None
 
         # the confirmation counts in HOT_MASKED unless it finds the pixel held by the write
