@@ -1739,6 +1739,7 @@ async def test_monitor_reset_in_mid_traffic_and_first_cycle(dut):
     await env.reset(3, second)
     env.budget = second.cycles
     env.check_epoch(env.epochs[-1], None, None, drained=False, partial=True)
+    env.problems += check_monitor_reads(env.last_model, env.epochs[-1].reads)
     access, value, resp = await env.first_access_response()
     if access["ar"] != 0 or value != 0 or resp != OKAY:
         env.problems.append(f"the first-cycle read of MASK[{link}][0] was taken in cycle {access['ar']} and "
