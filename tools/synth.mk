@@ -12,7 +12,7 @@ SYNTH_CELL_LIMIT := 40000
 # share one row, and so do the 16 cell allocators.
 SYNTH_UNITS := u_link_ingress u_ingress_queues u_network u_banks/u_frontend \
   u_banks/u_allocator u_buffer_manager u_crossing_directory u_garbage_collector \
-  u_trigger_unit u_matcher u_fragment_builder u_regs top
+  u_trigger_unit u_matcher u_fragment_builder u_regs u_pixel_monitors top
 
 # Slow-corner RVT cells of the ASAP7 platform, then the macros. The first
 # library sets the time unit (ps), and the macro libraries are in ns.
@@ -84,6 +84,19 @@ synth-matcher:
 	@echo "worst register-to-register endpoint:"
 	@grep -m 1 '^Endpoint' $(SYNTH_MATCHER_BUILD)/register_paths.txt || \
 	  { echo "synth-matcher: no register-to-register path in the report"; exit 1; }
+
+# One pixel monitor alone, for the timing of its map pipeline and its table
+# and candidate compares
+SYNTH_MONITOR_BUILD = $(BUILD)/synth-monitor
+
+.PHONY: synth-monitor
+synth-monitor:
+	@$(MAKE) --no-print-directory synth SYNTH_TOP=akt_pixel_monitor SYNTH_LIST=syn/pixel_monitor.f \
+	  SYNTH_SDC=syn/akt_pixel_monitor.sdc SYNTH_PARAMS= SYNTH_UNITS=top \
+	  SYNTH_BUILD=$(SYNTH_MONITOR_BUILD) SYNTH_THREADS=$(SYNTH_THREADS)
+	@echo "worst register-to-register endpoint:"
+	@grep -m 1 '^Endpoint' $(SYNTH_MONITOR_BUILD)/register_paths.txt || \
+	  { echo "synth-monitor: no register-to-register path in the report"; exit 1; }
 
 # The ingress queues alone, under the block's own constraints, for the
 # timing of the steering
