@@ -47,11 +47,13 @@ class PixelTraffic:
         self.background = background
         self.xing = first_xing
         self.planted = {pixel.pixel for pixel in self.hot}
+        self.drawn = set()
 
     def random_hit(self, rng):
         while True:
             hit = pixel_hit(rng.randrange(CHIPS), rng.randrange(COLUMNS), rng.randrange(ROWS), rng.randint(1, 15))
             if pixel_of(hit) not in self.planted:
+                self.drawn.add(pixel_of(hit))
                 return hit
 
     def crossing(self, rng, count):
@@ -78,6 +80,16 @@ class PixelTraffic:
                     hits.insert(rng.randint(0, len(hits)), pixel_word(hot.pixel, rng))
                 hot.fired.append(xing)
         return hits
+
+
+def free_pixels(plans):
+    """Every pixel that the links' pixel traffic planted or drew at random. Their hits carry no crossing or
+    sequence of the testbench's encoding, so the window and order checks leave them out."""
+    pixels = set()
+    for plan in plans:
+        if isinstance(plan.clusters, PixelTraffic):
+            pixels |= plan.clusters.planted | plan.clusters.drawn
+    return pixels
 
 
 def plant(plans, link, hot=(), background="random", mean_hits=None, fixed_hits=None, until=None):

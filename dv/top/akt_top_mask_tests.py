@@ -12,8 +12,8 @@ from akt_ecc import DATA, DATA_CODE, POINTER, POINTER_CODE, inject_word
 from akt_env import OKAY, PHYS, SLVERR, SPY, STATUS_IDLE, TestFailure, TopEnv
 from akt_model import CLUSTER_ENABLE_ADDR, Model, Record, frame_commands, is_accept
 from akt_monitor import table_apply
-from akt_pixel_traffic import (HotPixel, make_pixel, nomination_now, pixel_cycles, pixel_word, plant,
-                               quiet_pixel, remove_hits)
+from akt_pixel_traffic import (HotPixel, free_pixels, make_pixel, nomination_now, pixel_cycles, pixel_word,
+                               plant, quiet_pixel, remove_hits)
 from akt_regs import (ADDR, BLOCK_ID, LINK_CAP_BASE, LINK_RESERVE_BASE, MASK_AUTOMATIC, MASK_VALID, MASKED_BIT,
                       MONITOR_ADDR, MONITOR_COUNTERS, link_counter_addr, mask_addr, mask_count_addr,
                       mask_entry_word, monitor_counter_addr, occ_addr, region_of)
@@ -290,8 +290,7 @@ async def test_hot_pixels_masked_automatically(dut):
     settle_confirmations(scenario, enable_cycle, writes, {link: {pixel.pixel for pixel in planted[link]}
                                                           for link in auto})
     env = await monitored(dut, "hot_pixels_masked_automatically", scenario, enable_cycle, writes)
-    # random pixels carry no crossing or sequence to check
-    env.unchecked_invariants = set(auto)
+    env.free_pixels = free_pixels(scenario.plans)
     await finish_monitored(env, table_links=auto, expect_lossless=True, final=False)
 
     hot = {link: [pixel.pixel for pixel in planted[link] if pixel.rate >= 0.05] for link in auto}
@@ -445,7 +444,7 @@ async def test_mask_software_entries(dut):
         writes += [(mask_addr(link, 0), mask_entry_word(pixels[link][0])),
                    (mask_addr(link, 5), mask_entry_word(pixels[link][1]))]
     env = await monitored(dut, "mask_software_entries", scenario, enable_cycle, writes)
-    env.free_pixels = {pixel for link in range(links) for pixel in pixels[link]}
+    env.free_pixels = free_pixels(scenario.plans)
     first = soft[0]
     span = traffic_end - enable_cycle
 
@@ -509,7 +508,7 @@ async def test_full_mask_table_and_candidates(dut):
     settle_confirmations(scenario, enable_cycle, writes, {full: {hot_full}, crowded: set(hot_crowded)},
                          timed=[(free_cycle, mask_addr(full, 9), FREE)])
     env = await monitored(dut, "full_mask_table_and_candidates", scenario, enable_cycle, writes)
-    env.free_pixels = {hot_full, *soft, *hot_crowded}
+    env.free_pixels = free_pixels(scenario.plans)
 
     await env.wait_until_cycle(free_cycle)
     await env.write(mask_addr(full, 9), FREE, expect=OKAY)
@@ -564,7 +563,7 @@ async def test_hot_clear_and_freed_entries(dut):
                          timed=[(clear_cycle + 80, REG["HOT_CLEAR"], (1 << cleared) | (1 << software_only)),
                                 (clear_cycle + 86, mask_addr(freed, 1), FREE)])
     env = await monitored(dut, "hot_clear_and_freed_entries", scenario, enable_cycle, writes)
-    env.free_pixels = {pixel for link in (cleared, freed) for pixel in pixels[link]}
+    env.free_pixels = free_pixels(scenario.plans)
 
     await env.wait_until_cycle(clear_cycle)
     tables = await read_tables(env, (freed,))
@@ -613,7 +612,7 @@ async def test_duplicate_mask_write_refused(dut):
                          timed=[(check_cycle + 150, REG["HOT_CLEAR"], bit),
                                 (check_cycle + 156, mask_addr(link, 7), mask_entry_word(hot))])
     env = await monitored(dut, "duplicate_mask_write_refused", scenario, enable_cycle, writes)
-    env.free_pixels = {hot, kept, soft}
+    env.free_pixels = free_pixels(scenario.plans)
 
     await env.wait_until_cycle(check_cycle)
     # the detector took entries 0 and 2, around the software entry 1
@@ -716,7 +715,7 @@ async def test_mask_write_meets_confirmation(dut):
     everyone = (1 << links) - 1
     writes = detection(interval=interval, nominate=2, threshold=8, mask_links=everyone, auto_links=everyone)
     env = await monitored(dut, "mask_write_meets_confirmation", scenario, enable_cycle, writes)
-    env.free_pixels = {item["pixel"] for item in plan}
+    env.free_pixels = free_pixels(scenario.plans)
     env.budget += 200 * cases
     tables = {link: [(False, False, 0)] * ENTRIES for link in range(links)}
     counted = {link: [0, 0] for link in range(links)}
@@ -832,8 +831,7 @@ async def test_map_counts_and_clear(dut):
     writes = detection(mask_links=1 << masked_link) + [(mask_addr(masked_link, 3), mask_entry_word(hot))]
     env = await monitored(dut, "map_counts_and_clear", scenario, enable_cycle, writes,
                           extra=((ADDR["POLICE_RATE"], 70), (ADDR["POLICE_BURST"], 6)))
-    env.unchecked_invariants = set(spread)
-    env.free_pixels = {hot}
+    env.free_pixels = free_pixels(scenario.plans)
     map_links = sorted({0, masked_link, policed, late, links // 2})
     cleared = [0, links // 2]
 
@@ -1099,8 +1097,7 @@ async def test_mask_hot_pixel_mid_window(dut):
     scenario.triggers.sort()
 
     env = await monitored(dut, "mask_hot_pixel_mid_window", scenario, enable_cycle, writes)
-    env.unchecked_invariants = {auto_link}
-    env.free_pixels = {hot, soft}
+    env.free_pixels = free_pixels(scenario.plans)
     await env.wait_until_cycle(write_cycle)
     await env.write(mask_addr(soft_link, 2), mask_entry_word(soft), expect=OKAY)
     await finish_monitored(env, table_links=(auto_link, soft_link), expect_lossless=True, final=False)
@@ -1568,7 +1565,7 @@ async def test_masking_with_quota_drops(dut):
                                                         for link, pixel in pixels.items()]
     env = await monitored(dut, "masking_with_quota_drops", scenario, enable_cycle, writes, extra=extra,
                           model_options={"arrival_xings": 4})
-    env.free_pixels = set(pixels.values())
+    env.free_pixels = free_pixels(scenario.plans)
     env.budget += 6 * 7 * links
     await finish_monitored(env, table_links=sorted(pixels),
                            expect_lossless=[link for link in range(links) if link not in quota_links], final=False)
@@ -1716,7 +1713,7 @@ async def test_monitor_reset_in_mid_traffic_and_first_cycle(dut):
     writes = detection(interval=8, nominate=8, threshold=4, mask_links=bit, auto_links=bit)
     writes += [(mask_addr(link, 0), mask_entry_word(pixels[0]))]
     env = await monitored(dut, "monitor_reset_in_mid_traffic", first, enable_cycle, writes)
-    env.unchecked_invariants = {link}
+    env.free_pixels = free_pixels(first.plans)
     await env.wait_for(lambda: env.frames_seen(PHYS) + env.frames_seen(SPY) >= 2 and env.sinks[PHYS].active,
                        "a fragment in flight", poll=1)
     await read_all(env, [occ_addr(link, region_of(pixels[1])), mask_count_addr(link, 0)])
@@ -1754,7 +1751,7 @@ async def test_monitor_reset_in_mid_traffic_and_first_cycle(dut):
     await env.configure(second.orbit_len, second.latency, second.window, second.offset, second.late_margin)
     for addr, value in detection(interval=8, nominate=8, threshold=4, mask_links=bit, auto_links=bit):
         await env.write(addr, value, expect=OKAY)
-    env.unchecked_invariants = {link}
+    env.free_pixels = free_pixels(second.plans)
     await env.enable(at_cycle=enable_cycle)
     await finish_monitored(env, table_links=(link,), expect_lossless=True, final=False)
     require_masked(env, {link: [pixels[1]]}, "detection after reset")
@@ -1833,7 +1830,7 @@ async def mask_targets(dut, cycles, interval, nominate, threshold, name, judge="
                                       {link: {pixel.pixel for pixel in pixels} for link, pixels in planted.items()})
     env = await monitored(dut, name, scenario, enable_cycle, writes)
     env.log.info("%d hits of the planted pixels taken out around their confirmations", removed)
-    env.unchecked_invariants = set(range(links))
+    env.free_pixels = free_pixels(scenario.plans)
     size = 1 << interval
     seen = {}
     hot_links = sorted(planted)
@@ -1933,7 +1930,7 @@ async def policed_stuck_pixel(dut, cycles, interval, nominate, threshold, name):
     extra = ((ADDR["POLICE_RATE"], 51), (ADDR["POLICE_BURST"], 4))
     settle_confirmations(scenario, enable_cycle, list(extra) + writes, {policed: {stuck}})
     env = await monitored(dut, name, scenario, enable_cycle, writes, extra=extra)
-    env.unchecked_invariants = {policed}
+    env.free_pixels = free_pixels(scenario.plans)
     drops_at = None
     masked_cycle = None
     while env.cycle < traffic_end:
