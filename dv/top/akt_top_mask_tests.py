@@ -173,14 +173,15 @@ def confirmation_xing(scenario, link, pixel, interval, nominate):
     return now + (1 << interval)
 
 
-def planned_model(scenario, enable_cycle, writes, timed=(), model_options=None):
+def planned_model(scenario, enable_cycle, writes, timed=(), model_options=None, links=None):
     """The model run on a test's planned stimulus, before the simulation: the writes before the enable, and the
-    timed writes where the test plans them, each with BVALID three cycles on.
+    timed writes where the test plans them, each with BVALID three cycles on. A link's monitor follows its own
+    words only, so links can name the ones to run, which shortens the long runs' planning.
     Returns the model and each confirmation that added an entry, as (link, pixel, strobe cycle)."""
     stimulus = scenario.stimulus
     record = Record()
     record.strobes = [(cycle, stimulus.bc0[cycle]) for cycle in range(stimulus.cycles) if stimulus.strobe[cycle]]
-    record.words = stimulus.records()
+    record.words = [word for word in stimulus.records() if links is None or word[1] in links]
     geometry = [(ADDR["ORBIT_LEN"], scenario.orbit_len), (ADDR["LATENCY"], scenario.latency),
                 (ADDR["WINDOW"], scenario.window | (scenario.offset << 8)), (ADDR["LATE_MARGIN"], scenario.late_margin)]
     planned = [(4 + 4 * index, addr, value) for index, (addr, value) in enumerate(geometry + list(writes))]
@@ -217,7 +218,8 @@ def settle_confirmations(scenario, enable_cycle, writes, planted, timed=(), mode
     again after each change, since a hit taken out can move a later one."""
     removed = 0
     for _ in range(4):
-        model, confirmed = planned_model(scenario, enable_cycle, writes, timed, model_options)
+        model, confirmed = planned_model(scenario, enable_cycle, writes, timed, model_options,
+                                         links=None if timed else set(planted))
         step = sum(remove_hits(scenario.stimulus, link, pixel, strobe - 2, strobe + 20)
                    for link, pixel, strobe in confirmed if pixel in planted.get(link, ()))
         if not step:
