@@ -907,7 +907,7 @@ class PausedTimeline(Timeline):
 
 @cocotb.test()
 async def test_map_read_bound_no_strobe(dut):
-    """The strobe stops for 240 cycles, and a locked link sends a hit in every cycle meanwhile, eight regions in
+    """The strobe stops for 130 cycles, and a locked link sends a hit in every cycle meanwhile, eight regions in
     turn, so that its taps never leave the map's read port free: each OCC read of that link takes the port after
     16 cycles, costs exactly one count, shown in MAP_MISSED, and answers within 24 cycles of its address, ahead of
     a read of ID issued behind it. OCC reads of a link babbling on random recent crossings are answered in time
@@ -921,7 +921,8 @@ async def test_map_read_bound_no_strobe(dut):
     busy, babbler = 0, links - 1
     pixels = [make_pixel(chip, 0, 300) for chip in range(8)]
     pause_xing = scenario.xing_at(enable_cycle) + 60
-    pause = 240
+    # 110 hits, fewer than the link's queue holds, since the queue need not drain at a hit every cycle
+    pause = 130
     scenario.timeline = PausedTimeline(scenario.timeline, pause_xing, pause)
     # the link's own crossings stop a few before the pause, so that their words are out of the way
     scenario.plans[busy].silence(pause_xing - 6, pause_xing + 2)
