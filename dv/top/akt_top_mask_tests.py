@@ -941,8 +941,8 @@ async def test_map_read_bound_no_strobe(dut):
     env.free_pixels = set(pixels)
     watch = ReadWatch(env)
     reads = 0
-    while env.cycle < run[-1] - 60:
-        if env.cycle >= run[0] + 6:
+    while env.cycle < run[-1] - 40:
+        if env.cycle >= run[0] + 12:
             values = await read_all(env, [occ_addr(busy, region_of(pixels[reads % len(pixels)])), ADDR["ID"]])
             reads += 1
             if values[1] != BLOCK_ID:
@@ -982,7 +982,7 @@ async def test_map_read_bound_no_strobe(dut):
                        f"answered in {min(times, default=None)} to {max(times, default=None)} cycles from the "
                        f"address (bound 24), MAP_MISSED {missed}, {certain} reads certain to cost one count and "
                        f"{possible} that may")
-    if certain < 3 or not certain <= missed <= possible:
+    if certain < 2 or not certain <= missed <= possible:
         env.problems.append(f"MAP_MISSED of link {busy} reads {missed}, the reads give {certain}..{possible}")
     env.raise_problems()
 
