@@ -1328,15 +1328,18 @@ async def with_masking(dut, test, key_cycles, spared):
         self.model_options = {**self.model_options, "monitors": True}
         everyone = (1 << self.num_links) - 1
         pixels = []
-        for cycle, link, header, error, data in self.stimulus.records():
-            if (not header and not error and link not in spared and (link, data >> 9) not in pixels
-                    and any(abs(cycle - key) <= 12 for key in key_cycles)):
-                pixels.append((link, data >> 9))
+        for key in key_cycles:
+            near = []
+            for cycle, link, header, error, data in self.stimulus.records():
+                if (not header and not error and link not in spared and abs(cycle - key) <= 12
+                        and (link, data >> 9) not in pixels + near):
+                    near.append((link, data >> 9))
+            pixels += near[:8 // len(key_cycles)]
         writes = detection(nominate=4000, mask_links=everyone, auto_links=everyone)
-        writes += [(mask_addr(link, index), mask_entry_word(pixel)) for index, (link, pixel) in enumerate(pixels[:8])]
+        writes += [(mask_addr(link, index), mask_entry_word(pixel)) for index, (link, pixel) in enumerate(pixels)]
         for addr, value in writes:
             await self.write(addr, value, expect=OKAY)
-        self.log.info("masking on, with %d pixels near cycles %s in the tables", len(pixels[:8]), key_cycles)
+        self.log.info("masking on, with %d pixels near cycles %s in the tables", len(pixels), key_cycles)
 
     TopEnv.configure = configure
     try:
