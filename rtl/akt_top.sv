@@ -157,13 +157,6 @@ module akt_top #(
       .mask(mask_bus.monitor)
   );
 
-  // The lanes do not compare or tap yet
-  assign mask_bus.masked = '0;
-  assign mask_bus.masked_entry = '0;
-  assign mask_bus.tap_valid = '0;
-  assign mask_bus.tap_data = '0;
-  assign mask_bus.now = '0;
-
   // Link ingress
   akt_link_ingress #(
       .NUM_LINKS(NUM_LINKS)
@@ -180,7 +173,8 @@ module akt_top #(
       .cfg(cfg.unit),
       .xing(xing.ingress),
       .lanes(ingress_lanes.source),
-      .stat(stat.ingress)
+      .stat(stat.ingress),
+      .mask(mask_bus.lane)
   );
 
   // Cluster finders, bypassed on links that are not clustered
