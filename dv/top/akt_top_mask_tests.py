@@ -495,7 +495,7 @@ async def test_full_mask_table_and_candidates(dut):
     hot_crowded = distinct_pixels(rng, crowded, 6)
     plant(scenario.plans, full, [HotPixel(hot_full, 0.5, first=start), HotPixel(soft[3], 0.2, first=start)],
           background=None, fixed_hits=0, until=until)
-    plant(scenario.plans, crowded, [HotPixel(pixel, 0.5, first=start + 2 * index)
+    plant(scenario.plans, crowded, [HotPixel(pixel, 0.3, first=start + 2 * index)
                                     for index, pixel in enumerate(hot_crowded)],
           background=None, fixed_hits=0, until=until)
     scenario.poisson(scenario.trigger_start(enable_cycle), traffic_end - 300, mean_spacing=150)
@@ -562,15 +562,18 @@ async def test_hot_clear_and_freed_entries(dut):
     clear_cycle = scenario.cycle_of(confirmed + 60)
     # entries 0 and 2 are software's, so the detector's first entry is 1
     settle_confirmations(scenario, enable_cycle, writes, {link: set(pixels[link]) for link in (cleared, freed)},
-                         timed=[(clear_cycle + 80, REG["HOT_CLEAR"], (1 << cleared) | (1 << software_only)),
-                                (clear_cycle + 86, mask_addr(freed, 1), FREE)])
+                         timed=[(clear_cycle + 200, REG["HOT_CLEAR"], (1 << cleared) | (1 << software_only)),
+                                (clear_cycle + 206, mask_addr(freed, 1), FREE)])
     env = await monitored(dut, "hot_clear_and_freed_entries", scenario, enable_cycle, writes)
     env.free_pixels = free_pixels(scenario.plans)
 
     await env.wait_until_cycle(clear_cycle)
     tables = await read_tables(env, (freed,))
     automatic = [entry for entry, (word, _) in enumerate(tables[freed]) if word & MASK_AUTOMATIC]
+    # the writes come in the cycles that the planning took for them
+    await env.wait_until_cycle(clear_cycle + 200)
     await env.write(REG["HOT_CLEAR"], (1 << cleared) | (1 << software_only), expect=OKAY)
+    await env.wait_until_cycle(clear_cycle + 206)
     await env.write(mask_addr(freed, automatic[0] if automatic else 1), FREE, expect=OKAY)
     await read_tables(env, (cleared, freed, software_only))
     await finish_monitored(env, table_links=(cleared, freed), expect_lossless=True, final=False)
@@ -611,8 +614,8 @@ async def test_duplicate_mask_write_refused(dut):
     confirmed = max(confirmation_xing(scenario, link, pixel, 8, 2) for pixel in (hot, kept))
     check_cycle = scenario.cycle_of(confirmed + 40)
     settle_confirmations(scenario, enable_cycle, writes, {link: {hot, kept}},
-                         timed=[(check_cycle + 150, REG["HOT_CLEAR"], bit),
-                                (check_cycle + 156, mask_addr(link, 7), mask_entry_word(hot))])
+                         timed=[(check_cycle + 400, REG["HOT_CLEAR"], bit),
+                                (check_cycle + 406, mask_addr(link, 7), mask_entry_word(hot))])
     env = await monitored(dut, "duplicate_mask_write_refused", scenario, enable_cycle, writes)
     env.free_pixels = free_pixels(scenario.plans)
 
@@ -629,7 +632,10 @@ async def test_duplicate_mask_write_refused(dut):
     await env.write(mask_addr(link, 1), mask_entry_word(soft), expect=OKAY)
     await env.write(mask_addr(link, place[kept]), mask_entry_word(kept), expect=OKAY)
     await read_tables(env, (link,))
+    # the writes come in the cycles that the planning took for them
+    await env.wait_until_cycle(check_cycle + 400)
     await env.write(REG["HOT_CLEAR"], bit, expect=OKAY)
+    await env.wait_until_cycle(check_cycle + 406)
     await env.write(mask_addr(link, 7), mask_entry_word(hot), expect=OKAY)
     await read_tables(env, (link,))
     await finish_monitored(env, table_links=(link,), expect_lossless=True, final=False)
