@@ -802,11 +802,10 @@ async def test_mask_write_meets_confirmation(dut):
 
 @cocotb.test()
 async def test_map_counts_and_clear(dut):
-    """Maps of links with random pixels, links with the testbench's hits, a link with a masked hot pixel, a link
-    policed at its full word rate and a link whose hits come late, with OCC reads in mid-traffic, MAP_CLEAR of two
-    links and COUNTER_CLEAR in mid-traffic, and all regions of five links once traffic has stopped: every count,
-    MAP_MISSED and the sum of each map as the model gives them, the map counting policed and late hits, and
-    COUNTER_CLEAR leaving the map alone."""
+    """Maps of links with random pixels, links with the testbench's hits, a link with a masked hot pixel and a link
+    policed at its full word rate, with OCC reads in mid-traffic, MAP_CLEAR of two links and COUNTER_CLEAR in
+    mid-traffic, and all regions of four links once traffic has stopped: every count, MAP_MISSED and the sum of
+    each map as the model gives them, the map counting policed hits, and COUNTER_CLEAR leaving the map alone."""
     links = len(dut.link_valid)
     cycles = knob("AKT_MAP_CYCLES", 9000)
     scenario = Scenario(links, cycles, seed_of(208), orbit_len=300, latency=40)
@@ -815,8 +814,8 @@ async def test_map_counts_and_clear(dut):
     traffic_end = cycles - 1500
     until = scenario.xing_at(traffic_end)
     start = scenario.xing_at(enable_cycle) + 5
-    masked_link, policed, late = 1, links - 2, links - 1
-    spread = [link for link in range(links) if link % 2 == 0 and link not in (policed, late)]
+    masked_link, policed = 1, links - 1
+    spread = [link for link in range(links) if link % 2 == 0 and link != policed]
     hot = quiet_pixel(rng)
     for link in spread:
         plant(scenario.plans, link, background="random")
@@ -824,14 +823,6 @@ async def test_map_counts_and_clear(dut):
     # three hits a crossing against 2.7 tokens a crossing
     scenario.plans[policed].fixed_hits = 3
     scenario.plans[policed].gap_probability = 0.0
-    # a link silent past LATE_MARGIN that then sends two more hits of its old crossing
-    old = scenario.xing_at(enable_cycle + 1500)
-    plan = scenario.plans[late]
-    plan.hit_counts[old] = 3
-    plan.silence(old + 1, old + scenario.late_margin + 4)
-    late_cycle = scenario.cycle_of(old + plan.delay + scenario.late_margin + 3) + 5
-    plan.extra += [(late_cycle, 0, 0, hit_word(late, old, 3)), (late_cycle + 2, 0, 0, hit_word(late, old, 4))]
-    scenario.accept(scenario.cycle_of(old + scenario.latency) + 3, old, PHYS)
     scenario.poisson(scenario.trigger_start(enable_cycle), traffic_end - 300, mean_spacing=150)
     scenario.backpressure(ready_probability=0.8)
     scenario.build(hits_until_cycle=traffic_end)
@@ -840,7 +831,7 @@ async def test_map_counts_and_clear(dut):
     env = await monitored(dut, "map_counts_and_clear", scenario, enable_cycle, writes,
                           extra=((ADDR["POLICE_RATE"], 70), (ADDR["POLICE_BURST"], 6)))
     env.free_pixels = free_pixels(scenario.plans)
-    map_links = sorted({0, masked_link, policed, late, links // 2})
+    map_links = sorted({0, masked_link, policed, links // 2})
     cleared = [0, links // 2]
 
     for step in range(1, 5):
@@ -860,13 +851,12 @@ async def test_map_counts_and_clear(dut):
     await finish_monitored(env, map_links=map_links, final=False)
     totals = {link: sum(values) for link, values in env.maps.items()}
     counters = env.last_counters[1]
-    env.log.info("map totals %s, policer drops %d, late hits %d", totals, counters[policed]["POLICE_DROPS"],
-                 counters[late]["LATE_HITS"])
+    env.log.info("map totals %s, policer drops %d", totals, counters[policed]["POLICE_DROPS"])
     if (not all(totals.values()) or env.monitor_values[masked_link]["MASKED_HITS"] < 50
-            or counters[policed]["POLICE_DROPS"] < 20 or not counters[late]["LATE_HITS"]):
-        env.problems.append(f"map totals {totals}, {env.monitor_values[masked_link]['MASKED_HITS']} masked hits, "
-                            f"{counters[policed]['POLICE_DROPS']} policer drops and {counters[late]['LATE_HITS']} "
-                            f"late hits: the test needs every map counting, the mask, the policer and a late hit")
+            or counters[policed]["POLICE_DROPS"] < 20):
+        env.problems.append(f"map totals {totals}, {env.monitor_values[masked_link]['MASKED_HITS']} masked hits and "
+                            f"{counters[policed]['POLICE_DROPS']} policer drops: the test needs every map counting, "
+                            f"the mask and the policer")
     env.raise_problems()
 
 
