@@ -1063,7 +1063,9 @@ async def test_mask_hot_pixel_mid_window(dut):
     fragments name the link in the masked-links word and its part goes on past the masked list, and stored +
     dropped + masked equals the hits sent, all as the model gives them."""
     links = len(dut.link_valid)
-    scenario = Scenario(links, 7000, seed_of(222), orbit_len=300, latency=40, bc0_xing=30)
+    # windows of five crossings, so that one reaches from before the change to after the crossings whose hits of
+    # the pixel are taken out around its confirmation
+    scenario = Scenario(links, 7000, seed_of(222), orbit_len=300, latency=40, window=5, offset=2, bc0_xing=30)
     rng = scenario.rng
     enable_cycle = scenario.bc0_cycle + 100
     traffic_end = scenario.cycles - 1500
@@ -1088,7 +1090,7 @@ async def test_mask_hot_pixel_mid_window(dut):
     strobes = [strobe for link, pixel, strobe in confirmed if (link, pixel) == (auto_link, hot)]
     if not strobes:
         raise TestFailure(f"mask_hot_pixel_mid_window: the planned traffic never confirms pixel {hot:#08x}")
-    # windows of three crossings around the crossings in which the change takes hold, at each link's delay
+    # windows around the crossings in which the change takes hold, at each link's delay
     for link, cycle in ((auto_link, strobes[0]), (soft_link, write_cycle)):
         middle = scenario.xing_at(cycle) - scenario.plans[link].delay
         for xing in range(middle - 3, middle + 4):
