@@ -1454,6 +1454,14 @@ async def test_mask_roi_and_cluster_fragments(dut):
     scenario.next_id = poisson_triggers(scenario.triggers, scenario.timeline, rng, start_cycle, traffic_end - 300,
                                         mean_spacing=130, latency=scenario.latency, spy_fraction=0.3,
                                         id_base=scenario.next_id, spread=2, roi_fraction=0.5, num_links=links)
+    # masks of masked plain links only, masked clustered links only, and both, once the mask is at work
+    plain_masked = [link for link in masked if link not in clustered]
+    for index in range(6):
+        cycle = start_cycle + 1500 + 400 * index
+        mask = link_bits((plain_masked, auto, masked)[index % 3])
+        xing = scenario.xing_at(cycle) - scenario.latency
+        scenario.triggers.roi_accept(cycle, scenario.next_id, scenario.bcid(xing), mask, SPY if index % 2 else PHYS)
+        scenario.next_id += 1
     scenario.backpressure(ready_probability=0.7)
     scenario.build(hits_until_cycle=traffic_end)
 
@@ -1610,7 +1618,8 @@ async def test_masking_with_bank_errors(dut):
             env.budget = scenario.cycles
             await env.configure(scenario.orbit_len, scenario.latency, scenario.window, scenario.offset,
                                 scenario.late_margin)
-        env.free_pixels = {masked_pixel}
+        # the planned hits name no crossing of the run, so the window checks leave them out
+        env.free_pixels = {hit >> 9 for hits in lists.values() for hit in hits}
         await env.write(mask_addr(0, 11), mask_entry_word(masked_pixel), expect=OKAY)
         await env.write(REG["MASK_LINKS"], 1, expect=OKAY)
         await env.write("ECC_INJECT", word, expect=OKAY)
