@@ -1184,7 +1184,7 @@ async def test_masked_hits_in_the_cycle_of_a_closing_strobe(dut):
     margin = 4
     period = 11
     repeats = 16
-    scenario = Scenario(links, 5400, seed_of(224), orbit_len=300, latency=20, late_margin=margin, max_delay=1,
+    scenario = Scenario(links, 7600, seed_of(224), orbit_len=300, latency=20, late_margin=margin, max_delay=1,
                         period=period, bc0_xing=20)
     enable_cycle = scenario.bc0_cycle + 240
     start_xing = scenario.xing_at(scenario.trigger_start(enable_cycle)) + 4
