@@ -16,7 +16,8 @@ interface akt_mon_if #(
   logic [NUM_LINKS-1:0] hot_clear;
   logic [NUM_LINKS-1:0] map_clear;
 
-  // Mask entry write and its answer
+  // Mask entry write and its answer, write_done or write_refused for one
+  // cycle (the register block also takes both together as a refusal)
   logic write_valid;
   link_idx_t write_link;
   logic [MaskIdxW-1:0] write_entry;

@@ -3,7 +3,7 @@
 // writes and the six counters of every link. The register block decodes the
 // write's strobes and hands us the held write in the cycle it is performed.
 // A mask write is passed on as a write_valid pulse in the next cycle, and
-// its response waits for the monitor's write_done.
+// its response waits for the monitor's answer.
 module akt_regs_monitor
   import akt_pkg::*;
 #(
@@ -179,7 +179,7 @@ module akt_regs_monitor
       write_valid_q <= write_apply && sel_link_mask;
       if (write_apply && sel_link_mask) begin
         write_pending_q <= 1'b1;
-      end else if (mon.write_done) begin
+      end else if (mon.write_done || mon.write_refused) begin
         write_pending_q <= 1'b0;
       end
     end
@@ -195,7 +195,7 @@ module akt_regs_monitor
   end
 
   assign write_pending = write_pending_q;
-  assign write_answer  = write_pending_q && mon.write_done;
+  assign write_answer  = write_pending_q && (mon.write_done || mon.write_refused);
   assign write_refused = mon.write_refused;
 
   // Monitor counters, staged like the other counters so that a clear also

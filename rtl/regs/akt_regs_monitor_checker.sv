@@ -98,9 +98,6 @@ module akt_regs_monitor_checker
   a_write_done_has_request :
   assert property (@(posedge clk) disable iff (rst) write_done |-> write_open || write_valid);
 
-  a_refused_with_done :
-  assert property (@(posedge clk) disable iff (rst) write_refused |-> write_done);
-
   a_write_request_held :
   assert property (@(posedge clk) disable iff (rst) write_open |-> $stable(
       {write_link, write_entry, write_set, write_pixel}
@@ -312,7 +309,7 @@ bind akt_regs akt_regs_monitor_checker #(
     .write_entry   (mon.write_entry),
     .write_set     (mon.write_set),
     .write_pixel   (mon.write_pixel),
-    .write_done    (mon.write_done),
+    .write_done    (mon.write_done || mon.write_refused),
     .write_refused (mon.write_refused),
     .read_valid    (mon.read_valid),
     .read_kind     (mon.read_kind),
