@@ -182,6 +182,7 @@ module akt_link_lane
   xing_t check_lock_last;
   logic [StepW:0] check_alias_back;
   logic [StepW:0] check_lock_distance;
+  step_t check_orbit_low;
   logic [MaskEntries-1:0] check_mask_match;
 
   always_ff @(posedge clk) begin
@@ -295,7 +296,7 @@ module akt_link_lane
   assign page_step = {1'b0, check_low} - {1'b0, open_bcid[HeaderBcidW-1:0]};
   assign case_step[0] = step_t'(page_step[HeaderBcidW-1:0]);
   assign case_step[1] = step_t'({~page_step[HeaderBcidW], page_step[HeaderBcidW-1:0]});
-  assign case_step[2] = step_t'(orbit_len) - step_t'(open_bcid) + step_t'(check_low);
+  assign case_step[2] = check_orbit_low - step_t'(open_bcid);
 
   // Every step is below 2^13, so each sum adds it to the low bits of the
   // open crossing alone and lets the carry choose between the high bits and
@@ -347,6 +348,11 @@ module akt_link_lane
 
   assign lag_folded = lag - (pending_header ? LagW'(open_pending) : '0);
 
+  // Each case moves the distance by its own step, so the pick below
+  // selects a finished distance. The keep stops synthesis from sharing one
+  // subtract behind the pick, which would put it back on the path.
+  (* keep *) xing_t [Cases-1:0] case_back;
+
   for (genvar index = 0; index < Cases; index++) begin : g_case
     step_t span;
     logic [StepW:0] low_sum;
@@ -358,6 +364,12 @@ module akt_link_lane
     assign case_xing[index] = {low_sum[StepW] ? open_high_up : open_high, low_sum[StepW-1:0]};
     assign case_last[index] = {low_last[StepW] ? open_high_up : open_high, low_last[StepW-1:0]};
     assign case_in_lag[index] = LagW'(case_step[index]) <= lag_folded;
+    assign case_back[index] = distance_moved(
+        open_back,
+        back_high_up,
+        back_high_down,
+        delta_t'(check_now_step) - delta_t'(case_step[index])
+    );
   end
 
   always_comb begin
@@ -367,16 +379,13 @@ module akt_link_lane
       pick = near_fits[1] ? 2'd1 : 2'd2;
     end
     next_found = pick != 2'd2 || bcid_t'(check_low) < orbit_len;
-    next_bcid  = pick == 2'd2 ? bcid_t'(check_low) : near_raw[pick[0]][BcidW-1:0];
-    next_step  = case_step[pick];
-    next_xing  = case_xing[pick];
-    next_last  = case_last[pick];
-    in_order   = next_found && case_in_lag[pick];
+    next_bcid = pick == 2'd2 ? bcid_t'(check_low) : near_raw[pick[0]][BcidW-1:0];
+    next_step = case_step[pick];
+    next_xing = case_xing[pick];
+    next_last = case_last[pick];
+    back_advanced = case_back[pick];
+    in_order = next_found && case_in_lag[pick];
   end
-
-  assign back_advanced = distance_moved(
-      open_back, back_high_up, back_high_down, delta_t'(check_now_step) - delta_t'(next_step)
-  );
 
   // Horizon test. h's distance back from the same NOW comes registered from
   // the close horizon, and a - b equals (NOW - b) - (NOW - a) in modular
@@ -637,6 +646,12 @@ module akt_link_lane
   always_ff @(posedge clk) begin
     check_alias_back <= (StepW + 1)'(lock_back) + (StepW + 1)'(alias_step);
     check_lock_distance <= (StepW + 1)'(lock_back) + (StepW + 1)'(now_step);
+  end
+
+  // The orbit length is fixed while the lane runs, so the next-orbit case
+  // takes its sum with the header's low bits a stage early
+  always_ff @(posedge clk) begin
+    check_orbit_low <= step_t'(orbit_len) + step_t'(sample_data[HeaderBcidW-1:0]);
   end
 
   always_ff @(posedge clk) begin

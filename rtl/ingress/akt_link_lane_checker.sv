@@ -19,6 +19,12 @@ module akt_link_lane_checker
     input logic [XingStepW:0] check_alias_back,
     input logic [XingStepW:0] check_lock_distance,
 
+    input bcid_t orbit_len,
+    input logic [HeaderBcidW-1:0] check_low,
+    input logic [XingStepW-1:0] check_orbit_low,
+    input logic [XingStepW-1:0] next_step,
+    input xing_t back_advanced,
+
     input logic move_next,
     input logic move_step,
     input logic move_lock,
@@ -46,6 +52,15 @@ module akt_link_lane_checker
   a_lock_distance :
   assert property (disable iff (rst)
       check_valid |-> check_lock_distance == (StepW + 1)'(check_lock_back) + (StepW + 1)'(check_now_step));
+
+  // Next-orbit sum and the per-case distances against the sums they replace
+  a_orbit_low :
+  assert property (disable iff (rst)
+      check_valid |-> check_orbit_low == StepW'(orbit_len) + StepW'(check_low));
+
+  a_back_advanced :
+  assert property (disable iff (rst)
+      check_valid |-> back_advanced == open_back + xing_t'(check_now_step) - xing_t'(next_step));
 
   // The horizon test by distances against the plain modular compare of the
   // open crossing with h, which the lane registered a cycle ahead before
@@ -98,6 +113,11 @@ bind akt_link_lane akt_link_lane_checker u_lane_checker (
     .alias_step         (alias_step),
     .check_alias_back   (check_alias_back),
     .check_lock_distance(check_lock_distance),
+    .orbit_len          (orbit_len),
+    .check_low          (check_low),
+    .check_orbit_low    (check_orbit_low),
+    .next_step          (next_step),
+    .back_advanced      (back_advanced),
     .move_next          (move_next),
     .move_step          (move_step),
     .move_lock          (move_lock),
