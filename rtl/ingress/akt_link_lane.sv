@@ -379,13 +379,14 @@ module akt_link_lane
       pick = near_fits[1] ? 2'd1 : 2'd2;
     end
     next_found = pick != 2'd2 || bcid_t'(check_low) < orbit_len;
-    next_bcid = pick == 2'd2 ? bcid_t'(check_low) : near_raw[pick[0]][BcidW-1:0];
-    next_step = case_step[pick];
-    next_xing = case_xing[pick];
-    next_last = case_last[pick];
-    back_advanced = case_back[pick];
-    in_order = next_found && case_in_lag[pick];
+    next_bcid  = pick == 2'd2 ? bcid_t'(check_low) : near_raw[pick[0]][BcidW-1:0];
+    next_step  = case_step[pick];
+    next_xing  = case_xing[pick];
+    next_last  = case_last[pick];
+    in_order   = next_found && case_in_lag[pick];
   end
+
+  assign back_advanced = case_back[pick];
 
   // Horizon test. h's distance back from the same NOW comes registered from
   // the close horizon, and a - b equals (NOW - b) - (NOW - a) in modular
