@@ -190,6 +190,15 @@ already closed.
 The successor and order test of the check stage is summed once per case
 and chosen at the end. The order test takes its own copy of each step, so
 that the sums that build the new crossing do not load its carries.
+The distance that a header's move loads into ``open_back`` is formed once
+per case as well, beside the case sums, so the pick selects a finished
+distance instead of feeding a subtract. These nets are not kept, since a
+build with them kept was slower. The next-orbit case takes ORBIT_LEN plus
+the header's low byte from a register filled in the extension stage
+(``check_orbit_low``), which leaves it one subtract of the open bcid.
+ORBIT_LEN only changes while the block is idle, so the register always
+equals the sum it replaces, and the lane checker asserts that on every
+word.
 
 A lane counts the hits it drops while unlocked and hands them to a close
 (see Closes, late hits and list flags in the interface specification). One
@@ -264,6 +273,10 @@ following.
      - ``check_lock_distance``
      - ``check_lock_back`` plus ``check_now_step``, the distance and lag that
        a lock loads
+   * -
+     - ``check_orbit_low``
+     - ORBIT_LEN plus the header's low byte, from which the next-orbit case
+       of the successor takes only the open bcid
    * - P + 3 (lane state)
      - ``locked``, ``late_mode``
      - Lock state after the word, and whether hits are late
@@ -301,7 +314,8 @@ registered operands against the sums they replace on every word, checks in
 every cycle that ``open_back`` and the open crossing add up to the NOW that
 the stage works against and that the horizon test equals the modular
 compare of the open crossing with h, and checks that at most one move
-enable is set.
+enable is set. It also checks the registered next-orbit sum and the
+selected distance against the sums they replace.
 
 Mask compare and map tap
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -181,14 +181,15 @@ constraints and the RTL of the release before.
      - ``make mutants``
    * - Full-size synthesis (16 links, 512 crossings, 16 triggers) at
        2,500 ps (target: no negative setup slack at the slow corner)
-     - 679,440 cells (182 macros), 189,618.1 um2, 113,465 registers, of
+     - 811,822 cells (198 macros), 211,120.7 um2, 132,393 registers, of
        which the matcher holds 11,902. Worst slow-corner setup slack
-       -42.0 ps in the timing report, in the link lanes' check stage
-       (every other unit met, the least by +61.4 ps), +21 ps in
-       synthesis's layout estimate. Not met on the final tree. Before the
-       close horizon's distance and the matcher's patch base were
-       reworked the worst slack was -119.2 ps, on the close horizon's
-       distance of the lanes' minimum. The table by unit is below
+       -37.0 ps in the timing report, on NOW's top bit in the crossing
+       counter from the strobe's input port. The lanes' worst is -3.8 ps,
+       on the open crossing's distance, and every other unit met, the
+       least by +56.6 ps. Synthesis's layout estimate has +50 ps. Not met
+       on the final tree. Before the lanes formed the distance once per
+       successor case, the worst slack was -42.0 ps in the lanes' check
+       stage (-126.5 ps in a second run). The table by unit is below
      - ``make synth``
    * - Lossless matching: 16 links at 75 % load, skew up to 8 crossings,
        latency 400, window 3, Poisson triggers at 1 MHz, 100,000 cycles
@@ -343,17 +344,23 @@ macros belong to the unit named in their instance, and each gate is counted
 with the unit of the register or macro it feeds. The slack is that of the
 worst slow-corner path that ends in the unit, with ideal clocks and before
 layout. The cells and registers are those of the final tree of this
-release. The seven slack columns are the release before (its RTL and
+release. The eight slack columns are the release before (its RTL and
 constraints), that RTL under this release's design rules and a setup
 uncertainty of 150 ps (one run while the constraints were chosen; the final
 constraints have 200 ps), this release's tree before its last three changes
 (the tree of the eight-link layout), the tree before the lanes' check stage
 was rebuilt, the tree just after it, the tree once the pixel monitors and
-the matcher's masked flag had joined the build, and the final tree, in
-which the close horizon and the matcher's output stage were reworked. Only
+the matcher's masked flag had joined the build, the tree in which the
+close horizon and the matcher's output stage were reworked, and the final
+tree, in which the lanes form the open crossing's new distance once per
+successor case and take the next-orbit sum from a register. Only
 the link ingress changed between the fourth and fifth columns, and only the
-close horizon and the matcher's output stage between the last two, so the
-other units' figures there show how far a unit moves between runs.
+close horizon and the matcher's output stage between the sixth and seventh,
+and only the lanes between the last two, so the other units' figures there
+show how far a unit moves between runs. A second run of the seventh
+column's tree beside the final one gave -126.5 ps in the link ingress
+instead of -42.0 ps, so a single run of the lanes can be off by more than
+80 ps.
 
 .. list-table::
    :header-rows: 1
@@ -367,10 +374,11 @@ other units' figures there show how far a unit moves between runs.
      - Before the lane change (ps)
      - After the lane change (ps)
      - With the monitors (ps)
+     - Before the per-case distances (ps)
      - Final (ps)
    * - Link ingress
-     - 43,240
-     - 7,082
+     - 55,177
+     - 8,282
      - -194.2
      - -105.7
      - 8.5
@@ -378,8 +386,9 @@ other units' figures there show how far a unit moves between runs.
      - -38.8
      - -119.2
      - -42.0
+     - -37.0
    * - Cluster finders
-     - 90,632
+     - 90,331
      - 15,824
      - not built
      - not built
@@ -388,8 +397,9 @@ other units' figures there show how far a unit moves between runs.
      - 119.0
      - 116.7
      - 61.4
+     - 146.1
    * - Ingress queues
-     - 117,065 and 16 macros
+     - 116,939 and 16 macros
      - 12,378
      - 161.5
      - 19.5
@@ -398,8 +408,9 @@ other units' figures there show how far a unit moves between runs.
      - 171.8
      - 155.6
      - 141.3
+     - 116.8
    * - Network
-     - 31,971
+     - 32,186
      - 7,424
      - 544.3
      - 652.9
@@ -408,8 +419,9 @@ other units' figures there show how far a unit moves between runs.
      - 679.6
      - 531.1
      - 676.3
+     - 638.4
    * - Bank front ends (16)
-     - 44,256 and 80 macros
+     - 44,711 and 80 macros
      - 5,913
      - 301.3
      - 335.9
@@ -418,8 +430,9 @@ other units' figures there show how far a unit moves between runs.
      - 395.0
      - 257.3
      - 363.9
+     - 390.1
    * - Cell allocators (16)
-     - 64,128
+     - 62,857
      - 17,552
      - 238.1
      - 59.9
@@ -428,8 +441,9 @@ other units' figures there show how far a unit moves between runs.
      - 120.7
      - 99.3
      - 154.6
+     - 63.2
    * - Buffer manager
-     - 34,645
+     - 35,197
      - 5,318
      - 260.3
      - 311.3
@@ -438,8 +452,9 @@ other units' figures there show how far a unit moves between runs.
      - 108.9
      - 138.2
      - 201.9
+     - 191.5
    * - Crossing directory
-     - 30,336 and 64 macros
+     - 30,225 and 64 macros
      - 4,404
      - 143.7
      - 74.6
@@ -448,9 +463,10 @@ other units' figures there show how far a unit moves between runs.
      - 37.0
      - 84.0
      - 221.3
+     - 231.2
    * - Garbage collector
-     - 14,134
-     - 3,955
+     - 14,111
+     - 3,956
      - -41.0
      - 151.6
      - 239.2
@@ -458,8 +474,9 @@ other units' figures there show how far a unit moves between runs.
      - 53.8
      - 136.6
      - 112.3
+     - 228.2
    * - Trigger unit
-     - 19,391
+     - 19,331
      - 4,195
      - -27.5
      - 118.6
@@ -468,8 +485,9 @@ other units' figures there show how far a unit moves between runs.
      - 128.0
      - -1.3
      - 82.2
+     - 56.6
    * - Matcher
-     - 101,299 and 22 macros
+     - 99,482 and 22 macros
      - 11,902
      - -108.4
      - -60.7
@@ -478,8 +496,9 @@ other units' figures there show how far a unit moves between runs.
      - -72.7
      - 59.9
      - 276.2
+     - 169.8
    * - Fragment builder
-     - 1,060
+     - 1,049
      - 272
      - 684.5
      - 689.3
@@ -488,9 +507,10 @@ other units' figures there show how far a unit moves between runs.
      - 963.1
      - 710.3
      - 852.0
+     - 746.0
    * - Registers and counters
-     - 49,372
-     - 9,517
+     - 66,796
+     - 12,793
      - 413.4
      - 177.2
      - 216.1
@@ -498,9 +518,10 @@ other units' figures there show how far a unit moves between runs.
      - 273.8
      - 128.7
      - 248.1
+     - 205.0
    * - Pixel monitors
-     - 37,727
-     - 7,728
+     - 143,230 and 16 macros
+     - 22,179
      - not built
      - not built
      - not built
@@ -508,9 +529,10 @@ other units' figures there show how far a unit moves between runs.
      - not built
      - 721.3
      - 693.6
+     - 213.2
    * - Block
-     - 679,258 and 182 macros
-     - 113,465
+     - 811,624 and 198 macros
+     - 132,393
      - -194.2
      - -105.7
      - 8.5
@@ -518,6 +540,7 @@ other units' figures there show how far a unit moves between runs.
      - -72.7
      - -119.2
      - -42.0
+     - -37.0
 
 How coverage is counted
 -----------------------
