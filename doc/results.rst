@@ -10,17 +10,15 @@ Figures
 
 Every figure below names the make target that measured it, and each
 quantity gives its target where the block has one. The long runs
-(``make test-long``) were not rerun in this release, except cluster100k,
-so their figures are those of the RTL of the releases before. Since then
-the matcher takes one cycle more per directory pass and each link word is
-checked against NOW of its own cycle. The eight-link layout, its
-equivalence check and the gate-level tests (``make pnr``, ``make pnr-eq``
-and ``make gls``) ran on this release's constraints and RTL before its last
-three changes: the lanes' check against NOW of a word's own cycle, the
-matcher's registered head match and the queues' steering view (and a
-rewrite of one lane function that is the same logic at 32-bit crossings). The
-full-size global route (``make pnr-full-grt``) ran on this release's
-constraints and the RTL of the release before.
+(``make test-long``) were not rerun in this release, except cluster100k in
+the release before, so their figures are those of the RTL of the releases
+before. Since then the matcher takes one cycle more per directory pass, each
+link word is checked against NOW of its own cycle, the lanes' check stage
+was rebuilt and the pixel monitors joined the build. The eight-link layout,
+its equivalence check and the gate-level tests (``make pnr``,
+``make pnr-eq`` and ``make gls``) ran on the release before's constraints
+and on RTL before those changes, and the full-size global route
+(``make pnr-full-grt``) on the RTL of the release before that.
 
 .. list-table::
    :header-rows: 1
@@ -135,6 +133,26 @@ constraints and the RTL of the release before.
      - All 27 tasks pass in the CI pre-check on a clean clone (eight cores,
        the longest the pins proof at 139 s)
      - ``make formal``
+   * - Pixel monitor table and candidates, one link, every input free
+     - No pixel is held by two mask entries or by two candidates. Proved
+       unbounded (k-induction, depth 2)
+     - ``make formal`` (monitor-unique)
+   * - Pixel monitor map, one link, one tracked region, every input free,
+       the count below 2\ :sup:`32` - 2
+     - Every write and read of the tracked row equals the hits tapped since
+       the last clear less those missed. Proved unbounded (k-induction,
+       depth 2)
+     - ``make formal`` (monitor-conserve)
+   * - Pixel monitor alone at 2,500 ps, its settings timed as register
+       outputs
+     - 8,941 cells with one register-file macro, 1,509 registers, +555 ps
+       (+614 ps register to register)
+     - ``make synth-monitor``
+   * - OCC read with the strobe stopped and a hit every cycle on the link,
+       16 and 4 links (bound 24 cycles)
+     - Every read answered 22 cycles after its address, and MAP_MISSED rose
+       by one for each read that had to take the port
+     - ``make test`` (mask16d, mask4d)
    * - Network throughput, deskewed (cyclic-shift) traffic, 4 to 16 ports
      - 1.00 word per port per cycle, no blocking
      - ``make test`` (network unit test)
