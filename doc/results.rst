@@ -584,6 +584,56 @@ design as it stands are also listed in ``dv/known_failures.txt``, which
 ``make test`` reports apart and does not count as new failures. Within the
 limits of the specification, none of them corrupts data or hangs the block.
 
+* The pixel monitors were built for a link's taps and masked hits in the
+  cycle after a word's own, and the lanes deliver them two cycles later,
+  in the third cycle after the word. The register block hands the monitors
+  a write's settings and pulses in its BVALID cycle, which is right for the
+  mask table the lanes compare with, but ``MAP_CLEAR``, ``AUTO_LINKS``, the
+  detection settings, the restart and the clear of an entry's count then
+  also meet the taps and masked hits of the words presented in the two
+  cycles before BVALID. The top-level tests show the map keeping one or two
+  hits too many after a clear (test_map_clear_mid_burst,
+  test_map_counts_and_clear), NOMINATIONS 5 where 4 are due after
+  ``AUTO_LINKS`` is set in mid-burst (test_mask_write_applies_from_bvalid),
+  a pixel confirmed a few crossings early after a ``MASK_LINKS`` restart
+  that then masks 3 to 4 hits more (test_detection_registers_written_mid_interval),
+  and a count of 1 in an entry that ``HOT_CLEAR`` has just freed at 8 and
+  4 links (test_hot_clear_and_freed_entries). The nomination's test against
+  the table has the same offset. A ``MASK`` write to entry 0 within a few
+  cycles of a confirmation of another pixel can leave a table that no order
+  of the two allows (test_mask_write_meets_confirmation). The fix is to
+  take the tap-side effects of a write two cycles later inside the monitor
+  and to carry the lane's table compare with each tap. The mask table's
+  own timing, the masked flag and the fragments are not affected.
+* The hot-pixel targets at HOT_INTERVAL 12 and HOT_THRESHOLD 64 were not
+  measured. Their long run spends its first quarter of an hour planning its
+  stimulus through the reference model and was stopped before simulating.
+  The shortened run in ``make test`` uses HOT_INTERVAL 8, HOT_NOMINATE 10
+  and HOT_THRESHOLD 7, where a pixel at 5 % gives about 13 hits an interval,
+  so it reports the delays and requires only that such pixels are masked
+  by the end of the run.
+* The reference model cannot follow a nomination made in the 16 cycles
+  around a confirmation, a ``MASK`` write within 16 cycles of a
+  confirmation whose outcome depends on their order, or a hit that may or
+  may not have been masked in a list whose truncation it cannot time, and
+  it accepts a little more than the specification allows in a few places
+  (possibly masked hits in different lists of one window are combined
+  independently, and OCC lower bounds drop by one for each read that met a
+  16-hit run). The top-level mask tests plan their stimulus through the
+  model and keep planted pixels' hits out of those cycles.
+* The monitor unit testbench's model rejects a nomination that takes a
+  candidate while an entry holds the pixel. When a ``MASK`` write sets a
+  pixel with its BVALID in the tap cycle of a hit of that pixel, or in
+  either of the next two cycles, while another candidate ends, the
+  specification still requires that nomination. This was found by reading
+  the model and has not been seen in a run.
+* Two mutants are waived as equivalent (``dv/mutants/waivers.txt``). M80
+  is proved equal to the RTL at 4 and 8 links, for every input sequence in
+  which ORBIT_LEN changes only with its write strobe, and its 16-link proof
+  was stopped unfinished after 33 minutes. M109 is argued equivalent but
+  not proved, because an induction would need invariants over the close
+  horizon's pipeline and the lock extension.
+
 * Full-size synthesis misses 400 MHz in its timing report (``make synth``)
   by 42.0 ps on the final tree, with 679,440 cells (182 macros),
   189,618.1 um2 and 113,465 registers. Synthesis's own layout estimate
