@@ -582,7 +582,9 @@ Known issues in detail
 Each line gives the issue and its reason. Test cases that fail on the
 design as it stands are also listed in ``dv/known_failures.txt``, which
 ``make test`` reports apart and does not count as new failures. Within the
-limits of the specification, none of them corrupts data or hangs the block.
+limits of the specification, none of them hangs the block, and none but
+the pixel monitors' cases below, which can leave the map, an entry's count
+or the mask table unlike the specification, corrupts data.
 
 * The pixel monitors were built for a link's taps and masked hits in the
   cycle after a word's own, and the lanes deliver them two cycles later,
