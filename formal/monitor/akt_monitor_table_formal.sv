@@ -24,7 +24,7 @@ module akt_monitor_table_formal
     input logic                   masked,
     input logic [MaskEntries-1:0] masked_entry,
 
-    input pixel_t tap_pixel,
+    input logic   tap_held,
     input logic   hit_valid,
     input pixel_t hit_pixel,
     input logic   hit_nominate
@@ -81,7 +81,7 @@ module akt_monitor_table_formal
       .auto_link(auto_link),
       .restart(restart),
       .now(now),
-      .tap_pixel(tap_pixel),
+      .tap_held(tap_held),
       .hit_valid(hit_valid),
       .hit_pixel(hit_pixel),
       .hit_nominate(hit_nominate),

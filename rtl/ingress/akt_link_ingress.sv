@@ -156,7 +156,8 @@ module akt_link_ingress
         .masked            (mask.masked[lane]),
         .masked_entry      (mask.masked_entry[lane]),
         .tap_valid         (mask.tap_valid[lane]),
-        .tap_data          (mask.tap_data[lane])
+        .tap_data          (mask.tap_data[lane]),
+        .tap_held          (mask.tap_held[lane])
     );
   end
 

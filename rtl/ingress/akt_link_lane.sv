@@ -57,7 +57,8 @@ module akt_link_lane
     output logic masked,
     output logic [MaskEntries-1:0] masked_entry,
     output logic tap_valid,
-    output hit_word_t tap_data
+    output hit_word_t tap_data,
+    output logic tap_held
 );
 
   localparam int StepW = XingStepW;
@@ -183,6 +184,7 @@ module akt_link_lane
   logic [StepW:0] check_alias_back;
   logic [StepW:0] check_lock_distance;
   logic [MaskEntries-1:0] check_mask_match;
+  logic check_mask_held;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -207,6 +209,7 @@ module akt_link_lane
     check_lock_xing  <= lock_xing;
     check_lock_last  <= lock_last;
     check_mask_match <= mask_on ? mask_match : '0;
+    check_mask_held  <= mask_match != '0;
   end
 
   // Lane state. The lag counts from the open crossing up to the NOW that
@@ -726,6 +729,7 @@ module akt_link_lane
   always_ff @(posedge clk) begin
     masked_entry <= mask_hit ? check_mask_match : '0;
     tap_data <= check_data;
+    tap_held <= check_mask_held;
   end
 
   assign masked = masked_q && !rst;

@@ -2,8 +2,9 @@
 // candidate, which then counts every tapped hit of that pixel until its end
 // crossing. Once NOW passes the end, the lowest ended candidate is freed each
 // cycle and, if its count reached the threshold, offered to the mask table.
-// The settings and the table that a hit meets are taken in its tap cycle and
-// follow it through the map's two stages.
+// The settings that a hit meets are taken in its tap cycle and follow it
+// through the map's two stages, beside the lane's word on whether the table
+// held its pixel.
 module akt_pixel_candidates
   import akt_pkg::*;
 #(
@@ -13,15 +14,15 @@ module akt_pixel_candidates
     input logic rst,
     input logic datapath_rst,
 
-    input logic   [HotIntervalW-1:0] hot_interval,
-    input logic   [   HotLevelW-1:0] hot_threshold,
-    input logic                      auto_link,
-    input logic                      restart,
+    input logic  [HotIntervalW-1:0] hot_interval,
+    input logic  [   HotLevelW-1:0] hot_threshold,
+    input logic                     auto_link,
+    input logic                     restart,
     // Only the low bits of NOW reach the end compare
     /* verilator lint_off UNUSEDSIGNAL */
-    input xing_t                     now,
+    input xing_t                    now,
     /* verilator lint_on UNUSEDSIGNAL */
-    input pixel_t                    tap_pixel,
+    input logic                     tap_held,
 
     input logic   hit_valid,
     input pixel_t hit_pixel,
@@ -47,9 +48,8 @@ module akt_pixel_candidates
   endfunction
 
   // Tap context, two cycles behind the tap like the map's hits. A mask
-  // entry blocks a nomination as the table stood in the tap cycle, which is
-  // the table that the lane compared the hit's word with.
-  logic [MaskEntries-1:0] tap_in_table;
+  // entry blocks a nomination as the table stood when the lane compared the
+  // hit's word, which the lane reports with the tap.
   end_t now_tap;
   end_t now_hit;
   logic [HotIntervalW-1:0] interval_tap;
@@ -59,10 +59,6 @@ module akt_pixel_candidates
   logic held_tap;
   logic held_hit;
 
-  for (genvar k = 0; k < MaskEntries; k++) begin : g_tap_table
-    assign tap_in_table[k] = entry[k].valid && entry[k].pixel == tap_pixel;
-  end
-
   always_ff @(posedge clk) begin
     now_tap <= end_t'(now);
     now_hit <= now_tap;
@@ -70,7 +66,7 @@ module akt_pixel_candidates
     interval_hit <= interval_tap;
     auto_tap <= auto_link;
     auto_hit <= auto_tap;
-    held_tap <= tap_in_table != '0;
+    held_tap <= tap_held;
     held_hit <= held_tap;
   end
 

@@ -124,6 +124,28 @@ module akt_pixel_mask
   assign free = ~kept & ~claim_slot;
   assign take = insert_valid && !insert_seen ? lowest_one(free) : '0;
 
+  // Masked pulses reach us two cycles after the lane compared their words,
+  // so those that arrive in the two cycles after an entry changes still
+  // belong to its old contents. We keep clearing the count for those cycles.
+  logic [MaskEntries-1:0] count_clear;
+  logic [MaskEntries-1:0] count_clear_q;
+  logic [MaskEntries-1:0] count_clear_qq;
+
+  for (genvar k = 0; k < MaskEntries; k++) begin : g_count_clear
+    assign count_clear[k] = (apply_valid && apply_slot[k]) || take[k] ||
+        (hot_clear && entry[k].automatic_entry);
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      count_clear_q  <= '0;
+      count_clear_qq <= '0;
+    end else begin
+      count_clear_q  <= count_clear;
+      count_clear_qq <= count_clear_q;
+    end
+  end
+
   // Table
   for (genvar k = 0; k < MaskEntries; k++) begin : g_entry
     logic [MaskCountW-1:0] count;
@@ -146,6 +168,8 @@ module akt_pixel_mask
         entry_count[k] <= '0;
       end else if (hot_clear && entry[k].automatic_entry) begin
         entry[k] <= '0;
+        entry_count[k] <= '0;
+      end else if (count_clear_q[k] || count_clear_qq[k]) begin
         entry_count[k] <= '0;
       end else if (masked && masked_entry[k] && !(&count)) begin
         entry_count[k] <= count + 1'b1;

@@ -37,6 +37,7 @@ module akt_pixel_monitor
     input  logic        [MaskEntries-1:0] masked_entry,
     input  logic                          tap_valid,
     input  hit_word_t                     tap_data,
+    input  logic                          tap_held,
     input  xing_t                         now,
 
     output logic [NumMonitorCounters-1:0] counter_step
@@ -44,21 +45,50 @@ module akt_pixel_monitor
 
   localparam int EndW = XingW < HotIntervalMax + 2 ? XingW : HotIntervalMax + 2;
 
-  // The register block presents a new setting in the cycle in which the
-  // lane taps the word presented a cycle before, so one register stage
-  // lines it up with the tap of the first word that it applies to. The
-  // restart is not delayed, because it frees the candidates in that cycle.
-  logic [HotIntervalW-1:0] hot_interval_q;
-  logic [   HotLevelW-1:0] hot_nominate_q;
-  logic [   HotLevelW-1:0] hot_threshold_q;
-  logic                    auto_link_q;
+  // The register block presents a change in the cycle B in which the lane
+  // first compares against it, but the lane taps that word three cycles
+  // later. We hold the tap-side view of the settings, the restart and the
+  // map clear back by three cycles (two for the pulses, which act at the end
+  // of their cycle), so a tap sees the change exactly from the words of B on.
+  localparam int TapLag = 3;
+
+  logic [TapLag-1:0][HotIntervalW-1:0] hot_interval_q;
+  logic [TapLag-1:0][   HotLevelW-1:0] hot_nominate_q;
+  logic [TapLag-1:0][   HotLevelW-1:0] hot_threshold_q;
+  logic [TapLag-1:0]                   auto_link_q;
+  logic [TapLag-2:0]                   restart_q;
+  logic [TapLag-2:0]                   map_clear_q;
 
   always_ff @(posedge clk) begin
-    hot_interval_q <= hot_interval;
-    hot_nominate_q <= hot_nominate;
-    hot_threshold_q <= hot_threshold;
-    auto_link_q <= auto_link;
+    hot_interval_q <= {hot_interval_q[TapLag-2:0], hot_interval};
+    hot_nominate_q <= {hot_nominate_q[TapLag-2:0], hot_nominate};
+    hot_threshold_q <= {hot_threshold_q[TapLag-2:0], hot_threshold};
+    auto_link_q <= {auto_link_q[TapLag-2:0], auto_link};
   end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      restart_q   <= '0;
+      map_clear_q <= '0;
+    end else begin
+      restart_q   <= {restart_q[TapLag-3:0], restart};
+      map_clear_q <= {map_clear_q[TapLag-3:0], map_clear};
+    end
+  end
+
+  logic [HotIntervalW-1:0] tap_hot_interval;
+  logic [   HotLevelW-1:0] tap_hot_nominate;
+  logic [   HotLevelW-1:0] tap_hot_threshold;
+  logic                    tap_auto_link;
+  logic                    tap_restart;
+  logic                    tap_map_clear;
+
+  assign tap_hot_interval = hot_interval_q[TapLag-1];
+  assign tap_hot_nominate = hot_nominate_q[TapLag-1];
+  assign tap_hot_threshold = hot_threshold_q[TapLag-1];
+  assign tap_auto_link = auto_link_q[TapLag-1];
+  assign tap_restart = restart_q[TapLag-2];
+  assign tap_map_clear = map_clear_q[TapLag-2];
 
   // Mask table
   logic                                     insert_valid;
@@ -111,9 +141,9 @@ module akt_pixel_monitor
   akt_pixel_map u_map (
       .clk(clk),
       .rst(rst),
-      .hot_interval(hot_interval_q),
-      .hot_nominate(hot_nominate_q),
-      .map_clear(map_clear),
+      .hot_interval(tap_hot_interval),
+      .hot_nominate(tap_hot_nominate),
+      .map_clear(tap_map_clear),
       .tap_valid(tap_valid),
       .tap_pixel(tap_pixel),
       .now(now),
@@ -141,12 +171,12 @@ module akt_pixel_monitor
       .clk(clk),
       .rst(rst),
       .datapath_rst(datapath_rst),
-      .hot_interval(hot_interval_q),
-      .hot_threshold(hot_threshold_q),
-      .auto_link(auto_link_q),
-      .restart(restart),
+      .hot_interval(tap_hot_interval),
+      .hot_threshold(tap_hot_threshold),
+      .auto_link(tap_auto_link),
+      .restart(tap_restart),
       .now(now),
-      .tap_pixel(tap_pixel),
+      .tap_held(tap_held),
       .hit_valid(hit_valid),
       .hit_pixel(hit_pixel),
       .hit_nominate(hit_nominate),

@@ -54,6 +54,7 @@ module akt_pixel_monitors
         .masked_entry(mask.masked_entry[link]),
         .tap_valid(mask.tap_valid[link]),
         .tap_data(mask.tap_data[link]),
+        .tap_held(mask.tap_held[link]),
         .now(mask.now),
         .counter_step(mon.counter_step[link])
     );

@@ -42,6 +42,7 @@ module akt_pixel_monitor_tb
     input logic [MaskEntries-1:0] masked_entry,
     input logic tap_valid,
     input logic [HitW-1:0] tap_data,
+    input logic tap_held,
 
     output logic [NumMonitorCounters-1:0] counter_step,
     output logic [NumMonitorCounters*32-1:0] step_total
@@ -100,6 +101,7 @@ module akt_pixel_monitor_tb
       .masked_entry (masked_entry),
       .tap_valid    (tap_valid),
       .tap_data     (tap_data),
+      .tap_held     (tap_held),
       .now          (now),
       .counter_step (counter_step)
   );

@@ -45,6 +45,7 @@ module akt_pixel_monitors_tb
     input logic [NUM_LINKS*MaskEntries-1:0] masked_entry,
     input logic [NUM_LINKS-1:0] tap_valid,
     input logic [NUM_LINKS*HitW-1:0] tap_data,
+    input logic [NUM_LINKS-1:0] tap_held,
 
     output logic [NUM_LINKS*NumMonitorCounters-1:0] counter_step
 );
@@ -89,6 +90,7 @@ module akt_pixel_monitors_tb
   assign mask.masked_entry = masked_entry;
   assign mask.tap_valid = tap_valid;
   assign mask.tap_data = tap_data;
+  assign mask.tap_held = tap_held;
   assign mask.now = now;
 
   akt_pixel_monitors #(

@@ -1,4 +1,5 @@
 """Bench of the monitors of every link: one model a link, shared write and read ports."""
+import collections
 import random
 
 import cocotb
@@ -8,7 +9,7 @@ from cocotb.triggers import FallingEdge
 from cycle_watchdog import CycleWatchdog
 from monitor_bench import CLOCK_NS, ENTRY_W, PIXEL_MASK, READ_LIMIT, Mismatch, quiet_inputs, value_of
 from monitor_model import (COUNTER_NAMES, FOLLOWED, MASK_ENTRIES, NOMINATIONS, NOMINATIONS_LOST, READ_NAMES,
-                           XING_MASK, MonitorModel, describe, make_hit)
+                           TAP_LAG, XING_MASK, MonitorModel, describe, make_hit)
 
 STEP_BITS = len(COUNTER_NAMES)
 SHARED = ("hot_interval", "hot_nominate", "hot_threshold", "datapath_rst")
@@ -35,6 +36,7 @@ class LinksBench:
         self.last_write = None
         self.totals = [[0] * STEP_BITS for _ in range(self.links)]
         self.cycles_checked = 0
+        self.outcomes = [collections.deque([{}] * TAP_LAG) for _ in range(self.links)]
 
     async def start(self):
         quiet_inputs(self.dut)
@@ -144,7 +146,7 @@ class LinksBench:
             assert self.reading is None
             self.reading = (read[1], read[2], self.cycle)
 
-        masked = tap_valid = masked_entry = tap_data = 0
+        masked = tap_valid = masked_entry = tap_data = tap_held = 0
         for link, model in enumerate(self.models):
             drive = {"now": self.now, "datapath_rst": self.levels["datapath_rst"],
                      "mask_link": self.levels["mask_links"] >> link & 1,
@@ -160,18 +162,32 @@ class LinksBench:
                 drive["write"] = write[1:]
             if read is not None and read[0] == link:
                 drive["read"] = read[1:]
+            # The lane compares the hit now and hands its outcome over
+            # TAP_LAG cycles later
+            outcome = {}
             pixel = hits[link]
             if pixel is not None:
                 word = make_hit(pixel, self.rng.getrandbits(4), self.rng.getrandbits(5))
                 match = model.lane_match(pixel)
                 if match is not None:
-                    drive["masked"] = match
-                    masked |= 1 << link
-                    masked_entry |= 1 << (link * MASK_ENTRIES + match)
+                    outcome["masked"] = match
                 else:
-                    drive["tap"] = pixel
-                    tap_valid |= 1 << link
-                    tap_data |= word << (32 * link)
+                    outcome["tap"] = pixel
+                    outcome["tap_word"] = word
+                    outcome["tap_held"] = model.holder(pixel) is not None
+            self.outcomes[link].append(outcome)
+            outcome = self.outcomes[link].popleft()
+            if rst:
+                self.outcomes[link] = collections.deque([{}] * TAP_LAG)
+                outcome = {}
+            drive.update(outcome)
+            if "masked" in outcome:
+                masked |= 1 << link
+                masked_entry |= 1 << (link * MASK_ENTRIES + outcome["masked"])
+            if "tap" in outcome:
+                tap_valid |= 1 << link
+                tap_data |= outcome["tap_word"] << (32 * link)
+                tap_held |= int(outcome["tap_held"]) << link
             model.end_cycle(self.cycle, drive)
 
         self.set("rst", int(bool(rst)))
@@ -196,6 +212,7 @@ class LinksBench:
         self.set("masked_entry", masked_entry)
         self.set("tap_valid", tap_valid)
         self.set("tap_data", tap_data)
+        self.set("tap_held", tap_held)
         self.set("strobe", strobe)
         self.set("now_load", int(bool(rst)))
         self.set("now_value", 0)

@@ -1,4 +1,5 @@
 """Pixel monitor bench: plays the lane and the register block around one monitor and checks every cycle."""
+import collections
 import random
 
 import cocotb
@@ -7,7 +8,7 @@ from cocotb.triggers import FallingEdge, Timer
 
 from cycle_watchdog import CycleWatchdog
 from monitor_model import (COUNTER_NAMES, FOLLOWED, MAP_READ_ANSWER, MAP_READ_WAIT, MASK_ENTRIES, NOMINATIONS,
-                           NOMINATIONS_LOST, READ_MAP, READ_NAMES, XING_MASK, MonitorModel, make_hit)
+                           NOMINATIONS_LOST, READ_MAP, READ_NAMES, TAP_LAG, XING_MASK, MonitorModel, make_hit)
 
 CLOCK_NS = 2.5
 ENTRY_W = 25
@@ -27,7 +28,7 @@ class Mismatch(AssertionError):
 
 def quiet_inputs(dut):
     for name in ("rst", "datapath_rst", "strobe", "now_load", "now_value", "write_valid", "read_valid", "masked",
-                 "masked_entry", "tap_valid", "tap_data", "restart", "hot_clear", "map_clear"):
+                 "masked_entry", "tap_valid", "tap_data", "tap_held", "restart", "hot_clear", "map_clear"):
         getattr(dut, name).value = 1 if name == "rst" else 0
 
 
@@ -65,6 +66,7 @@ class Bench:
         self.write_answer = None
         self.guard = False
         self.unstable = {}
+        self.outcomes = collections.deque([{}] * TAP_LAG)
 
     # Setup
 
@@ -199,17 +201,21 @@ class Bench:
         return f"{'automatic ' if automatic else ''}{pixel:#08x}"
 
     def lane(self, word, drive):
-        """Compare a hit with the table of this cycle, as the lane does, and present its outcome."""
-        if word is None:
-            return
-        pixel = (word >> 9) & PIXEL_MASK
-        match = self.model.lane_match(pixel)
-        if match is not None:
-            drive["masked"] = match
-            self.masked_count += 1
-        else:
-            drive["tap"] = pixel
-            drive["tap_word"] = word
+        """Compare a hit with the table of this cycle, as the lane does, and present the outcome of the hit
+        compared TAP_LAG cycles earlier. The bench takes the cycle before the compare as the word's own."""
+        outcome = {}
+        if word is not None:
+            pixel = (word >> 9) & PIXEL_MASK
+            match = self.model.lane_match(pixel)
+            if match is not None:
+                outcome["masked"] = match
+                self.masked_count += 1
+            else:
+                outcome["tap"] = pixel
+                outcome["tap_word"] = word
+                outcome["tap_held"] = self.model.holder(pixel) is not None
+        self.outcomes.append(outcome)
+        drive.update(self.outcomes.popleft())
 
     def build(self, request):
         drive = {"now": self.now}
@@ -220,6 +226,7 @@ class Bench:
         if request.get("rst"):
             drive["rst"] = 1
             drive["strobe"] = 0
+            self.outcomes = collections.deque([{}] * TAP_LAG)
             return drive
         for name in PULSES:
             if request.get(name):
@@ -243,8 +250,7 @@ class Bench:
             strobe = strobe or traffic_strobe
             if self.guard and self.unstable.get(pixel, -1) >= self.cycle:
                 pixel = None
-        if pixel is not None:
-            self.lane(make_hit(pixel, self.rng.getrandbits(4), self.rng.getrandbits(5)), drive)
+        self.lane(None if pixel is None else make_hit(pixel, self.rng.getrandbits(4), self.rng.getrandbits(5)), drive)
         drive["strobe"] = int(bool(strobe))
         return drive
 
@@ -283,6 +289,7 @@ class Bench:
         self.set("masked", int("masked" in drive))
         self.set("masked_entry", 1 << drive["masked"] if "masked" in drive else 0)
         self.set("tap_valid", int("tap" in drive))
+        self.set("tap_held", int(drive.get("tap_held", False)))
         if "tap" in drive:
             self.set("tap_data", drive["tap_word"])
         self.set("strobe", drive["strobe"])
@@ -323,7 +330,14 @@ class Bench:
         totals in between. The table must not change meanwhile, because the lane's decision is held."""
         assert cycles >= 2 and not set(request) & {"write", "read", *PULSES}
         assert self.reading is None and not self.model.answers, "a held stretch starts with no access open"
+        # Fill the lane's delay with the held hit first
+        for _ in range(TAP_LAG):
+            await self.step(**request)
+        cycles -= TAP_LAG
         drive = await self.step(**request)
+        pixels = [(outcome.get("masked"), outcome.get("tap")) for outcome in self.outcomes]
+        assert pixels.count(pixels[0]) == len(pixels), (
+            f"{self.where()}: a held stretch starts with different lane outcomes in flight")
         table = self.model.views()
         held = dict(drive)
         for offset in range(1, cycles):

@@ -36,6 +36,11 @@ WRITE_APPLY = 2
 MASK_READ_ANSWER = 1
 MAP_READ_ANSWER = 2
 DETECT_DELAY = 2
+# The lane compares a word in the cycle after it is presented and hands its
+# tap or masked pulse to the monitor two cycles after the compare. A setting
+# or pulse seen in cycle B reaches the tap side TAP_LAG cycles later, so that
+# it meets the taps of the words presented from B on.
+TAP_LAG = 2
 # A confirmation is made within 16 cycles after the strobe that brings NOW to
 # the end crossing, and its entry applies to words presented from then on.
 # The lane compares a word one cycle after it is presented, so the table
@@ -136,6 +141,7 @@ class MonitorModel:
         self.hot_threshold = HOT_THRESHOLD_RESET
         self.mask_link = 0
         self.auto_link = 0
+        self.settings = collections.deque()
         self.reset()
 
     def reset(self):
@@ -153,6 +159,9 @@ class MonitorModel:
         self.steps = collections.defaultdict(list)
         self.choices = {}
         self.hot_clear_edge = None
+        self.pulses = collections.deque([{}] * TAP_LAG)
+        self.changed = {}
+        self.full_seen = None
         self.tapped = 0
         self.missed = 0
         self.nominated = []
@@ -204,7 +213,14 @@ class MonitorModel:
         """Apply the edge that ends this cycle. drive holds what the bench presented in it."""
         if drive.get("rst"):
             self.reset()
+            self.shift_settings(drive)
             return
+
+        # Tap side view of the pulses
+        self.pulses.append({name: drive.get(name) for name in ("map_clear", "restart")})
+        late = self.pulses.popleft()
+        table_drive = drive
+        drive = dict(drive, map_clear=late.get("map_clear"), restart=late.get("restart"))
 
         self.take_read(cycle, drive)
         self.take_write(cycle, drive)
@@ -212,12 +228,15 @@ class MonitorModel:
         masked = drive.get("masked")
         if masked is not None:
             entry = self.table[masked]
-            entry.count = min(entry.count + 1, ENTRY_COUNT_MAX)
+            # A pulse for an entry changed at either of the two edges before
+            # belongs to its old contents
+            if self.changed.get(masked, -TAP_LAG - 1) < cycle - TAP_LAG:
+                entry.count = min(entry.count + 1, ENTRY_COUNT_MAX)
             self.step(cycle + 1, MASKED_HITS)
         pixel = drive.get("tap")
         now = drive["now"]
         if pixel is not None:
-            self.tap(cycle, pixel, now, drive.get("missed", False))
+            self.tap(cycle, pixel, now, drive.get("missed", False), drive.get("tap_held", False))
         if drive.get("map_clear"):
             self.map = {}
             self.rows = {}
@@ -225,7 +244,7 @@ class MonitorModel:
             for waiting in self.detect:
                 waiting.cleared = True
         for name in ("restart", "datapath_rst", "hot_clear"):
-            if drive.get(name):
+            if table_drive.get(name):
                 self.log.append(f"{cycle} {name}")
         for name in ("mask_link", "auto_link", "hot_interval", "hot_nominate", "hot_threshold"):
             if name in drive and drive[name] != getattr(self, name):
@@ -254,6 +273,7 @@ class MonitorModel:
         if write is not None:
             index, set_entry, pixel = write
             self.table[index] = Entry(pixel if set_entry else None)
+            self.changed[index] = cycle
             self.write_targets.pop(cycle, None)
         self.hot_clear_edge = None
         if drive.get("hot_clear"):
@@ -261,13 +281,23 @@ class MonitorModel:
             for index, entry in enumerate(self.table):
                 if entry.valid and entry.automatic:
                     self.table[index] = Entry()
+                    self.changed[index] = cycle
 
         self.mask_on = drive.get("mask_link", self.mask_link)
         self.mask_link = drive.get("mask_link", self.mask_link)
-        self.auto_link = drive.get("auto_link", self.auto_link)
-        self.hot_interval = drive.get("hot_interval", self.hot_interval)
-        self.hot_nominate = drive.get("hot_nominate", self.hot_nominate)
-        self.hot_threshold = drive.get("hot_threshold", self.hot_threshold)
+
+        self.shift_settings(drive)
+
+    def shift_settings(self, drive):
+        """Tap side view of the settings, which lags the ports by the lane's delay."""
+        self.settings.append({name: drive[name] for name in ("auto_link", "hot_interval", "hot_nominate",
+                                                              "hot_threshold") if name in drive})
+        if len(self.settings) > TAP_LAG:
+            late = self.settings.popleft()
+            self.auto_link = late.get("auto_link", self.auto_link)
+            self.hot_interval = late.get("hot_interval", self.hot_interval)
+            self.hot_nominate = late.get("hot_nominate", self.hot_nominate)
+            self.hot_threshold = late.get("hot_threshold", self.hot_threshold)
 
     def step(self, cycle, counter):
         if counter in self.steps[cycle]:
@@ -344,7 +374,7 @@ class MonitorModel:
 
     # Map and detection
 
-    def tap(self, cycle, pixel, now, missed):
+    def tap(self, cycle, pixel, now, missed, held):
         self.tapped += 1
         region = region_of(pixel)
         self.log.append(f"{cycle} tap {pixel:#08x} region {region} now {now:#x}{' missed' if missed else ''}")
@@ -360,7 +390,6 @@ class MonitorModel:
                 count = 0
                 reached = bool(self.auto_link)
             self.rows[region] = (number, count)
-        held = self.holder(pixel) is not None
         self.detect.append(Tap(cycle, pixel, now, reached, held, self.hot_interval))
 
     def detect_tap(self, cycle, tap, may_take):
@@ -373,7 +402,7 @@ class MonitorModel:
             return
         ending = [held for held in self.candidates if held.ended is not None]
         waiting_pixel = any(held.pixel == tap.pixel for held in self.pending)
-        inserted = any(pixel == tap.pixel and cycle_in >= tap.cycle for cycle_in, pixel, _ in self.confirmed)
+        inserted = any(pixel == tap.pixel and cycle_in >= tap.cycle - TAP_LAG for cycle_in, pixel, _ in self.confirmed)
         if ending or waiting_pixel or inserted or tap.cleared or tap.restarted:
             # Within a confirmation's cycles the design may find it held or
             # freed. The specification does not say whether a hit in flight
@@ -411,8 +440,10 @@ class MonitorModel:
         tap, may_take = choice
         taken, lost = bits >> NOMINATIONS & 1, bits >> NOMINATIONS_LOST & 1
         own = self.candidate_of(tap.pixel)
+        # An insert of the pixel in the nomination's cycle blocks it, even one
+        # that then finds the table full
         held_somehow = (own is not None or any(held.pixel == tap.pixel for held in self.pending)
-                        or self.holder(tap.pixel) is not None)
+                        or self.holder(tap.pixel) is not None or self.full_seen == (cycle, tap.pixel))
         if taken and lost:
             return "both NOMINATIONS and NOMINATIONS_LOST"
         if not taken and not lost:
@@ -478,6 +509,7 @@ class MonitorModel:
         if index not in allowed:
             return f"{pixel:#08x} enters entry {index}, the lowest free entry is {lowest}"
         self.table[index] = Entry(pixel, automatic=True)
+        self.changed[index] = cycle - 1
         self.resolve(match)
         self.confirmed.append((cycle, pixel, index))
         self.confirm_delay = max(self.confirm_delay, cycle - match.ended)
@@ -502,6 +534,7 @@ class MonitorModel:
         if match is None:
             return "MASK_FULL with no confirmation waiting"
         self.resolve(match)
+        self.full_seen = (cycle, match.pixel)
         self.log.append(f"{cycle} {match.pixel:#08x} finds the table full")
         return None
 

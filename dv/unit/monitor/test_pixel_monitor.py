@@ -7,7 +7,7 @@ import cocotb
 from monitor_bench import Bench
 from monitor_model import (CANDIDATES, CONFIRM_LIMIT, HOT_NOMINATE_RESET, HOT_THRESHOLD_RESET, ENTRY_COUNT_MAX, HOT_MASKED, MAP_MISSED, MAP_READ_WAIT, MASK_ENTRIES,
                            MASK_FULL, MASKED_HITS, NOMINATIONS, NOMINATIONS_LOST, READ_MAP, READ_MASK,
-                           READ_MASK_COUNT, REGIONS, XING_MASK, make_pixel, pixel_in_region, region_of)
+                           READ_MASK_COUNT, REGIONS, TAP_LAG, XING_MASK, make_pixel, pixel_in_region, region_of)
 
 # Cycle budget of one test, for the watchdog
 TEST_CYCLES = 1_500_000
@@ -258,21 +258,28 @@ async def read_bound_under_full_load(dut):
         return pixel_in_region((index * 5) % REGIONS, index // REGIONS), 0
 
     bench.traffic = every_cycle
+    await bench.idle(TAP_LAG)
     reads = 0
     for region in (0, 5, 10, 11, 127, 64, 3, 3, 3, 3):
         await bench.read_map(region)
         reads += 1
-    # MAP_CLEAR around the cycle in which a waiting read takes the port
+    # MAP_CLEAR around the cycle in which a waiting read takes the port. The
+    # clear drops the taps that arrive up to TAP_LAG cycles after it.
+    history = {}
     for offset in (MAP_READ_WAIT, MAP_READ_WAIT + 1, MAP_READ_WAIT + 2):
         start = bench.cycle
         await bench.step(read=(READ_MAP, 10))
         while bench.reading is not None:
             clear = bench.cycle == start + offset
-            await bench.step(map_clear=int(clear))
             if clear:
-                tapped, missed = bench.model.tapped, bench.model.missed
+                cleared = bench.cycle
+            await bench.step(map_clear=int(clear))
+            history[bench.cycle - 1] = (bench.model.tapped, bench.model.missed)
         reads += 1
-    await bench.idle(5)
+    for _ in range(5):
+        await bench.step()
+        history[bench.cycle - 1] = (bench.model.tapped, bench.model.missed)
+    tapped, missed = history[cleared + TAP_LAG]
     bench.traffic = None
     await bench.settle()
     assert bench.totals[MAP_MISSED] == reads
@@ -796,7 +803,7 @@ async def stuck_pixel(bench, interval):
                     hot_threshold=HOT_THRESHOLD_RESET)
     pixel = make_pixel(14, 200, 900)
     await bench.hold(HOT_NOMINATE_RESET, hit=pixel, strobe=1)
-    await bench.idle(3, hit=pixel, strobe=1)
+    await bench.idle(3 + TAP_LAG, hit=pixel, strobe=1)
     end = bench.model.candidates[0].end
     await bench.hold(((end - bench.now) & XING_MASK) - 8, hit=pixel, strobe=1)
     await bench.idle(8 + CONFIRM_LIMIT + 8, hit=pixel, strobe=1)
