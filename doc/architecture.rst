@@ -339,7 +339,8 @@ For a word presented in cycle P the lane does the following.
      - The check stage decides: masked, tapped or neither
    * - P + 3
      - ``masked`` with the one-hot ``masked_entry``, or ``tap_valid`` with
-       ``tap_data``, each for one cycle, together with the lane's entry.
+       ``tap_data`` and ``tap_held``, each for one cycle, together with the
+       lane's entry.
        ``now`` holds NOW of cycle P in the same cycle
 
 So a table change that is on the interface from cycle C on applies to every
@@ -1649,7 +1650,9 @@ count as late and does not reach the lane's entry register, and it sets the
 open list's masked bit, which goes out with the list's close as the
 ``masked`` bit of ``close_info_t``. The bit belongs to the first crossing of
 a close's run, like the dropped count. A hit that is not masked is tapped to
-the monitor (``tap_valid``, ``tap_data``) in the same cycle as it goes on.
+the monitor (``tap_valid``, ``tap_data``) in the same cycle as it goes on,
+with ``tap_held`` set when a valid entry held its pixel at the compare (an
+entry can hold a pixel while MASK_LINKS is off).
 
 The monitors drive the tables to the lanes on ``akt_mask_if`` as levels
 (``mask_on`` and ``entry``), and the lanes return ``masked`` with the entry
@@ -1676,7 +1679,9 @@ it. A software write is checked against the other entries in the cycle
 after the register block hands it over, answered in that cycle, and applied
 one cycle later. The register block raises BVALID in the apply cycle, which
 is what makes the change reach exactly the words presented from BVALID on.
-An insert of a confirmed pixel lands in the cycle it arrives. While a write
+The masked pulses of the words compared before the change still arrive in
+the two cycles after it, so an entry's count is held at zero for those two
+cycles after a write, a HOT_CLEAR or an insert changes the entry. An insert of a confirmed pixel lands in the cycle it arrives. While a write
 is between its answer and its apply edge, the insert keeps out of the
 written entry and is dropped if the write sets the same pixel, so no pixel
 is ever held twice, even for one cycle.
@@ -1691,7 +1696,8 @@ second case matters because the register file gives an undefined word when
 a row is read in the cycle it is written. The region compares are made one
 stage early and registered. A clear zeroes the valid vector and drops the
 hits in the add and write stages, so none of the hits tapped up to the
-clear's cycle reaches the map.
+clear's cycle reaches the map. The map sees MAP_CLEAR two cycles after the
+register block presents it (see below).
 
 A map read waits in a register until a cycle with no tap, and after 16
 cycles of waiting it takes the port anyway, and the tap of that cycle is
@@ -1701,9 +1707,10 @@ count of every hit tapped before its port cycle.
 
 The candidates sit after the map's write stage, where each hit arrives with
 its nomination decided. What a nomination depends on is taken in the hit's
-tap cycle and travels with it: whether the table holds the pixel (the
-table that the lane compared the hit's word with), the link's AUTO_LINKS
-bit and HOT_INTERVAL, from which the end crossing is formed. At the write
+tap cycle and travels with it: ``tap_held`` from the lane, which tells
+whether the table held the pixel when the lane compared the hit's word, the
+link's AUTO_LINKS bit and HOT_INTERVAL, from which the end crossing is
+formed. At the write
 stage the hit is compared with the four candidates, and once more with the
 automatic entries, because a pixel confirmed while the hit was in the map
 is in the table by then. A nomination takes the lowest free candidate at
@@ -1715,13 +1722,18 @@ next cycle when its count reached the threshold.
 
 The register block presents a new HOT_INTERVAL, HOT_NOMINATE,
 HOT_THRESHOLD or AUTO_LINKS value, with its restart, in the write's BVALID
-cycle B. The lane taps a word one cycle after it is presented, so the tap
-of cycle B still carries a word from before B. The monitor therefore
-registers the settings once, and the tap of cycle B + 1, which carries the
-first word presented in B, is the first to see them. The restart is not
-delayed, because it frees the candidates at the end of B. Hits tapped in
-B - 2 to B reach the candidates after that, so their nominations can take a
-candidate with the settings of their own words.
+cycle B, and MAP_CLEAR's pulse in the same cycle. The lane taps a word three
+cycles after it is presented, so the taps of cycles B to B + 2 still carry
+words from before B. The monitor therefore passes the settings through
+three registers, and the tap of cycle B + 3, which carries the first word
+presented in B, is the first to see them. The restart and MAP_CLEAR are
+delayed by two cycles and act at the end of B + 2, so the map drops exactly
+the hits of words presented before B. Hits tapped in B to B + 2 reach the
+candidates after the restart, so their nominations can take a candidate
+with the settings of their own words. For example, with BVALID first high
+in cycle 100, a MAP_CLEAR drops the word of cycle 99, which is tapped in
+cycle 102, and the map counts the word of cycle 100, which is tapped in
+cycle 103.
 
 Synthesized alone at 2.5 ns (``make synth-monitor``), one monitor is 8,941
 cells with 1,509 registers and one register-file macro, and its worst
@@ -1841,7 +1853,7 @@ Interfaces
      - Monitor counters and the kinds of monitor read
    * - akt_mask_if (modports ``monitor`` and ``lane``)
      - ``mask_on``, ``entry`` (monitor out); ``masked``, ``masked_entry``,
-       ``tap_valid``, ``tap_data``, ``now`` (lane out)
+       ``tap_valid``, ``tap_data``, ``tap_held``, ``now`` (lane out)
      - per link
      - Tables to the lanes, compare outcomes and taps back
    * - akt_mon_if (modports ``regs`` and ``monitor``)
