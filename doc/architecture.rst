@@ -1726,11 +1726,13 @@ cycle B, and MAP_CLEAR's pulse in the same cycle. The lane taps a word three
 cycles after it is presented, so the taps of cycles B to B + 2 still carry
 words from before B. The monitor therefore passes the settings through
 three registers, and the tap of cycle B + 3, which carries the first word
-presented in B, is the first to see them. The restart and MAP_CLEAR are
-delayed by two cycles and act at the end of B + 2, so the map drops exactly
-the hits of words presented before B. Hits tapped in B to B + 2 reach the
-candidates after the restart, so their nominations can take a candidate
-with the settings of their own words. For example, with BVALID first high
+presented in B, is the first to see them. MAP_CLEAR is delayed by two
+cycles and acts at the end of B + 2, so the map drops exactly the hits of
+words presented before B. A nomination is made two cycles after its tap, so
+the restart is delayed by five cycles and frees the candidates at the end
+of B + 5, after the nomination of the word of B - 1 and at the same edge as
+that of the word of B, which is applied after the free even when a freed
+candidate held its pixel. For example, with BVALID first high
 in cycle 100, a MAP_CLEAR drops the word of cycle 99, which is tapped in
 cycle 102, and the map counts the word of cycle 100, which is tapped in
 cycle 103.

@@ -98,9 +98,11 @@ module akt_pixel_candidates
   logic [HotCandidates-1:0] free;
   logic [HotCandidates-1:0] take;
 
+  // A restart frees a candidate that holds the pixel at the same edge, so
+  // the hit behind it nominates afresh
   assign flush = restart || datapath_rst;
   assign nominate = hit_valid && hit_nominate && auto_hit && !datapath_rst &&
-      match == '0 && !held_hit && inserted == '0 && !pending_insert;
+      (match == '0 || restart) && !held_hit && inserted == '0 && !pending_insert;
   assign free = restart ? '1 : ~candidate_valid;
   assign take = nominate ? lowest_one(free) : '0;
 

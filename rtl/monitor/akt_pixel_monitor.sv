@@ -47,17 +47,21 @@ module akt_pixel_monitor
 
   // The register block presents a change in the cycle B in which the lane
   // first compares against it, but the lane taps that word three cycles
-  // later. We hold the tap-side view of the settings, the restart and the
-  // map clear back by three cycles (two for the pulses, which act at the end
-  // of their cycle), so a tap sees the change exactly from the words of B on.
+  // later. We hold the tap-side view of the settings and the map clear back
+  // by three cycles (two for the clear, which acts at the end of its cycle),
+  // so a tap sees the change exactly from the words of B on. The restart
+  // waits for the nominations as well, which come two cycles after the tap,
+  // so it frees the candidates at the end of B + 5, between the nomination
+  // of the word of B - 1 and that of the word of B.
   localparam int TapLag = 3;
+  localparam int RestartLag = 5;
 
-  logic [TapLag-1:0][HotIntervalW-1:0] hot_interval_q;
-  logic [TapLag-1:0][   HotLevelW-1:0] hot_nominate_q;
-  logic [TapLag-1:0][   HotLevelW-1:0] hot_threshold_q;
-  logic [TapLag-1:0]                   auto_link_q;
-  logic [TapLag-2:0]                   restart_q;
-  logic [TapLag-2:0]                   map_clear_q;
+  logic [    TapLag-1:0][HotIntervalW-1:0] hot_interval_q;
+  logic [    TapLag-1:0][   HotLevelW-1:0] hot_nominate_q;
+  logic [    TapLag-1:0][   HotLevelW-1:0] hot_threshold_q;
+  logic [    TapLag-1:0]                   auto_link_q;
+  logic [RestartLag-1:0]                   restart_q;
+  logic [    TapLag-2:0]                   map_clear_q;
 
   always_ff @(posedge clk) begin
     hot_interval_q <= {hot_interval_q[TapLag-2:0], hot_interval};
@@ -71,7 +75,7 @@ module akt_pixel_monitor
       restart_q   <= '0;
       map_clear_q <= '0;
     end else begin
-      restart_q   <= {restart_q[TapLag-3:0], restart};
+      restart_q   <= {restart_q[RestartLag-2:0], restart};
       map_clear_q <= {map_clear_q[TapLag-3:0], map_clear};
     end
   end
@@ -87,7 +91,7 @@ module akt_pixel_monitor
   assign tap_hot_nominate = hot_nominate_q[TapLag-1];
   assign tap_hot_threshold = hot_threshold_q[TapLag-1];
   assign tap_auto_link = auto_link_q[TapLag-1];
-  assign tap_restart = restart_q[TapLag-2];
+  assign tap_restart = restart_q[RestartLag-1];
   assign tap_map_clear = map_clear_q[TapLag-2];
 
   // Mask table

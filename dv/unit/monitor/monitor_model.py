@@ -41,6 +41,10 @@ DETECT_DELAY = 2
 # or pulse seen in cycle B reaches the tap side TAP_LAG cycles later, so that
 # it meets the taps of the words presented from B on.
 TAP_LAG = 2
+# A restart waits for the nominations of the words before B as well, which
+# come DETECT_DELAY cycles after their taps, and frees the candidates at the
+# end of B + 5.
+RESTART_LAG = TAP_LAG + DETECT_DELAY + 1
 # A confirmation is made within 16 cycles after the strobe that brings NOW to
 # the end crossing, and its entry applies to words presented from then on.
 # The lane compares a word one cycle after it is presented, so the table
@@ -159,7 +163,8 @@ class MonitorModel:
         self.steps = collections.defaultdict(list)
         self.choices = {}
         self.hot_clear_edge = None
-        self.pulses = collections.deque([{}] * TAP_LAG)
+        self.pulses = collections.deque([None] * TAP_LAG)
+        self.restarts_line = collections.deque([None] * RESTART_LAG)
         self.changed = {}
         self.full_seen = None
         self.tapped = 0
@@ -217,10 +222,10 @@ class MonitorModel:
             return
 
         # Tap side view of the pulses
-        self.pulses.append({name: drive.get(name) for name in ("map_clear", "restart")})
-        late = self.pulses.popleft()
+        self.pulses.append(drive.get("map_clear"))
+        self.restarts_line.append(drive.get("restart"))
         table_drive = drive
-        drive = dict(drive, map_clear=late.get("map_clear"), restart=late.get("restart"))
+        drive = dict(drive, map_clear=self.pulses.popleft(), restart=self.restarts_line.popleft())
 
         self.take_read(cycle, drive)
         self.take_write(cycle, drive)
@@ -251,7 +256,9 @@ class MonitorModel:
                 self.log.append(f"{cycle} {name} {drive[name]}")
 
         if drive.get("restart") or drive.get("datapath_rst"):
-            for waiting in self.detect:
+            # The restart comes after the last nomination of a word before
+            # it, so only a data path reset meets a hit in flight
+            for waiting in self.detect if drive.get("datapath_rst") else ():
                 waiting.restarted = True
                 waiting.held_before = waiting.held_before or self.candidate_of(waiting.pixel) is not None
                 waiting.full_before = waiting.full_before or len(self.candidates) >= CANDIDATES
