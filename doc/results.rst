@@ -583,30 +583,15 @@ Each line gives the issue and its reason. Test cases that fail on the
 design as it stands are also listed in ``dv/known_failures.txt``, which
 ``make test`` reports apart and does not count as new failures. Within the
 limits of the specification, none of them hangs the block, and none but
-the pixel monitors' cases below, which can leave the map, an entry's count
-or the mask table unlike the specification, corrupts data.
+the mask write that meets a confirmation, below, which can leave the mask
+table unlike the specification, corrupts data.
 
-* The pixel monitors were built for a link's taps and masked hits in the
-  cycle after a word's own, and the lanes deliver them two cycles later,
-  in the third cycle after the word. The register block hands the monitors
-  a write's settings and pulses in its BVALID cycle, which is right for the
-  mask table the lanes compare with, but ``MAP_CLEAR``, ``AUTO_LINKS``, the
-  detection settings, the restart and the clear of an entry's count then
-  also meet the taps and masked hits of the words presented in the two
-  cycles before BVALID. The top-level tests show the map keeping one or two
-  hits too many after a clear (test_map_clear_mid_burst,
-  test_map_counts_and_clear), NOMINATIONS 5 where 4 are due after
-  ``AUTO_LINKS`` is set in mid-burst (test_mask_write_applies_from_bvalid),
-  a pixel confirmed a few crossings early after a ``MASK_LINKS`` restart
-  that then masks 3 to 4 hits more (test_detection_registers_written_mid_interval),
-  and a count of 1 in an entry that ``HOT_CLEAR`` has just freed at 8 and
-  4 links (test_hot_clear_and_freed_entries). The nomination's test against
-  the table has the same offset. A ``MASK`` write to entry 0 within a few
-  cycles of a confirmation of another pixel can leave a table that no order
-  of the two allows (test_mask_write_meets_confirmation). The fix is to
-  take the tap-side effects of a write two cycles later inside the monitor
-  and to carry the lane's table compare with each tap. The mask table's
-  own timing, the masked flag and the fragments are not affected.
+* A ``MASK`` write of another pixel into the lowest free entry within a few
+  cycles of a confirmation is answered OKAY, but the table then lacks the
+  confirmed pixel's automatic entry, and in one case keeps an automatic
+  entry from an earlier round (test_mask_write_meets_confirmation at 16, 8
+  and 4 links). The cause has not been found. The specification lets the
+  two meet in either order, and no order gives that table.
 * The hot-pixel targets at HOT_INTERVAL 12 and HOT_THRESHOLD 64 were not
   measured. Their long run spends its first quarter of an hour planning its
   stimulus through the reference model and was stopped before simulating.
