@@ -614,6 +614,13 @@ table unlike the specification, corrupts data.
   either of the next two cycles, while another candidate ends, the
   specification still requires that nomination. This was found by reading
   the model and has not been seen in a run.
+* The monitor unit testbench's model accepts a nomination that an insert
+  of the same pixel blocked, where that insert then finds the table full.
+  The monitor's design allows this, and the specification does not state
+  it. The lane's ``tap_held`` output (whether a tapped hit's pixel matched
+  a valid entry in the compare) has no check in the ingress unit
+  testbench, and is checked only through the monitors' nominations at the
+  top level.
 * Two mutants are waived as equivalent (``dv/mutants/waivers.txt``). M80
   is proved equal to the RTL at 4 and 8 links, for every input sequence in
   which ORBIT_LEN changes only with its write strobe, and its 16-link proof
