@@ -621,12 +621,10 @@ table unlike the specification, corrupts data.
   a valid entry in the compare) has no check in the ingress unit
   testbench, and is checked only through the monitors' nominations at the
   top level.
-* Two mutants are waived as equivalent (``dv/mutants/waivers.txt``). M80
-  is proved equal to the RTL at 4 and 8 links, for every input sequence in
+* Mutant M80 is waived as equivalent (``dv/mutants/waivers.txt``). It is
+  proved equal to the RTL at 4 and 8 links, for every input sequence in
   which ORBIT_LEN changes only with its write strobe, and its 16-link proof
-  was stopped unfinished after 33 minutes. M109 is argued equivalent but
-  not proved, because an induction would need invariants over the close
-  horizon's pipeline and the lock extension.
+  was stopped unfinished after 33 minutes.
 
 * Full-size synthesis misses 400 MHz in its timing report (``make synth``)
   by 42.0 ps on the final tree, with 679,440 cells (182 macros),
