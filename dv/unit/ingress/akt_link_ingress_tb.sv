@@ -40,6 +40,7 @@ module akt_link_ingress_tb
     output logic [NUM_LINKS-1:0][MaskEntries-1:0] masked_entry,
     output logic [NUM_LINKS-1:0] tap_valid,
     output logic [NUM_LINKS-1:0][31:0] tap_data,
+    output logic [NUM_LINKS-1:0] tap_held,
     output xing_t mask_now,
 
     // Time base
@@ -81,6 +82,7 @@ module akt_link_ingress_tb
   assign masked_entry = mask_bus.masked_entry;
   assign tap_valid = mask_bus.tap_valid;
   assign tap_data = mask_bus.tap_data;
+  assign tap_held = mask_bus.tap_held;
   assign mask_now = mask_bus.now;
 
   // Configuration the ingress reads

@@ -187,6 +187,7 @@ class Bench:
         self.event_counts = {name: [0] * self.num_links for name in EVENTS}
         self.masked_counts = [0] * self.num_links
         self.tap_counts = [0] * self.num_links
+        self.held_tap_counts = [0] * self.num_links
         # Cycle and kind ("masked" or "tap") of each mask outcome, per lane
         self.outcomes = [[] for _ in range(self.num_links)]
         self.orbit_errors = 0
@@ -454,6 +455,7 @@ class Bench:
                                      f"{expect[name]:#x}")
         entries = self._read(dut.masked_entry, "masked_entry")
         taps = self._read(dut.tap_data, "tap_data")
+        held = self._read(dut.tap_held, "tap_held") if expect["tap_valid"] else 0
         for lane in range(self.num_links):
             want = expect["masked_entry"].get(lane, 0)
             if entries is not None and (entries >> (MASK_ENTRIES * lane)) & 0xFFFF != want:
@@ -470,6 +472,12 @@ class Bench:
                 if got != expect["tap_data"][lane]:
                     self.problems.append(f"cycle {self.cycle}: lane {lane} tap_data {got}, model "
                                          f"{expect['tap_data'][lane]:#x}")
+                want_held = expect["tap_held"][lane]
+                got = None if held is None else (held >> lane) & 1
+                if got != want_held:
+                    self.problems.append(f"cycle {self.cycle}: lane {lane} tap_held {got}, model "
+                                         f"{want_held}")
+                self.held_tap_counts[lane] += want_held
         if expect["masked"] or expect["tap_valid"]:
             got = self._read(dut.mask_now, "mask_now")
             if got is not None and got != expect["mask_now"]:

@@ -142,8 +142,9 @@ class Word:
     now: int = 0
     lock: tuple = None
     # Entries of its link that hold the word's pixel, one-hot, taken with the
-    # table of the cycle after the word's own
+    # table of the cycle after the word's own. held ignores MASK_LINKS.
     mask: int = 0
+    held: bool = False
 
 
 class Lane:
@@ -198,6 +199,7 @@ class Lane:
             self.masked_words.append((self.open, word.data))
         elif held and is_hit:
             events["tap"] = word.data
+            events["tap_held"] = word.held
         list_masked = self.list_masked or masked
 
         self.locked = held
@@ -329,9 +331,9 @@ class IngressModel:
         self.now_pipe = [0, 0, 0]
 
     @staticmethod
-    def mask_match(inp, index, data):
-        """One-hot entries of the link that hold the hit's pixel."""
-        if not (inp.mask_on >> index) & 1 or index >= len(inp.mask_entries):
+    def table_match(inp, index, data):
+        """One-hot entries of the link that hold the hit's pixel, whatever MASK_LINKS says."""
+        if index >= len(inp.mask_entries):
             return 0
         pixel = data >> PIXEL_LSB
         match = 0
@@ -349,7 +351,9 @@ class IngressModel:
                 lane.reset(inp.enable_xing, inp.police_burst)
                 continue
             lane.decide(inp, horizon)
-            lane.sample.mask = self.mask_match(inp, index, lane.sample.data)
+            match = self.table_match(inp, index, lane.sample.data)
+            lane.sample.held = match != 0
+            lane.sample.mask = match if (inp.mask_on >> index) & 1 else 0
             lane.check = lane.sample
             # Every test of a word uses NOW as it stands in the word's own
             # cycle, before a strobe of that cycle counts
@@ -376,6 +380,7 @@ class IngressModel:
         masked = tap_valid = 0
         masked_entry = {}
         tap_data = {}
+        tap_held = {}
         for index, lane in enumerate(self.lanes):
             if lane.entry is not None and not datapath_rst:
                 valid |= 1 << index
@@ -389,6 +394,7 @@ class IngressModel:
             if "tap" in lane.events and not datapath_rst:
                 tap_valid |= 1 << index
                 tap_data[index] = lane.events["tap"]
+                tap_held[index] = int(lane.events["tap_held"])
             locked |= int(lane.locked) << index
         return {
             "lane_valid": valid,
@@ -406,5 +412,6 @@ class IngressModel:
             "masked_entry": masked_entry,
             "tap_valid": tap_valid,
             "tap_data": tap_data,
+            "tap_held": tap_held,
             "mask_now": self.now_pipe[2],
         }

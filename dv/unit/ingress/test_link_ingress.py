@@ -981,6 +981,8 @@ async def test_mask_hot_pixels(dut):
     await bench.disable()
     assert bench.masked_counts[mask_off] == 0
     assert bench.tap_counts[mask_off] > 0
+    assert bench.held_tap_counts[mask_off] > 0
+    assert sum(bench.held_tap_counts) == bench.held_tap_counts[mask_off]
     for lane in range(bench.num_links):
         assert bench.tap_counts[lane] > 0, lane
         if lane != mask_off:
@@ -1090,4 +1092,5 @@ async def test_mask_random(dut):
     await bench.disable()
     assert sum(bench.masked_counts) > 0
     assert sum(bench.tap_counts) > 0
+    assert sum(bench.held_tap_counts) > 0
     assert sum(bench.event_counts["late_hit"]) + sum(bench.event_counts["police_drop"]) > 0
