@@ -878,8 +878,9 @@ build, and the register unit's monitor tests run at 16, 8 and 4 links.
        regions, entries written while traffic runs, and links with entries
        but no ``MASK_LINKS`` bit); ``test_masking_with_quota_drops``,
        ``test_map_counts_and_clear`` (top); ``test_mask_hot_pixels``,
-       ``test_mask_random`` (ingress unit, every outcome against the lane
-       model, with resyncs, late links and a tight policer);
+       ``test_mask_random`` (ingress unit, every outcome and ``tap_held``
+       against the lane model, with resyncs, late links and a tight
+       policer);
        ``masked_hit_counts``, ``masked_count_saturates`` (monitor unit);
        ``a_masked_hit``, ``a_masked_not_tapped`` (ingress checker)
      - ``akt_pixel_monitor_cover.c_masked_hit``,
@@ -1359,7 +1360,8 @@ specification of ``doc/interface.rst``.
        ``hot_nominate_at_every_tap_offset``,
        ``auto_links_at_every_tap_offset``,
        ``hot_interval_at_every_tap_offset``,
-       ``nomination_sees_the_table_of_its_word`` (monitor unit);
+       ``nomination_sees_the_table_of_its_word``,
+       ``write_of_a_nominated_pixel_while_a_candidate_ends`` (monitor unit);
        ``pulses_meet_the_response`` (regs unit);
        ``test_masking_from_the_bvalid_cycle_of_the_write``,
        ``test_hot_clear_unmasks_from_its_bvalid_cycle`` (model)
@@ -1408,9 +1410,10 @@ specification of ``doc/interface.rst``.
      - Hits and nominations of a pixel in the 16 cycles after the strobe
        that ends its candidate's interval
      - ``stuck_pixel_at_interval_16`` (monitor unit, hits in every cycle
-       after the strobe, none of them nominating), and the random runs of
-       the monitor unit. A directed test of nominations in those cycles is
-       not written
+       after the strobe, none of them nominating),
+       ``nomination_around_a_confirmation_that_finds_the_table_full``
+       (monitor unit, one hit in each cycle from before the end to past
+       the 16 cycles), and the random runs of the monitor unit
      - None
    * - C30
      - A disable or reset while candidates are held

@@ -166,7 +166,7 @@ class MonitorModel:
         self.pulses = collections.deque([None] * TAP_LAG)
         self.restarts_line = collections.deque([None] * RESTART_LAG)
         self.changed = {}
-        self.full_seen = None
+        self.freed_ends = {}
         self.tapped = 0
         self.missed = 0
         self.nominated = []
@@ -447,10 +447,17 @@ class MonitorModel:
         tap, may_take = choice
         taken, lost = bits >> NOMINATIONS & 1, bits >> NOMINATIONS_LOST & 1
         own = self.candidate_of(tap.pixel)
-        # An insert of the pixel in the nomination's cycle blocks it, even one
-        # that then finds the table full
+        # Only an automatic entry may block here. The lane found no entry at
+        # the compare, so a MASK write that set the pixel since then took
+        # effect after the hit's word and must not block its nomination.
+        entry = self.holder(tap.pixel)
+        entry_holds = entry is not None and self.table[entry].automatic
+        # A word compared before its pixel's confirmation had to be in the
+        # table may still find the candidate held, even once it has gone
+        ended = self.freed_ends.get(tap.pixel)
+        in_between = ended is not None and tap.cycle - TAP_LAG < ended + CONFIRM_LIMIT
         held_somehow = (own is not None or any(held.pixel == tap.pixel for held in self.pending)
-                        or self.holder(tap.pixel) is not None or self.full_seen == (cycle, tap.pixel))
+                        or entry_holds or in_between)
         if taken and lost:
             return "both NOMINATIONS and NOMINATIONS_LOST"
         if not taken and not lost:
@@ -464,8 +471,8 @@ class MonitorModel:
                 return "a candidate taken while the data path is in reset"
             if len(self.candidates) >= CANDIDATES and not self.free_ended():
                 return f"{tap.pixel:#08x} takes a candidate, but all {CANDIDATES} are held"
-            if self.holder(tap.pixel) is not None:
-                return f"{tap.pixel:#08x} takes a candidate while an entry holds it"
+            if entry_holds:
+                return f"{tap.pixel:#08x} takes a candidate while automatic entry {entry} holds it"
             end = (tap.now + (1 << tap.interval)) & XING_MASK
             self.candidates.append(Candidate(tap.pixel, end, tap.cycle))
             self.nominated.append((tap.cycle, tap.pixel))
@@ -541,11 +548,12 @@ class MonitorModel:
         if match is None:
             return "MASK_FULL with no confirmation waiting"
         self.resolve(match)
-        self.full_seen = (cycle, match.pixel)
         self.log.append(f"{cycle} {match.pixel:#08x} finds the table full")
         return None
 
     def resolve(self, candidate):
+        if candidate.ended is not None:
+            self.freed_ends[candidate.pixel] = candidate.ended
         if candidate in self.candidates:
             self.candidates.remove(candidate)
         if candidate in self.pending:

@@ -796,6 +796,89 @@ async def nomination_sees_the_table_of_its_word(dut):
     finish(dut, bench)
 
 
+@cocotb.test()
+async def write_of_a_nominated_pixel_while_a_candidate_ends(dut):
+    """A MASK write sets a pixel whose hit nominates it while another candidate ends, with the write's
+    BVALID from three cycles before the hit's tap to three after it. A word presented before BVALID must
+    nominate its pixel, so the candidate is taken unless the table held the pixel at the lane's compare."""
+    bench = await new_bench(dut)
+    ending = make_pixel(2, 40, 40)
+    pixel = make_pixel(3, 300, 500)
+    choices = set()
+    for hit_offset in range(-4, 3):
+        for write_offset in range(-3, 4):
+            await bench.reset()
+            await registers(bench, auto_link=1, hot_nominate=1, hot_threshold=1, hot_interval=8)
+            await bench.step(hit=ending)
+            await bench.idle(4)
+            end = bench.model.candidates[0].end
+            while bench.now != (end - 1) & XING_MASK:
+                await bench.step(strobe=1)
+            # The candidate ends in the cycle after the strobe. The hit's tap
+            # comes TAP_LAG cycles after its compare, and the write's BVALID
+            # two cycles after its request.
+            strobe_cycle = bench.cycle + 8
+            marked = strobe_cycle + 1
+            hit_cycle = marked + hit_offset
+            tap_cycle = hit_cycle + TAP_LAG
+            write_cycle = tap_cycle + write_offset - 2
+            last = max(hit_cycle, write_cycle, strobe_cycle)
+            while bench.cycle <= last:
+                request = {}
+                if bench.cycle == strobe_cycle:
+                    request["strobe"] = 1
+                if bench.cycle == hit_cycle:
+                    request["hit"] = pixel
+                if bench.cycle == write_cycle:
+                    request["write"] = (5, 1, pixel)
+                await bench.step(**request)
+            await bench.idle(CONFIRM_LIMIT + 4)
+            waited = f"nomination of {pixel:#08x} of cycle {tap_cycle} waits"
+            if any(waited in line for line in bench.model.log):
+                choices.add(write_offset)
+            for index in (0, 5):
+                await bench.read(READ_MASK, index)
+    await bench.settle()
+    assert choices >= set(range(-2, 4)), f"write offsets met with an ending candidate: {sorted(choices)}"
+    finish(dut, bench)
+
+
+@cocotb.test()
+async def nomination_around_a_confirmation_that_finds_the_table_full(dut):
+    """A confirmed pixel finds the table full, and a hit of it comes in one cycle of each round, from
+    before its candidate ends to past the confirmation's 16 cycles. A word compared within those cycles
+    may find the candidate still held, and a later one must nominate the pixel again."""
+    bench = await new_bench(dut)
+    pixel = make_pixel(7, 70, 700)
+    full = 0
+    held = []
+    for hit_offset in range(-3, CONFIRM_LIMIT + 4):
+        await bench.reset()
+        for index in range(MASK_ENTRIES):
+            await bench.write(index, 1, make_pixel(6, index, 900))
+        await registers(bench, auto_link=1, hot_nominate=1, hot_threshold=1, hot_interval=8)
+        await bench.step(hit=pixel)
+        await bench.idle(4)
+        end = bench.model.candidates[0].end
+        while bench.now != (end - 1) & XING_MASK:
+            await bench.step(strobe=1)
+        strobe_cycle = bench.cycle + 4
+        hit_cycle = strobe_cycle + 1 + hit_offset
+        while bench.cycle <= max(hit_cycle, strobe_cycle):
+            await bench.step(strobe=int(bench.cycle == strobe_cycle),
+                             hit=pixel if bench.cycle == hit_cycle else None)
+        await bench.idle(CONFIRM_LIMIT + 4)
+        await bench.settle()
+        full += bench.totals[MASK_FULL]
+        if len(bench.model.nominated) == 1:
+            held.append(hit_offset)
+        if hit_offset >= CONFIRM_LIMIT:
+            assert len(bench.model.nominated) == 2, f"hit {hit_offset} cycles after the end is not nominated"
+    assert full == CONFIRM_LIMIT + 7
+    dut._log.info(f"hits that found the candidate held, in cycles after its end: {held}")
+    finish(dut, bench)
+
+
 async def stuck_pixel(bench, interval):
     """A pixel firing in every cycle and every crossing is nominated, counts past 65,535 without wrapping
     and is masked when its interval ends."""
