@@ -608,19 +608,6 @@ table unlike the specification, corrupts data.
   independently, and OCC lower bounds drop by one for each read that met a
   16-hit run). The top-level mask tests plan their stimulus through the
   model and keep planted pixels' hits out of those cycles.
-* The monitor unit testbench's model rejects a nomination that takes a
-  candidate while an entry holds the pixel. When a ``MASK`` write sets a
-  pixel with its BVALID in the tap cycle of a hit of that pixel, or in
-  either of the next two cycles, while another candidate ends, the
-  specification still requires that nomination. This was found by reading
-  the model and has not been seen in a run.
-* The monitor unit testbench's model accepts a nomination that an insert
-  of the same pixel blocked, where that insert then finds the table full.
-  The monitor's design allows this, and the specification does not state
-  it. The lane's ``tap_held`` output (whether a tapped hit's pixel matched
-  a valid entry in the compare) has no check in the ingress unit
-  testbench, and is checked only through the monitors' nominations at the
-  top level.
 * Mutant M80 is waived as equivalent (``dv/mutants/waivers.txt``). It is
   proved equal to the RTL at 4 and 8 links, on the lane before its last
   two changes, for every input sequence in
