@@ -1027,6 +1027,8 @@ build, and the register unit's monitor tests run at 16, 8 and 4 links.
      - With every monitor register at its reset value, fragments and
        counters are as without the monitors
      - Every existing top-level test, unchanged;
+       ``test_monitors_at_reset_change_nothing`` (top, hot pixels and a
+       stuck pixel at 75 % load against the model without the monitors);
        ``test_hand_cases_unchanged_with_the_monitors_at_reset`` (model)
      - None
    * - F87
@@ -1353,7 +1355,9 @@ specification of ``doc/interface.rst``.
        detection register write applies exactly to the words presented from
        its ``BVALID`` cycle on
      - ``test_mask_write_applies_from_bvalid`` (top, hits in every cycle
-       around the write), ``test_map_clear_mid_burst`` (top);
+       around the write), ``test_hot_clear_applies_from_bvalid`` (top, the
+       clear at a different cycle of each link's burst, the freed pixel
+       nominated and confirmed again), ``test_map_clear_mid_burst`` (top);
        ``test_mask_change_around_word`` (ingress unit);
        ``masked_hit_counts``, ``map_clear_every_phase``,
        ``hot_nominate_at_every_tap_offset``,

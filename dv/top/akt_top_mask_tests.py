@@ -305,6 +305,56 @@ async def test_hot_pixels_masked_automatically(dut):
     env.raise_problems()
 
 
+@cocotb.test()
+async def test_monitors_at_reset_change_nothing(dut):
+    """Every monitor register at its reset value, with hot pixels at 2 % to 20 % of crossings on one link and a
+    stuck pixel that takes every hit of another at 75 % load. The fragments and the counters of the other sections
+    are those of the model without the monitors, nothing is masked or nominated, and the maps count the hits as
+    the model with the monitors gives them."""
+    links = len(dut.link_valid)
+    scenario = Scenario(links, 7000, seed_of(228), orbit_len=300, latency=40, bc0_xing=30)
+    rng = scenario.rng
+    enable_cycle = scenario.bc0_cycle + 100
+    traffic_end = scenario.cycles - 1500
+    until = scenario.xing_at(traffic_end)
+    start = scenario.xing_at(enable_cycle) + 10
+    hot_link, stuck_link = 0, links - 1
+    hot = []
+    for index, rate in enumerate((0.02, 0.05, 0.10, 0.20)):
+        hot.append(HotPixel(quiet_pixel(rng, [item.pixel for item in hot]), rate, first=start + 7 * index))
+    plant(scenario.plans, hot_link, hot, mean_hits=1.0, until=until)
+    plant(scenario.plans, stuck_link, [HotPixel(quiet_pixel(rng), 1.0, first=start, stuck=True)], fixed_hits=2,
+          until=until)
+    scenario.poisson(scenario.trigger_start(enable_cycle), traffic_end - 300, mean_spacing=130, spy_fraction=0.3)
+    scenario.backpressure(ready_probability=0.7)
+    scenario.build(hits_until_cycle=traffic_end)
+
+    env = TopEnv(dut, "monitors_at_reset_change_nothing", seed=rng.randrange(1 << 30))
+    env.budget = scenario.cycles
+    await env.start(scenario)
+    await env.configure(scenario.orbit_len, scenario.latency, scenario.window, scenario.offset, scenario.late_margin)
+    env.free_pixels = free_pixels(scenario.plans)
+    await env.enable(at_cycle=enable_cycle)
+    await env.finish(expect_lossless=True, final=False)
+
+    # the same epoch again, now with the monitors in the model, for their registers
+    env.model_options = {"monitors": True}
+    env.run_model(env.epoch)
+    links_read = (hot_link, stuck_link)
+    counters = await check_monitors(env, table_links=links_read, map_links=links_read)
+    for link, values in enumerate(counters):
+        busy = {name: value for name, value in values.items() if value}
+        if busy:
+            env.problems.append(f"link {link} counts {busy} with the monitor registers at reset")
+    for link in links_read:
+        held = [f"{entry}: {word:#x}" for entry, (word, _) in enumerate(env.tables[link]) if word]
+        if held:
+            env.problems.append(f"link {link} holds mask entries {held} with the monitor registers at reset")
+        if not sum(env.maps[link]):
+            env.problems.append(f"the map of link {link} counted nothing")
+    env.raise_problems()
+
+
 # Software entries and the register rules
 
 @cocotb.test()
@@ -860,6 +910,11 @@ async def test_map_counts_and_clear(dut):
     env.raise_problems()
 
 
+def region_pixel(region):
+    """A pixel of region {chip, column bit 8, row bits 9:8}."""
+    return make_pixel(region >> 3, 5 + 256 * (region >> 2 & 1), 7 + 256 * (region & 3))
+
+
 def burst_words(stimulus, timeline, link, first_cycle, hits, pixels, rng):
     """A header for the crossing in progress and then a hit in each of the next cycles, the pixels taken in turn.
     Returns the cycles of the hits."""
@@ -1171,6 +1226,182 @@ async def test_mask_write_applies_from_bvalid(dut):
     if loose or len(phases) < rounds // 2:
         env.problems.append(f"reads the model does not fix: {loose[:4]}; BVALID falls {phases} cycles into the "
                             f"bursts")
+    env.raise_problems()
+
+
+@cocotb.test()
+async def test_hot_clear_applies_from_bvalid(dut):
+    """HOT_CLEAR of every link, with its BVALID at a different cycle of each link's burst: a hit every cycle of
+    the link's automatic pixel and three others in turn. The pixel's hits before B are masked and counted in
+    MASKED_HITS, and those from B on reach the map and nominate the pixel again, so that it is confirmed once more
+    before the next round. The counts must equal those that B gives and those of the model."""
+    links = len(dut.link_valid)
+    spacing = 290
+    hits = 48
+    # one round to get the pixels confirmed, then enough rounds for about twelve phases
+    rounds = 1 + max(1, -(-12 // links))
+    phases = [-1, 1, 2, 3, 5, 8, 13, 20, 28, 36, 44, 46, 0, 4, 17, 40]
+    scenario = Scenario(links, 3000 + 10 * spacing * rounds, seed_of(227), orbit_len=300, latency=40, max_delay=2,
+                        bc0_xing=30)
+    rng = scenario.rng
+    enable_cycle = scenario.bc0_cycle + 80
+    first = scenario.xing_at(enable_cycle) + 20
+    for plan in scenario.plans:
+        plan.fixed_hits = 0
+        plan.gap_probability = 0.0
+    pixels = {link: make_pixel(link, 100 + 3 * link, 600) for link in range(links)}
+    # Each other hit of a burst is in a region of its own, so that only the automatic pixel is nominated. The
+    # last two hits are the pixel's, so that a clear in the last phases still leaves two to nominate it.
+    pattern = {}
+    for link in range(links):
+        others = [region_pixel((8 * link + 40 + index) % REGIONS) for index in range(hits)]
+        pattern[link] = [pixels[link] if index % 8 in (1, 2, 4, 6, 7) else others[index] for index in range(hits)]
+    # The bursts start within LATE_MARGIN crossings of the link's last header, so that the link stays locked.
+    clears = [scenario.cycle_of(first + spacing * round_number) + 60 for round_number in range(rounds)]
+    starts = {}
+    for round_number in range(rounds):
+        for link in range(links):
+            index = (round_number - 1) * links + link
+            target = phases[index % len(phases)] if round_number else 0
+            starts[round_number, link] = clears[round_number] + 3 - target
+            scenario.plans[link].silence(first + spacing * round_number - 6, first + spacing * round_number + 24)
+    scenario.poisson(scenario.trigger_start(enable_cycle), scenario.cycles - 1800, mean_spacing=400)
+    scenario.backpressure(ready_probability=0.9)
+    for round_number in range(rounds):
+        burst_xings = {scenario.xing_at(starts[round_number, link] - 1) for link in range(links)}
+        for index, xing in enumerate(sorted(burst_xings)):
+            scenario.accept(scenario.cycle_of(xing + 1 + scenario.latency) + 5, xing + 1, SPY if index % 2 else PHYS)
+    scenario.build(hits_until_cycle=scenario.cycles - 1500)
+
+    bursts = {}
+    for (round_number, link), start in starts.items():
+        cycles = burst_words(scenario.stimulus, scenario.timeline, link, start - 1, hits, pattern[link], rng)
+        bursts[round_number, link] = [cycle for index, cycle in enumerate(cycles)
+                                      if pattern[link][index % len(pattern[link])] == pixels[link]]
+        last = first + spacing * round_number + 24
+        header_words(scenario, link, scenario.xing_at(cycles[-1]) + 1, last, phase=3)
+
+    everyone = (1 << links) - 1
+    env = await monitored(dut, "hot_clear_applies_from_bvalid", scenario, enable_cycle,
+                          detection(interval=8, nominate=2, threshold=1, mask_links=everyone, auto_links=everyone))
+    env.unchecked_invariants = set(range(links))
+    env.free_pixels = {pixel for values in pattern.values() for pixel in values}
+    counters = {link: [monitor_counter_addr(link, "MASKED_HITS"), occ_addr(link, region_of(pixels[link])),
+                       monitor_counter_addr(link, "HOT_MASKED")] for link in range(links)}
+    previous = {link: (0, 0) for link in range(links)}
+    b_cycles = []
+    for round_number in range(rounds):
+        if round_number:
+            await env.wait_until_cycle(clears[round_number] - 200)
+            words = await read_all(env, [mask_addr(link, 0) for link in range(links)])
+            for link, word in enumerate(words):
+                if word != MASK_VALID | MASK_AUTOMATIC | pixels[link]:
+                    env.problems.append(f"round {round_number}: MASK[{link}][0] reads {word:#x} before the clear, "
+                                        f"the plan needs pixel {pixels[link]:#08x} confirmed there")
+            await env.wait_until_cycle(clears[round_number])
+            await env.write(REG["HOT_CLEAR"], everyone, expect=OKAY)
+            b_cycles.append(env.epoch.record.writes[-1][4])
+        end = max(bursts[round_number, link][-1] for link in range(links))
+        await env.wait_until_cycle(end + 30)
+        values = await read_all(env, [addr for link in range(links) for addr in counters[link]])
+        for link in range(links):
+            masked, mapped, _ = values[3 * link: 3 * link + 3]
+            b_cycle = b_cycles[-1] if round_number else None
+            before = sum(1 for cycle in bursts[round_number, link] if b_cycle is not None and cycle < b_cycle)
+            after = len(bursts[round_number, link]) - before
+            seen = (masked - previous[link][0], mapped - previous[link][1])
+            if seen != (before, after):
+                env.problems.append(f"round {round_number} link {link}: B {b_cycle} falls "
+                                    f"{None if b_cycle is None else b_cycle - bursts[round_number, link][0]} cycles "
+                                    f"after the pixel's first hit; MASKED_HITS and OCC rose by {seen}, B gives "
+                                    f"{(before, after)}")
+            previous[link] = (masked, mapped)
+    await finish_monitored(env, table_links=range(min(links, 4)), expect_lossless=True, final=False)
+
+    # every read after a burst must have one value in the model, or it shows nothing
+    watched = {addr for values in counters.values() for addr in values}
+    loose = []
+    for start, end, addr, value, _ in env.epoch.reads:
+        if addr in watched and start < clears[-1] + 200:
+            low, high = env.last_model.monitor.read_expectation(addr, start, end)[1:3]
+            if low != high:
+                loose.append((hex(addr), start, low, high))
+    offsets = sorted({b_cycle - bursts[round_number + 1, link][0]
+                      for round_number, b_cycle in enumerate(b_cycles) for link in range(links)})
+    env.log.info("HOT_CLEAR B cycles from the pixel's first hit of each burst: %s", offsets)
+    for link in range(links):
+        if model_counter(env, link, "HOT_MASKED")[0] < rounds:
+            env.problems.append(f"the model gives link {link} HOT_MASKED {model_counter(env, link, 'HOT_MASKED')}, "
+                                f"the plan confirms the pixel after every round")
+    if loose or len(offsets) < min(10, (rounds - 1) * links) // 2:
+        env.problems.append(f"reads the model does not fix: {loose[:4]}; B falls {offsets} cycles into the bursts")
+    env.raise_problems()
+
+
+@cocotb.test()
+async def test_detection_writes_apply_from_bvalid(dut):
+    """Bursts with a hit in every cycle of one link, six pixels of three regions in turn, and in each burst one write
+    of HOT_NOMINATE, HOT_THRESHOLD or HOT_INTERVAL whose BVALID falls at a different cycle of it. Each write
+    restarts the candidates and sets the nomination count from the words of its BVALID cycle on, which
+    NOMINATIONS, NOMINATIONS_LOST and the map show as the model gives them."""
+    links = len(dut.link_valid)
+    rounds = 16
+    scenario = Scenario(links, 3200 + 160 * rounds, seed_of(229), orbit_len=300, latency=40, max_delay=2,
+                        bc0_xing=30)
+    rng = scenario.rng
+    enable_cycle = scenario.bc0_cycle + 80
+    link = links - 2
+    bit = 1 << link
+    pixels = [make_pixel(7 + index % 3, 30 + 60 * index, 200) for index in range(6)]
+    first = scenario.xing_at(enable_cycle) + 20
+    scenario.plans[link].silence(first - 6, first + 16 * rounds + 4)
+    scenario.poisson(scenario.trigger_start(enable_cycle), scenario.cycles - 1800, mean_spacing=300)
+    for index in range(rounds):
+        xing = first + 16 * index
+        scenario.accept(scenario.cycle_of(xing + 1 + scenario.latency) + 5, xing + 1, PHYS if index % 2 else SPY)
+    scenario.backpressure(ready_probability=0.9)
+    scenario.build(hits_until_cycle=scenario.cycles - 1500)
+    bursts = []
+    for index in range(rounds):
+        xing = first + 16 * index
+        bursts.append(burst_words(scenario.stimulus, scenario.timeline, link, scenario.cycle_of(xing) + 2, 36, pixels,
+                                  rng))
+        header_words(scenario, link, xing + 5, xing + 15, phase=3)
+
+    # HOT_THRESHOLD stays out of reach, so that no candidate is confirmed, and the last write ends every candidate
+    actions = [(REG["HOT_NOMINATE"], 2), (REG["HOT_NOMINATE"], 0xFFFF), (REG["HOT_NOMINATE"], 3),
+               (REG["HOT_THRESHOLD"], 0xFFFF), (REG["HOT_INTERVAL"], 9), (REG["HOT_NOMINATE"], 1),
+               (REG["HOT_INTERVAL"], 8), (REG["HOT_NOMINATE"], 0xFFFF)]
+    env = await monitored(dut, "detection_writes_apply_from_bvalid", scenario, enable_cycle,
+                          detection(interval=8, nominate=0xFFFF, threshold=0xFFFF, auto_links=bit))
+    env.unchecked_invariants = {link}
+    env.free_pixels = set(pixels)
+    counters = [monitor_counter_addr(link, name) for name in ("NOMINATIONS", "NOMINATIONS_LOST")]
+    counters += [occ_addr(link, region) for region in sorted({region_of(pixel) for pixel in pixels})]
+    for index, burst in enumerate(bursts):
+        addr, value = actions[index % len(actions)]
+        await env.wait_until_cycle(burst[0] + (5 * index) % 28 - 1)
+        await env.write(addr, value, expect=OKAY)
+        await env.wait_until_cycle(burst[-1] + 30)
+        await read_all(env, counters)
+    await finish_monitored(env, table_links=(link,), expect_lossless=True, final=False)
+
+    # every read after a burst must have one value in the model, or it shows nothing
+    loose = []
+    for start, end, addr, value, _ in env.epoch.reads:
+        if addr in counters and start < bursts[-1][-1] + 40:
+            low, high = env.last_model.monitor.read_expectation(addr, start, end)[1:3]
+            if low != high:
+                loose.append((hex(addr), start, low, high))
+    b_cycles = [write[4] for write in env.epoch.record.writes if write[0] > bursts[0][0] - 40]
+    phases = sorted({b_cycle - burst[0] for b_cycle, burst in zip(b_cycles, bursts)})
+    env.log.info("BVALID cycles from each burst's first hit: %s", phases)
+    nominated = model_counter(env, link, "NOMINATIONS")[0]
+    lost = model_counter(env, link, "NOMINATIONS_LOST")[0]
+    if loose or len(phases) < rounds // 2 or nominated < rounds or lost < 4:
+        env.problems.append(f"reads the model does not fix: {loose[:4]}; BVALID falls {phases} cycles into the "
+                            f"bursts; the model gives {nominated} nominations and {lost} lost, the test needs "
+                            f"{rounds} and 4")
     env.raise_problems()
 
 
