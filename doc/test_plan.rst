@@ -976,6 +976,7 @@ build, and the register unit's monitor tests run at 16, 8 and 4 links.
        ``test_hot_pixels_masked_automatically``,
        ``test_full_mask_table_and_candidates``,
        ``test_hot_clear_and_freed_entries``,
+       ``test_hot_clear_applies_from_bvalid``,
        ``test_mask_hot_pixel_mid_window`` (top);
        ``test_hot_pixel_confirmed_and_masked``,
        ``test_hot_clear_frees_automatic_entries`` (model)
@@ -990,8 +991,9 @@ build, and the register unit's monitor tests run at 16, 8 and 4 links.
        of the links whose bit changed, with the region counts kept
      - ``register_changes_mid_interval``, ``restart_and_datapath_reset``
        (monitor unit); ``pulses_meet_the_response`` (regs unit, the restart
-       bits in the ``BVALID`` cycle); ``test_detection_registers_written_mid_interval``
-       (top); ``test_restart_on_a_register_write`` (model)
+       bits in the ``BVALID`` cycle); ``test_detection_registers_written_mid_interval``,
+       ``test_detection_writes_apply_from_bvalid`` (top);
+       ``test_restart_on_a_register_write`` (model)
      - ``akt_pixel_monitor_cover.c_restart_held``,
        ``akt_regs_monitor_checker.c_restart_some_links``
    * - F83
@@ -1357,7 +1359,9 @@ specification of ``doc/interface.rst``.
      - ``test_mask_write_applies_from_bvalid`` (top, hits in every cycle
        around the write), ``test_hot_clear_applies_from_bvalid`` (top, the
        clear at a different cycle of each link's burst, the freed pixel
-       nominated and confirmed again), ``test_map_clear_mid_burst`` (top);
+       nominated and confirmed again), ``test_detection_writes_apply_from_bvalid``
+       (top, HOT_NOMINATE, HOT_THRESHOLD and HOT_INTERVAL written in bursts),
+       ``test_map_clear_mid_burst`` (top);
        ``test_mask_change_around_word`` (ingress unit);
        ``masked_hit_counts``, ``map_clear_every_phase``,
        ``hot_nominate_at_every_tap_offset``,
