@@ -582,16 +582,8 @@ Known issues in detail
 Each line gives the issue and its reason. Test cases that fail on the
 design as it stands are also listed in ``dv/known_failures.txt``, which
 ``make test`` reports apart and does not count as new failures. Within the
-limits of the specification, none of them hangs the block, and none but
-the mask write that meets a confirmation, below, which can leave the mask
-table unlike the specification, corrupts data.
+limits of the specification, none of them hangs the block or corrupts data.
 
-* A ``MASK`` write of another pixel into the lowest free entry within a few
-  cycles of a confirmation is answered OKAY, but the table then lacks the
-  confirmed pixel's automatic entry, and in one case keeps an automatic
-  entry from an earlier round (test_mask_write_meets_confirmation at 16, 8
-  and 4 links). The cause has not been found. The specification lets the
-  two meet in either order, and no order gives that table.
 * The hot-pixel targets at HOT_INTERVAL 12 and HOT_THRESHOLD 64 were not
   measured. Their long run spends its first quarter of an hour planning its
   stimulus through the reference model and was stopped before simulating.

@@ -694,7 +694,9 @@ async def test_mask_write_meets_confirmation(dut):
     links = len(dut.link_valid)
     cases = 36
     interval = 8
-    spacing = max(12, -(-80 // links))
+    # Cases 20 crossings apart, so that a case's table reads and frees end before the next case's write, even
+    # where the links' arrival skew brings two confirmations 8 crossings closer
+    spacing = 20
     scenario = Scenario(links, 3000 + 10 * (300 + cases * spacing), seed_of(207), orbit_len=300, latency=40)
     rng = scenario.rng
     enable_cycle = scenario.bc0_cycle + 20
@@ -741,8 +743,16 @@ async def test_mask_write_meets_confirmation(dut):
         else:
             entry = next(index for index, held in enumerate(table) if index > lowest and not held[0])
             data = mask_entry_word(pixel)
-        await env.wait_until_cycle(item["strobe"] + item["offset"] - 3)
+        planned = item["strobe"] + item["offset"] - 3
+        if env.cycle > planned:
+            env.problems.append(f"link {link} pixel {pixel:#08x}: the write was due at cycle {planned} and the "
+                                f"previous case ran to {env.cycle}")
+        await env.wait_until_cycle(planned)
         write = await unrecorded_write(env, mask_addr(link, entry), data)
+
+        # A MASK read shows a confirmation only once its strobe is 32 cycles behind the read's address, so the
+        # table is read from then on. An earlier read can miss an entry that the confirmation adds after it.
+        await env.wait_until_cycle(item["strobe"] + 32)
         words = await unrecorded_reads(env, [mask_addr(link, index) for index in range(ENTRIES)])
         seen = tuple((bool(word & MASK_VALID), bool(word & MASK_AUTOMATIC), word & 0x7FFFFF) for word in words)
         outcomes = meeting_outcomes(table, entry, data, pixel)
