@@ -99,13 +99,14 @@ class HitList:
 
     stored holds the hits we expect stored; when hits_exact is false the real
     list holds a prefix of sent at least min_stored long. flags are certain,
-    flags_opt may or may not be set.
+    flags_opt may or may not be set. header_first, when set, holds the flags and
+    optional flags the list gets instead if a header beat h to a late close.
     """
 
     __slots__ = ("link", "xing", "sent", "stored", "stored_cycles", "min_stored", "max_stored", "hits_exact",
                  "dropped", "dropped_exact", "dropped_alt", "flags", "flags_opt", "closed", "maybe_truncating",
                  "drop_reasons", "cut", "quota_drops", "share", "carried", "note", "errors",
-                 "close_cycle", "words", "masked", "masked_maybe", "optional")
+                 "close_cycle", "words", "masked", "masked_maybe", "optional", "header_first")
 
     def __init__(self, link, xing):
         self.link = link
@@ -135,6 +136,7 @@ class HitList:
         self.masked = 0
         self.masked_maybe = False
         self.optional = []
+        self.header_first = None
 
     def without(self, masked):
         """A copy in which these (stored index, sent index) hits were masked."""
@@ -1463,17 +1465,22 @@ class Model:
         counters = self.lnk[lane.link]
         if cycle <= lane.resync_until and (lane.locked or lane.open_unlocked is not None):
             self.diverge(lane, f"header at cycle {cycle} within the span of a resync")
+        raced = None
         if lane.late_mode:
             lane.late_mode = False
             if cycle <= lane.late_until:
                 # the header may have closed the list before h did
                 late_list = lane.late_list
-                late_list.flags &= ~LATE
-                late_list.flags_opt |= LATE
                 late_list.annotate("header at the late close")
                 normal, _ = self.successor(late_list.xing, lane.cur_bcid, low)
-                if normal != self.try_lock(lane, cycle, low, dry_run=True):
-                    self.diverge(lane, f"header at cycle {cycle} races the late close")
+                relock = self.try_lock(lane, cycle, low, dry_run=True)
+                if normal is not None and normal == relock:
+                    raced = late_list
+                else:
+                    late_list.flags &= ~LATE
+                    late_list.flags_opt |= LATE
+                    if normal != relock:
+                        self.diverge(lane, f"header at cycle {cycle} races the late close")
         if lane.locked:
             # the link keeps the bcid it locked with, even one from before BC0 loaded the counter
             target, target_bcid = self.successor(lane.cur, lane.cur_bcid, low)
@@ -1495,10 +1502,23 @@ class Model:
             lane.get_list(target)
             self.update_h(cycle + 1)
             return
-        if self.try_lock(lane, cycle, low) is None:
+        target = self.try_lock(lane, cycle, low)
+        if target is None:
             counters["UNLOCKED_DROPS"].add()
             self.headers_dropped[lane.link].add()
             lane.drop_log.headers.append(cycle)
+        elif raced is not None:
+            self.allow_header_first(lane, raced, target)
+
+    def allow_header_first(self, lane, late_list, target):
+        """A header within the lag of a late close may reach the link before h passes its crossing. The link is
+        then still locked, and the header's successor extension takes it to the same target as the relock. The
+        late list then closes without the late flag, and the crossings up to the target close empty and with no
+        flag, where h and the relock gave them the error and truncated flags. No hit was dropped between the late
+        close and this header, so the dropped counts are zero either way."""
+        late_list.header_first = (late_list.flags & ~LATE, late_list.flags_opt & ~LATE)
+        for xing in range(late_list.xing + 1, target):
+            lane.get_list(xing).header_first = (0, 0)
 
     def previous_match_distance(self, candidate_bcid):
         """Crossings back from a bcid to the previous one with the same low bits."""
@@ -2080,8 +2100,23 @@ class Model:
         return lists
 
     def link_expectation(self, link, trigger):
-        """A link's part. Where hits may or may not have been masked, one part for each way they can go."""
+        """A link's part. Where a header may have beaten h to a late close, or hits may or may not have been
+        masked, one part for each way they can go."""
         lists = self.window_lists(link, trigger)
+        variants = header_first_variants(lists)
+        if len(variants) == 1:
+            return self.masked_expectation(link, trigger, lists)
+        alternatives = []
+        for variant in variants:
+            expectation = self.masked_expectation(link, trigger, variant)
+            alternatives += expectation.alternatives or [expectation]
+        combined = copy.copy(alternatives[0])
+        combined.alternatives = alternatives
+        masked = {expectation.masked for expectation in alternatives}
+        combined.masked = masked.pop() if len(masked) == 1 else None
+        return combined
+
+    def masked_expectation(self, link, trigger, lists):
         choices = mask_alternatives(lists)
         if choices is None:
             expectation = self.part_expectation(link, trigger, lists)
@@ -2258,6 +2293,22 @@ class Model:
         expectation.note = "; ".join(f"crossing {hit_list.xing}: {hit_list.note}" for hit_list in lists
                                      if hit_list.note)
         return expectation
+
+
+def header_first_variants(lists):
+    """A window's lists as the model closed them and, when a header may have beaten h to a late close in them, as
+    that header closes them."""
+    if all(hit_list.header_first is None for hit_list in lists):
+        return [lists]
+    variant = []
+    for hit_list in lists:
+        if hit_list.header_first is not None:
+            hit_list = copy.copy(hit_list)
+            hit_list.flags, hit_list.flags_opt = hit_list.header_first
+            hit_list.header_first = None
+        variant.append(hit_list)
+    return [lists, variant]
+
 
 def finder_counts(hits, open_clusters=OPEN_CLUSTERS, pixels_max=PIXELS_MAX):
     """The cluster counters one list's hits give once its close has made every cluster leave."""

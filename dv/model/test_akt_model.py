@@ -8,10 +8,10 @@ import pytest
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
-from akt_check import beats_to_words, check_counters, check_fragment, words_to_beats  # noqa: E402
+from akt_check import beats_to_words, check_counters, check_fragment, check_link, words_to_beats  # noqa: E402
 from akt_model import Lane, Model, Record, Trigger  # noqa: E402
 from akt_regs import (ADDR, ERROR, LATE, OKAY, PHYS, SLVERR, SPY, TRUNCATED, command_word,  # noqa: E402
-                      split_link_word)
+                      link_word, split_link_word)
 
 CASES = sorted((pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases").glob("*.json"))
 
@@ -538,3 +538,67 @@ def test_quota_cap_drop_is_certain():
 
 if __name__ == "__main__":
     sys.exit(pytest.main([__file__, "-q"]))
+
+
+def late_close_record(header_delay):
+    """Link 0 locks on e (2) and sends a header and a hit a crossing up to crossing 6, then falls silent. With
+    LATE_MARGIN 4 and strobes every 20 cycles, h passes 6 at the strobe of cycle 205, which starts crossing 11. The
+    link's next header, header_delay cycles after that strobe, has the low bits of 11 and is followed by two hits
+    and a header a crossing from 12 on."""
+    writes = [(1, ADDR["ORBIT_LEN"], 100, 0xF, 3), (2, ADDR["LATENCY"], 20, 0xF, 4),
+              (3, ADDR["LATE_MARGIN"], 4, 0xF, 5), (20, ADDR["CTRL"], 1, 0xF, 23)]
+    words = []
+    for xing in range(2, 7):
+        start = 20 * xing - 15
+        words += [(start + 7, 0, 1, 0, xing - 1), (start + 8, 0, 0, 0, hit_word(0, xing, 0))]
+    start = 205 + header_delay
+    words += [(start, 0, 1, 0, 10), (start + 1, 0, 0, 0, hit_word(0, 11, 0)), (start + 2, 0, 0, 0, hit_word(0, 11, 1))]
+    words += [(20 * xing - 15 + 17, 0, 1, 0, xing - 1) for xing in range(12, 18)]
+    return small_record(writes, words, strobes=range(5, 400, 20))
+
+
+def test_header_in_the_lag_of_a_late_close_may_come_first():
+    """A header two cycles after the strobe that takes h past the link's crossing may reach the link before h does,
+    since h lags its strobe by up to 8 cycles. Either the late close unlocks the link and the header relocks it on
+    11, closing 7 to 10 with error and truncated, or the header finds the link still locked and moves it to 11,
+    skipping 7 to 10 as clean empty lists and closing 6 without the late flag. The model takes both."""
+    model = Model(num_links=4)
+    expect = model.run(late_close_record(2))
+    lists = model.lanes[0].lists
+    assert expect.enable_xings == [2]
+    assert expect.link_counters[0]["UNLOCKED_DROPS"].lo == 0
+    assert lists[6].flags == LATE and lists[6].header_first == (0, 0)
+    assert [lists[xing].flags for xing in range(7, 11)] == [ERROR | TRUNCATED] * 4
+    assert [lists[xing].header_first for xing in range(7, 11)] == [(0, 0)] * 4
+    assert lists[11].stored == [hit_word(0, 11, 0), hit_word(0, 11, 1)]
+    assert lists[11].flags == 0 and lists[11].header_first is None and lists[11].exact
+
+    trigger = Trigger(0, 0, command_word(1, 7, PHYS), 0)
+    trigger.first, trigger.last = 6, 8
+    trigger.lanes = model.lanes
+    expectation = model.link_expectation(0, trigger)
+    hits = [hit_word(0, 6, 0)]
+    assert check_link(expectation, link_word(0, LATE | ERROR | TRUNCATED, 0, 1), hits) == []
+    assert check_link(expectation, link_word(0, 0, 0, 1), hits) == []
+    # the two orders do not mix
+    assert check_link(expectation, link_word(0, ERROR | TRUNCATED, 0, 1), hits)
+    assert check_link(expectation, link_word(0, LATE, 0, 1), hits)
+
+    trigger.first, trigger.last = 10, 12
+    expectation = model.link_expectation(0, trigger)
+    hits = [hit_word(0, 11, 0), hit_word(0, 11, 1)]
+    assert check_link(expectation, link_word(0, ERROR | TRUNCATED, 2, 0), []) == []
+    assert check_link(expectation, link_word(0, 0, 0, 2), hits) == []
+    assert check_link(expectation, link_word(0, 0, 0, 1), hits[:1])
+
+
+def test_header_after_the_lag_of_a_late_close_relocks():
+    """The same header twelve cycles after the strobe comes after h has passed crossing 6, so the link is unlocked
+    and the header relocks it on 11: 6 is late and 7 to 10 close with error and truncated, with no other order."""
+    model = Model(num_links=4)
+    model.run(late_close_record(12))
+    lists = model.lanes[0].lists
+    assert lists[6].flags == LATE and lists[6].header_first is None
+    assert [lists[xing].flags for xing in range(7, 11)] == [ERROR | TRUNCATED] * 4
+    assert all(lists[xing].header_first is None and lists[xing].exact for xing in range(6, 12))
+    assert lists[11].stored == [hit_word(0, 11, 0), hit_word(0, 11, 1)]
