@@ -274,6 +274,11 @@ build, and the register unit's monitor tests run at 16, 8 and 4 links.
      - Late close. When h passes a locked link's crossing, the list gets the
        late flag, and later hits count in LATE_HITS
      - ``test_hit_after_its_crossing_was_read_is_late`` (top);
+       ``test_relock_after_late_close_across_the_orbit_wrap`` (top,
+       relock4), with headers one and three cycles after the strobe that
+       takes h past the crossing, which may come before or after the late
+       close; ``test_header_in_the_lag_of_a_late_close_may_come_first``,
+       ``test_header_after_the_lag_of_a_late_close_relocks`` (model);
        ``test_late_close_and_silence`` (ingress unit)
      - ``akt_link_ingress_checker.c_late_close``,
        ``akt_link_ingress_cover.c_late_hit``

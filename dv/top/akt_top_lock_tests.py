@@ -782,3 +782,53 @@ async def test_relock_on_e_carries_the_drops_since_the_unlock(dut):
                                 f"dropped {fields['dropped']}, count {fields['count']}, expected "
                                 f"{flag_names(want_flags)}, dropped {drops}, count {want_stored}")
     env.raise_problems()
+
+
+@cocotb.test()
+async def test_relock_after_late_close_across_the_orbit_wrap(dut):
+    """Links 0 and 1 fall silent for 17 crossings, so that h closes their open crossing late and unlocks them. Each
+    then sends a header of the crossing just after the orbit wrap (low bits 9), one and three cycles after its
+    strobe, and 48 hits one a cycle. The lists around the relock and the counters must match the model."""
+    links = len(dut.link_valid)
+    bc0_xing = 30
+    scenario = Scenario(links, 4400, seed_of(30), orbit_len=300, latency=40, max_delay=2, bc0_xing=bc0_xing)
+    enable_cycle = scenario.bc0_cycle + 80
+    burst_xing = bc0_xing + scenario.orbit_len + 9
+    quiet_from = burst_xing - scenario.late_margin
+    hits = 48
+    bursts = {}
+    for link, phase in ((0, 1), (1, 3)):
+        plan = scenario.plans[link]
+        plan.delay = 0
+        # the normal words resume with the header of the first crossing after the burst
+        plan.silence(quiet_from, burst_xing + 4)
+        start = scenario.cycle_of(burst_xing) + phase
+        plan.extra.append((start, 1, 0, scenario.bcid(burst_xing) & 0xFF))
+        plan.extra += [(start + 1 + index, 0, 0, hit_word(link, burst_xing, index)) for index in range(hits)]
+        bursts[link] = start
+    triggers_around(scenario, range(quiet_from - 2, burst_xing + 7))
+    scenario.poisson(scenario.trigger_start(enable_cycle), scenario.cycle_of(quiet_from), mean_spacing=400)
+    scenario.backpressure(ready_probability=0.9)
+    scenario.build(hits_until_cycle=3900)
+    env = await configured(dut, "relock_after_late_close_across_the_orbit_wrap", scenario, enable_cycle)
+    await env.wait_until_cycle(bursts[1] + hits + 4)
+    locked = await env.read("LOCKED")
+    await env.finish(expect_lossless=[other for other in range(links) if other not in bursts], final=False)
+
+    # The headers come within the lag of the late close, so the model must allow either order of the two. Either
+    # way the burst's crossing holds all its hits with no flag.
+    if scenario.bcid(burst_xing) != 9:
+        env.problems.append(f"crossing {burst_xing} has bcid {scenario.bcid(burst_xing)}, the test needs 9")
+    env.log.info("LOCKED %#x after the bursts", locked)
+    for link in bursts:
+        lists = env.last_model.lanes[link].lists
+        late_list = lists.get(quiet_from - 1)
+        if late_list is None or late_list.header_first is None:
+            env.problems.append(f"link {link}: the model saw no header race with the late close of crossing "
+                                f"{quiet_from - 1}")
+        burst_list = lists.get(burst_xing)
+        if (burst_list is None or not burst_list.exact or burst_list.flags or burst_list.dropped_options() != [0]
+                or len(burst_list.stored) != hits):
+            env.problems.append(f"link {link}: the model does not give the list of crossing {burst_xing} all "
+                                f"{hits} hits with no flag and no drop")
+    env.raise_problems()
