@@ -281,7 +281,11 @@ Closes happen in these ways:
   flags.
 * h passes the crossing of a locked link. The list is closed with the late
   flag and the link unlocks. Hits that follow before the link's next header
-  are late. They are counted in ``LATE_HITS`` and stored nowhere.
+  are late. They are counted in ``LATE_HITS`` and stored nowhere. A header
+  that arrives within the horizon's lag of the strobe that makes this close
+  due can still find the link locked. It then closes the list normally and
+  the crossings it skips as empty lists with no flags, as in the first case,
+  and no late close takes place. Either outcome is allowed.
 * h passes a crossing that an unlocked link has not closed. The list is
   closed with the error flag. It is empty, except for the crossing the link
   was in when it unlocked, which keeps the hits stored before.
