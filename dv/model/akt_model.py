@@ -272,6 +272,10 @@ class Lane:
         return hit_list
 
 
+def crossing_of(hit_list):
+    return hit_list.xing
+
+
 def frame_commands(transfers, num_links):
     """Group command-stream transfers into commands. Each transfer is (cycle, word, ...); the result holds
     (cycle, word, mask) per command at its last beat, with mask None for an accept or an unknown opcode.
@@ -740,8 +744,7 @@ class Model:
             state.known = False
             return
         if index == 0:
-            state.lists.append(hit_list)
-            state.lists.sort(key=lambda owner: owner.xing)
+            bisect.insort(state.lists, hit_list, key=crossing_of)
         self.allocate(bank, hit_list, index, cycle)
 
     def splice_span(self, hit_list):
