@@ -9,10 +9,10 @@ Figures
 -------
 
 Every figure below names the make target that measured it, and each
-quantity gives its target where the block has one. The long runs
-(``make test-long``) were not rerun in this release, except cluster100k in
-the release before, so their figures are those of the RTL of the releases
-before. Since then the matcher takes one cycle more per directory pass, each
+quantity gives its target where the block has one. Of the long runs
+(``make test-long``), hotpixel160k and policer60k ran on this release's RTL
+and cluster100k on the release before's. The figures of the others are those
+of the RTL of the releases before. Since then the matcher takes one cycle more per directory pass, each
 link word is checked against NOW of its own cycle, the lanes' check stage
 was rebuilt and the pixel monitors joined the build. The eight-link layout,
 its equivalence check and the gate-level tests (``make pnr``,
@@ -287,6 +287,47 @@ and on RTL before those changes, and the full-size global route
        no hit lost, every fragment matches the model. 99.9th percentile
        161 cycles (median 85)
      - ``make test-long`` (cluster100k)
+   * - Hot-pixel masking at HOT_INTERVAL 12, HOT_NOMINATE 128 and
+       HOT_THRESHOLD 64, masking and detection on every link, 160,000
+       cycles at the lossless run's load with pixels planted at 0.5 % to
+       100 % of crossings (target: every pixel at 5 % or more masked within
+       three intervals of starting to fire, none under 1 % ever masked)
+     - The four pixels at 5 % were masked 1.51, 1.71, 2.02 and 2.34
+       intervals after they started, the pixels at 10 % and 20 % after 1.32
+       and 1.14, and a pixel in every crossing after 1.05. The pixels at
+       0.5 % and 0.9 % (two) were never masked, and the tables of the
+       links with planted pixels held no other pixel at the end.
+       The testbench polls the mask tables every 2,560 cycles, so a delay
+       can read up to 1/16 of an interval late
+     - ``make test-long`` (hotpixel160k)
+   * - Lossless matching and readout time in the same run (target: no hit
+       lost, 99.9th percentile under 600 cycles)
+     - 161,786 cycles, 398 fragments, 25,388 hits masked, no hit lost, no
+       trigger expired, every fragment matches the model. 99.9th percentile
+       195 cycles, the largest of the run (median 103). The run takes about
+       36 minutes, of which its planning through the reference model and the
+       elaboration take under 4
+     - ``make test-long`` (hotpixel160k)
+   * - Policer drops once a stuck pixel is masked, same settings: a pixel
+       that adds two hits to every crossing of a link policed at
+       POLICE_RATE 51, the other links at one hit a crossing, 60,000 cycles
+       (target: no policer drop after the masking)
+     - Masked by cycle 42,626 after 4,188 policer drops, and no drop after
+       it. 3,134 hits masked, the other links lost nothing. The run takes
+       about 12 minutes
+     - ``make test-long`` (policer60k)
+   * - The same targets shortened for CI: 11,000 cycles at HOT_INTERVAL 8,
+       HOT_NOMINATE 10 and HOT_THRESHOLD 7, where every pixel at 5 % or more
+       must be masked by the end of the run, and the policed stuck pixel at
+       HOT_INTERVAL 8
+     - Pixels at 5 % masked after 1.54 to 3.23 intervals, at 10 % to 100 %
+       after 1.12 to 1.35, pixels at 0.5 % and 0.9 % never masked, no hit
+       lost, readout 99.9th percentile 155 cycles over 18 fragments. The
+       policed link had 259 policer drops before masking and none after.
+       Both cases take about 4 minutes. The targets' own settings do not
+       fit in the 600 s that ``make test`` gives a run, because three
+       intervals of 4,096 crossings take about 123,000 cycles
+     - ``make test`` (targets_mask)
    * - Clustering at the top level, 16, 8 and 4 links: clustered and plain
        links side by side with region-of-interest accepts, bank errors on
        cluster words, quota drops and truncation, queue overflow behind a
@@ -592,13 +633,6 @@ table unlike the specification, corrupts data.
   entry from an earlier round (test_mask_write_meets_confirmation at 16, 8
   and 4 links). The cause has not been found. The specification lets the
   two meet in either order, and no order gives that table.
-* The hot-pixel targets at HOT_INTERVAL 12 and HOT_THRESHOLD 64 were not
-  measured. Their long run spends its first quarter of an hour planning its
-  stimulus through the reference model and was stopped before simulating.
-  The shortened run in ``make test`` uses HOT_INTERVAL 8, HOT_NOMINATE 10
-  and HOT_THRESHOLD 7, where a pixel at 5 % gives about 13 hits an interval,
-  so it reports the delays and requires only that such pixels are masked
-  by the end of the run.
 * The reference model cannot follow a nomination made in the 16 cycles
   around a confirmation, a ``MASK`` write within 16 cycles of a
   confirmation whose outcome depends on their order, or a hit that may or
