@@ -83,14 +83,20 @@ module akt_crossing_counter
     end
   end
 
+  // Linear count. The strobe port arrives late in the cycle, so it only
+  // selects the next count, which now_up holds ready as NOW + 1.
+  xing_t now_up;
+
   always_ff @(posedge clk) begin
     if (rst) begin
       strobe <= 1'b0;
       now <= '0;
+      now_up <= xing_t'(1);
     end else begin
       strobe <= xing_strobe;
       if (xing_strobe) begin
-        now <= now + 1'b1;
+        now <= now_up;
+        now_up <= now_up + 1'b1;
       end
     end
   end

@@ -874,6 +874,7 @@ async def test_now_wraps(dut):
     # Start the count near its end: the registers and the model all take it
     start = (1 << 32) - 300
     dut.dut.u_counter.now.value = start
+    dut.dut.u_counter.now_up.value = start + 1
     bench.model.counter.now = start
     await Timer(1, unit="ps")
     await bench.step()
