@@ -216,16 +216,13 @@ module akt_link_lane
   // Lane state. The lag counts from the open crossing up to the NOW that
   // the word in this stage was extended against, so the order test compares
   // the successor's step with it instead of putting a 32-bit compare on the
-  // loop through the open crossing. A header's step waits a cycle in
-  // open_pending before the lag takes it (pending_header), so that the lag
-  // does not wait on the successor's sums. The lock and horizon tests need
-  // the same count at full width, without saturation and in every state,
-  // which open_back keeps.
+  // loop through the open crossing. Each successor case forms the lag it
+  // would leave beside its distance, so the order test reads a register and
+  // the lag's update waits only for the pick. The lock and horizon tests
+  // need the same count at full width, without saturation and in every
+  // state, which open_back keeps.
   logic late_mode;
   xing_t open_back;
-  step_t open_pending;
-  logic pending_header;
-  logic [LagW-1:0] lag_folded;
   bcid_t open_bcid;
   logic [LagW-1:0] lag;
   drop_t list_dropped;
@@ -239,7 +236,6 @@ module akt_link_lane
   logic locked_next;
   logic late_mode_next;
   xing_t open_back_next;
-  step_t open_pending_next;
   xing_t open_xing_next;
   bcid_t open_bcid_next;
   logic [LagW-1:0] lag_next;
@@ -275,6 +271,7 @@ module akt_link_lane
   xing_t [Cases-1:0] case_xing;
   xing_t [Cases-1:0] case_last;
   logic [Cases-1:0] case_in_lag;
+  logic [Cases-1:0][LagW-1:0] case_lag;
   logic [1:0] pick;
   logic next_found;
   bcid_t next_bcid;
@@ -337,6 +334,7 @@ module akt_link_lane
   xing_t back_held;
   xing_t back_stepped;
   xing_t back_advanced;
+  logic [LagW-1:0] lag_advanced;
 
   assign back_high = open_back[XingW-1:StepW];
   assign back_high_up = back_high + 1'b1;
@@ -347,9 +345,6 @@ module akt_link_lane
   assign back_stepped = distance_moved(
       open_back, back_high_up, back_high_down, delta_t'(check_now_step) - delta_t'(1)
   );
-
-
-  assign lag_folded = lag - (pending_header ? LagW'(open_pending) : '0);
 
   // Each case moves the distance by its own step, so the pick below
   // selects a finished distance. The nets are not kept, because a full
@@ -366,7 +361,8 @@ module akt_link_lane
     assign low_last = {1'b0, open_xing[StepW-1:0]} + {1'b0, span};
     assign case_xing[index] = {low_sum[StepW] ? open_high_up : open_high, low_sum[StepW-1:0]};
     assign case_last[index] = {low_last[StepW] ? open_high_up : open_high, low_last[StepW-1:0]};
-    assign case_in_lag[index] = LagW'(case_step[index]) <= lag_folded;
+    assign case_in_lag[index] = LagW'(case_step[index]) <= lag;
+    assign case_lag[index] = lag + LagW'(check_now_step) - LagW'(case_step[index]);
     assign case_back[index] = distance_moved(
         open_back,
         back_high_up,
@@ -390,6 +386,7 @@ module akt_link_lane
   end
 
   assign back_advanced = case_back[pick];
+  assign lag_advanced  = case_lag[pick];
 
   // Horizon test. h's distance back from the same NOW comes registered from
   // the close horizon, and a - b equals (NOW - b) - (NOW - a) in modular
@@ -507,7 +504,7 @@ module akt_link_lane
     locked_next = held;
     late_mode_next = late_now;
     open_bcid_next = open_bcid;
-    lag_next = lag_folded + LagW'(check_now_step && lag_folded != '1);
+    lag_next = lag + LagW'(check_now_step && lag != '1);
     list_dropped_next = list_dropped;
     list_flags_next = flags_now;
     list_masked_next = list_masked;
@@ -537,7 +534,7 @@ module akt_link_lane
         close_info.flags = flags_now;
         close_info.dropped = list_dropped;
         open_bcid_next = next_bcid;
-        lag_next = lag_folded + LagW'(check_now_step);
+        lag_next = lag_advanced;
         list_dropped_next = '0;
         list_flags_next = '0;
         list_masked_next = 1'b0;
@@ -628,8 +625,8 @@ module akt_link_lane
     end
   end
 
-  // Open crossing, its distance and the pending step. At most one enable is
-  // set, so each select is an AND-OR of its cases.
+  // Open crossing and its distance. At most one enable is set, so each
+  // select is an AND-OR of its cases.
   always_comb begin
     open_xing_next = ({XingW{move_next}} & next_xing)
         | ({XingW{move_step}} & open_step)
@@ -641,7 +638,6 @@ module akt_link_lane
         | ({XingW{move_lock}} & xing_t'(check_lock_distance))
         | ({XingW{move_horizon}} & horizon_terms.forced_distance)
         | ({XingW{!(move_next || move_step || move_lock || move_horizon)}} & back_held);
-    open_pending_next = ({StepW{move_next}} & next_step) | step_t'(move_step);
   end
 
   // Lock operands of the word now in the extension stage. The steps back of
@@ -665,8 +661,6 @@ module akt_link_lane
       open_back <= horizon_terms.reset_distance;
       open_xing <= enable_xing;
       open_bcid <= '0;
-      open_pending <= '0;
-      pending_header <= 1'b0;
       lag <= '0;
       list_dropped <= '0;
       list_flags <= '0;
@@ -681,8 +675,6 @@ module akt_link_lane
       open_back <= open_back_next;
       open_xing <= open_xing_next;
       open_bcid <= open_bcid_next;
-      open_pending <= open_pending_next;
-      pending_header <= move_next;
       lag <= lag_next;
       list_dropped <= list_dropped_next;
       list_flags <= list_flags_next;

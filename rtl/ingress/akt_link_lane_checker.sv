@@ -1,7 +1,9 @@
 // Link lane invariants: the registered operands of the check stage's tests
 module akt_link_lane_checker
   import akt_pkg::*;
-(
+#(
+    parameter int LagW = 16
+) (
     input logic clk,
     input logic rst,
 
@@ -24,6 +26,8 @@ module akt_link_lane_checker
     input logic [XingStepW-1:0] check_orbit_low,
     input logic [XingStepW-1:0] next_step,
     input xing_t back_advanced,
+    input logic [LagW-1:0] lag,
+    input logic [LagW-1:0] lag_advanced,
 
     input logic move_next,
     input logic move_step,
@@ -62,6 +66,10 @@ module akt_link_lane_checker
   assert property (disable iff (rst)
       check_valid |-> back_advanced == open_back + xing_t'(check_now_step) - xing_t'(next_step));
 
+  a_lag_advanced :
+  assert property (disable iff (rst)
+      check_valid |-> lag_advanced == lag + LagW'(check_now_step) - LagW'(next_step));
+
   // The horizon test by distances against the plain modular compare of the
   // open crossing with h, which the lane registered a cycle ahead before
   xing_t open_less_horizon;
@@ -99,7 +107,9 @@ module akt_link_lane_checker
 
 endmodule
 
-bind akt_link_lane akt_link_lane_checker u_lane_checker (
+bind akt_link_lane akt_link_lane_checker #(
+    .LagW(LagW)
+) u_lane_checker (
     .clk                (clk),
     .rst                (rst),
     .check_valid        (check_valid),
@@ -118,6 +128,8 @@ bind akt_link_lane akt_link_lane_checker u_lane_checker (
     .check_orbit_low    (check_orbit_low),
     .next_step          (next_step),
     .back_advanced      (back_advanced),
+    .lag                (lag),
+    .lag_advanced       (lag_advanced),
     .move_next          (move_next),
     .move_step          (move_step),
     .move_lock          (move_lock),
