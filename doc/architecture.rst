@@ -124,7 +124,9 @@ arrived, so the crossing counter hands the lanes a copy of NOW, the bcid and
 LOADED a cycle late (``word_now``, ``word_bcid``, ``word_loaded``), and the
 extension terms with them. The check stage measures its distances from the
 same copy, and each lane carries the strobe of the word's own cycle along
-with the word to move them.
+with the word to move them. The strobe reaches the block from its port with
+30 % of the cycle already spent outside, so the counter keeps NOW + 1 in a
+register of its own (``now_up``) and the strobe only selects it into NOW.
 
 The locking extension has one add in its stage, and we get there by
 registering everything that does not depend on the header. The crossing
@@ -288,9 +290,10 @@ following.
      - Distance of the open crossing back from NOW of the next word's cycle,
        for the lock and horizon tests
    * -
-     - ``lag``, ``open_pending``, ``pending_header``
-     - Lag of the open crossing behind NOW, for the order test, and a
-       header's step, which the lag takes in the next cycle
+     - ``lag``
+     - Lag of the open crossing behind NOW, for the order test. Each
+       successor case forms the lag it would leave (``case_lag``) beside its
+       distance, and a header in order loads the picked one
    * -
      - ``list_dropped``, ``list_flags``, ``truncated``,
        ``unlocked_dropped``, ``carry_drops``, ``tokens``
