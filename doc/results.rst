@@ -199,15 +199,15 @@ and on RTL before those changes, and the full-size global route
      - ``make mutants``
    * - Full-size synthesis (16 links, 512 crossings, 16 triggers) at
        2,500 ps (target: no negative setup slack at the slow corner)
-     - 811,822 cells (198 macros), 211,120.7 um2, 132,393 registers, of
+     - 806,801 cells (198 macros), 210,674.1 um2, 132,962 registers, of
        which the matcher holds 11,902. Worst slow-corner setup slack
-       -37.0 ps in the timing report, on NOW's top bit in the crossing
-       counter from the strobe's input port. The lanes' worst is -3.8 ps,
-       on the open crossing's distance, and every other unit met, the
-       least by +56.6 ps. Synthesis's layout estimate has +50 ps. Not met
-       on the final tree. Before the lanes formed the distance once per
-       successor case, the worst slack was -42.0 ps in the lanes' check
-       stage (-126.5 ps in a second run). The table by unit is below
+       -14.3 ps in the timing report, in a link lane from the open bcid
+       through a successor case's step and the order test into the lane's
+       entry. Every other unit met, the least by +83.2 ps. Synthesis's
+       layout estimate has +48 ps. Not met on the final tree. The tree
+       before the lanes' per-case lag gave -2.1 ps, in a cell allocator
+       whose RTL is unchanged, with the link ingress at +9.5 ps. The table
+       by unit is below
      - ``make synth``
    * - Lossless matching: 16 links at 75 % load, skew up to 8 crossings,
        latency 400, window 3, Poisson triggers at 1 MHz, 100,000 cycles
@@ -362,23 +362,28 @@ macros belong to the unit named in their instance, and each gate is counted
 with the unit of the register or macro it feeds. The slack is that of the
 worst slow-corner path that ends in the unit, with ideal clocks and before
 layout. The cells and registers are those of the final tree of this
-release. The eight slack columns are the release before (its RTL and
+release. The eleven slack columns are the release before (its RTL and
 constraints), that RTL under this release's design rules and a setup
 uncertainty of 150 ps (one run while the constraints were chosen; the final
 constraints have 200 ps), this release's tree before its last three changes
 (the tree of the eight-link layout), the tree before the lanes' check stage
 was rebuilt, the tree just after it, the tree once the pixel monitors and
 the matcher's masked flag had joined the build, the tree in which the
-close horizon and the matcher's output stage were reworked, and the final
-tree, in which the lanes form the open crossing's new distance once per
-successor case and take the next-orbit sum from a register. Only
+close horizon and the matcher's output stage were reworked, the tree in
+which the lanes form the open crossing's new distance once per successor
+case and take the next-orbit sum from a register, that tree once the pixel
+monitors' tap side had joined it, the tree in which the crossing counter
+keeps NOW + 1 in a register, and the final tree, in which the lanes also
+form the lag that a header leaves once per successor case. Only
 the link ingress changed between the fourth and fifth columns, and only the
 close horizon and the matcher's output stage between the sixth and seventh,
-and only the lanes between the last two, so the other units' figures there
-show how far a unit moves between runs. A second run of the seventh
-column's tree beside the final one gave -126.5 ps in the link ingress
-instead of -42.0 ps, so a single run of the lanes can be off by more than
-80 ps.
+and only the lanes between the seventh and eighth, so the other units'
+figures there show how far a unit moves between runs. The same holds for
+the last three columns, where only the crossing counter and then only the
+lanes changed. A second run of the seventh column's tree gave -126.5 ps in
+the link ingress instead of -42.0 ps, and the unchanged lanes gave -45.6 ps
+and +9.5 ps in the ninth and tenth columns, so a single run of the lanes can
+be off by more than 50 ps.
 
 .. list-table::
    :header-rows: 1
@@ -393,10 +398,13 @@ instead of -42.0 ps, so a single run of the lanes can be off by more than
      - After the lane change (ps)
      - With the monitors (ps)
      - Before the per-case distances (ps)
+     - Per-case distances (ps)
+     - With the monitors' tap change (ps)
+     - Registered count (ps)
      - Final (ps)
    * - Link ingress
-     - 55,177
-     - 8,282
+     - 56,065
+     - 8,121
      - -194.2
      - -105.7
      - 8.5
@@ -405,8 +413,11 @@ instead of -42.0 ps, so a single run of the lanes can be off by more than
      - -119.2
      - -42.0
      - -37.0
+     - -45.6
+     - 9.5
+     - -14.3
    * - Cluster finders
-     - 90,331
+     - 90,985
      - 15,824
      - not built
      - not built
@@ -416,8 +427,11 @@ instead of -42.0 ps, so a single run of the lanes can be off by more than
      - 116.7
      - 61.4
      - 146.1
+     - 73.4
+     - 132.0
+     - 131.6
    * - Ingress queues
-     - 116,939 and 16 macros
+     - 115,609 and 16 macros
      - 12,378
      - 161.5
      - 19.5
@@ -427,8 +441,11 @@ instead of -42.0 ps, so a single run of the lanes can be off by more than
      - 155.6
      - 141.3
      - 116.8
+     - 177.7
+     - 212.0
+     - 174.4
    * - Network
-     - 32,186
+     - 32,058
      - 7,424
      - 544.3
      - 652.9
@@ -438,8 +455,11 @@ instead of -42.0 ps, so a single run of the lanes can be off by more than
      - 531.1
      - 676.3
      - 638.4
+     - 424.3
+     - 682.2
+     - 597.3
    * - Bank front ends (16)
-     - 44,711 and 80 macros
+     - 44,584 and 80 macros
      - 5,913
      - 301.3
      - 335.9
@@ -449,8 +469,11 @@ instead of -42.0 ps, so a single run of the lanes can be off by more than
      - 257.3
      - 363.9
      - 390.1
+     - 385.2
+     - 334.1
+     - 387.8
    * - Cell allocators (16)
-     - 62,857
+     - 65,164
      - 17,552
      - 238.1
      - 59.9
@@ -460,8 +483,11 @@ instead of -42.0 ps, so a single run of the lanes can be off by more than
      - 99.3
      - 154.6
      - 63.2
+     - 42.2
+     - -2.1
+     - 123.0
    * - Buffer manager
-     - 35,197
+     - 33,249
      - 5,318
      - 260.3
      - 311.3
@@ -471,8 +497,11 @@ instead of -42.0 ps, so a single run of the lanes can be off by more than
      - 138.2
      - 201.9
      - 191.5
+     - 192.8
+     - 197.4
+     - 83.2
    * - Crossing directory
-     - 30,225 and 64 macros
+     - 30,314 and 64 macros
      - 4,404
      - 143.7
      - 74.6
@@ -482,9 +511,12 @@ instead of -42.0 ps, so a single run of the lanes can be off by more than
      - 84.0
      - 221.3
      - 231.2
+     - -3.1
+     - 176.0
+     - 222.2
    * - Garbage collector
-     - 14,111
-     - 3,956
+     - 14,161
+     - 3,955
      - -41.0
      - 151.6
      - 239.2
@@ -493,8 +525,11 @@ instead of -42.0 ps, so a single run of the lanes can be off by more than
      - 136.6
      - 112.3
      - 228.2
+     - 44.9
+     - 207.7
+     - 199.8
    * - Trigger unit
-     - 19,331
+     - 19,339
      - 4,195
      - -27.5
      - 118.6
@@ -504,8 +539,11 @@ instead of -42.0 ps, so a single run of the lanes can be off by more than
      - -1.3
      - 82.2
      - 56.6
+     - 163.7
+     - 192.5
+     - 155.0
    * - Matcher
-     - 99,482 and 22 macros
+     - 100,252 and 22 macros
      - 11,902
      - -108.4
      - -60.7
@@ -515,8 +553,11 @@ instead of -42.0 ps, so a single run of the lanes can be off by more than
      - 59.9
      - 276.2
      - 169.8
+     - 241.1
+     - 193.5
+     - 200.0
    * - Fragment builder
-     - 1,049
+     - 1,010
      - 272
      - 684.5
      - 689.3
@@ -526,9 +567,12 @@ instead of -42.0 ps, so a single run of the lanes can be off by more than
      - 710.3
      - 852.0
      - 746.0
+     - 648.5
+     - 791.1
+     - 710.7
    * - Registers and counters
-     - 66,796
-     - 12,793
+     - 66,380
+     - 12,794
      - 413.4
      - 177.2
      - 216.1
@@ -537,9 +581,12 @@ instead of -42.0 ps, so a single run of the lanes can be off by more than
      - 128.7
      - 248.1
      - 205.0
+     - 207.2
+     - 219.6
+     - 205.3
    * - Pixel monitors
-     - 143,230 and 16 macros
-     - 22,179
+     - 137,431 and 16 macros
+     - 22,909
      - not built
      - not built
      - not built
@@ -548,9 +595,12 @@ instead of -42.0 ps, so a single run of the lanes can be off by more than
      - 721.3
      - 693.6
      - 213.2
+     - 19.3
+     - 268.5
+     - 210.7
    * - Block
-     - 811,624 and 198 macros
-     - 132,393
+     - 806,603 and 198 macros
+     - 132,962
      - -194.2
      - -105.7
      - 8.5
@@ -559,6 +609,9 @@ instead of -42.0 ps, so a single run of the lanes can be off by more than
      - -119.2
      - -42.0
      - -37.0
+     - -45.6
+     - -2.1
+     - -14.3
 
 How coverage is counted
 -----------------------
@@ -628,12 +681,28 @@ table unlike the specification, corrupts data.
   was stopped unfinished after 33 minutes.
 
 * Full-size synthesis misses 400 MHz in its timing report (``make synth``)
-  by 42.0 ps on the final tree, with 679,440 cells (182 macros),
-  189,618.1 um2 and 113,465 registers. Synthesis's own layout estimate
-  meets the clock by 21 ps. Every failing path lies inside a link lane,
-  from the check stage's word (``check_data``) through the successor's
-  case sums and the pick of one case into ``open_back`` and ``entry``.
-  The tree before had missed by 119.2 ps on the close horizon's distance
+  by 14.3 ps on the final tree, with 806,801 cells (198 macros),
+  210,674.1 um2 and 132,962 registers. Synthesis's own layout estimate
+  meets the clock by 48 ps. Every failing path lies inside a link lane,
+  from the open bcid (``open_bcid``) through a successor case's step, its
+  compare with the lag and the move enables into ``entry``. Synthesis
+  builds that step as a chain of full adders, because it trades the
+  clock's spare time for area.
+  The tree before, which differs only in the lanes' lag, missed by 2.1 ps
+  in a cell allocator with unchanged RTL and met in the link ingress by
+  9.5 ps. Without the crossing counter's registered NOW + 1 as well, the
+  same tree missed by 45.6 ps in the lanes, from ``pending_header``
+  through the fold of a header's step into the lag ahead of the order
+  test. The lanes now form the lag that a header leaves once per successor
+  case, so the order test compares the case's step with a register.
+  The tree before the pixel monitors' tap-side change had missed by
+  37.0 ps on NOW's top bit, from the strobe's input port through the
+  counter's increment, which the counter now holds ready so that the
+  strobe only selects it. Before the lanes formed the open crossing's
+  distance once per case, the build missed by 42.0 ps in the lanes' check
+  stage, from the word (``check_data``) through the successor's case sums
+  and the pick of one case into ``open_back`` and ``entry``.
+  The tree before that had missed by 119.2 ps on the close horizon's distance
   of the lanes' minimum, and by 1.3 ps in the trigger unit. The horizon now
   subtracts each group's minimum from NOW beside the compares, in kept
   halves (a first attempt without the keep was merged back into one
