@@ -676,7 +676,7 @@ table unlike the specification, corrupts data.
   top level.
 * Mutant M80 is waived as equivalent (``dv/mutants/waivers.txt``). It is
   proved equal to the RTL at 4 and 8 links, on the lane before its last
-  two changes, for every input sequence in
+  three changes, for every input sequence in
   which ORBIT_LEN changes only with its write strobe, and its 16-link proof
   was stopped unfinished after 33 minutes.
 
