@@ -57,7 +57,7 @@ module akt_link_lane_checker
   assert property (disable iff (rst)
       check_valid |-> check_lock_distance == (StepW + 1)'(check_lock_back) + (StepW + 1)'(check_now_step));
 
-  // Next-orbit sum and the per-case distances against the sums they replace
+  // Next-orbit sum, per-case distances and lag against the sums they replace
   a_orbit_low :
   assert property (disable iff (rst)
       check_valid |-> check_orbit_low == StepW'(orbit_len) + StepW'(check_low));
