@@ -675,10 +675,11 @@ table unlike the specification, corrupts data.
   testbench, and is checked only through the monitors' nominations at the
   top level.
 * Mutant M80 is waived as equivalent (``dv/mutants/waivers.txt``). It is
-  proved equal to the RTL at 4 and 8 links, on the lane before its last
-  three changes, for every input sequence in
+  proved equal to the RTL at 4 and 8 links on the final lane
+  (``make formal-mutants``, 162 s and 386 s), for every input sequence in
   which ORBIT_LEN changes only with its write strobe, and its 16-link proof
-  was stopped unfinished after 33 minutes.
+  was stopped unfinished after 33 minutes on the lane before its per-case
+  distances.
 
 * Full-size synthesis misses 400 MHz in its timing report (``make synth``)
   by 14.3 ps on the final tree, with 806,801 cells (198 macros),
