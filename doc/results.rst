@@ -687,6 +687,17 @@ limits of the specification, none of them hangs the block or corrupts data.
   independently, and OCC lower bounds drop by one for each read that met a
   16-hit run). The top-level mask tests plan their stimulus through the
   model and keep planted pixels' hits out of those cycles.
+* The monitor unit testbench's model times the confirmation's 16-cycle
+  window from the testbench's NOW, and takes the NOW of a hit's tap cycle
+  for the NOW of its word. At the top the monitor sees the lane's copy of
+  NOW, three cycles behind, so the unit model may accept a nomination or a
+  missing one up to three cycles outside the window that the specification
+  gives (found by reading, not seen in a run).
+* Elaboration (``make elab``) warns that the lane's reads of its per-case
+  distance and lag (``case_back[pick]``, ``case_lag[pick]``) can pass the
+  end of their three entries. The pick never takes the fourth value, so
+  the warning stands for a read that cannot happen. The arrays were left
+  at three entries.
 * Mutant M80 is waived as equivalent (``dv/mutants/waivers.txt``). It is
   proved equal to the RTL at 4 and 8 links on the final lane
   (``make formal-mutants``, 162 s and 386 s), for every input sequence in
