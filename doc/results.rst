@@ -15,10 +15,9 @@ and cluster100k on the release before's. The figures of the others are those
 of the RTL of the releases before. Since then the matcher takes one cycle more per directory pass, each
 link word is checked against NOW of its own cycle, the lanes' check stage
 was rebuilt and the pixel monitors joined the build. The eight-link layout,
-its equivalence check and the gate-level tests (``make pnr``,
-``make pnr-eq`` and ``make gls``) ran on the release before's constraints
-and on RTL before those changes, and the full-size global route
-(``make pnr-full-grt``) on the RTL of the release before that.
+its equivalence check, the gate-level tests and the full-size global route
+(``make pnr``, ``make pnr-eq``, ``make gls`` and ``make pnr-full-grt``) ran
+on this release's RTL, the final tree.
 
 .. list-table::
    :header-rows: 1
@@ -353,23 +352,27 @@ and on RTL before those changes, and the full-size global route
        clean clone
      - ``make coverage``
    * - Synthesis of the layout build (8 links, 128 crossings, 16 triggers)
-     - 325,642 cells (72 macros), 87,665.3 um2, 52,882 registers, with the
-       cluster finders. Worst slow-corner setup slack -81.0 ps in the timing
-       report (link ingress, with the 200 ps setup uncertainty of the
-       constraints), +41 ps in synthesis's layout estimate
+     - 405,875 cells (80 macros, 72 of them register files), 100,496.8 um2,
+       67,077 registers, with the cluster finders and the pixel monitors.
+       Worst slow-corner setup slack -80.2 ps in the timing report (the
+       close horizon's distance in the link ingress, with the 200 ps setup
+       uncertainty of the constraints), +6 ps in synthesis's layout
+       estimate, on the final tree. Synthesis took 393 s on three threads
      - ``make pnr-synth``
    * - Layout of the same build at 2,500 ps, slow (WC) and fast (BC) corners
        (target: every net routed, no router DRC violation, no negative setup
        or hold slack at either corner)
-     - Met. All 384,077 signal nets routed, no router DRC violation. On
-       extracted wires the worst setup slack is +288.1 ps at WC and
-       +630.0 ps at BC, and the worst hold slack +44.5 ps at WC and +12.9 ps
-       at BC. 399,196 standard cells and 72 macros, 93,005 um2 at 36.9 %
-       utilization. Layout took 1,988 s on three cores of a loaded machine
+     - Met on the final tree. All 479,774 signal nets routed, no router DRC
+       violation. On extracted wires the worst setup slack is +266.3 ps at
+       WC and +625.8 ps at BC, and the worst hold slack +39.3 ps at WC and
+       +15.5 ps at BC. 498,015 standard cells and 80 macros, 107,303 um2 at
+       37.2 % utilization. Layout took 3,710 s on three cores of a loaded
+       machine, of which detailed routing took 931 s
      - ``make pnr``
    * - Equivalence of the routed netlist with the RTL
-     - Equivalent (registers not paired one to one, x in the RTL taken as
-       don't care, the 72 macros compared at their pins), 272 s
+     - Equivalent on the final tree (registers not paired one to one, x in
+       the RTL taken as don't care, the 80 macros compared at their pins),
+       364 s
      - ``make pnr-eq``
    * - Register-file macro test: four ``fakeregfile_128x64`` macros placed
        off the M5 track grid, with the block's pin-strip blockage
@@ -379,20 +382,24 @@ and on RTL before those changes, and the full-size global route
      - ``make pnr-macro-test``
    * - Full-size build (16 links, 512 crossings) through global routing,
        worst setup slack at WC on global-route wires (target: zero or more)
-     - +148.6 ps at WC (+528.8 ps at BC), hold +52.9 ps at WC and +14.1 ps
-       at BC, 851,339 instances (182 macros), 199,519 um2 at 37.8 %
-       utilization, on the netlist of the release before with this
-       release's constraints (632,388 cells). Detailed routing and
-       extraction were not run
+     - +273.1 ps at WC (+564.9 ps at BC), hold +34.1 ps at WC and +15.3 ps
+       at BC, 1,072,306 instances (198 macros), 231,560 um2 at 38.2 %
+       utilization, on the final tree (806,801 cells from synthesis). The
+       global route leaves 624 tracks over the router's derated capacity
+       on 615 gcell edges (see the known issues). Detailed routing and
+       extraction were not run. Synthesis took 529 s and layout 4,666 s on
+       three cores of a loaded machine
      - ``make pnr-full-grt``
    * - Gate-level main-path test, 8 links, 128 crossings, synthesized
        netlist from unknown values
-     - Passes: 33 fragments in 3,719 cycles, each matching the reference
-       model, 4,639 hits stored, no hit lost
+     - Passes on the final tree: 33 fragments in 3,719 cycles, each
+       matching the reference model, 4,639 hits stored, no hit lost. The
+       run took 18 minutes
      - ``make gls`` (gls-main)
    * - Reset from unknown values, synthesized netlist: ready and valid
        outputs, ``busy`` and AXI4-Lite handshakes
-     - Low in reset and known in each of the 64 cycles after it
+     - Low in reset and known in each of the 64 cycles after it, on the
+       final tree
      - ``make gls`` (gls-reset)
 
 Synthesis by unit
@@ -407,15 +414,15 @@ release. The eleven slack columns are the release before (its RTL and
 constraints), that RTL under this release's design rules and a setup
 uncertainty of 150 ps (one run while the constraints were chosen; the final
 constraints have 200 ps), this release's tree before its last three changes
-(the tree of the eight-link layout), the tree before the lanes' check stage
-was rebuilt, the tree just after it, the tree once the pixel monitors and
-the matcher's masked flag had joined the build, the tree in which the
-close horizon and the matcher's output stage were reworked, the tree in
-which the lanes form the open crossing's new distance once per successor
-case and take the next-orbit sum from a register, that tree once the pixel
-monitors' tap side had joined it, the tree in which the crossing counter
-keeps NOW + 1 in a register, and the final tree, in which the lanes also
-form the lag that a header leaves once per successor case. Only
+(the tree of the release's first eight-link layout), the tree before the
+lanes' check stage was rebuilt, the tree just after it, the tree once the
+pixel monitors and the matcher's masked flag had joined the build, the tree
+in which the close horizon and the matcher's output stage were reworked, the
+tree in which the lanes form the open crossing's new distance once per
+successor case and take the next-orbit sum from a register, that tree once
+the pixel monitors' tap side had joined it, the tree in which the crossing
+counter keeps NOW + 1 in a register, and the final tree, in which the lanes
+also form the lag that a header leaves once per successor case. Only
 the link ingress changed between the fourth and fifth columns, and only the
 close horizon and the matcher's output stage between the sixth and seventh,
 and only the lanes between the seventh and eighth, so the other units'
@@ -761,17 +768,24 @@ limits of the specification, none of them hangs the block or corrupts data.
   after the clock tree's own timing repair and its report, which therefore
   still use 200 ps; the global route and every stage after it use 50 ps.
 * The full-size build (``make pnr-full-grt``) was taken through global
-  routing only, on the netlist of the release before with this release's
-  constraints, where it gave +148.6 ps at WC on global-route wires.
-  Detailed routing and extracted timing of the full-size build have not
-  been run.
+  routing only, on the final tree, where it gave +273.1 ps at WC on
+  global-route wires. Detailed routing and extracted timing of the
+  full-size build have not been run. Its global route ends with 624
+  tracks of demand over the router's derated capacity on 615 gcell edges,
+  every edge still within its raw track count, and with the tightest spot
+  at 109 % of what detailed routing can fill. Most of that overflow is on
+  M6 (911 of 1,123 tracks before the router's last repair passes). The
+  eight-link global route ends with 20 such tracks, which detailed routing
+  cleared, so whether the full-size build routes without DRC violations
+  is open.
 * A check of the final eight-link layout of the release before with the
   router's own DRC checker (``drt::check_drc``, not part of ``make pnr``)
   lists three M5 spacing markers, each between a VDD or VSS stripe and one
   of the M5 blockages that ``pnr/macro_pin_blockage.tcl`` places beside a
   register file. The blockages are routing blockages, not metal, and the
   flow deletes them before it writes the layout, so these are taken as
-  false, but no sign-off DRC deck for ASAP7 was run to confirm it.
+  false, but no sign-off DRC deck for ASAP7 was run to confirm it. The
+  check was not repeated on this release's layout.
 * The register-file macro (``fakeregfile_128x64``) has its M4 power stripes
   0.048 um inside its pin edge, in the strip that its M4 obstruction leaves
   open. ``pnr/macro_pin_blockage.tcl`` blocks M5 over that strip after the
