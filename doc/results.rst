@@ -129,8 +129,8 @@ on this release's RTL, the final tree.
        disable. Proved unbounded (k-induction, depth 4)
      - ``make formal`` (trigger-held)
    * - Formal proofs (target about 5 minutes)
-     - All 27 tasks pass in the CI pre-check on a clean clone (eight cores,
-       the longest the pins proof at 139 s)
+     - All 31 tasks pass in the CI pre-check on a clean clone of the final
+       tree (eight cores, the longest the pins proof at 173 s)
      - ``make formal``
    * - Pixel monitor table and candidates, one link, every input free
      - No pixel is held by two mask entries or by two candidates. Proved
@@ -347,9 +347,9 @@ on this release's RTL, the final tree.
    * - Coverage of the shipped RTL on Verilator, from random start values
        (target: 90 % of lines, 90 % of branches, every cover point of the
        test plan hit)
-     - 99.6 % of lines (1,561 of 1,568), 99.4 % of branches (960 of 966),
-       204 of 204 cover points hit, no exclusion, in the CI pre-check on a
-       clean clone
+     - 99.4 % of lines (1,742 of 1,753), 99.2 % of branches (1,087 of
+       1,096), 246 of 246 cover points hit, no exclusion, in the CI
+       pre-check on a clean clone of the final tree
      - ``make coverage``
    * - Synthesis of the layout build (8 links, 128 crossings, 16 triggers)
      - 405,875 cells (80 macros, 72 of them register files), 100,496.8 um2,
