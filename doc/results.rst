@@ -211,32 +211,33 @@ and on RTL before those changes, and the full-size global route
      - ``make synth``
    * - Lossless matching: 16 links at 75 % load, skew up to 8 crossings,
        latency 400, window 3, Poisson triggers at 1 MHz, 100,000 cycles
-     - 101,025 cycles, 232 fragments, no hit lost, every fragment matches the
-       model
+     - 101,231 cycles, 232 fragments, no hit lost, no trigger expired, every
+       fragment matches the model. The run takes about 15 minutes
      - ``make test-long`` (lossless100k)
    * - Readout time, 99.9th percentile from window-complete to last beat, at
        the same load (target under 600 cycles)
-     - 223 cycles (median 103). 206 cycles (median 98) on the RTL before the
-       link word's hold for bank errors
+     - 223 cycles, the largest of the run (median 104). The RTL before the
+       link word's hold for bank errors gave 206 cycles (median 98)
      - ``make test-long`` (lossless100k)
    * - Lossless matching and readout time with region-of-interest accepts:
        the same load over 100,000 cycles, half of the accepts masked with
        masks drawn uniformly from the non-empty sets of the 16 links (target
        under 600 cycles)
-     - 101,214 cycles, 228 fragments, 126 of them masked. No hit lost, every
-       fragment matches the model. 99.9th percentile 164 cycles, the largest
-       of the run (median 92). Masked fragments alone have median 74 and
-       largest 159, the others median 105 and largest 164. The run takes
-       about 15 minutes
+     - 101,214 cycles, 228 fragments, 126 of them masked. No hit lost, no
+       trigger expired, every fragment matches the model. 99.9th percentile
+       164 cycles, the largest of the run (median 95). Masked fragments alone
+       have median 75 and largest 157, the others median 106 and largest 164.
+       The run takes about 15 minutes
      - ``make test-long`` (roi100k)
    * - Isolation: the same run with link 5 babbling at full rate with random
        crossings (target: others lose nothing, their 99.9th percentile rises
        at most 10 %)
-     - Other links lose nothing; 99.9th percentile 220 cycles without the
-       babbling link, 201 with it babbling on recent crossings (-8.6 %) and
-       215 with random header bits (-2.3 %), 227 fragments in each epoch, on
-       the RTL with error correction and region-of-interest accepts, before
-       the last changes to the close horizon and the walker for timing
+     - Other links lose nothing and no trigger expired. 99.9th percentile
+       221 cycles without the babbling link (median 105), 206 with it
+       babbling on recent crossings (-6.8 %) and 201 with random header bits
+       (-9.0 %), 227 fragments in each epoch. The 63 hits lost in the last
+       epoch are the babbling link's late hits. The run takes about
+       46 minutes
      - ``make test-long`` (isolation100k)
    * - The whole block past crossing 65,536, with no stall and after a
        stall of 65,600 crossings
@@ -246,7 +247,9 @@ and on RTL before those changes, and the full-size global route
      - ``make test-long`` (xing65k, stall65k)
    * - Fair sharing: all links at full rate, shared pool exhausted (target:
        within 5 %)
-     - Stored hits per link 4198 to 4201 (spread 0.07 %)
+     - Stored hits per link 4200 to 4200 (spread 0.00 %), measured from
+       cycle 9,953 to 28,500 of 30,000 once the pool has run out, with
+       1,364 quota drops on every link. The run takes about 5 minutes
      - ``make test-long`` (fairsharing)
    * - Lossless matching and readout time, shortened for CI to 10,000 cycles
        at the same load (12 fragments, so the 99.9th percentile is the
@@ -283,9 +286,10 @@ and on RTL before those changes, and the full-size global route
        largest of the run (median 80)
      - ``make test`` (targets_cluster)
    * - The same over 100,000 cycles
-     - 246 fragments, 334,524 pixels in 128,921 clusters (2.59 a cluster),
-       no hit lost, every fragment matches the model. 99.9th percentile
-       161 cycles (median 85)
+     - 105,244 cycles, 246 fragments, 334,524 pixels in 128,921 clusters
+       (2.59 a cluster), no hit lost, no trigger expired, every fragment
+       matches the model. 99.9th percentile 161 cycles, the largest of the
+       run (median 85). The run takes about 11 minutes
      - ``make test-long`` (cluster100k)
    * - Hot-pixel masking at HOT_INTERVAL 12, HOT_NOMINATE 128 and
        HOT_THRESHOLD 64, masking and detection on every link, 160,000
@@ -305,17 +309,30 @@ and on RTL before those changes, and the full-size global route
      - 161,786 cycles, 398 fragments, 25,388 hits masked, no hit lost, no
        trigger expired, every fragment matches the model. 99.9th percentile
        195 cycles, the largest of the run (median 103). The run takes about
-       36 minutes, of which its planning through the reference model and the
-       elaboration take under 4
+       25 minutes
      - ``make test-long`` (hotpixel160k)
    * - Policer drops once a stuck pixel is masked, same settings: a pixel
        that adds two hits to every crossing of a link policed at
        POLICE_RATE 51, the other links at one hit a crossing, 60,000 cycles
        (target: no policer drop after the masking)
      - Masked by cycle 42,626 after 4,188 policer drops, and no drop after
-       it. 3,134 hits masked, the other links lost nothing. The run takes
-       about 12 minutes
+       it. 3,134 hits masked, the other links lost nothing, no trigger
+       expired. The run takes about 8 minutes
      - ``make test-long`` (policer60k)
+   * - Lossless matching and readout time with masking and detection on
+       every link at the detection registers' reset values (HOT_INTERVAL 12,
+       HOT_NOMINATE 128, HOT_THRESHOLD 64), 100,000 cycles at the lossless
+       run's load with the same planted pixels (target: no hit lost, 99.9th
+       percentile under 600 cycles)
+     - 102,275 cycles, 215 fragments, 10,525 hits masked, no hit lost, no
+       trigger expired, every fragment matches the model. 99.9th percentile
+       175 cycles, the largest of the run (median 103). The pixels at 10 %,
+       20 % and 100 % and two of the four at 5 % were masked 1.05 to 1.45
+       intervals after they started. The other two at 5 % were not yet
+       masked when the run ended, less than three intervals after they
+       started, and the pixels under 1 % were never masked. The run takes
+       about 14 minutes
+     - ``make test-long`` (monitors100k)
    * - The same targets shortened for CI: 11,000 cycles at HOT_INTERVAL 8,
        HOT_NOMINATE 10 and HOT_THRESHOLD 7, where every pixel at 5 % or more
        must be masked by the end of the run, and the policed stuck pixel at
@@ -852,9 +869,10 @@ limits of the specification, none of them hangs the block or corrupts data.
   in one word can be taken for a single error and miscorrected. Only the
   bank RAMs are protected.
 * The link word waits for the cells of the first 48 words of its part. At
-  the first target's load this moves the readout's 99.9th percentile
-  from 206 to 223 cycles (median 98 to 103) in the 100,000-cycle run
-  (``make test-long``), and from 118 to 132 cycles in the shortened run.
+  the first target's load the 100,000-cycle run (``make test-long``,
+  lossless100k) gives a readout 99.9th percentile of 223 cycles (median
+  104) on this release's RTL, against 206 cycles (median 98) on the RTL
+  before the hold, and the shortened run gives 132 cycles against 118.
   Two top-level tests with large fragments
   (``test_relock_of_the_slowest_link_at_every_strobe_phase`` and
   ``test_stalled_port_narrow_trigger_keeps_its_window``) needed more cycles
