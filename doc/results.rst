@@ -11,8 +11,8 @@ Figures
 Every figure below names the make target that measured it, and each
 quantity gives its target where the block has one. The long runs
 (``make test-long``) ran on this release's final RTL, three at a time on a
-loaded machine, and every run that finished passed and met its targets
-(211 test cases). Besides the runs named below, these include stall650,
+loaded machine, and every run passed and met its targets (211 test
+cases). Besides the runs named below, these include stall650,
 spystall512, monitor_long and the bank runs bank_16, bank_16r and bank_8.
 In this release the matcher takes one cycle more per directory pass, each
 link word is checked against NOW of its own cycle, the lanes' check stage
@@ -194,9 +194,11 @@ on this release's RTL, the final tree.
        more on the lines of error correction, 8 on those of
        region-of-interest accepts, 5 on the cluster finder's, 10 on the
        other new lines of clustering and 2 on the collector's lag)
-     - 65 rows, 2 waived as equivalent with their proofs. In the CI
-       pre-check on a clean clone, 63 killed and the 2 waived rows survived,
-       none timed out or failed to build
+     - 108 rows, 3 waived as equivalent with their proofs (M39 and M50 at
+       4, 8 and 16 links on older line numbers, M80 at 4 and 8 links on the
+       final lane). In the CI pre-check on a clean clone of the final tree,
+       105 killed and the 3 waived rows survived, none timed out or failed
+       to build
      - ``make mutants``
    * - Full-size synthesis (16 links, 512 crossings, 16 triggers) at
        2,500 ps (target: no negative setup slack at the slow corner)
@@ -906,9 +908,10 @@ limits of the specification, none of them hangs the block or corrupts data.
   Two top-level tests with large fragments
   (``test_relock_of_the_slowest_link_at_every_strobe_phase`` and
   ``test_stalled_port_narrow_trigger_keeps_its_window``) needed more cycles
-  in their watchdog budgets to drain. The matcher holds 11,790
-  registers, over the 8,000 it was built to, because each list slot keeps
-  its error state and its directory answer has a register stage.
+  in their watchdog budgets to drain. The matcher holds 11,902 registers
+  in the final full-size synthesis, over the 8,000 it was built to,
+  because each list slot keeps its error state and its directory answer
+  has a register stage.
 * An append takes a popped free-list cell two cycles after its pop, once
   its checks are in. The walk and store rates with free-list pops under
   load were measured only by the long runs.
@@ -987,11 +990,17 @@ limits of the specification, none of them hangs the block or corrupts data.
   queue word's new width at 16-bit crossings leaves every bit of the 32-bit
   word in place, which was argued from the code and not proved. The
   equivalence scripts are not part of the project.
-* CI (``bash .ci/run``) passed on a clean clone of this tree on eight
-  cores in 2,408 s (641 test cases passed, 0 failed, 4 listed known
-  failures; coverage, 27 formal tasks and 65 mutant rows as above). An
-  earlier pre-check, with links16b still one run of 16 cases, failed
-  when that run reached its 600 s wall-clock limit on the loaded machine,
-  so it was split into links16b and links16c. The two-core time was not
-  measured in this release. The longest run of the passing pre-check took
-  304 s of simulation (roi16), and matcher_16 took 564 s in the loaded one.
+* CI (``bash .ci/run``) passed on a clean clone of the final tree on
+  eight cores in 3,924 s, while the layout and the long runs shared the
+  machine (849 test cases passed, 0 failed, 4 listed known failures;
+  coverage, 31 formal tasks and 108 mutant rows as above). CI aims at
+  half an hour and misses it. On two cores of the same machine (the run
+  held to them with ``taskset``), a tree a few test changes and the
+  crossing counter's change before the final one took 89 minutes for the
+  installation, lint, the tests and elaboration alone (832 test cases
+  passed, 0 failed), and was stopped once coverage had started. A whole
+  run on two cores therefore takes well over the 120 minutes that a
+  two-core CI machine allows.
+* stall65k (``make test-long``) took 3,531 s of simulation in its last
+  run, close to the 3,600 s wall-clock limit that ``make test-long`` gives
+  each run, so it can time out on a more heavily loaded machine.
