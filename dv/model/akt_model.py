@@ -2113,11 +2113,7 @@ class Model:
         for variant in variants:
             expectation = self.masked_expectation(link, trigger, variant)
             alternatives += expectation.alternatives or [expectation]
-        combined = copy.copy(alternatives[0])
-        combined.alternatives = alternatives
-        masked = {expectation.masked for expectation in alternatives}
-        combined.masked = masked.pop() if len(masked) == 1 else None
-        return combined
+        return combined_expectation(alternatives)
 
     def masked_expectation(self, link, trigger, lists):
         choices = mask_alternatives(lists)
@@ -2136,11 +2132,7 @@ class Model:
         if any(hit_list.errors for hit_list in lists):
             self.expect.errors.append(f"link {link} of {trigger.describe()}: a bank error in a list with hits "
                                       f"that may be masked")
-        combined = copy.copy(alternatives[0])
-        combined.alternatives = alternatives
-        masked = {expectation.masked for expectation in alternatives}
-        combined.masked = masked.pop() if len(masked) == 1 else None
-        return combined
+        return combined_expectation(alternatives)
 
     def part_expectation(self, link, trigger, lists):
         if link in self.cluster_links:
@@ -2296,6 +2288,15 @@ class Model:
         expectation.note = "; ".join(f"crossing {hit_list.xing}: {hit_list.note}" for hit_list in lists
                                      if hit_list.note)
         return expectation
+
+
+def combined_expectation(alternatives):
+    """One part that accepts any of these, masked only where they all agree on it."""
+    combined = copy.copy(alternatives[0])
+    combined.alternatives = alternatives
+    masked = {expectation.masked for expectation in alternatives}
+    combined.masked = masked.pop() if len(masked) == 1 else None
+    return combined
 
 
 def header_first_variants(lists):
