@@ -45,6 +45,11 @@ async def end_interval(bench, extra=CONFIRM_LIMIT + 4):
     await bench.idle(extra)
 
 
+async def strobe_until(bench, xing):
+    while bench.now != xing & XING_MASK:
+        await bench.step(strobe=1)
+
+
 async def read_all_regions(bench, regions=range(REGIONS)):
     values = {}
     for region in regions:
@@ -369,9 +374,7 @@ async def write_against_insert(dut):
             await bench.write(0, 1, make_pixel(0, 0, 1))
             await bench.step(hit=pixel)
             await bench.idle(4)
-            end = bench.model.candidates[0].end
-            while bench.now != end:
-                await bench.step(strobe=1)
+            await strobe_until(bench, bench.model.candidates[0].end)
             # NOW equals the end crossing from this cycle on
             marked = bench.cycle
             while bench.cycle < marked + offset:
@@ -400,9 +403,7 @@ async def hot_clear_against_insert(dut):
         await end_interval(bench)
         await bench.step(hit=make_pixel(10, 22, 30))
         await bench.idle(4)
-        end = bench.model.candidates[0].end
-        while bench.now != end:
-            await bench.step(strobe=1)
+        await strobe_until(bench, bench.model.candidates[0].end)
         marked = bench.cycle
         while bench.cycle < marked + offset:
             await bench.step()
@@ -811,9 +812,7 @@ async def write_of_a_nominated_pixel_while_a_candidate_ends(dut):
             await registers(bench, auto_link=1, hot_nominate=1, hot_threshold=1, hot_interval=8)
             await bench.step(hit=ending)
             await bench.idle(4)
-            end = bench.model.candidates[0].end
-            while bench.now != (end - 1) & XING_MASK:
-                await bench.step(strobe=1)
+            await strobe_until(bench, bench.model.candidates[0].end - 1)
             # The candidate ends in the cycle after the strobe. The hit's tap
             # comes TAP_LAG cycles after its compare, and the write's BVALID
             # two cycles after its request.
@@ -859,9 +858,7 @@ async def nomination_around_a_confirmation_that_finds_the_table_full(dut):
         await registers(bench, auto_link=1, hot_nominate=1, hot_threshold=1, hot_interval=8)
         await bench.step(hit=pixel)
         await bench.idle(4)
-        end = bench.model.candidates[0].end
-        while bench.now != (end - 1) & XING_MASK:
-            await bench.step(strobe=1)
+        await strobe_until(bench, bench.model.candidates[0].end - 1)
         strobe_cycle = bench.cycle + 4
         hit_cycle = strobe_cycle + 1 + hit_offset
         while bench.cycle <= max(hit_cycle, strobe_cycle):
