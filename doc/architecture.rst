@@ -556,8 +556,8 @@ three stages that extend an accept to its window. The stage-3 record goes to
 the rest of the unit, which makes the expiry test and holds the slots, the
 pins and the hand-off to the matcher.
 
-A trigger is in flight until its fragment's last beat has left the port, and
-its window stays pinned until then. The builder's frag_done frees the
+A trigger is in flight until the builder's frag_done, which is registered
+and comes in the cycle after the fragment's last beat. frag_done frees the
 trigger's slot and queues the window for unpinning. The unpins run one window
 at a time in the order the fragments ended, one slot a cycle, so a window takes
 WINDOW cycles. Both ports can end a fragment in the same cycle, so the queue

@@ -123,8 +123,10 @@ wait for ``CTRL.ENABLE`` (see Enable and the disable drain).
 Crossing numbering
 ------------------
 
-The block counts crossings from ``xing_strobe``. It never assumes the strobe
-period, which is ten cycles at nominal rates.
+The block counts crossings from ``xing_strobe``. Its pulses must come at least
+3 cycles apart, and they come every 10 cycles at nominal rates. Pulses 2
+cycles apart outrun the closes of a silent link and the collector, which
+moves g at most once in two cycles, so the ring fills.
 
 ``NOW`` is a 32-bit linear count of strobes since reset. It increments at the
 clock edge that samples ``xing_strobe`` high, wraps modulo 2\ :sup:`32`, and
@@ -752,14 +754,16 @@ Nomination
    8 bits of the interval number it belongs to. A tapped hit adds one to
    its region's interval count, which first starts again from 0 when the
    stored bits differ from the low 8 bits of the hit's interval number. When
-   a hit
-   brings the interval count to HOT_NOMINATE or above, the count restarts at
-   0 and the hit's pixel is nominated, unless a candidate or a mask entry of
-   the link already holds it. A nominated pixel takes a free candidate, of
-   the 4 that each link has, and is counted in ``NOMINATIONS``, or it is
-   counted in ``NOMINATIONS_LOST`` when all 4 are held. A pixel that is not
-   nominated because it is held already counts nowhere. Two hits of one
-   pixel in consecutive cycles nominate it once at most.
+   a hit brings the interval count to HOT_NOMINATE or above, the count
+   restarts at 0 and the hit's pixel is nominated, unless a candidate or a
+   mask entry of the link already holds it. The nominated pixel takes a free
+   candidate, of the 4 that each link has, and is counted in
+   ``NOMINATIONS``. When all 4 are held, the nominating hit is counted in
+   ``NOMINATIONS_LOST`` instead. A pixel that is not nominated because it is
+   held already counts nowhere. A hit sees a candidate taken by the hit of
+   the cycle before, so two hits of one pixel in consecutive cycles take one
+   candidate at most, unless the second is presented in cycle B of a restart
+   (below), which frees the first one's candidate.
 
    The interval counts run on every tapped hit, whatever the link's
    ``AUTO_LINKS`` bit, and only the nomination needs the bit. An invalid
@@ -955,10 +959,10 @@ Between the two beats of a region-of-interest accept:
   command word.
 
 Every accept, of either kind, is counted in ``ACCEPTS`` and becomes a
-trigger, which is in flight from its transfer until its fragment's last beat.
-A region-of-interest accept is also counted in ``ROI_ACCEPTS``, erroneous
-mask or not. Its bcid is extended to t,
-the latest crossing not after NOW whose bcid equals it. The orbit number of t
+trigger, which is in flight from the cycle after its transfer to the cycle
+after its fragment's last beat. A region-of-interest accept is also counted
+in ``ROI_ACCEPTS``, erroneous mask or not. Its bcid is extended to t, the
+latest crossing not after NOW whose bcid equals it. The orbit number of t
 is the current orbit, or the previous one if the bcid is above the current
 bcid. The window is the WINDOW crossings from t - OFFSET to
 t - OFFSET + WINDOW - 1.
@@ -1376,6 +1380,10 @@ busy
 * a trigger's pin holds g while g + R is before NOW, which means that a
   stalled port is holding the buffer past its retention
 
+While ``STATUS.IDLE`` is set, ``busy`` is low whatever TRIG_BUSY_LEVEL and
+BUF_BUSY_LEVEL hold, except in the first such cycle after a drain, which can
+still show the state of the cycle before.
+
 Registers
 ---------
 
@@ -1388,10 +1396,13 @@ registers get SLVERR. Geometry registers can be written only while
 ``STATUS.IDLE`` is set, and a write at any other time gets SLVERR. A write
 that gets SLVERR changes nothing at all, so a refused CTRL write with
 COUNTER_CLEAR set clears no counter. Responses come in request order. A read
-samples its register in the cycle after its address is taken and raises
-RVALID one cycle later, two cycles after the address, unless an earlier read
-response is still waiting for RREADY. ``MASK`` writes and the reads of
-``MASK``, ``MASK_COUNT`` and ``OCC`` take longer (see Monitor registers).
+samples its register in the cycle after its address is taken, or in the first
+cycle in which the read before it has RVALID high when that comes later, so
+it can see a write taken after its own address. It raises RVALID two cycles
+after it samples, so three cycles after its address when no earlier read is
+open, or later while an earlier read response is still waiting for RREADY.
+``MASK`` writes and the reads of ``MASK``, ``MASK_COUNT`` and ``OCC`` take
+longer (see Monitor registers).
 When a write and a read meet in one cycle, the order between them is free,
 and the read sees the register either before or after the write.
 
@@ -1716,7 +1727,7 @@ or not, and holds it until software writes 1 to VALID. The clear sets every fiel
 to 0. When several are
 detected in one cycle, the lowest bank wins and, within a bank, the data RAM.
 A read shows the errors detected up to two cycles before it samples the
-register, like the counters. The clear takes effect at the clock edge that
+register. The clear takes effect at the clock edge that
 raises its BVALID, and an error that would be captured at that same edge is captured after the
 clear, so VALID reads 1 with that error. An error detected while VALID is
 set is only counted. A write that sets any bit other than VALID gets SLVERR, and a write
@@ -1786,16 +1797,24 @@ cycles or more before it.
 Counters
 ~~~~~~~~
 
-Counters are 32 bits and saturate at 0xFFFFFFFF. A read shows the events up
-to two cycles before it samples the counter, so an event in the cycle that
-takes the read's address is not shown. COUNTER_CLEAR sets every counter to
-0. An event in the same cycle as the clear is lost, and the counter reads 0.
+Counters are 32 bits and saturate at 0xFFFFFFFF. COUNTER_CLEAR sets every
+counter to 0.
 
-The counts of one command are not made in one cycle. ACCEPTS, ROI_ACCEPTS
-and CMD_UNKNOWN count it at its transfer, CMD_ERRORS two cycles later, and
-EXPIRED when the trigger is found expired, which can be as late as its
-admission. A clear or a read between them sees some of a command's counts
-and not the others.
+The events of ACCEPTS, ROI_ACCEPTS and CMD_UNKNOWN are command transfers,
+those of FRAGMENTS_PHYS and FRAGMENTS_SPY the transfers of last beats, and
+those of ORBIT_ERRORS strobes. CMD_ERRORS counts a command two cycles after
+its transfer. A read shows these events up to three cycles before it samples
+the counter. A clear takes away the events up to cycle B - 2 of its CTRL
+write and counts those from cycle B - 1 on, so no event is lost. The other
+counters count events made inside the block, at cycles not seen at the
+ports.
+
+The counts of one command are not made in one cycle. EXPIRED counts it when
+the trigger is found expired, which can be as late as its admission. A clear
+or a read between the counts sees some of a command's counts and not the
+others. For example, a clear whose cycle B - 3 holds the transfer of an
+accept with an erroneous mask takes away its ACCEPTS count and keeps its
+CMD_ERRORS count.
 
 .. list-table:: Global counters (0x100 + 4k)
    :header-rows: 1

@@ -951,8 +951,8 @@ limits of the specification, none of them hangs the block or corrupts data.
   registers left free rather than paired. The walker's change for timing
   was checked equivalent to the walker before it at 16 links only, with
   the RAM wrapper as a black box.
-* The register block's read answer now comes two cycles after the address
-  (one before), and up to three reads can be open.
+* The register block's read answer comes three cycles after the address,
+  and up to three reads can be open.
 * Design-review rows 20 and 22 are tested in the directory unit testbench
   only, where the collector's commit and splices can be seen and timed. From
   the top-level ports neither case can be timed or told apart.

@@ -503,15 +503,15 @@ build, and the register unit's monitor tests run at 16, 8 and 4 links.
        ``writable_fields_round_trip``, ``status_fields`` (regs unit)
      - ``akt_regs_cover.c_write_error``, ``akt_regs_cover.c_read_error``
    * - F41
-     - Responses in request order, a read two cycles after its address
+     - Responses in request order, a read three cycles after its address
      - ``back_to_back_accesses``, ``random_accesses``, ``reads_in_a_row``,
        ``reset_in_mid_access`` (regs unit); ``akt_regs_checker.a_read_latency``
      - ``akt_regs_cover.c_write_response_held``,
        ``akt_regs_cover.c_read_response_held``,
        ``akt_regs_cover.c_data_before_address``
    * - F42
-     - Counters, 32-bit and saturating, a read showing events up to two cycles
-       before it samples the counter, and COUNTER_CLEAR
+     - Counters, 32-bit and saturating, a read showing events up to three
+       cycles before it samples the counter, and COUNTER_CLEAR
      - ``test_register_map_rules`` (top); ``counters_follow_events``,
        ``counters_saturate``, ``counter_clear_wins``, ``counter_read_sample``
        (regs unit)
@@ -1236,7 +1236,8 @@ specification of ``doc/interface.rst``.
      - ``smoke`` (directory unit, accepts timed against the commit)
      - None on the interfaces
    * - C3
-     - A counter clear and an increment in one cycle read 0
+     - A counter clear takes away the events up to cycle B - 2 and counts
+       those from B - 1 on
      - ``counter_clear_wins`` (regs unit)
      - ``akt_regs_cover.c_clear_with_event``
    * - C4
@@ -1409,7 +1410,7 @@ specification of ``doc/interface.rst``.
      - ``akt_pixel_monitor_cover.c_read_bound``
    * - C27
      - Two hits of one pixel in consecutive cycles that reach the nomination
-       count nominate it once
+       count take one candidate
      - ``nomination_once_for_consecutive_hits`` (monitor unit, hits 1 to 4
        cycles apart); ``test_two_hits_of_one_pixel_nominate_once`` (model)
      - ``akt_pixel_monitor_cover.c_nomination_blocked``

@@ -1,9 +1,9 @@
-// Read side of the register block. A read is answered two cycles after its
-// address is taken. The first cycle samples every source and registers one
-// word per group of sources (link and cluster counters, bank counters,
-// monitor counters, the rest), and the second merges the words into RDATA.
-// A mask or map read is passed on to the monitors instead and waits in the
-// second stage for their answer, and the reads behind it wait in turn.
+// Read side of the register block. A read samples its sources in the cycle
+// after its address is taken and raises RVALID two cycles later. The sampling
+// cycle registers one word per group of sources (link and cluster counters,
+// bank counters, monitor counters, the rest), and the next merges the words
+// into RDATA. A mask or map read is passed on to the monitors instead and
+// waits in the second stage for their answer, and the reads behind it wait.
 module akt_regs_read
   import akt_pkg::*;
 #(

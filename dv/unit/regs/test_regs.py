@@ -1185,7 +1185,7 @@ async def back_to_back_accesses(dut):
 
 @cocotb.test()
 async def reads_in_a_row(dut):
-    """Reads with RREADY high answer two cycles after their address; held answers keep their order."""
+    """Reads with RREADY high answer three cycles after their address; held answers keep their order."""
     env = Env(dut)
     await env.start(master=False)
     counters = dut.u_regs.u_counters
@@ -1257,7 +1257,7 @@ async def reads_in_a_row(dut):
                 f"read {index} of {address:#05x}: {answers[index][1:]}, expected {expected[address]}"
         return taken, answers
 
-    # RREADY always high: every answer exactly two cycles after its address
+    # RREADY always high: every answer exactly three cycles after its address
     taken, answers = await run(lambda cycle: 1)
     for index, (take, answer) in enumerate(zip(taken, answers)):
         assert answer[0] == take + 3, f"read {index}: address in cycle {take}, answer in cycle {answer[0]}"
