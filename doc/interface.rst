@@ -142,11 +142,11 @@ The crossing also has a bcid (0 to ORBIT_LEN - 1) and an orbit number.
 ``STATUS.LOADED`` tells whether they are valid. A strobe with ``xing_bc0``
 loads bcid 0 when the counter is not loaded or when ``CTRL.ENABLE`` is clear.
 The orbit number is then set to 0 if the counter was not loaded, and
-incremented otherwise. While loaded and enabled, the bcid increments at every
-strobe and wraps from ORBIT_LEN - 1 to 0 with the orbit number incremented. A
-BC0 that arrives while loaded and enabled but not at the wrap is counted in
-``ORBIT_ERRORS`` and changes nothing. A write to ORBIT_LEN clears LOADED, so
-the counter waits for the next BC0.
+incremented otherwise. While loaded, the bcid increments at every strobe,
+enabled or not, and wraps from ORBIT_LEN - 1 to 0 with the orbit number
+incremented. A BC0 that arrives while loaded and enabled but not at the wrap
+is counted in ``ORBIT_ERRORS`` and changes nothing. A write to ORBIT_LEN
+clears LOADED, so the counter waits for the next BC0.
 
 For example, with ORBIT_LEN 3000 the bcids run ..., 2998, 2999, 0, 1, ... and
 the orbit number increments at the step to 0.
@@ -229,7 +229,10 @@ Order error
    error. It is counted in ``ERRORS`` and unlocks the link.
 
 Resync
-   Writing 1 to bit l of ``RESYNC`` unlocks link l.
+   Writing 1 to bit l of ``RESYNC`` unlocks link l. The write acts from cycle
+   B, as a CTRL write does (see Enable and the disable drain), so a hit
+   presented in cycle B is dropped as unlocked and one presented in cycle
+   B - 1 is not.
 
 The close horizon
 ~~~~~~~~~~~~~~~~~
@@ -391,29 +394,33 @@ or lost flag is set, stored + dropped equals the unmasked hits sent. A clustered
 by the rule in Clustering.
 
 Policer
-   Each link has a token bucket. Every cycle it gains POLICE_RATE / 256
-   tokens, up to POLICE_BURST tokens. A hit takes one token, and a hit that
-   finds less than one token is dropped and counted in ``POLICE_DROPS``.
-   Headers take no token, and the bucket is full after enable. At the reset
-   rate (256) every hit gets a token.
+   Each link has a token bucket, which gains POLICE_RATE / 256 tokens every
+   cycle, up to POLICE_BURST tokens. A hit is tested against the tokens held
+   before its cycle's gain. It takes one token when it finds one or more, and
+   otherwise it is dropped and counted in ``POLICE_DROPS``. A hit dropped
+   because its list is already truncated takes no token, and neither does a
+   header. The bucket is full after enable, and at the reset rate (256) every
+   hit gets a token. A write of POLICE_RATE or POLICE_BURST applies from the
+   gain of cycle B - 2 on, with B as for a CTRL write.
 
 Queue overflow
-   Each link has a queue of 128 words ahead of the buffer. A hit that finds it
-   full is dropped and counted in ``OVERFLOW_DROPS``. The queue fills only
-   when the buffer is blocked (see Buffer retention) or under sustained
-   overload. Closes are never lost. When several closes meet a full queue they
-   are merged, and the merged lists carry the lost flag. The first of the
-   merged lists also carries the masked flag when any of them had it. On a
-   clustered link
-   the two words of a cluster are taken or dropped together (see
-   Clustering).
+   Each link has a queue of 128 words ahead of the buffer. The words of a
+   crossing after h wait in it until h reaches that crossing, so a link holds
+   at most 128 words ahead of h. A hit that finds the queue full is dropped
+   and counted in ``OVERFLOW_DROPS``. The queue fills only when the buffer
+   is blocked (see Buffer retention) or under sustained overload. Closes are
+   never lost. When several closes meet a full queue they are merged, and
+   the merged lists carry the lost flag. The first of the merged lists also
+   carries the masked flag when any of them had it. On a clustered link the
+   two words of a cluster are taken or dropped together (see Clustering).
 
 Buffer quota
    Each bank of 2048 cells gives each link a reserve of LINK_RESERVE /
-   NUM_LINKS cells and a cap of LINK_CAP / NUM_LINKS cells. A hit of link l
-   that reaches its bank is stored when the link holds fewer cells in that
-   bank than its reserve, or fewer than its cap while the bank's shared pool
-   (2048 less the sum of the reserves in that bank) has a free cell.
+   NUM_LINKS cells and a cap of LINK_CAP / NUM_LINKS cells, both rounded
+   down. A hit of link l that reaches its bank is stored when the link holds
+   fewer cells in that bank than its reserve, or fewer than its cap while
+   the bank's shared pool (2048 less the sum of the reserves in that bank)
+   has a free cell.
    Otherwise it is dropped and counted in ``QUOTA_DROPS``. A hit of link l at
    crossing c lives in bank (c + l) mod NUM_LINKS. On a clustered link the
    two words of a cluster are stored or dropped together (see Clustering).
@@ -868,7 +875,9 @@ crossing c in its queue until c - g < RING_DEPTH. A port stalled for a long
 time keeps its trigger's crossings, holds g, and after about RING_DEPTH - R
 crossings stops all storage. The queues fill and hits are dropped and
 flagged, with ``busy`` rising first (see busy). When the stall ends,
-collection and storage resume in order. No stall, however long, frees a
+collection and storage resume in order. At full link rate the queues can go
+on dropping hits, flagged, until the collector has caught up, because its
+splices share the banks with storage. No stall, however long, frees a
 crossing that a trigger in flight has in its window.
 
 The lag
@@ -1642,6 +1651,9 @@ and the read sees the register either before or after the write.
      - Tapped hits of region r since reset or the link's last MAP_CLEAR,
        saturating at 2\ :sup:`32` - 1
 
+The LINK_RESERVE and LINK_CAP words of links at or above NUM_LINKS are
+unmapped.
+
 LATE_MARGIN is limited to 24 because a lane at full rate must hold
 LATE_MARGIN + 1 crossings of hits in its queue (see Queue overflow) while a
 silent link holds h back.
@@ -1875,6 +1887,9 @@ CMD_ERRORS count.
      - UNLOCKED_DROPS
      - Words dropped while unlocked
 
+The words 0x21C + 32l, and the blocks of links at or above NUM_LINKS, are
+unmapped.
+
 .. list-table:: Cluster counters (0x600 + 32l + 4k)
    :header-rows: 1
 
@@ -1996,7 +2011,10 @@ The drain does not wait for the link queues. Hits still held in a queue or in
 the network when the data path returns to reset are discarded and counted in
 no counter. After a long output stall this can be up to a full queue per link.
 A geometry write during the drain gets SLVERR. A stalled port keeps the block
-draining until it takes its last beat.
+draining until it takes its last beat. The drain also needs the strobe. A
+window completes only as NOW moves on, so while ``xing_strobe`` is stopped a
+trigger whose window is not complete keeps the block draining until the
+strobes resume.
 
 The return of the data path to its reset state also returns every retired
 cell, so RETIRED_CELLS reads 0 at most two cycles after STATUS.IDLE is set. A
