@@ -123,8 +123,10 @@ wait for ``CTRL.ENABLE`` (see Enable and the disable drain).
 Crossing numbering
 ------------------
 
-The block counts crossings from ``xing_strobe``. It never assumes the strobe
-period, which is ten cycles at nominal rates.
+The block counts crossings from ``xing_strobe``. Its pulses must come at least
+3 cycles apart, and they come every 10 cycles at nominal rates. Pulses 2
+cycles apart outrun the closes of a silent link and the collector, which
+moves g at most once in two cycles, so the ring fills.
 
 ``NOW`` is a 32-bit linear count of strobes since reset. It increments at the
 clock edge that samples ``xing_strobe`` high, wraps modulo 2\ :sup:`32`, and
@@ -140,11 +142,11 @@ The crossing also has a bcid (0 to ORBIT_LEN - 1) and an orbit number.
 ``STATUS.LOADED`` tells whether they are valid. A strobe with ``xing_bc0``
 loads bcid 0 when the counter is not loaded or when ``CTRL.ENABLE`` is clear.
 The orbit number is then set to 0 if the counter was not loaded, and
-incremented otherwise. While loaded and enabled, the bcid increments at every
-strobe and wraps from ORBIT_LEN - 1 to 0 with the orbit number incremented. A
-BC0 that arrives while loaded and enabled but not at the wrap is counted in
-``ORBIT_ERRORS`` and changes nothing. A write to ORBIT_LEN clears LOADED, so
-the counter waits for the next BC0.
+incremented otherwise. While loaded, the bcid increments at every strobe,
+enabled or not, and wraps from ORBIT_LEN - 1 to 0 with the orbit number
+incremented. A BC0 that arrives while loaded and enabled but not at the wrap
+is counted in ``ORBIT_ERRORS`` and changes nothing. A write to ORBIT_LEN
+clears LOADED, so the counter waits for the next BC0.
 
 For example, with ORBIT_LEN 3000 the bcids run ..., 2998, 2999, 0, 1, ... and
 the orbit number increments at the step to 0.
@@ -227,7 +229,10 @@ Order error
    error. It is counted in ``ERRORS`` and unlocks the link.
 
 Resync
-   Writing 1 to bit l of ``RESYNC`` unlocks link l.
+   Writing 1 to bit l of ``RESYNC`` unlocks link l. The write acts from cycle
+   B, as a CTRL write does (see Enable and the disable drain), so a hit
+   presented in cycle B is dropped as unlocked and one presented in cycle
+   B - 1 is not.
 
 The close horizon
 ~~~~~~~~~~~~~~~~~
@@ -389,29 +394,33 @@ or lost flag is set, stored + dropped equals the unmasked hits sent. A clustered
 by the rule in Clustering.
 
 Policer
-   Each link has a token bucket. Every cycle it gains POLICE_RATE / 256
-   tokens, up to POLICE_BURST tokens. A hit takes one token, and a hit that
-   finds less than one token is dropped and counted in ``POLICE_DROPS``.
-   Headers take no token, and the bucket is full after enable. At the reset
-   rate (256) every hit gets a token.
+   Each link has a token bucket, which gains POLICE_RATE / 256 tokens every
+   cycle, up to POLICE_BURST tokens. A hit is tested against the tokens held
+   before its cycle's gain. It takes one token when it finds one or more, and
+   otherwise it is dropped and counted in ``POLICE_DROPS``. A hit dropped
+   because its list is already truncated takes no token, and neither does a
+   header. The bucket is full after enable, and at the reset rate (256) every
+   hit gets a token. A write of POLICE_RATE or POLICE_BURST applies from the
+   gain of cycle B - 2 on, with B as for a CTRL write.
 
 Queue overflow
-   Each link has a queue of 128 words ahead of the buffer. A hit that finds it
-   full is dropped and counted in ``OVERFLOW_DROPS``. The queue fills only
-   when the buffer is blocked (see Buffer retention) or under sustained
-   overload. Closes are never lost. When several closes meet a full queue they
-   are merged, and the merged lists carry the lost flag. The first of the
-   merged lists also carries the masked flag when any of them had it. On a
-   clustered link
-   the two words of a cluster are taken or dropped together (see
-   Clustering).
+   Each link has a queue of 128 words ahead of the buffer. The words of a
+   crossing after h wait in it until h reaches that crossing, so a link holds
+   at most 128 words ahead of h. A hit that finds the queue full is dropped
+   and counted in ``OVERFLOW_DROPS``. The queue fills only when the buffer
+   is blocked (see Buffer retention) or under sustained overload. Closes are
+   never lost. When several closes meet a full queue they are merged, and
+   the merged lists carry the lost flag. The first of the merged lists also
+   carries the masked flag when any of them had it. On a clustered link the
+   two words of a cluster are taken or dropped together (see Clustering).
 
 Buffer quota
    Each bank of 2048 cells gives each link a reserve of LINK_RESERVE /
-   NUM_LINKS cells and a cap of LINK_CAP / NUM_LINKS cells. A hit of link l
-   that reaches its bank is stored when the link holds fewer cells in that
-   bank than its reserve, or fewer than its cap while the bank's shared pool
-   (2048 less the sum of the reserves in that bank) has a free cell.
+   NUM_LINKS cells and a cap of LINK_CAP / NUM_LINKS cells, both rounded
+   down. A hit of link l that reaches its bank is stored when the link holds
+   fewer cells in that bank than its reserve, or fewer than its cap while
+   the bank's shared pool (2048 less the sum of the reserves in that bank)
+   has a free cell.
    Otherwise it is dropped and counted in ``QUOTA_DROPS``. A hit of link l at
    crossing c lives in bank (c + l) mod NUM_LINKS. On a clustered link the
    two words of a cluster are stored or dropped together (see Clustering).
@@ -752,14 +761,16 @@ Nomination
    8 bits of the interval number it belongs to. A tapped hit adds one to
    its region's interval count, which first starts again from 0 when the
    stored bits differ from the low 8 bits of the hit's interval number. When
-   a hit
-   brings the interval count to HOT_NOMINATE or above, the count restarts at
-   0 and the hit's pixel is nominated, unless a candidate or a mask entry of
-   the link already holds it. A nominated pixel takes a free candidate, of
-   the 4 that each link has, and is counted in ``NOMINATIONS``, or it is
-   counted in ``NOMINATIONS_LOST`` when all 4 are held. A pixel that is not
-   nominated because it is held already counts nowhere. Two hits of one
-   pixel in consecutive cycles nominate it once at most.
+   a hit brings the interval count to HOT_NOMINATE or above, the count
+   restarts at 0 and the hit's pixel is nominated, unless a candidate or a
+   mask entry of the link already holds it. The nominated pixel takes a free
+   candidate, of the 4 that each link has, and is counted in
+   ``NOMINATIONS``. When all 4 are held, the nominating hit is counted in
+   ``NOMINATIONS_LOST`` instead. A pixel that is not nominated because it is
+   held already counts nowhere. A hit sees a candidate taken by the hit of
+   the cycle before, so two hits of one pixel in consecutive cycles take one
+   candidate at most, unless the second is presented in cycle B of a restart
+   (below), which frees the first one's candidate.
 
    The interval counts run on every tapped hit, whatever the link's
    ``AUTO_LINKS`` bit, and only the nomination needs the bit. An invalid
@@ -864,7 +875,9 @@ crossing c in its queue until c - g < RING_DEPTH. A port stalled for a long
 time keeps its trigger's crossings, holds g, and after about RING_DEPTH - R
 crossings stops all storage. The queues fill and hits are dropped and
 flagged, with ``busy`` rising first (see busy). When the stall ends,
-collection and storage resume in order. No stall, however long, frees a
+collection and storage resume in order. At full link rate the queues can go
+on dropping hits, flagged, until the collector has caught up, because its
+splices share the banks with storage. No stall, however long, frees a
 crossing that a trigger in flight has in its window.
 
 The lag
@@ -955,10 +968,10 @@ Between the two beats of a region-of-interest accept:
   command word.
 
 Every accept, of either kind, is counted in ``ACCEPTS`` and becomes a
-trigger, which is in flight from its transfer until its fragment's last beat.
-A region-of-interest accept is also counted in ``ROI_ACCEPTS``, erroneous
-mask or not. Its bcid is extended to t,
-the latest crossing not after NOW whose bcid equals it. The orbit number of t
+trigger, which is in flight from the cycle after its transfer to the cycle
+after its fragment's last beat. A region-of-interest accept is also counted
+in ``ROI_ACCEPTS``, erroneous mask or not. Its bcid is extended to t, the
+latest crossing not after NOW whose bcid equals it. The orbit number of t
 is the current orbit, or the previous one if the bcid is above the current
 bcid. The window is the WINDOW crossings from t - OFFSET to
 t - OFFSET + WINDOW - 1.
@@ -1376,6 +1389,10 @@ busy
 * a trigger's pin holds g while g + R is before NOW, which means that a
   stalled port is holding the buffer past its retention
 
+While ``STATUS.IDLE`` is set, ``busy`` is low whatever TRIG_BUSY_LEVEL and
+BUF_BUSY_LEVEL hold, except in the first such cycle after a drain, which can
+still show the state of the cycle before.
+
 Registers
 ---------
 
@@ -1388,10 +1405,13 @@ registers get SLVERR. Geometry registers can be written only while
 ``STATUS.IDLE`` is set, and a write at any other time gets SLVERR. A write
 that gets SLVERR changes nothing at all, so a refused CTRL write with
 COUNTER_CLEAR set clears no counter. Responses come in request order. A read
-samples its register in the cycle after its address is taken and raises
-RVALID one cycle later, two cycles after the address, unless an earlier read
-response is still waiting for RREADY. ``MASK`` writes and the reads of
-``MASK``, ``MASK_COUNT`` and ``OCC`` take longer (see Monitor registers).
+samples its register in the cycle after its address is taken, or in the first
+cycle in which the read before it has RVALID high when that comes later, so
+it can see a write taken after its own address. It raises RVALID two cycles
+after it samples, so three cycles after its address when no earlier read is
+open, or later while an earlier read response is still waiting for RREADY.
+``MASK`` writes and the reads of ``MASK``, ``MASK_COUNT`` and ``OCC`` take
+longer (see Monitor registers).
 When a write and a read meet in one cycle, the order between them is free,
 and the read sees the register either before or after the write.
 
@@ -1631,6 +1651,9 @@ and the read sees the register either before or after the write.
      - Tapped hits of region r since reset or the link's last MAP_CLEAR,
        saturating at 2\ :sup:`32` - 1
 
+The LINK_RESERVE and LINK_CAP words of links at or above NUM_LINKS are
+unmapped.
+
 LATE_MARGIN is limited to 24 because a lane at full rate must hold
 LATE_MARGIN + 1 crossings of hits in its queue (see Queue overflow) while a
 silent link holds h back.
@@ -1716,7 +1739,7 @@ or not, and holds it until software writes 1 to VALID. The clear sets every fiel
 to 0. When several are
 detected in one cycle, the lowest bank wins and, within a bank, the data RAM.
 A read shows the errors detected up to two cycles before it samples the
-register, like the counters. The clear takes effect at the clock edge that
+register. The clear takes effect at the clock edge that
 raises its BVALID, and an error that would be captured at that same edge is captured after the
 clear, so VALID reads 1 with that error. An error detected while VALID is
 set is only counted. A write that sets any bit other than VALID gets SLVERR, and a write
@@ -1786,16 +1809,24 @@ cycles or more before it.
 Counters
 ~~~~~~~~
 
-Counters are 32 bits and saturate at 0xFFFFFFFF. A read shows the events up
-to two cycles before it samples the counter, so an event in the cycle that
-takes the read's address is not shown. COUNTER_CLEAR sets every counter to
-0. An event in the same cycle as the clear is lost, and the counter reads 0.
+Counters are 32 bits and saturate at 0xFFFFFFFF. COUNTER_CLEAR sets every
+counter to 0.
 
-The counts of one command are not made in one cycle. ACCEPTS, ROI_ACCEPTS
-and CMD_UNKNOWN count it at its transfer, CMD_ERRORS two cycles later, and
-EXPIRED when the trigger is found expired, which can be as late as its
-admission. A clear or a read between them sees some of a command's counts
-and not the others.
+The events of ACCEPTS, ROI_ACCEPTS and CMD_UNKNOWN are command transfers,
+those of FRAGMENTS_PHYS and FRAGMENTS_SPY the transfers of last beats, and
+those of ORBIT_ERRORS strobes. CMD_ERRORS counts a command two cycles after
+its transfer. A read shows these events up to three cycles before it samples
+the counter. A clear takes away the events up to cycle B - 2 of its CTRL
+write and counts those from cycle B - 1 on, so no event is lost. The other
+counters count events made inside the block, at cycles not seen at the
+ports.
+
+The counts of one command are not made in one cycle. EXPIRED counts it when
+the trigger is found expired, which can be as late as its admission. A clear
+or a read between the counts sees some of a command's counts and not the
+others. For example, a clear whose cycle B - 3 holds the transfer of an
+accept with an erroneous mask takes away its ACCEPTS count and keeps its
+CMD_ERRORS count.
 
 .. list-table:: Global counters (0x100 + 4k)
    :header-rows: 1
@@ -1855,6 +1886,9 @@ and not the others.
    * - 6
      - UNLOCKED_DROPS
      - Words dropped while unlocked
+
+The words 0x21C + 32l, and the blocks of links at or above NUM_LINKS, are
+unmapped.
 
 .. list-table:: Cluster counters (0x600 + 32l + 4k)
    :header-rows: 1
@@ -1977,7 +2011,10 @@ The drain does not wait for the link queues. Hits still held in a queue or in
 the network when the data path returns to reset are discarded and counted in
 no counter. After a long output stall this can be up to a full queue per link.
 A geometry write during the drain gets SLVERR. A stalled port keeps the block
-draining until it takes its last beat.
+draining until it takes its last beat. The drain also needs the strobe. A
+window completes only as NOW moves on, so while ``xing_strobe`` is stopped a
+trigger whose window is not complete keeps the block draining until the
+strobes resume.
 
 The return of the data path to its reset state also returns every retired
 cell, so RETIRED_CELLS reads 0 at most two cycles after STATUS.IDLE is set. A
