@@ -13,6 +13,7 @@ module akt_ecc_regs
 ) (
     input logic clk,
     input logic rst,
+    input logic event_rst,
     input logic counter_clear,
 
     // Register writes, already past the address decode
@@ -152,9 +153,9 @@ module akt_ecc_regs
     inject_word[InjectArmBit] = inject_armed_q;
   end
 
-  // Stage the outcomes
+  // Stage the outcomes, dropping those of the event reset
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (event_rst) begin
       data_status_q <= '{default: ECC_CLEAN};
       pointer_status_q <= '{default: ECC_CLEAN};
     end else begin

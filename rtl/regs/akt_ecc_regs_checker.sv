@@ -35,16 +35,18 @@ module akt_ecc_regs_checker
       inject_mask
   ) == (inject_double_q ? 2 : 1));
 
-  // Capture
+  // Capture. A one-cycle reset clears the capture at the edge after the
+  // antecedent, and the simulator can see rst low by then, so the
+  // antecedent takes the sampled rst as well.
   a_capture_held :
   assert property (@(posedge clk) disable iff (rst)
-    capture_valid_q && !capture_clear |=> capture_valid_q && $stable(
+    !rst && capture_valid_q && !capture_clear |=> capture_valid_q && $stable(
       capture_word
   ));
 
   a_capture_taken :
   assert property (@(posedge clk) disable iff (rst)
-    first_found && (!capture_valid_q || capture_clear) |=> capture_valid_q);
+    !rst && first_found && (!capture_valid_q || capture_clear) |=> capture_valid_q);
 
   c_inject_used :
   cover property (@(posedge clk) disable iff (rst) inject_used && inject_armed_q);

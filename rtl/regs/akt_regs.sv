@@ -469,11 +469,23 @@ module akt_regs
         || 32'(reserve_sum_q) > TotalCells);
   end
 
+  // Event reset. The data path enters its reset a cycle after rst, so the
+  // events of that cycle still come from before the reset. Every event stage
+  // drops them with those of rst itself.
+  logic rst_q;
+  logic event_rst;
+
+  always_ff @(posedge clk) begin
+    rst_q <= rst;
+  end
+
+  assign event_rst = rst || rst_q;
+
   akt_regs_counters #(
       .NUM_LINKS(NUM_LINKS)
   ) u_counters (
       .clk(clk),
-      .rst(rst),
+      .event_rst(event_rst),
       .clear(counter_clear),
       .stat(stat),
       .global_count(global_count),
@@ -486,6 +498,7 @@ module akt_regs
   ) u_ecc_regs (
       .clk(clk),
       .rst(rst),
+      .event_rst(event_rst),
       .counter_clear(counter_clear),
       .inject_write(write_go && sel_ecc_inject && w_strb_q == '1),
       .capture_write(write_go && sel_ecc_capture && w_strb_q == '1),
@@ -504,6 +517,7 @@ module akt_regs
   ) u_monitor_regs (
       .clk(clk),
       .rst(rst),
+      .event_rst(event_rst),
       .counter_clear(counter_clear),
       .write_addr(write_addr),
       .write_data(w_data_q),

@@ -1,7 +1,9 @@
 // Event counters, 32-bit saturating. We register the events first and add
 // them a cycle later, so a counter read reflects events up to two cycles
 // before the register block samples it. A clear drops the staged events too, so nothing
-// sampled at or before the clear edge survives it.
+// sampled at or before the clear edge survives it. The event reset covers rst
+// and the cycle after it, whose events the data path makes from its state
+// before the reset.
 module akt_regs_counters
   import akt_pkg::*;
 #(
@@ -9,7 +11,7 @@ module akt_regs_counters
     localparam int CounterW  = 32
 ) (
     input logic clk,
-    input logic rst,
+    input logic event_rst,
     input logic clear,
 
     akt_stat_if.regs stat,
@@ -81,7 +83,7 @@ module akt_regs_counters
 
   // Stage and count
   always_ff @(posedge clk) begin
-    if (rst || clear) begin
+    if (event_rst || clear) begin
       global_inc_q  <= '0;
       link_inc_q    <= '0;
       cluster_inc_q <= '0;

@@ -13,6 +13,7 @@ module akt_regs_monitor
 ) (
     input logic clk,
     input logic rst,
+    input logic event_rst,
     input logic counter_clear,
 
     // Register writes, held until performed
@@ -198,8 +199,8 @@ module akt_regs_monitor
   assign write_answer  = write_pending_q && (mon.write_done || mon.write_refused);
   assign write_refused = mon.write_refused;
 
-  // Monitor counters, staged like the other counters so that a clear also
-  // drops the steps taken at its edge
+  // Monitor counters, staged like the other counters so that a clear or the
+  // event reset also drops the steps taken at its edge
   logic [NUM_LINKS-1:0][NumMonitorCounters-1:0] step_q;
 
   function automatic logic [CounterW-1:0] saturate_step(logic [CounterW-1:0] count, logic step);
@@ -207,7 +208,7 @@ module akt_regs_monitor
   endfunction
 
   always_ff @(posedge clk) begin
-    if (rst || counter_clear) begin
+    if (event_rst || counter_clear) begin
       step_q <= '0;
       monitor_count <= '0;
     end else begin
