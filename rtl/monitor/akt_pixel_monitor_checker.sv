@@ -4,6 +4,7 @@ module akt_pixel_monitor_checker
 (
     input logic clk,
     input logic rst,
+    input logic datapath_rst,
 
     input logic                 write_valid,
     input logic                 write_done,
@@ -121,9 +122,13 @@ module akt_pixel_monitor_checker
   a_read_known :
   assert property (disable iff (rst) read_done |-> !$isunknown(read_data));
 
-  // Lane side
+  // Lane side. The lane's entry register has no reset, so while the data
+  // path is in reset it can hold a compare from before that reset with masked
+  // held low. It is checked only while the data path runs.
   a_masked_one_entry :
-  assert property (disable iff (rst) masked ? $onehot(masked_entry) : masked_entry == '0);
+  assert property (disable iff (rst || datapath_rst) masked ? $onehot(
+      masked_entry
+  ) : masked_entry == '0);
 
   a_masked_or_tapped :
   assert property (disable iff (rst) !(masked && tap_valid));
@@ -203,6 +208,7 @@ endmodule
 bind akt_pixel_monitor akt_pixel_monitor_checker u_checker (
     .clk(clk),
     .rst(rst),
+    .datapath_rst(datapath_rst),
     .write_valid(write_valid),
     .write_done(write_done),
     .write_refused(write_refused),

@@ -234,6 +234,8 @@ class Bench:
         for name in ("write", "read"):
             if request.get(name) is not None:
                 drive[name] = request[name]
+        if request.get("stale_entry"):
+            drive["stale_entry"] = request["stale_entry"]
         if "write" in drive:
             assert self.last_write is None or self.cycle >= self.last_write + 2, (
                 f"{self.where()}: bench issues writes closer than the port allows")
@@ -287,7 +289,8 @@ class Bench:
             self.set("read_kind", read[0])
             self.set("read_index", read[1])
         self.set("masked", int("masked" in drive))
-        self.set("masked_entry", 1 << drive["masked"] if "masked" in drive else 0)
+        # A lane in reset still shows the entry of its last compare, without masked
+        self.set("masked_entry", 1 << drive["masked"] if "masked" in drive else drive.get("stale_entry", 0))
         self.set("tap_valid", int("tap" in drive))
         self.set("tap_held", int(drive.get("tap_held", False)))
         if "tap" in drive:

@@ -5,7 +5,7 @@ import zlib
 import cocotb
 
 from monitor_bench import Bench
-from monitor_model import (CANDIDATES, CONFIRM_LIMIT, HOT_NOMINATE_RESET, HOT_THRESHOLD_RESET, ENTRY_COUNT_MAX, HOT_MASKED, MAP_MISSED, MAP_READ_WAIT, MASK_ENTRIES,
+from monitor_model import (CANDIDATES, CONFIRM_LIMIT, HOT_INTERVAL_RESET, HOT_NOMINATE_RESET, HOT_THRESHOLD_RESET, ENTRY_COUNT_MAX, HOT_MASKED, MAP_MISSED, MAP_READ_WAIT, MASK_ENTRIES,
                            MASK_FULL, MASKED_HITS, NOMINATIONS, NOMINATIONS_LOST, READ_MAP, READ_MASK,
                            READ_MASK_COUNT, REGIONS, TAP_LAG, XING_MASK, make_pixel, pixel_in_region, region_of)
 
@@ -704,6 +704,51 @@ async def datapath_reset_in_mid_traffic(dut):
     for index in range(MASK_ENTRIES):
         await bench.read(READ_MASK, index)
     await bench.settle()
+    finish(dut, bench)
+
+
+@cocotb.test()
+async def short_reset_while_the_lane_masks(dut):
+    """In the block the lane enters its reset a cycle after rst, with masked and tap_valid held low, and its
+    entry register keeps the last compare from before the reset until the lane's reset reaches it. A masked
+    pixel in every second cycle and hot pixels between them run up to a reset of one, two or three cycles.
+    Afterwards every entry, count, map row, candidate and counter step is zero, and no checker fires."""
+    bench = await new_bench(dut)
+    masked_pixel = make_pixel(2, 40, 50)
+    hot = [make_pixel(2, 41 + index, 50) for index in range(3)]
+    for length in (1, 2, 3):
+        await registers(bench, auto_link=1, mask_link=1, hot_interval=8, hot_nominate=2, hot_threshold=3)
+        assert not await bench.write(0, 1, masked_pixel)
+        await bench.step()
+        for cycle in range(80):
+            await bench.step(hit=masked_pixel if cycle % 2 == 0 else hot[cycle // 2 % 3])
+        for _ in range(TAP_LAG + 1):
+            await bench.step(hit=masked_pixel)
+        assert bench.totals[MASKED_HITS] > 0 and bench.model.tapped > 0
+        assert int(dut.u_monitor.u_candidates.candidate_valid.value) != 0, "no candidate before the reset"
+
+        # The register block returns to its reset values with rst
+        await bench.step(rst=1, mask_link=0, auto_link=0, hot_interval=HOT_INTERVAL_RESET,
+                         hot_nominate=HOT_NOMINATE_RESET, hot_threshold=HOT_THRESHOLD_RESET)
+        for _ in range(length - 1):
+            await bench.step(rst=1, datapath_rst=1)
+
+        # The lane's entry register lags the lane's reset by one edge
+        for _ in range(max(0, 3 - length)):
+            await bench.step(datapath_rst=1, stale_entry=1)
+        await bench.idle(6, datapath_rst=1)
+        await bench.step(datapath_rst=0)
+        await bench.idle(4)
+
+        case = f"rst for {length} cycles"
+        for index in range(MASK_ENTRIES):
+            assert await bench.read(READ_MASK, index) == 0, f"{case}: entry {index} not free"
+            assert await bench.read(READ_MASK_COUNT, index) == 0, f"{case}: count {index} not zero"
+        regions = await read_all_regions(bench)
+        assert all(value == 0 for value in regions.values()), f"{case}: map rows {regions}"
+        assert int(dut.u_monitor.u_candidates.candidate_valid.value) == 0, f"{case}: a candidate is held"
+        await bench.settle()
+        assert bench.totals == [0] * len(bench.totals), f"{case}: counter steps {bench.totals}"
     finish(dut, bench)
 
 
