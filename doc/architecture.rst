@@ -83,6 +83,48 @@ top level has flat ports. RAMs sit behind ``akt_ram_1rw`` and
 ``akt_ram_1r1w``, which keep arrays of 4,096 bits or fewer in flops and map
 larger ones to the platform's macros.
 
+Resets
+------
+
+The block has two synchronous resets. The block reset is ``rst`` itself. The
+data path's reset (``datapath_rst``) is a register loaded with
+``rst || !cfg.active``, so it is held while the block is idle and rises one
+cycle after ``rst`` or after ``cfg.active`` falls at the end of a disable
+drain.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset
+     - Clears
+   * - Block reset (``rst``)
+     - Register block with its counters, event stages and bank error
+       registers, pixel monitors, crossing counter, the trigger intake's
+       held command word and stall count, the banks' injection match and
+       used flag
+   * - Data path reset (``datapath_rst``)
+     - Every other register of the lanes, finders, queues, network, banks,
+       buffer manager, directory, collector, trigger unit, matcher and
+       fragment builder
+
+In the cycle after ``rst`` rises the data path still runs from its state
+before the reset, and the events it reports then belong before the reset.
+The top holds the stream ports and ``busy`` low on both resets. The register
+block derives an event reset from ``rst`` and its registered copy, and its
+three event stages (the counters, the staged bank error outcomes and the
+monitor counter steps) clear on it. No event from before a reset is counted
+or reaches ``ECC_CAPTURE``, whatever the length of ``rst``. For example, with
+``rst`` high in cycle 100 alone, the data path resets at the end of cycle
+101, and the events of cycles 100 and 101 are dropped. The event reset
+follows ``rst`` alone, so the events of the last cycles of a drain, before
+``datapath_rst`` rises after ``cfg.active`` falls, are all counted.
+
+The pixel monitors need nothing more, because a lane holds ``masked`` and
+``tap_valid`` low while it is in reset. The lane's ``masked_entry`` register
+has no reset and can keep its last compare from before the reset while
+``masked`` is low, so the monitor's checker tests it only while the data
+path is out of reset.
+
 Crossing order
 --------------
 
