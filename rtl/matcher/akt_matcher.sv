@@ -335,7 +335,8 @@ module akt_matcher
   logic [RecentW-1:0] spy_recent_next;
 
   // The compare with SPY_WEIGHT is made a cycle ahead, on the count the
-  // history will hold, to keep the register's path out of the walk offers
+  // history will hold, to keep the register's path out of the walk offers. A
+  // new weight therefore governs from the cycle after the one it shows in.
   assign contention = has_work[0] && has_work[1];
   assign grant_spy = has_work[1] && (!has_work[0] || spy_under);
   assign spy_recent_next = contention ?

@@ -108,8 +108,15 @@ module akt_matcher_checker
   logic [HistoryLen-1:0] spy_history;
   logic contention;
   int spy_recent;
+  logic [WeightW-1:0] weight_in_force;
 
   assign contention = has_work[0] && has_work[1];
+
+  // The scheduler compares with SPY_WEIGHT a cycle ahead, so a new weight
+  // governs from the cycle after the one it shows in
+  always_ff @(posedge clk) begin
+    weight_in_force <= spy_weight;
+  end
 
   always_comb begin
     spy_recent = 0;
@@ -128,7 +135,7 @@ module akt_matcher_checker
 
   a_spy_weight :
   assert property (@(posedge clk) disable iff (rst)
-      contention && context_issues[1] |-> spy_recent < int'(spy_weight));
+      contention && context_issues[1] |-> spy_recent < int'(weight_in_force));
 
   a_work_issues :
   assert property (@(posedge clk) disable iff (rst) has_work != '0 |-> context_issues != '0);

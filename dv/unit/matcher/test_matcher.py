@@ -1,5 +1,6 @@
 """Unit tests of the matcher and fragment builder against the fragment model."""
 
+import collections
 import math
 import random
 
@@ -11,6 +12,9 @@ from matcher_env import ImageBuilder, MatcherEnv, read
 
 # About 96 hits in a window of 3 crossings at 16 links
 TYPICAL_LIST_HITS = 2.0
+
+# akt_pkg's MaxTrig, the triggers in flight over both classes
+MAX_TRIG = 16
 
 
 def geometry(dut):
@@ -447,6 +451,83 @@ async def test_spy_weight(dut):
         assert spy <= weight * math.ceil(contended / 16)
         if weight == 16:
             assert share > 0.5
+
+
+@cocotb.test()
+async def test_spy_weight_lowered(dut):
+    """SPY_WEIGHT lowered while both contexts have reads ready, after both ports stalled."""
+    num_links, ring_depth = geometry(dut)
+    # Weight before and after the write, and contended cycles after the stall
+    # before the write
+    cases = ((8, 4, 0), (8, 7, 3), (12, 2, 1), (16, 8, 5), (16, 0, 2), (10, 9, 7))
+    stall_cycles = 100
+    window = 5
+    exposed = 0
+    for index, (high, low, wait) in enumerate(cases):
+        rng = make_rng(80 + index)
+        image = model.BufferImage(num_links, ring_depth)
+        builder = ImageBuilder(image, rng)
+        base = 52000 + 16 * index
+        fill_random(builder, rng, base, window, mean_hits=4.0)
+        env = MatcherEnv(dut, image, rng, bank_ready=0.7, port_ready=(1.0, 1.0),
+                         spy_weight=high)
+        await env.start()
+        for trig_id in range(MAX_TRIG):
+            env.add_trigger(model.Trigger(trig_id, trig_id % 2, base, window, offset=2))
+        env.port_ready = [0.0, 0.0]
+
+        # A weight put at a falling edge is taken at the next rising edge, but
+        # the scheduler compares a cycle ahead, so the old weight still
+        # governs the cycle that edge closes. The new one governs from the
+        # cycle after.
+        history = collections.deque(maxlen=15)
+        weight = high
+        written = None
+        contended = after_stall = spy = 0
+        for _ in range(20000):
+            await FallingEdge(dut.clk)
+            has_work = read(dut.u_matcher.has_work)
+            valid = read(dut.walk_req_valid)
+            tags = read(dut.walk_req_tag)
+            env.step()
+            if written is not None and env.cycle == written + 1:
+                weight = low
+
+            # Stall, then the write
+            if env.cycle == stall_cycles:
+                env.port_ready = [1.0, 1.0]
+            if env.cycle > stall_cycles and written is None and has_work == 3:
+                if after_stall == wait:
+                    env.put("spy_weight", low)
+                    written = env.cycle
+                after_stall += 1
+
+            # Share rule
+            if has_work == 3 and not valid:
+                env.error(f"no walk request in contended cycle {env.cycle}")
+            elif has_work == 3:
+                contended += 1
+                bank = (valid & -valid).bit_length() - 1
+                issued = (tags >> (6 * bank + 5)) & 1
+                recent = sum(history)
+                if issued and recent >= weight:
+                    env.error(f"spy issued in cycle {env.cycle} after {recent} of the last "
+                              f"15 contended cycles, SPY_WEIGHT {weight}")
+                if issued and env.cycle == written and recent >= low:
+                    exposed += 1
+                history.append(issued)
+                spy += issued
+            if env.outstanding() == 0 and not env.read_done_needed:
+                break
+        await env.run(10)
+        check_clean(env)
+        dut._log.info(f"SPY_WEIGHT {high} to {low} in cycle {written}: spy issued in {spy} "
+                      f"of {contended} contended cycles")
+        assert written is not None, "both contexts never had reads ready after the stall"
+        assert len(env.done) == MAX_TRIG
+    # Writes that meet spy issuing on the old weight over the new one
+    dut._log.info(f"{exposed} of {len(cases)} writes came as spy issued over the new weight")
+    assert exposed > 0, "no write came in a cycle in which spy issued over the new weight"
 
 
 @cocotb.test()
