@@ -688,8 +688,12 @@ register file returns undefined data for that row.
 The spy scheduler shares the banks between the two contexts. In a cycle where
 both contexts have reads ready, spy gets the banks only while it had fewer
 than SPY_WEIGHT of the last 15 such cycles. The compare with SPY_WEIGHT is
-made a cycle ahead on the count the history will hold, so a write of
-SPY_WEIGHT takes effect a cycle later.
+made a cycle ahead on the count the history will hold, which keeps it out of
+the walk offers. A write of SPY_WEIGHT therefore governs from cycle B + 1,
+with B the first cycle of its BVALID, and the grant in cycle B is still made
+on the old weight. For example, with SPY_WEIGHT 8 and spy at 7 of the last 15
+such cycles, spy can take the banks in cycle B of a write of 4. The matcher's
+checker holds each cycle to the weight in force in that cycle in the same way.
 
 Region-of-interest accepts
 --------------------------

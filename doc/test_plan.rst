@@ -485,7 +485,7 @@ build, and the register unit's monitor tests run at 16, 8 and 4 links.
        ``akt_matcher_cover.c_builder_held``
    * - F38
      - Spy share of the matcher set by SPY_WEIGHT
-     - ``test_spy_weight`` (matcher unit)
+     - ``test_spy_weight``, ``test_spy_weight_lowered`` (matcher unit)
      - ``akt_matcher_cover.c_both_contexts_busy``,
        ``akt_trigger_unit_cover.c_both_classes_ready``
    * - F39
