@@ -1522,7 +1522,8 @@ and the read sees the register either before or after the write.
      - SPY_WEIGHT
      - RW
      - 2
-     - 0 to 16, spy share in sixteenths
+     - 0 to 16, spy share in sixteenths, in force from cycle B + 1 of its
+       write
    * - 0x054
      - POLICE_RATE
      - RW
