@@ -1711,10 +1711,16 @@ row written one cycle before when the hit two ahead has it, and otherwise
 the register file's word, or zero when the row's valid bit is clear. The
 second case matters because the register file gives an undefined word when
 a row is read in the cycle it is written. The region compares are made one
-stage early and registered. A clear zeroes the valid vector and drops the
-hits in the add and write stages, so none of the hits tapped up to the
-clear's cycle reaches the map. The map sees MAP_CLEAR two cycles after the
-register block presents it (see below).
+stage early and registered. A clear zeroes the valid vector and keeps the
+hits in the tap, add and write stages out of the register file, so none of
+the hits tapped up to the clear's cycle reaches the map. Those hits still add
+to their old interval counts and nominate as usual. For this the write stage
+and the row written one cycle before carry a second valid bit, which lets
+their row be forwarded to every hit tapped up to the first clear from their
+own tap cycle on. The hit tapped in the clear's cycle therefore still sees
+the two hits ahead of it, while the first hit after the clear sees neither.
+The map sees MAP_CLEAR two cycles after the register block presents it (see
+below).
 
 A map read waits in a register until a cycle with no tap, and after 16
 cycles of waiting it takes the port anyway, and the tap of that cycle is
@@ -1744,15 +1750,17 @@ cycles after it is presented, so the taps of cycles B to B + 2 still carry
 words from before B. The monitor therefore passes the settings through
 three registers, and the tap of cycle B + 3, which carries the first word
 presented in B, is the first to see them. MAP_CLEAR is delayed by two
-cycles and acts at the end of B + 2, so the map drops exactly the hits of
-words presented before B. A nomination is made two cycles after its tap, so
+cycles and acts at the end of B + 2, so the map counts exactly the hits of
+words presented from B on, and those are the first to start from an
+interval count of zero. A nomination is made two cycles after its tap, so
 the restart is delayed by five cycles and frees the candidates at the end
 of B + 5, after the nomination of the word of B - 1 and at the same edge as
 that of the word of B, which is applied after the free even when a freed
 candidate held its pixel. For example, with BVALID first high
-in cycle 100, a MAP_CLEAR drops the word of cycle 99, which is tapped in
-cycle 102, and the map counts the word of cycle 100, which is tapped in
-cycle 103.
+in cycle 100, a MAP_CLEAR keeps the word of cycle 99, which is tapped in
+cycle 102, out of the map, but that word still adds to its region's old
+interval count and can nominate its pixel. The word of cycle 100, which is
+tapped in cycle 103, is the first that the map counts.
 
 Synthesized alone at 2.5 ns (``make synth-monitor``), one monitor is 8,941
 cells with 1,509 registers and one register-file macro, and its worst

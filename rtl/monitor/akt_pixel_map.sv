@@ -78,6 +78,7 @@ module akt_pixel_map
 
   // Add stage
   logic b_tap;
+  logic b_hit;
   logic b_count;
   logic b_read;
   logic b_fresh;
@@ -91,21 +92,25 @@ module akt_pixel_map
 
   // Write stage, and the row written one cycle before
   logic c_tap;
+  logic c_forward;
   logic c_count;
   logic c_nominate;
   region_t c_region;
   pixel_t c_pixel;
   map_row_t c_row;
+  logic d_forward;
   logic d_count;
   map_row_t d_row;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       b_tap   <= 1'b0;
+      b_hit   <= 1'b0;
       b_count <= 1'b0;
       b_read  <= 1'b0;
     end else begin
       b_tap   <= tap_valid;
+      b_hit   <= tap_valid && !missed;
       b_count <= tap_valid && !missed && !map_clear;
       b_read  <= port_read;
     end
@@ -131,9 +136,9 @@ module akt_pixel_map
   logic interval_reached;
 
   always_comb begin
-    if (b_near_c && c_count) begin
+    if (b_near_c && c_forward) begin
       old_row = c_row;
-    end else if (b_near_d && d_count) begin
+    end else if (b_near_d && d_forward) begin
       old_row = d_row;
     end else if (b_row_valid) begin
       old_row = ram_row;
@@ -152,22 +157,28 @@ module akt_pixel_map
     new_row.interval_count = interval_reached ? '0 : interval_old + 1'b1;
   end
 
-  // A clear in the add or write stage drops the hit, so the map counts only
-  // the hits tapped after the clear.
+  // A clear keeps every hit tapped up to its cycle out of the register file,
+  // but those hits still add to their old interval counts and may nominate.
+  // So a row in flight is forwarded to the hits tapped up to the first clear
+  // from its own tap cycle on.
   always_ff @(posedge clk) begin
     if (rst) begin
-      c_tap   <= 1'b0;
-      c_count <= 1'b0;
-      d_count <= 1'b0;
+      c_tap     <= 1'b0;
+      c_forward <= 1'b0;
+      c_count   <= 1'b0;
+      d_forward <= 1'b0;
+      d_count   <= 1'b0;
     end else begin
-      c_tap   <= b_tap;
-      c_count <= b_count && !map_clear;
-      d_count <= c_count && !map_clear;
+      c_tap     <= b_tap;
+      c_forward <= b_count;
+      c_count   <= b_count && !map_clear;
+      d_forward <= c_count;
+      d_count   <= c_count && !map_clear;
     end
   end
 
   always_ff @(posedge clk) begin
-    c_nominate <= b_count && interval_reached;
+    c_nominate <= b_hit && interval_reached;
     c_region <= b_region;
     c_pixel <= b_pixel;
     c_row <= new_row;

@@ -121,7 +121,6 @@ class Tap:
         self.reached = reached
         self.held = held
         self.interval = interval
-        self.cleared = False
         self.restarted = False
         self.held_before = False
         self.full_before = False
@@ -246,8 +245,6 @@ class MonitorModel:
             self.map = {}
             self.rows = {}
             self.log.append(f"{cycle} map clear")
-            for waiting in self.detect:
-                waiting.cleared = True
         for name in ("restart", "datapath_rst", "hot_clear"):
             if table_drive.get(name):
                 self.log.append(f"{cycle} {name}")
@@ -410,12 +407,11 @@ class MonitorModel:
         ending = [held for held in self.candidates if held.ended is not None]
         waiting_pixel = any(held.pixel == tap.pixel for held in self.pending)
         inserted = any(pixel == tap.pixel and cycle_in >= tap.cycle - TAP_LAG for cycle_in, pixel, _ in self.confirmed)
-        if ending or waiting_pixel or inserted or tap.cleared or tap.restarted:
+        if ending or waiting_pixel or inserted or tap.restarted:
             # Within a confirmation's cycles the design may find it held or
             # freed. The specification does not say whether a hit in flight
-            # at MAP_CLEAR nominates, or whether one in flight at a restart
-            # meets the candidates before or after it. The outcome is taken
-            # from the counter steps.
+            # at a data path reset meets the candidates before or after it.
+            # The outcome is taken from the counter steps.
             self.choices[tap.cycle + DETECT_DELAY + 1] = (tap, may_take)
             self.log.append(f"{cycle} nomination of {tap.pixel:#08x} of cycle {tap.cycle} waits for the design")
             return
@@ -461,7 +457,7 @@ class MonitorModel:
         if taken and lost:
             return "both NOMINATIONS and NOMINATIONS_LOST"
         if not taken and not lost:
-            if not held_somehow and not tap.cleared and not (tap.restarted and tap.held_before):
+            if not held_somehow and not (tap.restarted and tap.held_before):
                 return f"no nomination step for {tap.pixel:#08x}, which no candidate or entry may hold"
             return None
         if own is not None:

@@ -221,6 +221,36 @@ async def map_clear_every_phase(dut):
 
 
 @cocotb.test()
+async def nomination_across_map_clear(dut):
+    """HOT_NOMINATE 2 and two hits of one pixel around a MAP_CLEAR presented in cycle B. A word before B
+    counts in the old interval count, so its hit nominates the pixel when it is the second, while from the
+    word of B on the count starts again. The bench's hit of cycle c is the word of c - 1."""
+    bench = await new_bench(dut)
+    await registers(bench, auto_link=1, hot_nominate=2, hot_threshold=1000, hot_interval=20)
+    pixel = make_pixel(3, 100, 200)
+    for first in (-8, -4, -3, -2):
+        for second in (-2, -1, 0):
+            if second <= first:
+                continue
+            await bench.step(restart=1)
+            await bench.step(map_clear=1)
+            await bench.idle(4)
+            nominations = bench.totals[NOMINATIONS]
+            clear_at = bench.cycle + 10
+            while bench.cycle <= clear_at + 1:
+                word = bench.cycle - 1 - clear_at
+                await bench.step(hit=pixel if word in (first, second) else None,
+                                 map_clear=int(bench.cycle == clear_at))
+            await bench.idle(6)
+            nominated = bench.totals[NOMINATIONS] - nominations
+            assert nominated == int(second < 0), (
+                f"hits of words B{first:+d} and B{second:+d}: {nominated} nominations")
+            assert await bench.read_map(region_of(pixel)) == int(second >= 0)
+    await bench.settle()
+    finish(dut, bench)
+
+
+@cocotb.test()
 async def map_count_beyond_sixteen_bits(dut):
     """The map count cannot be brought near 2^32 in a simulation, so it is checked past 2^16 and 2^17."""
     bench = await new_bench(dut)
