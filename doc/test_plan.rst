@@ -932,7 +932,9 @@ build, and the register unit's monitor tests run at 16, 8 and 4 links.
        ``BVALID`` cycle on, and restarts the interval counts
      - ``map_clear_every_phase`` (monitor unit, the clear at every cycle
        phase of a burst on one region, and in the cycle in which a read
-       takes the port); ``test_map_clear_mid_burst`` (top, with the
+       takes the port); ``nomination_across_map_clear`` (monitor unit, the
+       second hit of a pixel in the words of B - 2 to B, the first 1 to 8
+       words ahead of it); ``test_map_clear_mid_burst`` (top, with the
        nominations that the restart moves); ``test_map_counts_and_clear``
        (top); ``test_map_clear_is_exact`` (model)
      - ``akt_pixel_monitor_cover.c_clear_at_tap``,
@@ -940,6 +942,8 @@ build, and the register unit's monitor tests run at 16, 8 and 4 links.
        ``akt_pixel_monitor_cover.c_clear_in_write``,
        ``akt_pixel_monitor_cover.c_clear_after_write``,
        ``akt_pixel_monitor_cover.c_clear_meets_read``,
+       ``akt_pixel_monitor_cover.c_clear_at_tap_forward``,
+       ``akt_pixel_monitor_cover.c_clear_at_tap_nominates``,
        ``akt_regs_monitor_checker.c_map_clear``
    * - F79
      - An OCC read waits for a free read port, takes it after 16 cycles,

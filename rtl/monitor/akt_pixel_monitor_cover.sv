@@ -21,6 +21,8 @@ module akt_pixel_monitor_cover
     input logic forward_d,
     input logic from_ram,
     input logic interval_restart,
+    input logic cleared_hit,
+    input logic interval_reached,
     input logic port_read,
     input logic port_forced,
 
@@ -124,6 +126,13 @@ module akt_pixel_monitor_cover
   c_clear_meets_read :
   cover property (disable iff (rst) map_clear && (port_read || b_read));
 
+  // A hit tapped in the clear's cycle, on its old interval count
+  c_clear_at_tap_forward :
+  cover property (disable iff (rst) cleared_hit && (forward_c || forward_d));
+
+  c_clear_at_tap_nominates :
+  cover property (disable iff (rst) cleared_hit && interval_reached);
+
   // Where the row of each hit comes from
   c_forward_one :
   cover property (disable iff (rst) b_count && forward_c);
@@ -163,11 +172,13 @@ bind akt_pixel_monitor akt_pixel_monitor_cover u_cover (
     .b_read(u_map.b_read),
     .c_count(u_map.c_count),
     .d_count(u_map.d_count),
-    .forward_c(u_map.b_near_c && u_map.c_count),
-    .forward_d(u_map.b_near_d && u_map.d_count && !(u_map.b_near_c && u_map.c_count)),
-    .from_ram(u_map.b_row_valid && !(u_map.b_near_c && u_map.c_count) &&
-        !(u_map.b_near_d && u_map.d_count)),
+    .forward_c(u_map.b_near_c && u_map.c_forward),
+    .forward_d(u_map.b_near_d && u_map.d_forward && !(u_map.b_near_c && u_map.c_forward)),
+    .from_ram(u_map.b_row_valid && !(u_map.b_near_c && u_map.c_forward) &&
+        !(u_map.b_near_d && u_map.d_forward)),
     .interval_restart(u_map.b_count && u_map.interval_reached),
+    .cleared_hit(u_map.b_hit && !u_map.b_count),
+    .interval_reached(u_map.interval_reached),
     .port_read(u_map.port_read),
     .port_forced(u_map.port_read && int'(u_map.read_wait) == akt_pkg::MapReadWait),
     .apply_valid(u_mask.apply_valid),
