@@ -1762,9 +1762,9 @@ cycle 102, out of the map, but that word still adds to its region's old
 interval count and can nominate its pixel. The word of cycle 100, which is
 tapped in cycle 103, is the first that the map counts.
 
-Synthesized alone at 2.5 ns (``make synth-monitor``), one monitor is 8,941
-cells with 1,509 registers and one register-file macro, and its worst
-register-to-register path has 614 ps of slack.
+Synthesized alone at 2.5 ns (``make synth-monitor``), one monitor is 8,604
+cells with 1,626 registers and one register-file macro, and its worst
+register-to-register path has 590 ps of slack.
 
 Downstream
 ~~~~~~~~~~

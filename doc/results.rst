@@ -146,8 +146,8 @@ on this release's RTL, the final tree.
      - ``make formal`` (monitor-conserve)
    * - Pixel monitor alone at 2,500 ps, its settings timed as register
        outputs
-     - 8,941 cells with one register-file macro, 1,509 registers, +555 ps
-       (+614 ps register to register)
+     - 8,604 cells with one register-file macro, 1,626 registers, +431 ps
+       (+590 ps register to register)
      - ``make synth-monitor``
    * - OCC read with the strobe stopped and a hit every cycle on the link,
        16 and 4 links (bound 24 cycles)
