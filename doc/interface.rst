@@ -713,7 +713,9 @@ Writing 1 to bit l of ``MAP_CLEAR`` clears link l's map. The clear is exact
 at the write. Afterwards the map counts every tapped hit of a word presented
 in cycle B of the write or later (see When a change applies), and no hit of
 an earlier word, whatever was inside the block at the time. It also restarts
-the link's interval counts (see Hot-pixel detection).
+the link's interval counts (see Hot-pixel detection) for the words of cycle B
+on. A hit of an earlier word adds to the interval count it found and can
+nominate its pixel, even when it is still inside the block at the clear.
 
 Reading the map
    The map has one read port, which the link's taps use first. An OCC read
