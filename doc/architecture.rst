@@ -556,6 +556,15 @@ three stages that extend an accept to its window. The stage-3 record goes to
 the rest of the unit, which makes the expiry test and holds the slots, the
 pins and the hand-off to the matcher.
 
+The intake's stall count takes each strobe with ``cmd_tready`` of the
+strobe's own cycle. It sees the strobe a cycle late, from the crossing
+counter's register, so it registers beside it whether ``cmd_tready`` was low
+out of the block reset. The count register then holds the run up to the
+cycle before last, and a transfer adds the strobe shown in its own cycle:
+the stall test compares the register with ORBIT_LEN - LATENCY and with one
+less, both kept in registers, and the strobe picks between the two results,
+so no adder stands before the compare.
+
 A trigger is in flight until its fragment's last beat has left the port, and
 its window stays pinned until then. The builder's frag_done frees the
 trigger's slot and queues the window for unpinning. The unpins run one window
@@ -709,10 +718,11 @@ the mask beat and a zero test of the rest, made at the transfer and
 registered with the first stage. It joins the bcid check at the second stage
 as the command error, which makes the trigger expired.
 
-The held word has a strobe count of its own. It is loaded with the stall
-count at the word's transfer and counts every strobe until the mask beat, and
-a held word also gets a stale bit in any cycle in which the block is not
-running. At the mask beat the stall test uses the held count instead of the
+The held word has a strobe count of its own. It is loaded with the count
+that the word's transfer takes and counts every strobe from that cycle to
+the cycle before the mask beat's, the last of them added at the mask beat's
+test as for the stall count, and a held word also gets a stale bit in any
+cycle in which the block is not running. At the mask beat the stall test uses the held count instead of the
 stall count, and a stale word makes the trigger expired. Without the held
 count, a word held back by full slots would clear the stall count at its
 own transfer and its mask beat would pass the test, so the extension could

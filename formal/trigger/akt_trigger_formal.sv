@@ -19,7 +19,7 @@ module akt_trigger_formal
     input logic [  UsedCellsW:0] cfg_buf_busy_level,
     input logic [  UsedCellsW:0] used_cells,
 
-    input logic                      strobe,
+    input logic                      xing_strobe,
     input logic                      loaded,
     input logic         [ BcidW-1:0] bcid,
     input logic         [OrbitW-1:0] orbit,
@@ -140,8 +140,16 @@ module akt_trigger_formal
   assign cfg.resync = '0;
   assign quota.used_cells = used_cells;
 
-  // Time base, collector and directory, free
-  assign xing.strobe = strobe;
+  // Time base, collector and directory, free. The crossing counter shows
+  // the port's strobe a cycle late, from a register that the block reset
+  // clears.
+  logic strobe_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    strobe_q <= !block_rst && xing_strobe;
+  end
+
+  assign xing.strobe = strobe_q;
   assign xing.loaded = loaded;
   assign xing.bcid = bcid;
   assign xing.orbit = orbit;
@@ -228,26 +236,29 @@ module akt_trigger_formal
     end
   end
 
-  // Stall rule. The stall count is of strobes while the port is shut, and a
-  // held command word adds the strobes of the cycles between its transfer
-  // and its mask beat's.
+  // Stall rule, on the port's strobe. A strobe counts when cmd_tready is low
+  // in its own cycle, out of the block reset, and a transfer takes the count
+  // of the run of such cycles before it. A held command word adds every
+  // strobe from its transfer's cycle to the cycle before its mask beat's.
   bcid_t stall_q;
   bcid_t held_stall_q;
   bcid_t stall_limit;
+  bcid_t word_stall;
   logic  stale;
 
   assign stall_limit = cfg_orbit_len - BcidW'(cfg_latency);
   assign stale = (pending_q ? held_stall_q : stall_q) >= stall_limit;
+  assign word_stall = xing_strobe && stall_q != '1 ? stall_q + 1'b1 : stall_q;
 
   always_ff @(posedge clk) begin
     if (block_rst || cmd_tready) begin
       stall_q <= '0;
-    end else if (strobe && stall_q != '1) begin
+    end else if (xing_strobe && stall_q != '1) begin
       stall_q <= stall_q + 1'b1;
     end
     if (beat && !pending_q) begin
-      held_stall_q <= stall_q;
-    end else if (strobe && held_stall_q != '1) begin
+      held_stall_q <= word_stall;
+    end else if (xing_strobe && held_stall_q != '1) begin
       held_stall_q <= held_stall_q + 1'b1;
     end
   end
@@ -359,6 +370,20 @@ module akt_trigger_formal
 
   assign held_right = !(tag_out && (disabled_q || stale_q)) || out.expired;
 
+  // The first stage of every command takes the stall rule exactly: expired
+  // when the counter was not loaded, the count reached the limit, or the
+  // command word was kept through a disable
+  logic stall_check_q = 1'b0;
+  logic stall_expect_q;
+  logic stall_right;
+
+  always_ff @(posedge clk) begin
+    stall_check_q <= complete;
+    stall_expect_q <= !loaded || stale || (pending_q && !clean_q);
+  end
+
+  assign stall_right = !stall_check_q || u_trigger.u_intake.s1_expired == stall_expect_q;
+
   assign events_right = stat.accept == accept_q && stat.roi_accept == roi_accept_q &&
       stat.cmd_unknown == unknown_q && stat.cmd_error == error_q[2] &&
       stat.cmd_held == pending_q;
@@ -374,6 +399,7 @@ module akt_trigger_formal
       a_mask_ready : assert (mask_ready);
 `ifdef HELD
       a_held : assert (held_right);
+      a_stall : assert (stall_right);
 `endif
     end
   end
@@ -406,9 +432,15 @@ module akt_trigger_formal
       u_trigger.u_intake.hold_bcid == word_q[CmdBcidLsb+:BcidW]);
   assign lemma_word[2] = !(pending_q && clean_q) || u_trigger.in_flight < TrigCountW'(MAX_TRIG);
   assign lemma_word[3] = !u_trigger.s3_valid || !u_trigger.s3_error || u_trigger.s3_expired;
-  assign lemma_word[4] = stall_q == u_trigger.u_intake.stall;
+  // The intake's registers hold the counts a strobe behind: its own strobe
+  // is the port's of the cycle before
+  bcid_t hold_shown;
+
+  assign hold_shown = xing.strobe && u_trigger.u_intake.hold_stall != '1 ?
+      u_trigger.u_intake.hold_stall + 1'b1 : u_trigger.u_intake.hold_stall;
+  assign lemma_word[4] = stall_q == u_trigger.u_intake.stall_next;
   assign lemma_word[5] = !pending_q ||
-      (u_trigger.u_intake.hold_stall == held_stall_q && u_trigger.u_intake.hold_stale == !clean_q);
+      (hold_shown == held_stall_q && u_trigger.u_intake.hold_stale == !clean_q);
   assign lemma_errors[0] = error_q[0] ==
       (u_trigger.u_intake.s1_valid && (u_trigger.u_intake.s1_mask_error || u_trigger.u_intake.s1_bcid >= cfg_orbit_len));
   assign lemma_errors[1] = error_q[1] == (u_trigger.u_intake.s2_valid && u_trigger.u_intake.s2_error);

@@ -8,7 +8,9 @@
 # command word survives the data-path reset but not the block reset. The
 # held task adds the expiry of a trigger taken past the stall limit, counting
 # the strobes a held command word waited, and of one whose command word was
-# held through a disable. The reach task shows the cases that matter.
+# held through a disable, and that the first stage's expired flag is the
+# stall rule exactly, each port strobe taken with cmd_tready of its own
+# cycle. The reach task shows the cases that matter.
 [tasks]
 framing
 links16

@@ -60,23 +60,41 @@ module akt_trigger_intake
   assign take_accept = (take_word && opcode == CMD_ACCEPT) || take_mask;
   assign take_unknown = take_word && opcode != CMD_ACCEPT && opcode != CMD_ROI_ACCEPT;
 
-  // Strobes while the command stream is held off. The count goes on through
-  // a disable, where the data path sits in reset, so only block_rst clears it.
+  // Strobes while the command stream is held off, each counted with
+  // cmd_tready of its own cycle. xing.strobe shows the port's strobe a cycle
+  // late, so shut_q keeps, a cycle late beside it, whether cmd_tready was low
+  // out of the block reset. stall counts the strobes of the run up to the
+  // cycle before last, and stall_next adds the one of the cycle before,
+  // which makes the count that a transfer in this cycle takes. The test
+  // compares stall with the limit and with the limit less one and lets
+  // xing.strobe pick, so no adder comes before a compare, and a limit of zero,
+  // which no enabled geometry has, expires every accept. The count goes on
+  // through a disable, where the data path sits in reset, so only block_rst
+  // clears it.
+  logic shut_q;
   logic [BcidW-1:0] stall;
+  logic [BcidW-1:0] stall_next;
   logic [BcidW-1:0] stall_limit;
+  logic [BcidW-1:0] stall_limit_less;
+  logic stall_limit_zero;
   logic stall_over;
 
-  assign stall_over = stall >= stall_limit;
+  assign stall_next = !shut_q ? '0 : xing.strobe && stall != '1 ? stall + 1'b1 : stall;
+  assign stall_over = stall_limit_zero ||
+      (shut_q && (xing.strobe ? stall >= stall_limit_less : stall >= stall_limit));
 
   always_ff @(posedge clk) begin
     stall_limit <= cfg.orbit_len - BcidW'(cfg.latency);
+    stall_limit_less <= cfg.orbit_len + ~BcidW'(cfg.latency);
+    stall_limit_zero <= cfg.orbit_len == BcidW'(cfg.latency);
   end
 
   always_ff @(posedge clk) begin
-    if (block_rst || cmd_tready) begin
+    shut_q <= !block_rst && !cmd_tready;
+    if (block_rst) begin
       stall <= '0;
-    end else if (xing.strobe && stall != '1) begin
-      stall <= stall + 1'b1;
+    end else begin
+      stall <= stall_next;
     end
   end
 
@@ -103,22 +121,25 @@ module akt_trigger_intake
   end
 
   // Age of the held word. The count starts from the stall count at the
-  // word's transfer and takes every strobe until the mask beat, because a
-  // word held back by full slots clears the stall count when it goes in.
-  // The stale bit marks a word kept through a disable, where a BC0 or an
-  // ORBIT_LEN write can move every bcid.
+  // word's transfer and takes every strobe from that transfer's cycle to the
+  // cycle before the mask beat's, because a word held back by full slots
+  // clears the stall count when it goes in. The register takes them up to
+  // the cycle before last, and the test adds the strobe of the cycle before
+  // as for the stall count. The stale bit marks a word kept through a
+  // disable, where a BC0 or an ORBIT_LEN write can move every bcid.
   logic [BcidW-1:0] hold_stall;
   logic hold_stale;
   logic hold_over;
 
-  assign hold_over = hold_stall >= stall_limit || hold_stale;
+  assign hold_over = stall_limit_zero || hold_stale ||
+      (xing.strobe ? hold_stall >= stall_limit_less : hold_stall >= stall_limit);
 
   always_ff @(posedge clk) begin
     if (block_rst) begin
       hold_stall <= '0;
       hold_stale <= 1'b0;
     end else if (take_roi_word) begin
-      hold_stall <= stall;
+      hold_stall <= stall_next;
       hold_stale <= 1'b0;
     end else if (roi_pending) begin
       if (xing.strobe && hold_stall != '1) begin

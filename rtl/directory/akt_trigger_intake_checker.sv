@@ -19,7 +19,6 @@ module akt_trigger_intake_checker
     input logic [BcidW-1:0] hold_bcid,
     input logic strobe,
     input logic loaded,
-    input logic [BcidW-1:0] stall,
     input logic [BcidW-1:0] stall_limit,
     input logic [BcidW-1:0] hold_stall,
     input logic hold_stale,
@@ -86,6 +85,29 @@ module akt_trigger_intake_checker
   a_block_reset_clears :
   assert property (@(posedge clk) block_rst |=> !roi_pending);
 
+  // Stall rule, counted here without saturation. strobe is the port's strobe
+  // a cycle late, so a strobe counts when cmd_tready was low, out of the
+  // block reset, in the cycle before the one that shows it. low_count is the
+  // count that a transfer in this cycle takes: the strobes of the run of such
+  // cycles that ends in the cycle before. A held word adds every strobe from
+  // its transfer's cycle to the cycle before its mask beat's.
+  logic shut_before;
+  logic [31:0] low_seen;
+  logic [31:0] low_count;
+  logic [31:0] held_seen;
+  logic [31:0] held_count;
+  logic [BcidW-1:0] low_capped;
+
+  assign low_count = shut_before ? low_seen + 32'(strobe) : '0;
+  assign held_count = held_seen + 32'(strobe);
+  assign low_capped = low_count > 32'(BcidW'('1)) ? '1 : BcidW'(low_count);
+
+  always_ff @(posedge clk) begin
+    shut_before <= !block_rst && !cmd_tready;
+    low_seen <= block_rst ? '0 : low_count;
+    held_seen <= take && !roi_pending && opcode == CMD_ROI_ACCEPT ? low_count : held_count;
+  end
+
   // Age of the held word: the stall count at the word, then every strobe
   // until the mask beat, and a stale bit for a disable in between
   logic [BcidW-1:0] hold_stepped;
@@ -93,13 +115,13 @@ module akt_trigger_intake_checker
   logic accept_over;
 
   assign hold_stepped = strobe && hold_stall != '1 ? hold_stall + 1'b1 : hold_stall;
-  assign mask_over = !loaded || hold_stall >= stall_limit || hold_stale;
-  assign accept_over = !loaded || stall >= stall_limit;
+  assign mask_over = !loaded || held_count >= 32'(stall_limit) || hold_stale;
+  assign accept_over = !loaded || low_count >= 32'(stall_limit);
 
   a_hold_count_load :
   assert property (@(posedge clk) disable iff (block_rst)
       take && !roi_pending && opcode == CMD_ROI_ACCEPT |=> hold_stall == $past(
-      stall
+      low_capped
   ) && !hold_stale);
 
   a_hold_count_step :
@@ -162,7 +184,6 @@ bind akt_trigger_intake akt_trigger_intake_checker #(
     .hold_bcid(hold_bcid),
     .strobe(xing.strobe),
     .loaded(xing.loaded),
-    .stall(stall),
     .stall_limit(stall_limit),
     .hold_stall(hold_stall),
     .hold_stale(hold_stale),

@@ -220,7 +220,12 @@ class Bench:
         self.roi_word = None
         self.take_events = (0, 0, 0)
         self.prev_take_events = (0, 0, 0)
+        # The stall count that a transfer in this cycle takes, and whether cmd_tready was low in the cycle before,
+        # out of the block reset
         self.stall = 0
+        self.shut_before = False
+        # Strobe, cmd_tready and block reset of each cycle, as driven and sampled, while a scenario asks for them
+        self.port_log = None
         self.in_flight = 0
         self.next_ident = 0x5000
         self.triggers = []
@@ -510,6 +515,9 @@ class Bench:
         dut = self.dut
         cfg = self.cfg
 
+        self.count_stall()
+        if self.port_log is not None:
+            self.port_log[self.cycle] = (self.strobe, int(dut.cmd_tready.value), self.block_rst)
         if self.rst or self.block_rst:
             if str(dut.cmd_tready.value) != "0":
                 self.error("cmd_tready not low in reset")
@@ -527,11 +535,10 @@ class Bench:
             self.check_cmd_held()
             # Only the block reset clears the stall count and a waiting command word
             if self.block_rst:
-                self.stall = 0
                 self.roi_word = None
+                self.shut_before = False
             else:
-                if self.strobe:
-                    self.stall = min(self.stall + 1, 4095)
+                self.shut_before = True
                 self.age_roi_word()
             return
 
@@ -720,11 +727,14 @@ class Bench:
         for trigger in self.frag_pulses:
             self.in_flight -= 1
             del self.live_slots[trigger.slot]
-        if model_ready:
-            self.stall = 0
-        elif self.strobe:
-            self.stall = min(self.stall + 1, 4095)
+        self.shut_before = not tready
         self.age_roi_word()
+
+    def count_stall(self):
+        """The stall count that a transfer in this cycle takes: the strobes of the cycles before this one while
+        cmd_tready was low in each, out of the block reset. The bench drives the crossing counter's outputs, whose
+        strobe in this cycle is the port's strobe of the cycle before, so it counts with cmd_tready of that cycle."""
+        self.stall = min(self.stall + int(self.strobe), 4095) if self.shut_before else 0
 
     def check_cmd_held(self):
         """cmd_held is set from the cycle after the command word's transfer until its mask beat's."""
@@ -739,7 +749,9 @@ class Bench:
                 self.counts["cmd_held_disabled"] += 1
 
     def age_roi_word(self):
-        """Strobes and disabled cycles between the two beats, the cycle of the word's transfer left out."""
+        """Strobes and disabled cycles after the word's transfer. The strobes shown up to the cycle before the mask
+        beat's are those of the port from the word's cycle to two cycles before the mask beat's, and the mask beat
+        adds the one its own cycle shows."""
         word = self.roi_word
         if word is None or word.taken_cycle == self.cycle:
             return
@@ -782,7 +794,7 @@ class Bench:
         trigger.now_linear = self.now_linear
         trigger.loaded = self.loaded
         trigger.port_stall = self.stall
-        trigger.stall = self.stall if hold is None else hold.hold_stall
+        trigger.stall = self.stall if hold is None else min(hold.hold_stall + int(self.strobe), 4095)
         trigger.stale = hold is not None and hold.hold_stale
         trigger.error = trigger.bcid >= cfg.orbit_len
         trigger.roi = mask is not None
@@ -1668,6 +1680,218 @@ async def stall_through_datapath_reset(dut):
     assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
 
 
+def stall_rule(bench, trigger):
+    """The stall count of the specification, worked from the bench's log alone: every strobe in the run of cycles
+    with cmd_tready low, out of the block reset, that ends in the cycle before the transfer, and for a
+    region-of-interest accept the strobes from its command word's transfer to the cycle before its mask beat's.
+    The bench drives the crossing counter's outputs, which show the port's strobe of cycle c in cycle c + 1, so
+    the strobe of cycle c is the one logged in cycle c + 1 and is judged with cmd_tready logged in cycle c."""
+    log = bench.port_log
+    start = trigger.word_cycle if trigger.roi else trigger.accept_cycle
+    count = 0
+    cycle = start - 1
+    while cycle in log and not log[cycle][1] and not log[cycle][2]:
+        count += log[cycle + 1][0]
+        cycle -= 1
+    if trigger.roi:
+        count += sum(log[cycle + 1][0] for cycle in range(start, trigger.accept_cycle))
+    return count
+
+
+async def run_to(bench, cycle):
+    """Runs until the inputs of the given cycle are the next to be driven."""
+    while bench.cycle < cycle:
+        await bench.tick()
+
+
+def now_at(bench, cycle):
+    """NOW as the bench will show it in a later cycle, from its strobe schedule."""
+    cfg = bench.cfg
+    ahead = 0 if cycle < bench.next_strobe else (cycle - bench.next_strobe) // cfg.period + 1
+    return wrap(bench.now + ahead)
+
+
+async def expiry_checked(bench, trigger, count, expired, what):
+    """Waits for the trigger's hand-off and checks it against the rule worked from the log and against the
+    count the scenario planned."""
+    await bench.wait_until(lambda: trigger.hand_cycle is not None, 20000, f"{what}: hand-off")
+    if trigger.hand_cycle is None:
+        return
+    seen = stall_rule(bench, trigger)
+    if seen != count:
+        bench.error(f"{what}: {seen} strobes counted from the log, {count} planned, so the case is not the one meant")
+    if trigger.expired != (seen >= bench.cfg.stall_limit):
+        bench.error(f"{what}: expired {trigger.expired} after {seen} strobes with cmd_tready low, limit "
+                    f"{bench.cfg.stall_limit}")
+    if trigger.expired != expired:
+        bench.error(f"{what}: expired {trigger.expired}, {expired} expected")
+    bench.counts[f"own_cycle {what}"] = int(trigger.expired)
+
+
+async def disabled_run(bench, roi, case):
+    """cmd_tready low through a disable for a run of strobes, and an accept, or a region-of-interest accept naming
+    every link, presented in the run and taken in the first cycle of the enable, the mask beat in the cycle after.
+
+    In case "last" the run holds ORBIT_LEN - LATENCY strobes, the last one in the run's last cycle, and the
+    accept is expired. In case "before" the strobe of the cycle before the run, the last with cmd_tready high, is
+    left out, the run holds one strobe fewer than the limit, and the accept is not expired. In case "taken" the
+    run holds one strobe fewer than the limit and a strobe comes in the transfer's own cycle: an accept is not
+    expired, and a region-of-interest accept counts that strobe, as NOW has moved on by it at its mask beat, and
+    is expired. The accept names the crossing before NOW at its last beat, so no other rule can expire it."""
+    cfg = bench.cfg
+    period = cfg.period
+    limit = cfg.stall_limit
+    await bench.wait_until(lambda: bench.in_flight == 0 and not bench.cmd_queue and bench.cmd_current is None,
+                           20000, "idle unit")
+    # A cycle in which the bench shows a strobe, the port's of the cycle before
+    strobe = bench.next_strobe + 2 * period
+    if case == "last":
+        # the run's strobes are shown from cycle strobe to the transfer's cycle
+        shut = strobe - 3
+        take = strobe + (limit - 1) * period
+        count = limit
+    elif case == "before":
+        # the strobe shown in the run's first cycle is that of the cycle before it
+        shut = strobe
+        take = strobe + (limit - 1) * period + 2
+        count = limit - 1
+    else:
+        # the run's strobes are shown from cycle strobe on, and the transfer's own in the cycle after it
+        shut = strobe - 3
+        take = strobe + (limit - 1) * period - 1
+        count = limit if roi else limit - 1
+    await run_to(bench, shut)
+    bench.run_on = False
+    await run_to(bench, shut + 2)
+    mask = (1 << cfg.banks) - 1
+    crossing = wrap(now_at(bench, take + (1 if roi else 0)) - 1)
+    if roi:
+        trigger = bench.queue_roi_accept(bench.bcid_of(crossing), mask, 1)
+    else:
+        trigger = bench.queue_accept(bench.bcid_of(crossing), 1)
+    await run_to(bench, take)
+    bench.run_on = True
+    await bench.wait_until(lambda: trigger.accept_cycle is not None, 20, "transfer after the enable")
+    taken = trigger.word_cycle if roi else trigger.accept_cycle
+    if taken != take:
+        bench.error(f"{trigger}: taken in cycle {taken}, planned {take}")
+    what = {"last": "last strobe before the transfer", "before": "strobe before the run",
+            "taken": "strobe in the transfer's cycle"}[case]
+    await expiry_checked(bench, trigger, count, count >= limit, f"{'roi accept' if roi else 'accept'}, {what}")
+    await bench.wait_until(lambda: trigger.done, 20000, "trigger after the disable")
+
+
+async def full_run(bench, roi, second):
+    """cmd_tready low while MAX_TRIG triggers are in flight, ended by a fragment in the run's last cycle, and an
+    accept or a region-of-interest accept taken in the first cycle with cmd_tready high.
+
+    With second unset, the accept that fills the last slot is taken in a cycle with a strobe, and the run holds
+    one strobe, so the accept after it is not expired. With second set, the run holds two strobes, the second
+    in its last cycle, so the accept after it is expired."""
+    cfg = bench.cfg
+    period = cfg.period
+    await bench.wait_until(lambda: bench.in_flight == 0 and not bench.cmd_queue and bench.cmd_current is None,
+                           20000, "idle unit")
+    # Erroneous holders, which pin nothing, ready to end their fragments
+    holders = []
+    for _ in range(cfg.max_trig - 1):
+        holder = bench.queue_accept(cfg.orbit_len, 0, want_expired=True)
+        holder.hold_frag_done = True
+        holders.append(holder)
+    await bench.wait_until(lambda: all(h.frag_due is not None and h.frag_due < bench.cycle for h in holders),
+                           20000, "holders handed off")
+    # A cycle in which the bench shows a strobe, the port's of the cycle before
+    strobe = bench.next_strobe + 3 * period
+    if second:
+        # the run's strobes are shown in cycles strobe - period and strobe, the transfer's cycle
+        fill = strobe - 2 * period + 1
+        take = strobe
+    else:
+        # the filler's own strobe is shown in cycle strobe, the run's one in strobe + period
+        fill = strobe - 1
+        take = strobe + period + 2
+    filler = bench.queue_accept(bench.bcid_of(now_at(bench, fill)), 0, at_cycle=fill)
+    filler.hold_frag_done = True
+    await run_to(bench, fill + 2)
+    if bench.in_flight != cfg.max_trig:
+        bench.error(f"{bench.in_flight} triggers in flight after the filler, {cfg.max_trig} planned")
+    # The fragment ends in the run's last cycle, so cmd_tready rises in the cycle of the transfer
+    mask = (1 << cfg.banks) - 1
+    crossing = now_at(bench, take + (1 if roi else 0))
+    if roi:
+        trigger = bench.queue_roi_accept(bench.bcid_of(crossing), mask, 1)
+    else:
+        trigger = bench.queue_accept(bench.bcid_of(crossing), 1)
+    await run_to(bench, take - 1)
+    holders[0].hold_frag_done = False
+    await bench.wait_until(lambda: trigger.accept_cycle is not None, 20, "transfer after the fragment")
+    taken = trigger.word_cycle if roi else trigger.accept_cycle
+    if taken != take:
+        bench.error(f"{trigger}: taken in cycle {taken}, planned {take}")
+    kind = "roi accept" if roi else "accept"
+    await expiry_checked(bench, trigger, 2 if second else 1, second,
+                         f"{kind}, {'two strobes' if second else 'one strobe'} after a full set")
+    for holder in holders + [filler]:
+        holder.hold_frag_done = False
+    await bench.wait_until(lambda: trigger.done and filler.done and all(h.done for h in holders), 20000,
+                           "triggers after the full set")
+
+
+async def own_cycle_start(dut, seed, orbit_len, latency, window, offset, margin):
+    cfg = Config(dut)
+    cfg.orbit_len = orbit_len
+    cfg.latency = latency
+    cfg.window = window
+    cfg.offset = offset
+    cfg.margin = margin
+    cfg.retention = latency + window + margin
+    cfg.stall_limit = orbit_len - latency
+    assert cfg.period >= 4, "the scenarios need a strobe period of 4 cycles or more"
+    bench = await start(dut, cfg, seed)
+    bench.bc0_pending = True
+    await bench.wait_until(lambda: bench.loaded, 200, "BC0")
+    await random_traffic(bench, cfg.retention + 8)
+    bench.port_log = {}
+    return bench
+
+
+async def own_cycle_finish(dut, bench, cases):
+    await drain(bench)
+    bench.final_checks()
+    for key in sorted(bench.counts):
+        if key.startswith("own_cycle"):
+            dut._log.info("%s: %d", key, bench.counts[key])
+    if sum(1 for key in bench.counts if key.startswith("own_cycle")) != cases:
+        bench.error("not every case ran")
+    assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
+
+
+@cocotb.test()
+async def stall_strobes_by_their_own_cycle(dut):
+    """Each strobe counts with cmd_tready of its own cycle. ORBIT_LEN 60 and LATENCY 20 make the limit 40: a
+    disable whose run of strobes ends with the 40th in the cycle before the transfer expires the accept, and one
+    whose strobe of the cycle before it, the last with cmd_tready high, would have made 40 does not. Both for an
+    accept and for a region-of-interest accept naming every link, and a strobe in the cycle of the command word's
+    transfer, which the held count takes."""
+    bench = await own_cycle_start(dut, cocotb.RANDOM_SEED + 1200, 60, 20, 1, 0, 8)
+    for roi in (False, True):
+        for case in ("last", "before", "taken"):
+            await disabled_run(bench, roi, case)
+    await own_cycle_finish(dut, bench, 6)
+
+
+@cocotb.test()
+async def stall_strobes_by_their_own_cycle_short_orbit(dut):
+    """Each strobe counts with cmd_tready of its own cycle, in plain traffic at ORBIT_LEN 3 and LATENCY 1, a limit
+    of 2: an accept taken in a strobe's cycle and a run of one strobe do not expire the next accept, and a run of
+    two strobes, the second in its last cycle, does. Both for an accept and for a region-of-interest accept."""
+    bench = await own_cycle_start(dut, cocotb.RANDOM_SEED + 1300, 3, 1, 1, 0, 0)
+    for roi in (False, True):
+        for second in (False, True):
+            await full_run(bench, roi, second)
+    await own_cycle_finish(dut, bench, 4)
+
+
 # Region-of-interest accepts
 
 async def room(bench):
@@ -1918,6 +2142,8 @@ async def roi_word_through_resets(dut):
         trigger = bench.queue_roi_accept(bench.bcid_of(bench.now), 0x3, 1, gap=1000000,
                                          want_expired=want_expired)
         await bench.wait_until(lambda: bench.roi_word is not None, 200, "roi command word")
+        # The held count also takes the strobe of the word's own cycle, which the bench shows in the next
+        word_strobe = int(bench.next_strobe == bench.cycle)
         bench.cmd_queue[0].gap = 0
         bench.run_on = False
         await bench.run(3)
@@ -1928,8 +2154,9 @@ async def roi_word_through_resets(dut):
         bench.rst = False
         bench.run_on = True
         await bench.wait_until(lambda: trigger.accept_cycle is not None, 20, "mask beat after the enable")
-        if trigger.stall != strobes or not trigger.stale:
-            bench.error(f"mask beat taken after {trigger.stall} strobes, stale {trigger.stale}, meant {strobes}")
+        if trigger.stall != strobes + word_strobe or not trigger.stale:
+            bench.error(f"mask beat taken after {trigger.stall} strobes, stale {trigger.stale}, meant "
+                        f"{strobes + word_strobe}")
         if bench.counts["cmd_held_disabled"] == held_disabled:
             bench.error("cmd_held not seen while disabled")
         await bench.wait_until(lambda: trigger.done, 20000, "trigger across the disable")
