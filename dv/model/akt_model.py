@@ -431,8 +431,10 @@ class Record:
     is sampled at the edge that ends it. strobes holds (cycle, bc0), words
     (cycle, link, header, error, data), writes (cycle, addr, data, strb, b) at
     the cycle both write channels completed, with b the first cycle of its
-    BVALID (None when not seen), commands (cycle, word, low_strobes), and
-    fragment_ends the cycle of each port's last beats in port order.
+    BVALID (None when not seen), commands (cycle, word, low_strobes), with
+    low_strobes the strobes of the run of cycles before the transfer in each
+    of which cmd_tready was low, and fragment_ends the cycle of each port's
+    last beats in port order.
     """
 
     def __init__(self):
@@ -1668,10 +1670,11 @@ class Model:
         which is always taken as the mask and completes the command in its own cycle."""
         if self.held_word is not None:
             first, self.held_word = self.held_word, None
-            # the held count adds the strobes of the cycles strictly between the two transfers
-            inside = sum(1 for strobe in self.word_strobes if self.word_cycle < strobe < cycle)
-            stall = (self.word_low + inside, self.word_low + inside)
-            return self.command(cycle, first, low_strobes, mask=word, stall=stall, stale=self.word_stale)
+            # the held count adds the strobes from the word's transfer cycle to the cycle before the mask beat's,
+            # every one that moved NOW before the mask beat
+            inside = sum(1 for strobe in self.word_strobes if self.word_cycle <= strobe < cycle)
+            return self.command(cycle, first, low_strobes, mask=word, stall=self.word_low + inside,
+                                stale=self.word_stale)
         if word >> 60 == OPCODE_ROI_ACCEPT:
             self.held_word = word
             self.word_cycle = cycle
@@ -1688,8 +1691,9 @@ class Model:
         self.glb["ACCEPTS"].add()
         if mask is not None:
             self.glb["ROI_ACCEPTS"].add()
-        least, most = stall if stall is not None else (low_strobes, low_strobes)
-        trigger = Trigger(len(self.triggers), cycle, word, least, mask, self.num_links)
+        if stall is None:
+            stall = low_strobes
+        trigger = Trigger(len(self.triggers), cycle, word, stall, mask, self.num_links)
         self.triggers.append(trigger)
         trigger.window = self.regs["WINDOW"]
         trigger.offset = self.regs["OFFSET"]
@@ -1714,15 +1718,12 @@ class Model:
             trigger.last = trigger.first + trigger.window - 1
             trigger.complete_xing = trigger.last + self.regs["LATE_MARGIN"] + 1
             limit = orbit_len - self.regs["LATENCY"]
-            if least > limit:
+            if stall >= limit:
                 trigger.expired = True
                 trigger.notes.append("cmd_tready low too long")
             elif stale:
                 trigger.expired = True
                 trigger.notes.append("command word kept through a disable")
-            elif most >= limit - 1:
-                trigger.expired_either = True
-                trigger.notes.append("cmd_tready low near the limit")
             elif trigger.first < self.e:
                 trigger.expired = True
                 trigger.notes.append("window before e")

@@ -231,20 +231,53 @@ def stall_trigger(word_cycle, mask_cycle, low_at_word, low_at_mask=0):
 
 
 def test_stall_count_runs_from_the_command_word():
-    """The stall test uses the count at the command word plus every strobe until the mask beat."""
+    """The stall test uses the count at the command word plus every strobe from the word's transfer cycle to the
+    cycle before the mask beat's, and the limit of 80 expires the command."""
     assert "cmd_tready low too long" in stall_trigger(1500, 1501, 81).notes
     assert "cmd_tready low too long" in stall_trigger(1500, 1501, 90, low_at_mask=0).notes
     # 85 strobes while the master held the mask beat back
     assert "cmd_tready low too long" in stall_trigger(1500, 2352, 0).notes
     quick = stall_trigger(1500, 1501, 0)
     assert not quick.expired and not quick.expired_either, quick.notes
-    # 79 strobes, one short of the limit, may go either way as for an accept
+    # 79 strobes, one short of the limit, and 80, at it
     near = stall_trigger(1500, 2292, 0)
-    assert not near.expired and near.expired_either, near.notes
-    assert near.low_strobes == 79
-    # the strobes of the two transfer cycles are not counted
+    assert near.low_strobes == 79 and not near.expired and not near.expired_either, near.notes
+    at = stall_trigger(1500, 2302, 0)
+    assert at.low_strobes == 80 and at.notes == ["cmd_tready low too long"]
+    # the strobe of the word's own cycle is counted, that of the mask beat's is not
     edges = stall_trigger(1505, 2295, 0)
-    assert edges.low_strobes == 78 and not edges.expired_either, edges.notes
+    assert edges.low_strobes == 79 and not edges.expired and not edges.expired_either, edges.notes
+    edges = stall_trigger(1505, 2305, 0)
+    assert edges.low_strobes == 80 and edges.notes == ["cmd_tready low too long"]
+
+
+def test_strobe_of_the_word_cycle_counts():
+    """A command word taken after 79 strobes with cmd_tready low, in a cycle with a strobe, and its mask beat in
+    the next cycle: NOW has moved on by that strobe at the mask beat, so the count is 80 and the command is
+    expired. Without the strobe in the word's cycle the count stays at 79."""
+    expired = stall_trigger(1505, 1506, 79)
+    assert expired.low_strobes == 80 and expired.notes == ["cmd_tready low too long"]
+    live = stall_trigger(1500, 1501, 79)
+    assert live.low_strobes == 79 and not live.expired and not live.expired_either, live.notes
+
+
+def stall_accept(cycle, low_strobes):
+    """An accept of the crossing 21 before NOW, taken in the given cycle after low_strobes strobes with
+    cmd_tready low, at ORBIT_LEN 100 and LATENCY 20."""
+    model, writes = enabled_model()
+    record = small_record(writes, [], strobes=range(5, 3000, 10))
+    now = (cycle + 4) // 10
+    record.commands = [(cycle, command_word(9, (now - 21) % 100, PHYS), low_strobes)]
+    return model.run(record).triggers[0]
+
+
+def test_stall_limit_is_exact_for_an_accept():
+    """The testbench counts each strobe with cmd_tready of its own cycle, so the count an accept carries is
+    exact: 80 strobes, the limit, expire it, and 79 leave it live with no doubt either way."""
+    at = stall_accept(1501, 80)
+    assert at.notes == ["cmd_tready low too long"] and at.expired
+    below = stall_accept(1501, 79)
+    assert not below.expired and not below.expired_either, below.notes
 
 
 def test_reset_discards_the_command_word():
