@@ -444,8 +444,8 @@ covers it.
      - A long gap between the two beats with ``cmd_tready`` high picks the
        next lap, although the block knows when the command started.
      - low
-     - The held count takes every strobe between the two transfers,
-       whatever ``cmd_tready`` does.
+     - The held count takes every strobe from the command word's cycle to
+       the cycle before the mask beat's, whatever ``cmd_tready`` does.
      - ``roi_gap_at_stall_limit`` (directory unit);
        ``test_roi_mask_beat_held_back`` (top)
    * - 44

@@ -975,8 +975,9 @@ when any of these holds:
   only ``rst`` and a cycle with ``cmd_tready`` high clear it, so an accept
   held across a disable and the next enable is caught too. For a
   region-of-interest accept the count is the one at the transfer of its
-  command word plus every strobe in the cycles between that transfer and the
-  transfer of its mask beat, whatever ``cmd_tready`` does in between
+  command word plus every strobe from the cycle of that transfer to the cycle
+  before the transfer of its mask beat, whatever ``cmd_tready`` does in
+  between
 * it is a region-of-interest accept whose command word was kept through any
   cycle in which the block was disabled
 * its window's first crossing was collected, or is before e, at its

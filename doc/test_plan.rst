@@ -423,10 +423,16 @@ build, and the register unit's monitor tests run at 16, 8 and 4 links.
      - ``akt_trigger_unit_cover.c_cmd_error``
    * - F31
      - Expiry after cmd_tready was low for ORBIT_LEN - LATENCY strobes,
-       also across a disable
+       also across a disable, each strobe taken with cmd_tready of its own
+       cycle
      - ``test_accept_after_long_backpressure_expires`` (top); ``smoke``,
-       ``stall_through_datapath_reset`` (directory unit)
-     - ``akt_trigger_unit_cover.c_expired``
+       ``stall_through_datapath_reset``, ``stall_strobes_by_their_own_cycle``,
+       ``stall_strobes_by_their_own_cycle_short_orbit`` (directory unit);
+       ``test_stall_limit_is_exact_for_an_accept`` (model); ``trigger-held``
+       (formal)
+     - ``akt_trigger_unit_cover.c_expired``,
+       ``akt_trigger_intake_cover.c_limit_by_the_last_strobe``,
+       ``akt_trigger_intake_cover.c_strobe_before_the_run``
    * - F32
      - Expiry when the window's first crossing was collected or is before e,
        or when the accept came at a lag of 2\ :sup:`31` - 16 or more or after
@@ -701,14 +707,17 @@ build, and the register unit's monitor tests run at 16, 8 and 4 links.
        ``akt_match_frontend_checker.c_roi_expired``
    * - F62
      - The stall count of a region-of-interest accept is the count at its
-       command word plus the strobes of the cycles between its two transfers,
-       and STATUS.CMD_HELD is set while the word is kept
+       command word plus the strobes from the command word's cycle to the
+       cycle before the mask beat's, and STATUS.CMD_HELD is set while the
+       word is kept
      - ``test_roi_command_word_after_long_stall``,
        ``test_roi_mask_beat_held_back`` (top, roi16, roi8 and roi4);
-       ``test_stall_count_runs_from_the_command_word`` (model);
-       ``roi_word_held_back_by_full_slots``, ``roi_gap_at_stall_limit``
-       (directory unit); ``cmd_held_read_sample``, ``status_fields`` (regs
-       unit); ``trigger-held`` (formal)
+       ``test_stall_count_runs_from_the_command_word``,
+       ``test_strobe_of_the_word_cycle_counts`` (model);
+       ``roi_word_held_back_by_full_slots``, ``roi_gap_at_stall_limit``,
+       ``stall_strobes_by_their_own_cycle`` (directory unit);
+       ``cmd_held_read_sample``, ``status_fields`` (regs unit);
+       ``trigger-held`` (formal)
      - ``akt_trigger_intake_cover.c_roi_word_after_long_stall``,
        ``akt_trigger_intake_cover.c_roi_hold_count_at_limit``,
        ``akt_trigger_intake_cover.c_roi_hold_count_below_limit``
