@@ -1670,8 +1670,8 @@ class Model:
             first, self.held_word = self.held_word, None
             # the held count adds the strobes of the cycles strictly between the two transfers
             inside = sum(1 for strobe in self.word_strobes if self.word_cycle < strobe < cycle)
-            stall = (self.word_low + inside, self.word_low + inside)
-            return self.command(cycle, first, low_strobes, mask=word, stall=stall, stale=self.word_stale)
+            return self.command(cycle, first, low_strobes, mask=word, stall=self.word_low + inside,
+                                stale=self.word_stale)
         if word >> 60 == OPCODE_ROI_ACCEPT:
             self.held_word = word
             self.word_cycle = cycle
@@ -1688,8 +1688,8 @@ class Model:
         self.glb["ACCEPTS"].add()
         if mask is not None:
             self.glb["ROI_ACCEPTS"].add()
-        least, most = stall if stall is not None else (low_strobes, low_strobes)
-        trigger = Trigger(len(self.triggers), cycle, word, least, mask, self.num_links)
+        stalled = stall if stall is not None else low_strobes
+        trigger = Trigger(len(self.triggers), cycle, word, stalled, mask, self.num_links)
         self.triggers.append(trigger)
         trigger.window = self.regs["WINDOW"]
         trigger.offset = self.regs["OFFSET"]
@@ -1714,15 +1714,12 @@ class Model:
             trigger.last = trigger.first + trigger.window - 1
             trigger.complete_xing = trigger.last + self.regs["LATE_MARGIN"] + 1
             limit = orbit_len - self.regs["LATENCY"]
-            if least > limit:
+            if stalled >= limit:
                 trigger.expired = True
                 trigger.notes.append("cmd_tready low too long")
             elif stale:
                 trigger.expired = True
                 trigger.notes.append("command word kept through a disable")
-            elif most >= limit - 1:
-                trigger.expired_either = True
-                trigger.notes.append("cmd_tready low near the limit")
             elif trigger.first < self.e:
                 trigger.expired = True
                 trigger.notes.append("window before e")

@@ -238,13 +238,31 @@ def test_stall_count_runs_from_the_command_word():
     assert "cmd_tready low too long" in stall_trigger(1500, 2352, 0).notes
     quick = stall_trigger(1500, 1501, 0)
     assert not quick.expired and not quick.expired_either, quick.notes
-    # 79 strobes, one short of the limit, may go either way as for an accept
+    # 79 strobes, one short of the limit, and 80, at it
     near = stall_trigger(1500, 2292, 0)
-    assert not near.expired and near.expired_either, near.notes
-    assert near.low_strobes == 79
+    assert near.low_strobes == 79 and not near.expired and not near.expired_either, near.notes
+    at = stall_trigger(1500, 2302, 0)
+    assert at.low_strobes == 80 and at.expired and "cmd_tready low too long" in at.notes
     # the strobes of the two transfer cycles are not counted
     edges = stall_trigger(1505, 2295, 0)
     assert edges.low_strobes == 78 and not edges.expired_either, edges.notes
+
+
+def stall_accept(low_strobes):
+    model, writes = enabled_model()
+    record = small_record(writes, [], strobes=range(5, 3000, 10))
+    now = (1500 + 5) // 10
+    record.commands = [(1500, command_word(9, (now - 21) % 100, PHYS), low_strobes)]
+    return model.run(record).triggers[0]
+
+
+@pytest.mark.parametrize("low_strobes, expired", [(78, False), (79, False), (80, True), (81, True)])
+def test_accept_expires_at_the_stall_limit(low_strobes, expired):
+    """With ORBIT_LEN 100 and LATENCY 20 an accept taken after 80 strobes with cmd_tready low is expired, and one
+    taken after 79 is not. Neither may go the other way."""
+    trigger = stall_accept(low_strobes)
+    assert trigger.expired == expired and not trigger.expired_either, trigger.notes
+    assert ("cmd_tready low too long" in trigger.notes) == expired
 
 
 def test_reset_discards_the_command_word():
