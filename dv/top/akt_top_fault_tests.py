@@ -269,7 +269,7 @@ async def test_short_reset_clears_every_counter(dut):
 @cocotb.test()
 async def test_short_reset_while_a_bank_reads_an_error(dut):
     """A double error injected into the first hit of a bank, one accept over that crossing, and rst for one cycle
-    8 to 40 cycles after the accept, a span that holds the cycles in which the bank reads the cell. ECC_CAPTURE
+    2 to 40 cycles after the accept, a span that holds the cycles in which the bank reads the cell. ECC_CAPTURE
     read in the first cycle after the reset and 30 cycles later must be 0, and the bank counters must read as the
     model gives them."""
     links = len(dut.link_valid)
@@ -278,7 +278,7 @@ async def test_short_reset_while_a_bank_reads_an_error(dut):
     arm = inject_word(bank, DATA, 3, 7)
     env = None
     watch = None
-    delays = range(8, 41, knob("AKT_FAULT_ECC_STEP", 2))
+    delays = range(2, 41, knob("AKT_FAULT_ECC_STEP", 1))
     for index, delay in enumerate(delays):
         scenario = Scenario(links, 700, seed_of(320 + index), orbit_len=400, latency=6, window=2, offset=0,
                             late_margin=2, bc0_xing=2, period=40)
