@@ -280,6 +280,15 @@ def test_stall_limit_is_exact_for_an_accept():
     assert not below.expired and not below.expired_either, below.notes
 
 
+@pytest.mark.parametrize("low_strobes, expired", [(78, False), (79, False), (80, True), (81, True)])
+def test_accept_expires_at_the_stall_limit(low_strobes, expired):
+    """With ORBIT_LEN 100 and LATENCY 20 an accept taken after 80 strobes with cmd_tready low is expired, and one
+    taken after 79 is not. Neither may go the other way."""
+    trigger = stall_accept(1500, low_strobes)
+    assert trigger.expired == expired and not trigger.expired_either, trigger.notes
+    assert ("cmd_tready low too long" in trigger.notes) == expired
+
+
 def test_reset_discards_the_command_word():
     """A new model is a new reset period: a mask beat first in it is a command word of opcode 0, unknown."""
     model, writes = enabled_model()
