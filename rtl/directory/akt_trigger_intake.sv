@@ -60,17 +60,12 @@ module akt_trigger_intake
   assign take_accept = (take_word && opcode == CMD_ACCEPT) || take_mask;
   assign take_unknown = take_word && opcode != CMD_ACCEPT && opcode != CMD_ROI_ACCEPT;
 
-  // Strobes while the command stream is held off, each counted with
-  // cmd_tready of its own cycle. xing.strobe shows the port's strobe a cycle
-  // late, so shut_q keeps, a cycle late beside it, whether cmd_tready was low
-  // out of the block reset. stall counts the strobes of the run up to the
-  // cycle before last, and stall_next adds the one of the cycle before,
-  // which makes the count that a transfer in this cycle takes. The test
-  // compares stall with the limit and with the limit less one and lets
-  // xing.strobe pick, so no adder comes before a compare, and a limit of zero,
-  // which no enabled geometry has, expires every accept. The count goes on
-  // through a disable, where the data path sits in reset, so only block_rst
-  // clears it.
+  // Strobes while the command stream is held off, each judged with
+  // cmd_tready of its own cycle. xing.strobe comes a cycle late, so shut_q
+  // delays cmd_tready to match, and a transfer takes stall_next, which adds
+  // the strobe of the cycle before. The test picks between compares with two
+  // registered limits to keep the add off its path. Only block_rst clears the
+  // count, so it runs on through a disable.
   logic shut_q;
   logic [BcidW-1:0] stall;
   logic [BcidW-1:0] stall_next;
@@ -120,12 +115,10 @@ module akt_trigger_intake
     end
   end
 
-  // Age of the held word. The count starts from the stall count at the
-  // word's transfer and takes every strobe from that transfer's cycle to the
-  // cycle before the mask beat's, because a word held back by full slots
-  // clears the stall count when it goes in. The register takes them up to
-  // the cycle before last, and the test adds the strobe of the cycle before
-  // as for the stall count. The stale bit marks a word kept through a
+  // Age of the held word: the stall count at its transfer plus every strobe
+  // up to the cycle before the mask beat, tested as the stall count is. It
+  // is kept apart because a word held back by full slots clears the stall
+  // count when it goes in. The stale bit marks a word kept through a
   // disable, where a BC0 or an ORBIT_LEN write can move every bcid.
   logic [BcidW-1:0] hold_stall;
   logic hold_stale;
