@@ -156,7 +156,7 @@ module akt_bank_frontend_checker
   assert property (@(posedge clk) disable iff (rst)
       size_store |-> !acquire_valid);
   assert property (@(posedge clk) disable iff (rst)
-      size_store |=> data_we && data_cell == $past(pair_cell));
+      !rst && size_store |=> data_we && data_cell == $past(pair_cell));
   assert property (@(posedge clk) disable iff (rst)
       head_valid && is_hit && pair_valid |-> size_store);
   a_no_close_in_pair :
@@ -190,7 +190,7 @@ module akt_bank_frontend_checker
   assert property (@(posedge clk) disable iff (rst) !walk_unheld);
   assert property (@(posedge clk) disable iff (rst) !walk_unwritten);
   assert property (@(posedge clk) disable iff (rst)
-      walk_accept |-> ##2 rsp_valid && rsp_tag == $past(
+      !rst && walk_accept |-> ##2 rsp_valid && rsp_tag == $past(
       walk_tag, 2
   ));
   assert property (@(posedge clk) disable iff (rst) rsp_valid |-> $past(walk_accept, 2));
@@ -198,31 +198,31 @@ module akt_bank_frontend_checker
   // The next cell given a cycle after the read is the read cell's pointer,
   // and the registered answer repeats it
   assert property (@(posedge clk) disable iff (rst)
-      walk_accept && !walk_void |=> link_injected_q[$past(walk_cell)] ||
+      !rst && walk_accept && !walk_void |=> link_injected_q[$past(walk_cell)] ||
       rsp_link == link_shadow_q[$past(walk_cell)]);
   assert property (@(posedge clk) disable iff (rst)
-      walk_accept && !walk_void |=> ##1 rsp_next_status == ECC_UNCORRECTABLE ||
+      !rst && walk_accept && !walk_void |=> ##1 rsp_next_status == ECC_UNCORRECTABLE ||
       rsp_next == link_shadow_q[$past(walk_cell, 2)]);
   assert property (@(posedge clk) disable iff (rst)
-      walk_accept && !walk_void |=> ##1 link_injected_q[$past(walk_cell, 2)] ||
+      !rst && walk_accept && !walk_void |=> ##1 link_injected_q[$past(walk_cell, 2)] ||
       rsp_next_status == ECC_CLEAN);
 
   // Void rule. A chase from rsp_link after the slot's offer was refused is
   // void, and so is every chase from a void read.
   a_chase_after_refused_void :
   assert property (@(posedge clk) disable iff (rst)
-      walk_accept && walk_source == WALK_FROM_LINK && !(last_accept_q && last_tag_q == walk_tag)
+      !rst && walk_accept && walk_source == WALK_FROM_LINK && !(last_accept_q && last_tag_q == walk_tag)
       |-> ##2 rsp_void);
   assert property (@(posedge clk) disable iff (rst)
-      walk_accept && walk_source == WALK_FROM_SLOT |-> ##2 !rsp_void);
+      !rst && walk_accept && walk_source == WALK_FROM_SLOT |-> ##2 !rsp_void);
   assert property (@(posedge clk) disable iff (rst)
-      walk_accept && walk_source == WALK_FROM_LINK && last_accept_q && last_tag_q == walk_tag &&
+      !rst && walk_accept && walk_source == WALK_FROM_LINK && last_accept_q && last_tag_q == walk_tag &&
       last_void_q |-> ##2 rsp_void);
   a_next_source_answered :
   assert property (@(posedge clk) disable iff (rst)
       walk_accept && walk_source == WALK_FROM_NEXT |-> rsp_valid && rsp_tag == walk_tag);
   assert property (@(posedge clk) disable iff (rst)
-      walk_accept && walk_source == WALK_FROM_NEXT && (rsp_void ||
+      !rst && walk_accept && walk_source == WALK_FROM_NEXT && (rsp_void ||
       rsp_next_status == ECC_UNCORRECTABLE) |-> ##2 rsp_void);
 
   // A void read reaches no register, counter or answer field

@@ -74,13 +74,13 @@ module akt_crossing_directory_checker
   // Fixed read latency, matcher first
   a_match_rsp :
   assert property (@(posedge clk) disable iff (rst)
-      match_req_valid && match_req_ready |-> ##2 match_rsp_valid && rsp_xing == $past(
+      !rst && match_req_valid && match_req_ready |-> ##2 match_rsp_valid && rsp_xing == $past(
       match_req_xing, 2
   ));
 
   a_collect_rsp :
   assert property (@(posedge clk) disable iff (rst)
-      collect_req_valid && collect_req_ready |-> ##2 collect_rsp_valid && rsp_xing == $past(
+      !rst && collect_req_valid && collect_req_ready |-> ##2 collect_rsp_valid && rsp_xing == $past(
       collect_req_xing, 2
   ));
 

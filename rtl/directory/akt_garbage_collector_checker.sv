@@ -94,7 +94,7 @@ module akt_garbage_collector_checker
 
     a_splice_stable :
     assert property (@(posedge clk) disable iff (rst)
-        splice_valid[bank] && !splice_ready[bank] |=> splice_valid[bank] && $stable(
+        !rst && splice_valid[bank] && !splice_ready[bank] |=> splice_valid[bank] && $stable(
         splice_head[bank]
     ) && $stable(
         splice_tail[bank]

@@ -65,7 +65,7 @@ module akt_trigger_intake_checker
 
   a_pending_after_word :
   assert property (@(posedge clk) disable iff (block_rst)
-      take && !roi_pending && opcode == CMD_ROI_ACCEPT |=> roi_pending && hold_word == $past(
+      !block_rst && take && !roi_pending && opcode == CMD_ROI_ACCEPT |=> roi_pending && hold_word == $past(
       port_word
   ));
 
@@ -75,7 +75,7 @@ module akt_trigger_intake_checker
   // The data-path reset of a drain keeps the word
   a_pending_holds :
   assert property (@(posedge clk) disable iff (block_rst)
-      roi_pending && !take |=> roi_pending && $stable(
+      !block_rst && roi_pending && !take |=> roi_pending && $stable(
       hold_word
   ));
 
@@ -98,18 +98,18 @@ module akt_trigger_intake_checker
 
   a_hold_count_load :
   assert property (@(posedge clk) disable iff (block_rst)
-      take && !roi_pending && opcode == CMD_ROI_ACCEPT |=> hold_stall == $past(
+      !block_rst && take && !roi_pending && opcode == CMD_ROI_ACCEPT |=> hold_stall == $past(
       stall
   ) && !hold_stale);
 
   a_hold_count_step :
   assert property (@(posedge clk) disable iff (block_rst)
-      roi_pending && !take |=> hold_stall == $past(
+      !block_rst && roi_pending && !take |=> hold_stall == $past(
       hold_stepped
   ));
 
   a_hold_stale_on_disable :
-  assert property (@(posedge clk) disable iff (block_rst) roi_pending && !take && !run |=> hold_stale);
+  assert property (@(posedge clk) disable iff (block_rst) !block_rst && roi_pending && !take && !run |=> hold_stale);
 
   a_hold_stale_cause :
   assert property (@(posedge clk) disable iff (block_rst)
@@ -120,13 +120,13 @@ module akt_trigger_intake_checker
 
   // Stall test at the command's last beat
   a_mask_stall_test :
-  assert property (@(posedge clk) disable iff (rst) take && roi_pending |=> s1_expired == $past(
+  assert property (@(posedge clk) disable iff (rst) !rst && take && roi_pending |=> s1_expired == $past(
       mask_over
   ));
 
   a_accept_stall_test :
   assert property (@(posedge clk) disable iff (rst)
-      take && !roi_pending && opcode == CMD_ACCEPT |=> s1_expired == $past(
+      !rst && take && !roi_pending && opcode == CMD_ACCEPT |=> s1_expired == $past(
       accept_over
   ));
 
@@ -137,7 +137,7 @@ module akt_trigger_intake_checker
 
   a_source_holds :
   assert property (@(posedge clk) disable iff (rst || block_rst)
-      cmd_tvalid && !cmd_tready |=> cmd_tvalid && $stable(
+      !rst && !block_rst && cmd_tvalid && !cmd_tready |=> cmd_tvalid && $stable(
       cmd_tdata
   ));
 

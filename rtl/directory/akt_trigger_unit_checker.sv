@@ -110,7 +110,7 @@ module akt_trigger_unit_checker
 
   a_first_pin :
   assert property (@(posedge clk) disable iff (rst)
-      admit_valid && !admit_expired |=> inc_valid && inc_slot == $past(
+      !rst && admit_valid && !admit_expired |=> inc_valid && inc_slot == $past(
       admit_slot
   ));
 
@@ -269,7 +269,7 @@ module akt_trigger_unit_checker
 
     a_trig_stable :
     assert property (@(posedge clk) disable iff (rst)
-        trig_valid[class_index] && !trig_ready[class_index] |=> trig_valid[class_index] &&
+        !rst && trig_valid[class_index] && !trig_ready[class_index] |=> trig_valid[class_index] &&
         $stable(
         trig_rec[class_index]
     ));

@@ -140,11 +140,13 @@ module akt_link_ingress_checker
   assign bcid_checked  = loaded && !orbit_len_written && orbit_len == orbit_len_last;
   assign horizon_ahead = horizon_gap > now_gap && horizon_gap > 0;
 
+  // The edge that samples rst clears the count, and the testbench may
+  // release rst in that step, so the antecedents take the sampled rst.
   a_now_step :
-  assert property (disable iff (rst) xing_strobe |=> now == now_last + 1'b1);
+  assert property (disable iff (rst) !rst && xing_strobe |=> now == now_last + 1'b1);
 
   a_now_hold :
-  assert property (disable iff (rst) !xing_strobe |=> now == now_last);
+  assert property (disable iff (rst) !rst && !xing_strobe |=> now == now_last);
 
   // The lanes' copy of the count, a cycle late. From the second cycle after
   // a reset, so that a testbench may set now in the first.
@@ -201,7 +203,7 @@ module akt_link_ingress_checker
   assert property (disable iff (rst) wrap_terms == wrap_expected);
 
   a_strobe_follows :
-  assert property (disable iff (rst) xing_strobe |=> strobe);
+  assert property (disable iff (rst) !rst && xing_strobe |=> strobe);
 
   a_strobe_alone :
   assert property (disable iff (rst) !xing_strobe |=> !strobe);

@@ -39,7 +39,7 @@ module akt_fragment_builder_checker
 
     a_stable :
     assert property (@(posedge clk) disable iff (rst)
-        tvalid[port] && !tready[port] |=>
+        !rst && tvalid[port] && !tready[port] |=>
         tvalid[port] && $stable(
         tdata[port]
     ) && $stable(
@@ -53,7 +53,7 @@ module akt_fragment_builder_checker
         tvalid[port] |-> tkeep[port] == 8'hFF || (tkeep[port] == 8'h0F && tlast[port]));
 
     a_done_after_last :
-    assert property (@(posedge clk) disable iff (rst) ##1 frag_done[port] == $past(
+    assert property (@(posedge clk) disable iff (rst) !rst |=> frag_done[port] == $past(
         fire && tlast[port]
     ) && fragment[port] == frag_done[port]);
 

@@ -65,7 +65,7 @@ module akt_match_output_checker #(
   // The transfer holds while the builder is not ready
   a_out_stable :
   assert property (@(posedge clk) disable iff (rst)
-      out_valid && !out_ready |=> out_valid && $stable(
+      !rst && out_valid && !out_ready |=> out_valid && $stable(
       out_last
   ) && $stable(
       out_pair
@@ -76,7 +76,7 @@ module akt_match_output_checker #(
   assert property (@(posedge clk) disable iff (rst) tail |-> items_popped == '0);
 
   a_tail_ends :
-  assert property (@(posedge clk) disable iff (rst) tail && !trailer_taken |=> tail);
+  assert property (@(posedge clk) disable iff (rst) !rst && tail && !trailer_taken |=> tail);
 
   c_link_held :
   cover property (@(posedge clk) disable iff (rst) link_held);

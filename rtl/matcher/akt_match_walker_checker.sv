@@ -61,7 +61,7 @@ module akt_match_walker_checker #(
   for (genvar slot = 0; slot < LIST_SLOTS; slot++) begin : g_slot
     // The answer of an accepted read arrives two cycles later
     a_answer_after_two :
-    assert property (@(posedge clk) disable iff (rst) accept[slot] |-> ##2 slot_arrive[slot]);
+    assert property (@(posedge clk) disable iff (rst) !rst && accept[slot] |-> ##2 slot_arrive[slot]);
 
     a_arrive_accepted :
     assert property (@(posedge clk) disable iff (rst) slot_arrive[slot] |-> $past(accept[slot], 2));
@@ -84,7 +84,7 @@ module akt_match_walker_checker #(
     // A stopped slot writes no answer, and a paused one makes no offer
     a_stopped_stays :
     assert property (@(posedge clk) disable iff (rst)
-        slot_stopped[slot] && !(alloc_valid && alloc_slot == $clog2(
+        !rst && slot_stopped[slot] && !(alloc_valid && alloc_slot == $clog2(
         LIST_SLOTS
     )'(slot)) |=> slot_stopped[slot]);
 
@@ -112,7 +112,7 @@ module akt_match_walker_checker #(
 
     a_size_after_origin :
     assert property (@(posedge clk) disable iff (rst)
-        origin_arrive[slot] && !cut[slot] |=>
+        !rst && origin_arrive[slot] && !cut[slot] |=>
         slot_size_next[slot] || (alloc_valid && alloc_slot == $clog2(
         LIST_SLOTS
     )'(slot)));

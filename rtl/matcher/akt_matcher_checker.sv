@@ -228,7 +228,7 @@ module akt_matcher_checker
 
     a_frag_stable :
     assert property (@(posedge clk) disable iff (rst)
-        frag_valid[class_index] && !frag_ready[class_index] |=>
+        !rst && frag_valid[class_index] && !frag_ready[class_index] |=>
         frag_valid[class_index] && $stable(
         frag_data[class_index]
     ) && $stable(

@@ -84,7 +84,7 @@ module akt_pixel_monitor_checker
   assert property (disable iff (rst) write_valid |=> !write_valid);
 
   a_write_answer :
-  assert property (disable iff (rst) write_valid |=> write_done != write_refused);
+  assert property (disable iff (rst) !rst && write_valid |=> write_done != write_refused);
 
   a_write_answer_asked :
   assert property (disable iff (rst) write_done || write_refused |-> $past(write_valid));
@@ -117,7 +117,7 @@ module akt_pixel_monitor_checker
   assert property (disable iff (rst) read_open |-> int'(read_age) < ReadLatencyMax);
 
   a_table_read_next :
-  assert property (disable iff (rst) read_valid && read_kind != MON_READ_MAP |=> read_done);
+  assert property (disable iff (rst) !rst && read_valid && read_kind != MON_READ_MAP |=> read_done);
 
   a_read_known :
   assert property (disable iff (rst) read_done |-> !$isunknown(read_data));

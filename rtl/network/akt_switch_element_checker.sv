@@ -71,7 +71,7 @@ module akt_switch_element_checker
     assert property (@(posedge clk) disable iff (rst) push[i] |-> !slot_valid[i][1] || pop[i]);
 
     a_push_lands :
-    assert property (@(posedge clk) disable iff (rst) push[i] |=> slot_valid[i][$past(
+    assert property (@(posedge clk) disable iff (rst) !rst && push[i] |=> slot_valid[i][$past(
         landing[i]
     )] && same_word(
         slot_word[i][$past(landing[i])], $past(in_word[i])
@@ -84,7 +84,7 @@ module akt_switch_element_checker
     // Held words stay in order and count the wait
     a_head_held :
     assert property (@(posedge clk) disable iff (rst)
-        slot_valid[i][0] && !pop[i] |=> slot_valid[i][0]
+        !rst && slot_valid[i][0] && !pop[i] |=> slot_valid[i][0]
         && same_word(
         slot_word[i][0], $past(slot_word[i][0])
     ) && slot_word[i][0].blocked == blocked_after(
@@ -93,7 +93,7 @@ module akt_switch_element_checker
 
     a_second_held :
     assert property (@(posedge clk) disable iff (rst)
-        slot_valid[i][1] && !pop[i] |=> slot_valid[i][1]
+        !rst && slot_valid[i][1] && !pop[i] |=> slot_valid[i][1]
         && same_word(
         slot_word[i][1], $past(slot_word[i][1])
     ) && slot_word[i][1].blocked == blocked_after(
@@ -102,7 +102,7 @@ module akt_switch_element_checker
 
     a_second_moves_up :
     assert property (@(posedge clk) disable iff (rst)
-        slot_valid[i][1] && pop[i] |=> slot_valid[i][0]
+        !rst && slot_valid[i][1] && pop[i] |=> slot_valid[i][0]
         && same_word(
         slot_word[i][0], $past(slot_word[i][1])
     ) && slot_word[i][0].blocked == blocked_after(

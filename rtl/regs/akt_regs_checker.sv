@@ -88,13 +88,13 @@ module akt_regs_checker
 
   // Master side holds its requests
   a_aw_held :
-  assert property (@(posedge clk) disable iff (rst) s_axil_awvalid && !s_axil_awready |=>
+  assert property (@(posedge clk) disable iff (rst) !rst && s_axil_awvalid && !s_axil_awready |=>
       s_axil_awvalid && $stable(
       s_axil_awaddr
   ));
 
   a_w_held :
-  assert property (@(posedge clk) disable iff (rst) s_axil_wvalid && !s_axil_wready |=>
+  assert property (@(posedge clk) disable iff (rst) !rst && s_axil_wvalid && !s_axil_wready |=>
       s_axil_wvalid && $stable(
       s_axil_wdata
   ) && $stable(
@@ -102,20 +102,20 @@ module akt_regs_checker
   ));
 
   a_ar_held :
-  assert property (@(posedge clk) disable iff (rst) s_axil_arvalid && !s_axil_arready |=>
+  assert property (@(posedge clk) disable iff (rst) !rst && s_axil_arvalid && !s_axil_arready |=>
       s_axil_arvalid && $stable(
       s_axil_araddr
   ));
 
   // Responses hold until taken
   a_b_held :
-  assert property (@(posedge clk) disable iff (rst) s_axil_bvalid && !s_axil_bready |=>
+  assert property (@(posedge clk) disable iff (rst) !rst && s_axil_bvalid && !s_axil_bready |=>
       s_axil_bvalid && $stable(
       s_axil_bresp
   ));
 
   a_r_held :
-  assert property (@(posedge clk) disable iff (rst) s_axil_rvalid && !s_axil_rready |=>
+  assert property (@(posedge clk) disable iff (rst) !rst && s_axil_rvalid && !s_axil_rready |=>
       s_axil_rvalid && $stable(
       s_axil_rdata
   ) && $stable(
@@ -161,7 +161,7 @@ module akt_regs_checker
       || s_axil_araddr[RegAddrW-1:MapWindowLsb] == RegOccBase[RegAddrW-1:MapWindowLsb];
 
   a_read_latency :
-  assert property (@(posedge clk) disable iff (rst) ar_fire && ar_open == '0 && !ar_monitor |=>
+  assert property (@(posedge clk) disable iff (rst) !rst && ar_fire && ar_open == '0 && !ar_monitor |=>
       !s_axil_rvalid [* 2] ##1 s_axil_rvalid);
 
   // Run control. The drain condition is registered, so it is checked two
