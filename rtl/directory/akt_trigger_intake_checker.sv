@@ -98,7 +98,7 @@ module akt_trigger_intake_checker
   logic [31:0] held_count;
   logic [BcidW-1:0] low_capped;
 
-  assign low_count = shut_before ? low_seen + 32'(strobe) : '0;
+  assign low_count  = shut_before ? low_seen + 32'(strobe) : '0;
   assign held_count = held_seen + 32'(strobe);
   assign low_capped = low_count > 32'(BcidW'('1)) ? '1 : BcidW'(low_count);
 
