@@ -414,10 +414,14 @@ async def test_spy_weight_lowered_while_both_contexts_read(dut):
     links = len(dut.link_valid)
     max_trig = knob("AKT_MAX_TRIG", 16)
     rounds = [(8, 0), (8, 4), (12, 3), (16, 2), (16, 8), (16, 15), (12, 11), (16, 0)]
-    spacing = 500 + 110 * links
+    spacing = 1000 + 300 * links
     cycles = 3000 + spacing * len(rounds)
+    # Strobes come every 14 cycles because a link takes about 12.6 cycles to send a crossing's five words. At 10
+    # the links would fall ever further behind NOW and relock on later crossings with the same low bits.
     scenario = Scenario(links, cycles, seed_of(340), orbit_len=300, latency=40, window=5, offset=2, mean_hits=4.0,
-                        max_delay=2)
+                        max_delay=2, period=14)
+    for plan in scenario.plans:
+        plan.max_lag = scenario.late_margin - 2
     enable_cycle = scenario.bc0_cycle + 20
     first = scenario.trigger_start(enable_cycle) + 300
     stalls = []
@@ -430,12 +434,26 @@ async def test_spy_weight_lowered_while_both_contexts_read(dut):
     scenario.backpressure(ready_probability=1.0, phys_stalls=stalls, spy_stalls=stalls)
     scenario.build(hits_until_cycle=cycles - 1200)
     env = await configured(dut, "spy_weight_lowered_while_both_contexts_read", scenario, enable_cycle)
+    env.log.info("%d hits held back at the links to stay within LATE_MARGIN - 2 crossings of NOW",
+                 sum(scenario.stimulus.held_back))
+    lowered = []
     for index, ((high, low), (_, stall_end)) in enumerate(zip(rounds, stalls)):
         await env.wait_until_cycle(stall_end - 200)
         await env.write("SPY_WEIGHT", high, expect=OKAY)
         await env.wait_until_cycle(stall_end + 3 * index)
         await env.write("SPY_WEIGHT", low, expect=OKAY)
-    await env.finish()
+        lowered.append(env.epoch.record.writes[-1][4])
+    await env.finish(final=False)
+
+    # both contexts still reading at the lower weight
+    per_class = max_trig // 2
+    for index, b_cycle in enumerate(lowered):
+        for cls, label in ((PHYS, "physics"), (SPY, "spy")):
+            ends = [end for _, end in env.epoch.frames[cls][per_class * index:per_class * (index + 1)]]
+            if len(ends) < per_class or None in ends or max(ends) <= b_cycle:
+                env.problems.append(f"round {index}: no {label} fragment of the round was left to read at the "
+                                    f"lower weight's BVALID in cycle {b_cycle}, so the case is not exercised")
+    env.raise_problems()
 
 
 # MAP_CLEAR
