@@ -544,9 +544,14 @@ build, and the register unit's monitor tests run at 16, 8 and 4 links.
      - ``test_lossless_100k_cycles_readout_time`` (long)
      - None
    * - F47
-     - Isolation of a babbling link and fair sharing of the pool
+     - Isolation of a babbling link and fair sharing of the pool. With the
+       link babbling on recent crossings or on headers of random low bits,
+       every part of it without the lost, error, late and truncated flags has
+       a dropped count of 0 and holds, in order, all the hits sent after each
+       header whose hits it carries
      - ``test_isolation_babbling_link``, ``test_fair_sharing_pool_exhausted``
-       (long)
+       (long); ``test_lossless_and_isolation_shortened`` (top, targets,
+       10,000 cycles an epoch)
      - None
    * - F63
      - Lossless matching and readout time at the load of F46 with half of the

@@ -7,6 +7,9 @@ from akt_regs import (BANK_COUNTERS, CLUSTER_BIT, EXCUSING, FIELD_MAX, FRAG_MAGI
                       LINK_DROP_MAX, MASKED_BIT, MONITOR_COUNTERS, ROI_BIT, TRUNCATED, flag_names, split_header,
                       split_link_word)
 
+# Flags of a link word that excuse missing hits and a dropped count
+INEXACT = EXCUSING | TRUNCATED
+
 # Counters that count words on a clustered link
 WORD_COUNTERS = {"HITS_STORED", "QUOTA_DROPS", "OVERFLOW_DROPS"}
 
@@ -289,6 +292,79 @@ def first_difference(seen, expected):
         if got != want:
             return f"hit {index} is {got:#010x}, expected {want:#010x} ({len(seen)} seen, {len(expected)} expected)"
     return f"{len(seen)} hits seen, {len(expected)} expected"
+
+
+class SentRuns:
+    """The hits of one link as sent, one run per header: the hits after it up to the next header or link_error
+    word. words are (xing, header, error, data) in the order sent, with xing the crossing (NOW) of each word."""
+
+    def __init__(self, words):
+        self.runs = []
+        self.header_xings = []
+        self.places = {}
+        run = None
+        for xing, header, error, data in words:
+            if error:
+                run = None
+            elif header:
+                run = []
+                self.runs.append(run)
+                self.header_xings.append(xing)
+            elif run is not None:
+                self.places.setdefault(data, []).append((xing, len(self.runs) - 1, len(run)))
+                run.append(data)
+
+    def place(self, hit, first, last):
+        """(run, position) of a hit, None when no header was followed by it. A word sent more than once is taken
+        from the copy sent nearest the window first..last."""
+        places = self.places.get(hit)
+        if not places:
+            return None
+
+        def distance(place):
+            xing = place[0]
+            return first - xing if xing < first else max(0, xing - last)
+
+        _, run, position = min(places, key=distance)
+        return run, position
+
+
+def unflagged_part_problems(word, hits, sent, first, last, masked=False):
+    """None when the link word has the lost, error, late or truncated flag. Otherwise the part must have a
+    dropped count of 0 and hold, for every header whose hits it carries, all the hits sent after that header, in
+    the order sent and with the headers in the order sent. When masked (the masked-links word names the link), a
+    header's hits may be any of them in that order, as the mask removes hits of the list."""
+    fields = split_link_word(word)
+    if fields["flags"] & INEXACT:
+        return None
+    problems = []
+    if fields["dropped"]:
+        problems.append(f"dropped count {fields['dropped']} with no flag")
+
+    # group the hits by the header they follow
+    groups = []
+    for index, hit in enumerate(hits):
+        place = sent.place(hit, first, last)
+        if place is None:
+            problems.append(f"hit {index} ({hit:#010x}) follows no header that the link sent")
+            continue
+        run, position = place
+        if groups and groups[-1][0] == run:
+            groups[-1][1].append(position)
+        else:
+            groups.append((run, [position]))
+
+    for index, (run, positions) in enumerate(groups):
+        whole = sent.runs[run]
+        name = f"header {run} (sent in crossing {sent.header_xings[run]}, {len(whole)} hits)"
+        if index and run <= groups[index - 1][0]:
+            problems.append(f"hits of {name} come after hits of header {groups[index - 1][0]}")
+        if masked:
+            if any(later <= earlier for earlier, later in zip(positions, positions[1:])):
+                problems.append(f"{name}: hits at positions {positions}, out of order")
+        elif positions != list(range(len(whole))):
+            problems.append(f"{name}: hits at positions {positions}, expected all of 0..{len(whole) - 1}")
+    return problems
 
 
 def check_bank_registers(expect, bank_values, retired_values):

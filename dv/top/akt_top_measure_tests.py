@@ -4,7 +4,7 @@ import random
 
 import cocotb
 
-from akt_check import beats_to_words, split_fragment
+from akt_check import SentRuns, beats_to_words, split_fragment, unflagged_part_problems
 from akt_env import PHYS, SPY, TestFailure, percentiles
 from akt_model import readout_cycles
 from akt_regs import OPCODE_ACCEPT, OPCODE_ROI_ACCEPT, link_counter_addr, split_link_word
@@ -37,7 +37,8 @@ def write_measure(env, line):
 @cocotb.test()
 async def test_isolation_babbling_link(dut):
     """The lossless run, then the same twice with one link babbling at full rate on random crossings: the others
-    lose nothing and their readout p99.9 rises at most 10 %."""
+    lose nothing, their readout p99.9 rises at most 10 %, and every part of the babbling link without a flag holds
+    all the hits of each header it carries."""
     links = len(dut.link_valid)
     cycles = knob("AKT_LONG_CYCLES", 100000)
     scenario, enable_cycle = lossless_scenario(links, cycles)
@@ -59,6 +60,7 @@ async def test_isolation_babbling_link(dut):
     others = [link for link in range(links) if link != BABBLER]
     await env.finish(expect_lossless=others, final=False)
     report(env, "recent crossings", baseline, cycles)
+    check_babbler_parts(env, babbled, "recent crossings")
 
     # the same once more, with headers of random low bits in no order, which the model follows
     # only until the first lock decided at a bound
@@ -75,6 +77,7 @@ async def test_isolation_babbling_link(dut):
     await env.enable(at_cycle=enable_cycle)
     await env.finish(expect_lossless=others, final=False)
     report(env, "random low bits", baseline, cycles)
+    check_babbler_parts(env, wild, "random low bits")
     env.raise_problems()
 
 
@@ -114,10 +117,10 @@ async def test_fair_sharing_shortened(dut):
 
 @cocotb.test()
 async def test_lossless_and_isolation_shortened(dut):
-    """The lossless run and the babbling-link run on recent crossings, shortened to 10,000 cycles each for CI, 12
-    fragments each: no hit lost and every fragment as the model gives it, readout p99.9 under 600 cycles, and with
-    link 5 babbling the others lose nothing, every loss of link 5 is flagged and the others' p99.9 rises at most
-    10 %."""
+    """The lossless run and the babbling-link runs on recent crossings and on headers of random low bits,
+    shortened to 10,000 cycles each for CI, 12 fragments each: no hit lost and every fragment as the model gives
+    it, readout p99.9 under 600 cycles, and with link 5 babbling the others lose nothing, every loss of link 5 is
+    flagged and the others' p99.9 rises at most 10 %."""
     links = len(dut.link_valid)
     cycles = knob("AKT_SHORT_CYCLES", 10000)
     scenario, enable_cycle = lossless_scenario(links, cycles)
@@ -148,6 +151,23 @@ async def test_lossless_and_isolation_shortened(dut):
     if unflagged:
         env.problems.append(f"link {BABBLER} lost hits with no flag in {len(unflagged)} fragments, first "
                             f"{unflagged[0]}")
+    check_babbler_parts(env, babbled, f"recent crossings, {cycles} cycles")
+
+    # headers of random low bits, which the model stops following
+    wild, enable_cycle = lossless_scenario(links, cycles)
+    wild.stimulus.clear_link(BABBLER)
+    add_wild_babbler(wild.stimulus, wild.timeline, BABBLER, random.Random(seed_of(15)), enable_cycle + 400,
+                     enable_cycle + cycles + 600)
+    env.rename("isolation_wild_shortened")
+    env.model_options = {"wild_links": {BABBLER}}
+    env.budget = 0
+    await env.reset(4, wild)
+    env.budget = wild.cycles
+    await env.configure(wild.orbit_len, wild.latency, wild.window, wild.offset, wild.late_margin)
+    await env.enable(at_cycle=enable_cycle)
+    await env.finish(expect_lossless=[link for link in range(links) if link != BABBLER], final=False)
+    report(env, f"random low bits, {cycles} cycles", baseline, cycles)
+    check_babbler_parts(env, wild, f"random low bits, {cycles} cycles", need_hits=False)
     env.raise_problems()
 
 
@@ -218,6 +238,59 @@ def unflagged_losses(env, link):
             if sent is not None and len(hits) < len(sent) and not split_link_word(word)["flags"]:
                 found.append(fragment.trigger.describe())
     return found
+
+
+def check_babbler_parts(env, scenario, kind, need_hits=True):
+    """Hold every part of the babbling link against the runs of hits it sent after each header, with no model of
+    its crossings. A part without the lost, error, late and truncated flags must carry whole runs. need_hits asks
+    for at least one such part with hits, which a short run on random low bits may not give."""
+    timeline = scenario.timeline
+    sent = SentRuns([(timeline.now_at(cycle), header, error, data)
+                     for cycle, link, header, error, data in scenario.stimulus.records() if link == BABBLER])
+    checked = flagged = carrying = hits_checked = 0
+    losses = []
+    for cls in (PHYS, SPY):
+        for index, ((beats, _), fragment) in enumerate(zip(env.epoch.frames[cls], env.last_expect.fragments[cls])):
+            trigger = fragment.trigger
+            header, parts, errors = split_fragment(beats_to_words(beats)[0], env.num_links, tail=[])
+            if header is None or (parts is None and not header["expired"]):
+                env.problems.append(f"babbling link ({kind}): fragment {index} of port {cls} cannot be split "
+                                    f"into parts: {errors}")
+                continue
+            if header["expired"]:
+                continue
+            order = [link for link in range(env.num_links) if header["mask"] is None or header["mask"] >> link & 1]
+            if BABBLER not in order:
+                continue
+            word, hits = parts[order.index(BABBLER)]
+            if header["cluster_mask"] is not None and header["cluster_mask"] >> BABBLER & 1:
+                env.problems.append(f"babbling link ({kind}): {trigger.describe()} carries cluster words, which "
+                                    f"are not hits")
+                continue
+            masked = header["masked_links"] is not None and bool(header["masked_links"] >> BABBLER & 1)
+            checked += 1
+            problems = unflagged_part_problems(word, hits, sent, trigger.first, trigger.last, masked)
+            if problems is None:
+                flagged += 1
+                continue
+            carrying += bool(hits)
+            hits_checked += len(hits)
+            if problems:
+                losses.append(f"{trigger.describe()}, link word {word:#010x}: {'; '.join(problems)}")
+
+    unflagged = checked - flagged
+    write_measure(env, f"babbling link {BABBLER} parts ({kind}): {checked} checked, {flagged} flagged, {unflagged} "
+                       f"unflagged ({carrying} of them with {hits_checked} hits), {len(losses)} unflagged losses "
+                       f"(target 0)")
+    for line in losses[:20]:
+        env.log.error("unflagged loss: %s", line)
+    if losses:
+        env.problems.append(f"link {BABBLER} lost hits with no flag in {len(losses)} parts ({kind}), first "
+                            f"{losses[0]}")
+    if not checked:
+        env.problems.append(f"no part of link {BABBLER} was checked ({kind})")
+    elif need_hits and not carrying:
+        env.problems.append(f"no part of link {BABBLER} without a flag carried hits ({kind}), so no run was checked")
 
 
 async def fair_sharing(dut, cycles, name):
