@@ -77,7 +77,7 @@ async def test_isolation_babbling_link(dut):
     await env.enable(at_cycle=enable_cycle)
     await env.finish(expect_lossless=others, final=False)
     report(env, "random low bits", baseline, cycles)
-    check_babbler_parts(env, wild, "random low bits")
+    check_babbler_parts(env, wild, "random low bits", need_hits=False)
     env.raise_problems()
 
 
@@ -243,7 +243,8 @@ def unflagged_losses(env, link):
 def check_babbler_parts(env, scenario, kind, need_hits=True):
     """Hold every part of the babbling link against the runs of hits it sent after each header, with no model of
     its crossings. A part without the lost, error, late and truncated flags must carry whole runs. need_hits asks
-    for at least one such part with hits, which a short run on random low bits may not give."""
+    for at least one such part with hits. We leave it off for the babbler on random low bits, which is locked too
+    seldom for all the lists of a window to close without a flag."""
     timeline = scenario.timeline
     sent = SentRuns([(timeline.now_at(cycle), header, error, data)
                      for cycle, link, header, error, data in scenario.stimulus.records() if link == BABBLER])
