@@ -100,13 +100,14 @@ class HitList:
     stored holds the hits we expect stored; when hits_exact is false the real
     list holds a prefix of sent at least min_stored long. flags are certain,
     flags_opt may or may not be set. header_first, when set, holds the flags and
-    optional flags the list gets instead if a header beat h to a late close.
+    optional flags the list gets instead if a header beat h to a late close, and
+    race names that late close by the crossing of its late list.
     """
 
     __slots__ = ("link", "xing", "sent", "stored", "stored_cycles", "min_stored", "max_stored", "hits_exact",
                  "dropped", "dropped_exact", "dropped_alt", "flags", "flags_opt", "closed", "maybe_truncating",
                  "drop_reasons", "cut", "quota_drops", "share", "carried", "note", "errors",
-                 "close_cycle", "words", "masked", "masked_maybe", "optional", "header_first")
+                 "close_cycle", "words", "masked", "masked_maybe", "optional", "header_first", "race")
 
     def __init__(self, link, xing):
         self.link = link
@@ -137,6 +138,7 @@ class HitList:
         self.masked_maybe = False
         self.optional = []
         self.header_first = None
+        self.race = None
 
     def without(self, masked):
         """A copy in which these (stored index, sent index) hits were masked."""
@@ -1522,8 +1524,11 @@ class Model:
         flag, where h and the relock gave them the error and truncated flags. No hit was dropped between the late
         close and this header, so the dropped counts are zero either way."""
         late_list.header_first = (late_list.flags & ~LATE, late_list.flags_opt & ~LATE)
+        late_list.race = late_list.xing
         for xing in range(late_list.xing + 1, target):
-            lane.get_list(xing).header_first = (0, 0)
+            skipped = lane.get_list(xing)
+            skipped.header_first = (0, 0)
+            skipped.race = late_list.xing
 
     def previous_match_distance(self, candidate_bcid):
         """Crossings back from a bcid to the previous one with the same low bits."""
@@ -2301,18 +2306,52 @@ def combined_expectation(alternatives):
 
 
 def header_first_variants(lists):
-    """A window's lists as the model closed them and, when a header may have beaten h to a late close in them, as
-    that header closes them."""
-    if all(hit_list.header_first is None for hit_list in lists):
-        return [lists]
-    variant = []
+    """A window's lists once for each way the late closes in it that a header may have beaten can go. Each race is
+    decided on its own, since the link stands locked on the same crossing after it either way, so one window can
+    hold a late close that the header beat and a later one that it did not."""
+    races = []
     for hit_list in lists:
-        if hit_list.header_first is not None:
-            hit_list = copy.copy(hit_list)
-            hit_list.flags, hit_list.flags_opt = hit_list.header_first
-            hit_list.header_first = None
-        variant.append(hit_list)
-    return [lists, variant]
+        if hit_list.header_first is not None and hit_list.race not in races:
+            races.append(hit_list.race)
+    if not races:
+        return [lists]
+    variants = [lists]
+    for index, race in enumerate(races):
+        won = []
+        for variant in variants:
+            other = []
+            for hit_list in variant:
+                if hit_list.race == race and hit_list.header_first is not None:
+                    hit_list = copy.copy(hit_list)
+                    hit_list.flags, hit_list.flags_opt = hit_list.header_first
+                    hit_list.header_first = None
+                other.append(hit_list)
+            won.append(other)
+        pending = set(races[index + 1:])
+        distinct = {}
+        for variant in variants + won:
+            distinct.setdefault(variant_key(variant, pending), variant)
+        variants = list(distinct.values())
+    return variants
+
+
+def variant_key(lists, pending):
+    """What a link's part can take from these lists where variants differ. Only flags differ, and the part ends
+    at the first list with a certain flag. Past it only the flags summed over the lists count, and we leave out
+    the lists of races still to be decided, which every variant still holds alike."""
+    head = []
+    end = len(lists)
+    for index, hit_list in enumerate(lists):
+        head.append((hit_list.flags, hit_list.flags_opt))
+        if hit_list.flags:
+            end = index + 1
+            break
+    flags = flags_opt = 0
+    for hit_list in lists[end:]:
+        if hit_list.header_first is None or hit_list.race not in pending:
+            flags |= hit_list.flags
+            flags_opt |= hit_list.flags_opt
+    return tuple(head), flags, flags_opt
 
 
 def finder_counts(hits, open_clusters=OPEN_CLUSTERS, pixels_max=PIXELS_MAX):

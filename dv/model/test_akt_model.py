@@ -602,3 +602,52 @@ def test_header_after_the_lag_of_a_late_close_relocks():
     assert [lists[xing].flags for xing in range(7, 11)] == [ERROR | TRUNCATED] * 4
     assert all(lists[xing].header_first is None and lists[xing].exact for xing in range(6, 12))
     assert lists[11].stored == [hit_word(0, 11, 0), hit_word(0, 11, 1)]
+
+
+def late_close_run_record():
+    """Link 0 locks on e (2), sends a header and a hit a crossing up to crossing 6 and falls silent. It then sends
+    the headers of 7, 8 and 9 two cycles after the strobes of cycles 205, 225 and 245, each of which takes h past
+    the crossing the link is in, with two hits of 7 and of 8 in between, and catches up from 10 on."""
+    writes = [(1, ADDR["ORBIT_LEN"], 100, 0xF, 3), (2, ADDR["LATENCY"], 20, 0xF, 4),
+              (3, ADDR["LATE_MARGIN"], 4, 0xF, 5), (20, ADDR["CTRL"], 1, 0xF, 23)]
+    words = []
+    for xing in range(2, 7):
+        start = 20 * xing - 15
+        words += [(start + 7, 0, 1, 0, xing - 1), (start + 8, 0, 0, 0, hit_word(0, xing, 0))]
+    for xing, start in ((7, 207), (8, 227)):
+        words += [(start, 0, 1, 0, xing - 1), (start + 3, 0, 0, 0, hit_word(0, xing, 0)),
+                  (start + 5, 0, 0, 0, hit_word(0, xing, 1))]
+    words += [(247 + 2 * step, 0, 1, 0, xing - 1) for step, xing in enumerate(range(9, 14))]
+    words += [(20 * xing - 8, 0, 1, 0, xing - 1) for xing in range(14, 18)]
+    return small_record(writes, words, strobes=range(5, 400, 20))
+
+
+def test_late_closes_in_one_window_race_their_headers_apart():
+    """Three late closes in a row, each with a header in its lag. Each header may beat h or not, whatever the
+    others did, since the link stands locked on the header's crossing either way. The part of window 6..8 thus
+    ends at the first late close that h won, and every such mix is accepted."""
+    model = Model(num_links=4)
+    expect = model.run(late_close_run_record())
+    lists = model.lanes[0].lists
+    assert expect.enable_xings == [2]
+    assert [lists[xing].flags for xing in (6, 7, 8)] == [LATE] * 3
+    assert [lists[xing].race for xing in (6, 7, 8)] == [6, 7, 8]
+    assert all(lists[xing].exact for xing in range(6, 10))
+    assert lists[9].flags == 0 and lists[9].header_first is None
+
+    trigger = Trigger(0, 0, command_word(1, 7, PHYS), 0)
+    trigger.first, trigger.last = 6, 8
+    trigger.lanes = model.lanes
+    expectation = model.link_expectation(0, trigger)
+    hits = [hit_word(0, 6, 0)] + [hit_word(0, xing, index) for xing in (7, 8) for index in (0, 1)]
+
+    # h first at 6, at 7 or at 8, the later hits counted as dropped, or no late close at all
+    assert check_link(expectation, link_word(0, LATE | TRUNCATED, 4, 1), hits[:1]) == []
+    assert check_link(expectation, link_word(0, LATE | TRUNCATED, 2, 3), hits[:3]) == []
+    assert check_link(expectation, link_word(0, LATE, 0, 5), hits) == []
+    assert check_link(expectation, link_word(0, 0, 0, 5), hits) == []
+
+    # hits past a late close, or a short part with no late flag
+    assert check_link(expectation, link_word(0, LATE, 0, 3), hits[:3])
+    assert check_link(expectation, link_word(0, TRUNCATED, 2, 3), hits[:3])
+    assert check_link(expectation, link_word(0, 0, 0, 3), hits[:3])
