@@ -832,3 +832,42 @@ async def test_relock_after_late_close_across_the_orbit_wrap(dut):
             env.problems.append(f"link {link}: the model does not give the list of crossing {burst_xing} all "
                                 f"{hits} hits with no flag and no drop")
     env.raise_problems()
+
+
+@cocotb.test()
+async def test_late_closes_in_a_row_raced_by_headers(dut):
+    """Links 0 and 1 fall LATE_MARGIN crossings behind and stay there for eight crossings, so that every strobe
+    takes h past the crossing they are in. Each sends the header of its next crossing one or six cycles after that
+    strobe, in turn, and two hits after it. Each header may beat h to its late close or not, whatever the one
+    before did, so a window can end at any of them. Every fragment must match the model."""
+    links = len(dut.link_valid)
+    scenario = Scenario(links, 3600, seed_of(31), orbit_len=300, latency=40, max_delay=2)
+    enable_cycle = scenario.bc0_cycle + 80
+    margin = scenario.late_margin
+    first_xing = scenario.xing_at(enable_cycle) + 60
+    raced = range(first_xing, first_xing + 8)
+    resume_xing = raced[-1] + margin + 3
+    for link, phases in ((0, (1, 6)), (1, (6, 1))):
+        plan = scenario.plans[link]
+        plan.delay = 0
+        plan.silence(first_xing, resume_xing - 1)
+        for index, xing in enumerate(raced):
+            start = scenario.cycle_of(xing + margin) + phases[index % 2]
+            plan.extra.append((start, 1, 0, scenario.bcid(xing) & 0xFF))
+            plan.extra += [(start + 1 + count, 0, 0, hit_word(link, xing, count)) for count in range(2)]
+    triggers_around(scenario, range(first_xing - 2, raced[-1] + 3))
+    scenario.poisson(scenario.trigger_start(enable_cycle), scenario.cycle_of(first_xing), mean_spacing=400)
+    scenario.backpressure(ready_probability=0.9)
+    scenario.build(hits_until_cycle=3100)
+    env = await configured(dut, "late_closes_in_a_row_raced_by_headers", scenario, enable_cycle)
+    await env.finish(expect_lossless=[link for link in range(links) if link > 1], final=False)
+
+    # every raced header must have met a late close in the model, or the case is not exercised
+    for link in (0, 1):
+        lists = env.last_model.lanes[link].lists
+        missed = [xing - 1 for xing in raced if lists.get(xing - 1) is None or lists[xing - 1].header_first is None]
+        if missed:
+            env.problems.append(f"link {link}: the model saw no header race with the late close of crossings "
+                                f"{missed}")
+    env.raise_problems()
+

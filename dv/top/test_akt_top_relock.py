@@ -1,6 +1,7 @@
 """Top-level tests on the default build: lock refusals and relocks."""
 
 from akt_top_lock_tests import (  # noqa: F401
+    test_late_closes_in_a_row_raced_by_headers,
     test_lock_refused_on_an_alias_near_now_after_enable,
     test_orbit_len_written_after_first_bc0,
     test_relock_after_link_error_carries_dropped_count,
