@@ -14,7 +14,7 @@ from akt_top_ecc_tests import wait_used
 from akt_top_mask_tests import (check_monitors, detection, entry_writes, finish_monitored, header_words,
                                 model_counter, monitored, read_all)
 from akt_top_tests import configured, knob, seed_of
-from akt_traffic import Stimulus
+from akt_traffic import PERIOD, Stimulus
 
 REG = MONITOR_ADDR
 
@@ -210,8 +210,16 @@ async def test_stall_count_edges_in_plain_traffic(dut):
 
 # Short resets
 
+# Strobes come every 14 cycles, with the links held within LATE_MARGIN - 2 crossings of NOW as in the spy weight
+# test. At 10 these links fall far enough behind to unlock and relock.
+BUSY_PERIOD = 14
+
+
 def busy_scenario(links, seed):
-    scenario = Scenario(links, 2400, seed, orbit_len=300, latency=40, mean_hits=4.0, max_delay=2)
+    scenario = Scenario(links, 2400, seed, orbit_len=300, latency=40, mean_hits=4.0, max_delay=2,
+                        period=BUSY_PERIOD)
+    for plan in scenario.plans:
+        plan.max_lag = scenario.late_margin - 2
     enable_cycle = scenario.bc0_cycle + 20
     scenario.poisson(scenario.trigger_start(enable_cycle), 2200, mean_spacing=60, spy_fraction=0.4)
     scenario.backpressure(ready_probability=0.8)
@@ -254,7 +262,7 @@ async def test_short_reset_clears_every_counter(dut):
             await env.configure(scenario.orbit_len, scenario.latency, scenario.window, scenario.offset,
                                 scenario.late_margin)
             await env.enable(at_cycle=enable_cycle)
-        moment = enable_cycle + 500 + 97 * index
+        moment = enable_cycle + (500 + 97 * index) * BUSY_PERIOD // PERIOD
         await env.wait_until_cycle(moment)
         counter = link_counter_addr(index % links, "HITS_STORED")
         env.request_first_access("read", counter)
