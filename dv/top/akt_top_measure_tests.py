@@ -60,6 +60,7 @@ async def test_isolation_babbling_link(dut):
     others = [link for link in range(links) if link != BABBLER]
     await env.finish(expect_lossless=others, final=False)
     report(env, "recent crossings", baseline, cycles)
+    check_unflagged_losses(env)
     check_babbler_parts(env, babbled, "recent crossings")
 
     # the same once more, with headers of random low bits in no order, which the model follows
@@ -147,10 +148,7 @@ async def test_lossless_and_isolation_shortened(dut):
     await env.enable(at_cycle=enable_cycle)
     await env.finish(expect_lossless=[link for link in range(links) if link != BABBLER], final=False)
     report(env, f"recent crossings, {cycles} cycles", baseline, cycles)
-    unflagged = unflagged_losses(env, BABBLER)
-    if unflagged:
-        env.problems.append(f"link {BABBLER} lost hits with no flag in {len(unflagged)} fragments, first "
-                            f"{unflagged[0]}")
+    check_unflagged_losses(env)
     check_babbler_parts(env, babbled, f"recent crossings, {cycles} cycles")
 
     # headers of random low bits, which the model stops following
@@ -238,6 +236,14 @@ def unflagged_losses(env, link):
             if sent is not None and len(hits) < len(sent) and not split_link_word(word)["flags"]:
                 found.append(fragment.trigger.describe())
     return found
+
+
+def check_unflagged_losses(env):
+    """Hold the babbling link's parts against the hits the model knows it sent in each window."""
+    unflagged = unflagged_losses(env, BABBLER)
+    if unflagged:
+        env.problems.append(f"link {BABBLER} lost hits with no flag in {len(unflagged)} fragments, first "
+                            f"{unflagged[0]}")
 
 
 def check_babbler_parts(env, scenario, kind, need_hits=True):
