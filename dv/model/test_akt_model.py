@@ -540,17 +540,24 @@ if __name__ == "__main__":
     sys.exit(pytest.main([__file__, "-q"]))
 
 
-def late_close_record(header_delay):
-    """Link 0 locks on e (2) and sends a header and a hit a crossing up to crossing 6, then falls silent. With
-    LATE_MARGIN 4 and strobes every 20 cycles, h passes 6 at the strobe of cycle 205, which starts crossing 11. The
-    link's next header, header_delay cycles after that strobe, has the low bits of 11 and is followed by two hits
-    and a header a crossing from 12 on."""
+def locked_until_six():
+    """Register writes, and link 0's words while it is locked on e (2) and sends a header and a hit a crossing up
+    to crossing 6."""
     writes = [(1, ADDR["ORBIT_LEN"], 100, 0xF, 3), (2, ADDR["LATENCY"], 20, 0xF, 4),
               (3, ADDR["LATE_MARGIN"], 4, 0xF, 5), (20, ADDR["CTRL"], 1, 0xF, 23)]
     words = []
     for xing in range(2, 7):
         start = 20 * xing - 15
         words += [(start + 7, 0, 1, 0, xing - 1), (start + 8, 0, 0, 0, hit_word(0, xing, 0))]
+    return writes, words
+
+
+def late_close_record(header_delay):
+    """Link 0 locks on e (2) and sends a header and a hit a crossing up to crossing 6, then falls silent. With
+    LATE_MARGIN 4 and strobes every 20 cycles, h passes 6 at the strobe of cycle 205, which starts crossing 11. The
+    link's next header, header_delay cycles after that strobe, has the low bits of 11 and is followed by two hits
+    and a header a crossing from 12 on."""
+    writes, words = locked_until_six()
     start = 205 + header_delay
     words += [(start, 0, 1, 0, 10), (start + 1, 0, 0, 0, hit_word(0, 11, 0)), (start + 2, 0, 0, 0, hit_word(0, 11, 1))]
     words += [(20 * xing - 15 + 17, 0, 1, 0, xing - 1) for xing in range(12, 18)]
@@ -608,12 +615,7 @@ def late_close_run_record():
     """Link 0 locks on e (2), sends a header and a hit a crossing up to crossing 6 and falls silent. It then sends
     the headers of 7, 8 and 9 two cycles after the strobes of cycles 205, 225 and 245, each of which takes h past
     the crossing the link is in, with two hits of 7 and of 8 in between, and catches up from 10 on."""
-    writes = [(1, ADDR["ORBIT_LEN"], 100, 0xF, 3), (2, ADDR["LATENCY"], 20, 0xF, 4),
-              (3, ADDR["LATE_MARGIN"], 4, 0xF, 5), (20, ADDR["CTRL"], 1, 0xF, 23)]
-    words = []
-    for xing in range(2, 7):
-        start = 20 * xing - 15
-        words += [(start + 7, 0, 1, 0, xing - 1), (start + 8, 0, 0, 0, hit_word(0, xing, 0))]
+    writes, words = locked_until_six()
     for xing, start in ((7, 207), (8, 227)):
         words += [(start, 0, 1, 0, xing - 1), (start + 3, 0, 0, 0, hit_word(0, xing, 0)),
                   (start + 5, 0, 0, 0, hit_word(0, xing, 1))]
