@@ -99,7 +99,6 @@ module akt_pixel_map
   pixel_t c_pixel;
   map_row_t c_row;
   logic d_forward;
-  logic d_count;
   map_row_t d_row;
 
   always_ff @(posedge clk) begin
@@ -167,13 +166,11 @@ module akt_pixel_map
       c_forward <= 1'b0;
       c_count   <= 1'b0;
       d_forward <= 1'b0;
-      d_count   <= 1'b0;
     end else begin
       c_tap     <= b_tap;
       c_forward <= b_count;
       c_count   <= b_count && !map_clear;
       d_forward <= c_count;
-      d_count   <= c_count && !map_clear;
     end
   end
 

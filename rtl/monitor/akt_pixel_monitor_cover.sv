@@ -171,7 +171,7 @@ bind akt_pixel_monitor akt_pixel_monitor_cover u_cover (
     .b_count(u_map.b_count),
     .b_read(u_map.b_read),
     .c_count(u_map.c_count),
-    .d_count(u_map.d_count),
+    .d_count(u_map.d_forward && u_map.b_fresh),
     .forward_c(u_map.b_near_c && u_map.c_forward),
     .forward_d(u_map.b_near_d && u_map.d_forward && !(u_map.b_near_c && u_map.c_forward)),
     .from_ram(u_map.b_row_valid && !(u_map.b_near_c && u_map.c_forward) &&
