@@ -602,10 +602,10 @@ The intake's stall count takes each strobe with ``cmd_tready`` of the
 strobe's own cycle. It sees the strobe a cycle late, from the crossing
 counter's register, so it registers beside it whether ``cmd_tready`` was low
 out of the block reset. The count register then holds the run up to the
-cycle before last, and a transfer adds the strobe shown in its own cycle:
-the stall test compares the register with ORBIT_LEN - LATENCY and with one
-less, both kept in registers, and the strobe picks between the two results,
-so no adder stands before the compare.
+cycle before last, and a transfer adds the strobe shown in its own cycle.
+To keep an adder off that path, the stall test compares the register with
+ORBIT_LEN - LATENCY and with one less, both kept in registers, and the strobe
+picks between the two results.
 
 A trigger is in flight until the builder's frag_done, which is registered
 and comes in the cycle after the fragment's last beat. frag_done frees the
