@@ -11,7 +11,7 @@ import warnings
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import RisingEdge
-from cocotb.utils import get_sim_time
+from cocotb.utils import get_sim_steps, get_sim_time
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamSink
 
 from akt_check import beats_to_words, check_bank_registers, check_counters, check_fragment
@@ -83,6 +83,7 @@ class TopEnv:
         self.cycle = -1
         self.in_reset = True
         self.reset_left = 0
+        self.rst_driven = 0
         self.period_steps = None
         self.problems = []
         self.epochs = []
@@ -124,16 +125,14 @@ class TopEnv:
         self.log.setLevel(logging.INFO)
 
     # Clock, reset and the cycle loop
-    async def start(self, scenario=None, reset_cycles=4):
+    async def start(self, scenario=None, reset_cycles=6):
         self.next_stimulus = scenario.parts() if scenario is not None else None
         dut = self.dut
         dut.rst.value = 1
+        self.rst_driven = 1
         self.idle_inputs()
+        self.period_steps = get_sim_steps(CLOCK_PS, "ps")
         cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start())
-        await RisingEdge(dut.clk)
-        first = get_sim_time()
-        await RisingEdge(dut.clk)
-        self.period_steps = get_sim_time() - first
         cocotb.start_soon(self.cycle_loop())
         await self.reset(reset_cycles)
 
@@ -145,7 +144,9 @@ class TopEnv:
         self.last_drive = {}
 
     async def reset(self, cycles=4, scenario=None):
-        """Hold rst for some cycles and start a new epoch with the scenario's stimulus."""
+        """Hold rst for exactly this many cycles and start a new epoch with the scenario's stimulus."""
+        if cycles < 1:
+            raise TestFailure(f"{self.name}: a reset of {cycles} cycles")
         if scenario is not None:
             self.next_stimulus = scenario.parts()
         self.close_epoch()
@@ -202,15 +203,21 @@ class TopEnv:
             if self.reset_left > 0:
                 if not self.in_reset or self.cycle >= 0:
                     self.in_reset = True
-                dut.rst.value = 1
                 self.idle_inputs()
-                self.reset_left -= 1
-                if self.reset_left == 0:
-                    dut.rst.value = 0
-                    self.open_epoch()
-                    self.drive(0)
-                    self.drive_first_access()
-                    self.in_reset = False
+                if self.rst_driven:
+                    self.reset_left -= 1
+                if self.reset_left:
+                    dut.rst.value = 1
+                    self.rst_driven = 1
+                    continue
+
+                # rst was sampled high at this edge for the last time
+                dut.rst.value = 0
+                self.rst_driven = 0
+                self.open_epoch()
+                self.drive(0)
+                self.drive_first_access()
+                self.in_reset = False
                 continue
             if self.in_reset:
                 continue

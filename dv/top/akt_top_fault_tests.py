@@ -72,10 +72,9 @@ class ResetWatch:
 
 
 async def short_reset(env, watch, cycles):
-    """rst high for exactly this many cycles. The environment lowers rst in the handler of its last reset
-    edge, so a reset of n edges holds it high for n - 1 cycles."""
+    """rst high for exactly this many cycles, as the watch measures it."""
     seen = len(watch.pulses)
-    await env.reset(cycles + 1)
+    await env.reset(cycles)
     for _ in range(3):
         if len(watch.pulses) > seen:
             break
