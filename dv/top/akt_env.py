@@ -83,7 +83,11 @@ class TopEnv:
         self.cycle = -1
         self.in_reset = True
         self.reset_left = 0
+        self.reset_request = None
         self.rst_driven = 0
+        self.rst_high = 0
+        self.pulse_due = None
+        self.reset_pulses = []
         self.period_steps = None
         self.problems = []
         self.epochs = []
@@ -150,6 +154,7 @@ class TopEnv:
         if scenario is not None:
             self.next_stimulus = scenario.parts()
         self.close_epoch()
+        self.reset_request = cycles
         self.reset_left = cycles
         self.in_reset = True
         while self.in_reset:
@@ -200,6 +205,7 @@ class TopEnv:
         edge = RisingEdge(dut.clk)
         while True:
             await edge
+            self.measure_reset()
             if self.reset_left > 0:
                 if not self.in_reset or self.cycle >= 0:
                     self.in_reset = True
@@ -214,6 +220,7 @@ class TopEnv:
                 # rst was sampled high at this edge for the last time
                 dut.rst.value = 0
                 self.rst_driven = 0
+                self.pulse_due = self.reset_request
                 self.open_epoch()
                 self.drive(0)
                 self.drive_first_access()
@@ -236,6 +243,21 @@ class TopEnv:
                                   f"{self.overrun[0]}, and the test was still waiting on the design "
                                   f"{OVERRUN_CYCLES} cycles later")
             self.drive(self.cycle)
+
+    def measure_reset(self):
+        """Count the edges at which rst is sampled high and hold each pulse to the length asked for."""
+        if int(self.dut.rst.value):
+            self.rst_high += 1
+            return
+        if self.pulse_due is None and not self.rst_high:
+            return
+        length, self.rst_high = self.rst_high, 0
+        request, self.pulse_due = self.pulse_due, None
+        self.reset_pulses.append(length)
+        if length != request:
+            message = f"{self.name}: rst was high for {length} cycles for a reset of {request}"
+            self.problems.append(message)
+            raise TestFailure(message)
 
     def sample(self, cycle):
         dut = self.dut
