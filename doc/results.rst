@@ -234,13 +234,18 @@ on this release's RTL, the final tree.
      - ``make test-long`` (roi100k)
    * - Isolation: the same run with link 5 babbling at full rate with random
        crossings (target: others lose nothing, their 99.9th percentile rises
-       at most 10 %)
+       at most 10 %, every loss on the babbling link is flagged)
      - Other links lose nothing and no trigger expired. 99.9th percentile
        221 cycles without the babbling link (median 105), 206 with it
        babbling on recent crossings (-6.8 %) and 201 with random header bits
        (-9.0 %), 227 fragments in each epoch. The 63 hits lost in the last
-       epoch are the babbling link's late hits. The run takes about
-       46 minutes
+       epoch are the babbling link's late hits. No part of link 5 lost a hit
+       without a flag. On recent crossings 62 of its 227 parts carry no flag,
+       and each holds, in order, every hit sent after each of its headers
+       (558 hits) and every hit the model knows was sent in its window. With
+       random header bits 226 of the 227 parts carry a flag, and the one
+       without holds no hit and a dropped count of 0. The run takes about
+       20 minutes
      - ``make test-long`` (isolation100k)
    * - The whole block past crossing 65,536, with no stall and after a
        stall of 65,600 crossings
@@ -272,11 +277,12 @@ on this release's RTL, the final tree.
        shortened run gives 132 cycles (median 99) on the same RTL. The run
        takes about 2 minutes
      - ``make test`` (targets_roi)
-   * - Isolation, shortened for CI to 10,000 cycles with link 5 babbling on
-       recent crossings (the random-header epoch runs only in the long run)
-     - Other links lose nothing, and every loss of link 5 is flagged.
-       99.9th percentile 132 cycles without the babbling link and 121 with
-       it
+   * - Isolation, shortened for CI to 10,000 cycles an epoch, with link 5
+       babbling on recent crossings and then with random header bits
+     - Other links lose nothing, and no part of link 5 lost a hit without a
+       flag. 99.9th percentile 132 cycles without the babbling link, 121
+       with it on recent crossings (2 of 12 parts unflagged, 18 hits
+       checked) and 132 with random header bits (all 12 parts flagged)
      - ``make test`` (targets)
    * - Fair sharing, shortened for CI to 20,000 cycles, measured from cycle
        9,953 to 18,500 once the pool has run out
@@ -723,6 +729,15 @@ limits of the specification, none of them hangs the block or corrupts data.
   NOW, three cycles behind, so the unit model may accept a nomination or a
   missing one up to three cycles outside the window that the specification
   gives (found by reading, not seen in a run).
+* With random header bits the babbling link of the isolation runs is
+  locked too seldom for a window's lists to close without a flag (226 of
+  227 parts flagged over 100,000 cycles, 12 of 12 in the shortened run).
+  The check that an unflagged part holds every hit sent after each of its
+  headers needs no model of the link's crossings, so it runs there, but it
+  judged one part with no hit. It also cannot see an unflagged part that
+  lacks the whole run of a header with a dropped count of 0. On recent
+  crossings the model follows the link, and each part is also compared
+  with the hits sent in its window.
 * Elaboration (``make elab``) warns that the lane's reads of its per-case
   distance and lag (``case_back[pick]``, ``case_lag[pick]``) can pass the
   end of their three entries. The pick never takes the fourth value, so
