@@ -124,11 +124,12 @@ on this release's RTL, the final tree.
        depth 4)
      - ``make formal`` (trigger-framing, trigger-links16)
    * - Trigger unit expiry of a held command word, 4 links, same build
-     - A trigger taken past the stall limit is expired, where a
-       region-of-interest accept counts the stall count at its command
-       word's transfer and the strobes between its two beats, and so is a
-       region-of-interest accept whose command word was held through a
-       disable. Proved unbounded (k-induction, depth 4)
+     - A trigger is expired exactly when it is taken at or past the stall
+       limit, each strobe counted with cmd_tready of its own cycle, where a
+       region-of-interest accept adds to the stall count at its command
+       word's transfer the strobes from that cycle to the cycle before its
+       mask beat. So is a region-of-interest accept whose command word was
+       held through a disable. Proved unbounded (k-induction, depth 4)
      - ``make formal`` (trigger-held)
    * - Formal proofs (target about 5 minutes)
      - All 31 tasks pass in the CI pre-check on a clean clone of the final
