@@ -203,15 +203,13 @@ on this release's RTL, the final tree.
      - ``make mutants``
    * - Full-size synthesis (16 links, 512 crossings, 16 triggers) at
        2,500 ps (target: no negative setup slack at the slow corner)
-     - 806,801 cells (198 macros), 210,674.1 um2, 132,962 registers, of
+     - 807,046 cells (198 macros), 210,577.0 um2, 133,008 registers, of
        which the matcher holds 11,902. Worst slow-corner setup slack
-       -14.3 ps in the timing report, in a link lane from the open bcid
-       through a successor case's step and the order test into the lane's
-       entry. Every other unit met, the least by +83.2 ps. Synthesis's
-       layout estimate has +48 ps. Not met on the final tree. The tree
-       before the lanes' per-case lag gave -2.1 ps, in a cell allocator
-       whose RTL is unchanged, with the link ingress at +9.5 ps. The table
-       by unit is below
+       -75.9 ps in the timing report, in a link lane from the word and the
+       open bcid through a successor case's sums into the lane's
+       ``open_back`` and ``entry``. Every other unit met, the least (the
+       matcher) by +23.9 ps. Synthesis's layout estimate has +8 ps. Not met
+       on the final tree. The table by unit is below
      - ``make synth``
    * - Lossless matching: 16 links at 75 % load, skew up to 8 crossings,
        latency 400, window 3, Poisson triggers at 1 MHz, 100,000 cycles
@@ -440,7 +438,7 @@ macros belong to the unit named in their instance, and each gate is counted
 with the unit of the register or macro it feeds. The slack is that of the
 worst slow-corner path that ends in the unit, with ideal clocks and before
 layout. The cells and registers are those of the final tree of this
-release. The eleven slack columns are the release before (its RTL and
+release. The twelve slack columns are the release before (its RTL and
 constraints), that RTL under this release's design rules and a setup
 uncertainty of 150 ps (one run while the constraints were chosen; the final
 constraints have 200 ps), this release's tree before its last three changes
@@ -451,8 +449,10 @@ in which the close horizon and the matcher's output stage were reworked, the
 tree in which the lanes form the open crossing's new distance once per
 successor case and take the next-orbit sum from a register, that tree once
 the pixel monitors' tap side had joined it, the tree in which the crossing
-counter keeps NOW + 1 in a register, and the final tree, in which the lanes
-also form the lag that a header leaves once per successor case. Only
+counter keeps NOW + 1 in a register, the tree in which the lanes also form
+the lag that a header leaves once per successor case, and the final tree,
+which mends the trigger intake's stall count, the register block's event
+reset and the pixel map's clear and leaves the lanes as they were. Only
 the link ingress changed between the fourth and fifth columns, and only the
 close horizon and the matcher's output stage between the sixth and seventh,
 and only the lanes between the seventh and eighth, so the other units'
@@ -460,8 +460,8 @@ figures there show how far a unit moves between runs. The same holds for
 the last three columns, where only the crossing counter and then only the
 lanes changed. A second run of the seventh column's tree gave -126.5 ps in
 the link ingress instead of -42.0 ps, and the unchanged lanes gave -45.6 ps
-and +9.5 ps in the ninth and tenth columns, so a single run of the lanes can
-be off by more than 50 ps.
+and +9.5 ps in the ninth and tenth columns and -14.3 ps and -75.9 ps in the
+last two, so a single run of the lanes can be off by more than 50 ps.
 
 .. list-table::
    :header-rows: 1
@@ -479,9 +479,10 @@ be off by more than 50 ps.
      - Per-case distances (ps)
      - With the monitors' tap change (ps)
      - Registered count (ps)
+     - Before the fault mends (ps)
      - Final (ps)
    * - Link ingress
-     - 56,065
+     - 56,171
      - 8,121
      - -194.2
      - -105.7
@@ -494,8 +495,9 @@ be off by more than 50 ps.
      - -45.6
      - 9.5
      - -14.3
+     - -75.9
    * - Cluster finders
-     - 90,985
+     - 91,083
      - 15,824
      - not built
      - not built
@@ -508,8 +510,9 @@ be off by more than 50 ps.
      - 73.4
      - 132.0
      - 131.6
+     - 126.8
    * - Ingress queues
-     - 115,609 and 16 macros
+     - 115,683 and 16 macros
      - 12,378
      - 161.5
      - 19.5
@@ -522,8 +525,9 @@ be off by more than 50 ps.
      - 177.7
      - 212.0
      - 174.4
+     - 226.7
    * - Network
-     - 32,058
+     - 32,371
      - 7,424
      - 544.3
      - 652.9
@@ -536,8 +540,9 @@ be off by more than 50 ps.
      - 424.3
      - 682.2
      - 597.3
+     - 731.7
    * - Bank front ends (16)
-     - 44,584 and 80 macros
+     - 44,368 and 80 macros
      - 5,913
      - 301.3
      - 335.9
@@ -550,8 +555,9 @@ be off by more than 50 ps.
      - 385.2
      - 334.1
      - 387.8
+     - 251.2
    * - Cell allocators (16)
-     - 65,164
+     - 62,938
      - 17,552
      - 238.1
      - 59.9
@@ -564,8 +570,9 @@ be off by more than 50 ps.
      - 42.2
      - -2.1
      - 123.0
+     - 78.2
    * - Buffer manager
-     - 33,249
+     - 34,440
      - 5,318
      - 260.3
      - 311.3
@@ -578,8 +585,9 @@ be off by more than 50 ps.
      - 192.8
      - 197.4
      - 83.2
+     - 151.8
    * - Crossing directory
-     - 30,314 and 64 macros
+     - 30,204 and 64 macros
      - 4,404
      - 143.7
      - 74.6
@@ -592,8 +600,9 @@ be off by more than 50 ps.
      - -3.1
      - 176.0
      - 222.2
+     - 110.7
    * - Garbage collector
-     - 14,161
+     - 14,106
      - 3,955
      - -41.0
      - 151.6
@@ -606,9 +615,10 @@ be off by more than 50 ps.
      - 44.9
      - 207.7
      - 199.8
+     - 132.3
    * - Trigger unit
-     - 19,339
-     - 4,195
+     - 19,469
+     - 4,208
      - -27.5
      - 118.6
      - 173.1
@@ -620,8 +630,9 @@ be off by more than 50 ps.
      - 163.7
      - 192.5
      - 155.0
+     - 31.1
    * - Matcher
-     - 100,252 and 22 macros
+     - 99,558 and 22 macros
      - 11,902
      - -108.4
      - -60.7
@@ -634,8 +645,9 @@ be off by more than 50 ps.
      - 241.1
      - 193.5
      - 200.0
+     - 23.9
    * - Fragment builder
-     - 1,010
+     - 1,054
      - 272
      - 684.5
      - 689.3
@@ -648,9 +660,10 @@ be off by more than 50 ps.
      - 648.5
      - 791.1
      - 710.7
+     - 925.3
    * - Registers and counters
-     - 66,380
-     - 12,794
+     - 66,999
+     - 12,795
      - 413.4
      - 177.2
      - 216.1
@@ -662,9 +675,10 @@ be off by more than 50 ps.
      - 207.2
      - 219.6
      - 205.3
+     - 162.4
    * - Pixel monitors
-     - 137,431 and 16 macros
-     - 22,909
+     - 138,402 and 16 macros
+     - 22,941
      - not built
      - not built
      - not built
@@ -676,9 +690,10 @@ be off by more than 50 ps.
      - 19.3
      - 268.5
      - 210.7
+     - 267.8
    * - Block
-     - 806,603 and 198 macros
-     - 132,962
+     - 806,848 and 198 macros
+     - 133,008
      - -194.2
      - -105.7
      - 8.5
@@ -690,6 +705,7 @@ be off by more than 50 ps.
      - -45.6
      - -2.1
      - -14.3
+     - -75.9
 
 How coverage is counted
 -----------------------
@@ -751,15 +767,18 @@ limits of the specification, none of them hangs the block or corrupts data.
   register block has it.
 
 * Full-size synthesis misses 400 MHz in its timing report (``make synth``)
-  by 14.3 ps on the final tree, with 806,801 cells (198 macros),
-  210,674.1 um2 and 132,962 registers. Synthesis's own layout estimate
-  meets the clock by 48 ps. Every failing path lies inside a link lane,
-  from the open bcid (``open_bcid``) through a successor case's step, its
-  compare with the lag and the move enables into ``entry``. Synthesis
-  builds that step as a chain of full adders, because it trades the
-  clock's spare time for area.
-  The tree before, which differs only in the lanes' lag, missed by 2.1 ps
-  in a cell allocator with unchanged RTL and met in the link ingress by
+  by 75.9 ps on the final tree, with 807,046 cells (198 macros),
+  210,577.0 um2 and 133,008 registers. Synthesis's own layout estimate
+  meets the clock by 8 ps. Every failing path lies inside a link lane, from
+  the word (``check_data``) or the open bcid (``open_bcid``) through a
+  successor case's sums into ``open_back`` and ``entry``. The lanes' RTL is
+  the same as in the tree before the mends of the stall count, the event
+  reset and the map clear, which missed by 14.3 ps in the same lanes, so
+  the 61.6 ps between the two runs shows how far the lanes' figure moves
+  when other units change. Synthesis builds a case's step as a chain of
+  full adders, because it trades the clock's spare time for area.
+  The tree before the lanes formed a header's lag once per successor case
+  missed by 2.1 ps in a cell allocator with unchanged RTL and met in the link ingress by
   9.5 ps. Without the crossing counter's registered NOW + 1 as well, the
   same tree missed by 45.6 ps in the lanes, from ``pending_header``
   through the fold of a header's step into the lag ahead of the order
