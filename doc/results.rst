@@ -380,27 +380,27 @@ on this release's RTL, the final tree.
        pre-check on a clean clone of the final tree
      - ``make coverage``
    * - Synthesis of the layout build (8 links, 128 crossings, 16 triggers)
-     - 405,875 cells (80 macros, 72 of them register files), 100,496.8 um2,
-       67,077 registers, with the cluster finders and the pixel monitors.
-       Worst slow-corner setup slack -80.2 ps in the timing report (the
-       close horizon's distance in the link ingress, with the 200 ps setup
-       uncertainty of the constraints), +6 ps in synthesis's layout
-       estimate, on the final tree. Synthesis took 393 s on three threads
+     - 407,513 cells (80 macros, 72 of them register files), 100,612.2 um2,
+       67,107 registers, with the cluster finders and the pixel monitors.
+       Worst slow-corner setup slack -32.8 ps in the timing report (in the
+       link ingress, with the 200 ps setup uncertainty of the constraints),
+       +1 ps in synthesis's layout estimate, on the final tree. Synthesis
+       took 344 s on four threads of a loaded machine
      - ``make pnr-synth``
    * - Layout of the same build at 2,500 ps, slow (WC) and fast (BC) corners
        (target: every net routed, no router DRC violation, no negative setup
        or hold slack at either corner)
-     - Met on the final tree. All 479,774 signal nets routed, no router DRC
-       violation. On extracted wires the worst setup slack is +266.3 ps at
-       WC and +625.8 ps at BC, and the worst hold slack +39.3 ps at WC and
-       +15.5 ps at BC. 498,015 standard cells and 80 macros, 107,303 um2 at
-       37.2 % utilization. Layout took 3,710 s on three cores of a loaded
-       machine, of which detailed routing took 931 s
+     - Met on the final tree. All 475,661 signal nets routed, no router DRC
+       violation. On extracted wires the worst setup slack is +265.4 ps at
+       WC and +619.7 ps at BC, and the worst hold slack +24.0 ps at WC and
+       +12.8 ps at BC. 487,796 standard cells and 80 macros, 106,697 um2 at
+       36.9 % utilization. Layout took 560 s on four cores of a loaded
+       machine
      - ``make pnr``
    * - Equivalence of the routed netlist with the RTL
      - Equivalent on the final tree (registers not paired one to one, x in
        the RTL taken as don't care, the 80 macros compared at their pins),
-       364 s
+       237 s
      - ``make pnr-eq``
    * - Register-file macro test: four ``fakeregfile_128x64`` macros placed
        off the M5 track grid, with the block's pin-strip blockage
@@ -412,7 +412,8 @@ on this release's RTL, the final tree.
        worst setup slack at WC on global-route wires (target: zero or more)
      - +273.1 ps at WC (+564.9 ps at BC), hold +34.1 ps at WC and +15.3 ps
        at BC, 1,072,306 instances (198 macros), 231,560 um2 at 38.2 %
-       utilization, on the final tree (806,801 cells from synthesis). The
+       utilization, on the tree before the mends of the stall count, the
+       event reset and the map clear (806,801 cells from synthesis). The
        global route leaves 624 tracks over the router's derated capacity
        on 615 gcell edges (see the known issues). Detailed routing and
        extraction were not run. Synthesis took 529 s and layout 4,666 s on
