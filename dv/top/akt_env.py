@@ -128,6 +128,15 @@ class TopEnv:
         self.log = logging.getLogger(f"cocotb.tb.{name}")
         self.log.setLevel(logging.INFO)
 
+    async def next_round(self, name, scenario, extra=()):
+        """Reset into a new epoch named name with the scenario's stimulus, and program its geometry."""
+        self.rename(name)
+        self.budget = 0
+        await self.reset(4, scenario)
+        self.budget = scenario.cycles
+        await self.configure(scenario.orbit_len, scenario.latency, scenario.window, scenario.offset,
+                             scenario.late_margin, extra)
+
     # Clock, reset and the cycle loop
     async def start(self, scenario=None, reset_cycles=6):
         self.next_stimulus = scenario.parts() if scenario is not None else None

@@ -254,12 +254,7 @@ async def test_short_reset_clears_every_counter(dut):
             env = await configured(dut, name, scenario, enable_cycle)
             watch = ResetWatch(env)
         else:
-            env.rename(name)
-            env.budget = 0
-            await env.reset(4, scenario)
-            env.budget = scenario.cycles
-            await env.configure(scenario.orbit_len, scenario.latency, scenario.window, scenario.offset,
-                                scenario.late_margin)
+            await env.next_round(name, scenario)
             await env.enable(at_cycle=enable_cycle)
         moment = enable_cycle + (500 + 97 * index) * BUSY_PERIOD // PERIOD
         await env.wait_until_cycle(moment)
@@ -301,12 +296,7 @@ async def test_short_reset_while_a_bank_reads_an_error(dut):
             env = await configured(dut, name, scenario, None)
             watch = ResetWatch(env)
         else:
-            env.rename(name)
-            env.budget = 0
-            await env.reset(4, scenario)
-            env.budget = scenario.cycles
-            await env.configure(scenario.orbit_len, scenario.latency, scenario.window, scenario.offset,
-                                scenario.late_margin)
+            await env.next_round(name, scenario)
         await env.write("ECC_INJECT", arm, expect=OKAY)
         await env.enable(at_cycle=enable_cycle)
         await wait_used(env, "the double error", 300)
@@ -362,12 +352,7 @@ async def test_masked_pixel_through_a_short_reset(dut):
             env = await monitored(dut, name, scenario, enable_cycle, writes)
             watch = ResetWatch(env)
         else:
-            env.rename(name)
-            env.budget = 0
-            await env.reset(4, scenario)
-            env.budget = scenario.cycles
-            await env.configure(scenario.orbit_len, scenario.latency, scenario.window, scenario.offset,
-                                scenario.late_margin)
+            await env.next_round(name, scenario)
             for addr, value in writes:
                 await env.write(addr, value, expect=OKAY)
             await env.enable(at_cycle=enable_cycle)

@@ -46,40 +46,32 @@ async def test_isolation_babbling_link(dut):
     await env.finish(expect_lossless=True, final=False)
     baseline = env.last_report["readout"]
 
-    babbled, enable_cycle = lossless_scenario(links, cycles)
-    babbled.stimulus.clear_link(BABBLER)
-    add_babbler(babbled.stimulus, babbled.timeline, BABBLER, random.Random(seed_of(14)), enable_cycle + 400,
-                enable_cycle + cycles + 600)
-    env.rename("isolation_babbling_link")
     env.unchecked_invariants = {BABBLER}
-    env.budget = 0
-    await env.reset(4, babbled)
-    env.budget = babbled.cycles
-    await env.configure(babbled.orbit_len, babbled.latency, babbled.window, babbled.offset, babbled.late_margin)
-    await env.enable(at_cycle=enable_cycle)
-    others = [link for link in range(links) if link != BABBLER]
-    await env.finish(expect_lossless=others, final=False)
+    babbled = await babbling_epoch(env, links, cycles, "isolation_babbling_link", add_babbler, 14)
     report(env, "recent crossings", baseline, cycles)
     check_unflagged_losses(env)
     check_babbler_parts(env, babbled, "recent crossings")
 
     # the same once more, with headers of random low bits in no order, which the model follows
     # only until the first lock decided at a bound
-    wild, enable_cycle = lossless_scenario(links, cycles)
-    wild.stimulus.clear_link(BABBLER)
-    add_wild_babbler(wild.stimulus, wild.timeline, BABBLER, random.Random(seed_of(15)), enable_cycle + 400,
-                     enable_cycle + cycles + 600)
-    env.rename("isolation_wild_babbling_link")
     env.model_options = {"wild_links": {BABBLER}}
-    env.budget = 0
-    await env.reset(4, wild)
-    env.budget = wild.cycles
-    await env.configure(wild.orbit_len, wild.latency, wild.window, wild.offset, wild.late_margin)
-    await env.enable(at_cycle=enable_cycle)
-    await env.finish(expect_lossless=others, final=False)
+    wild = await babbling_epoch(env, links, cycles, "isolation_wild_babbling_link", add_wild_babbler, 15)
     report(env, "random low bits", baseline, cycles)
     check_babbler_parts(env, wild, "random low bits", need_hits=False)
     env.raise_problems()
+
+
+async def babbling_epoch(env, links, cycles, name, add, seed):
+    """The lossless scenario once more, with the babbler that add builds in place of link BABBLER. The other links
+    must lose nothing."""
+    scenario, enable_cycle = lossless_scenario(links, cycles)
+    scenario.stimulus.clear_link(BABBLER)
+    add(scenario.stimulus, scenario.timeline, BABBLER, random.Random(seed_of(seed)), enable_cycle + 400,
+        enable_cycle + cycles + 600)
+    await env.next_round(name, scenario)
+    await env.enable(at_cycle=enable_cycle)
+    await env.finish(expect_lossless=[link for link in range(links) if link != BABBLER], final=False)
+    return scenario
 
 
 def report(env, kind, baseline, cycles):
@@ -135,35 +127,15 @@ async def test_lossless_and_isolation_shortened(dut):
         env.problems.append(f"readout time p99.9 {baseline.get('p99.9')} cycles over {baseline.get('count')} "
                             f"fragments, the target is under 600")
 
-    babbled, enable_cycle = lossless_scenario(links, cycles)
-    babbled.stimulus.clear_link(BABBLER)
-    add_babbler(babbled.stimulus, babbled.timeline, BABBLER, random.Random(seed_of(14)), enable_cycle + 400,
-                enable_cycle + cycles + 600)
-    env.rename("isolation_shortened")
     env.unchecked_invariants = {BABBLER}
-    env.budget = 0
-    await env.reset(4, babbled)
-    env.budget = babbled.cycles
-    await env.configure(babbled.orbit_len, babbled.latency, babbled.window, babbled.offset, babbled.late_margin)
-    await env.enable(at_cycle=enable_cycle)
-    await env.finish(expect_lossless=[link for link in range(links) if link != BABBLER], final=False)
+    babbled = await babbling_epoch(env, links, cycles, "isolation_shortened", add_babbler, 14)
     report(env, f"recent crossings, {cycles} cycles", baseline, cycles)
     check_unflagged_losses(env)
     check_babbler_parts(env, babbled, f"recent crossings, {cycles} cycles")
 
     # headers of random low bits, which the model stops following
-    wild, enable_cycle = lossless_scenario(links, cycles)
-    wild.stimulus.clear_link(BABBLER)
-    add_wild_babbler(wild.stimulus, wild.timeline, BABBLER, random.Random(seed_of(15)), enable_cycle + 400,
-                     enable_cycle + cycles + 600)
-    env.rename("isolation_wild_shortened")
     env.model_options = {"wild_links": {BABBLER}}
-    env.budget = 0
-    await env.reset(4, wild)
-    env.budget = wild.cycles
-    await env.configure(wild.orbit_len, wild.latency, wild.window, wild.offset, wild.late_margin)
-    await env.enable(at_cycle=enable_cycle)
-    await env.finish(expect_lossless=[link for link in range(links) if link != BABBLER], final=False)
+    wild = await babbling_epoch(env, links, cycles, "isolation_wild_shortened", add_wild_babbler, 15)
     report(env, f"random low bits, {cycles} cycles", baseline, cycles)
     check_babbler_parts(env, wild, f"random low bits, {cycles} cycles", need_hits=False)
     env.raise_problems()
