@@ -10,16 +10,14 @@ Figures
 
 Every figure below names the make target that measured it, and each
 quantity gives its target where the block has one. The long runs
-(``make test-long``) ran on this release's final RTL, three at a time on a
-loaded machine, and every run passed and met its targets (211 test
-cases). Besides the runs named below, these include stall650,
-spystall512, monitor_long and the bank runs bank_16, bank_16r and bank_8.
-In this release the matcher takes one cycle more per directory pass, each
-link word is checked against NOW of its own cycle, the lanes' check stage
-was rebuilt and the pixel monitors joined the build. The eight-link layout,
-its equivalence check, the gate-level tests and the full-size global route
-(``make pnr``, ``make pnr-eq``, ``make gls`` and ``make pnr-full-grt``) ran
-on this release's RTL, the final tree.
+(``make test-long``) ran on the final RTL, up to four at a time on a loaded
+machine, and every run passed and met its targets. Besides the runs named
+below, these include stall650, spystall512, monitor_long and the bank runs
+bank_16, bank_16r and bank_8. The eight-link layout, its equivalence check
+and the gate-level tests (``make pnr``, ``make pnr-eq`` and ``make gls``)
+ran on the final tree. The full-size global route (``make pnr-full-grt``)
+ran on the tree before the mends of the stall count, the event reset and
+the map clear.
 
 .. list-table::
    :header-rows: 1
@@ -423,7 +421,7 @@ on this release's RTL, the final tree.
        netlist from unknown values
      - Passes on the final tree: 33 fragments in 3,719 cycles, each
        matching the reference model, 4,639 hits stored, no hit lost. The
-       run took 18 minutes
+       simulation took 584 s
      - ``make gls`` (gls-main)
    * - Reset from unknown values, synthesized netlist: ready and valid
        outputs, ``busy`` and AXI4-Lite handshakes

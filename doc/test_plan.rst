@@ -182,8 +182,14 @@ build, and the register unit's monitor tests run at 16, 8 and 4 links.
      - Reset, with ports quiet in reset, the block idle after it and an access
        in the first cycle after reset taken
      - ``test_reset_in_mid_traffic_and_first_cycle_access`` (top);
-       ``reset_in_mid_access`` (regs unit); the reset tests of the ingress,
-       queues, network, bank and matcher units
+       ``test_short_reset_clears_every_counter``,
+       ``test_short_reset_while_a_bank_reads_an_error``,
+       ``test_masked_pixel_through_a_short_reset`` (top, rst of 1 to 3
+       cycles, fault16c, fault16d, fault16f, fault4a and fault4b);
+       ``reset_in_mid_access`` (regs unit); ``reset_drops_events_in_flight``
+       (regs unit, regs_reset_16 and regs_reset_4);
+       ``short_reset_while_the_lane_masks`` (monitor unit); the reset tests
+       of the ingress, queues, network, bank and matcher units
      - ``akt_regs_cover.c_address_before_data``
    * - F2
      - Crossing counter. NOW counts strobes, BC0 loads bcid 0, the bcid wraps
@@ -277,7 +283,10 @@ build, and the register unit's monitor tests run at 16, 8 and 4 links.
        ``test_relock_after_late_close_across_the_orbit_wrap`` (top,
        relock4), with headers one and three cycles after the strobe that
        takes h past the crossing, which may come before or after the late
-       close; ``test_header_in_the_lag_of_a_late_close_may_come_first``,
+       close; ``test_late_closes_in_a_row_raced_by_headers`` (top,
+       links16c, each race of a window won either way);
+       ``test_late_closes_in_one_window_race_their_headers_apart``,
+       ``test_header_in_the_lag_of_a_late_close_may_come_first``,
        ``test_header_after_the_lag_of_a_late_close_relocks`` (model);
        ``test_late_close_and_silence`` (ingress unit)
      - ``akt_link_ingress_checker.c_late_close``,
@@ -425,7 +434,10 @@ build, and the register unit's monitor tests run at 16, 8 and 4 links.
      - Expiry after cmd_tready was low for ORBIT_LEN - LATENCY strobes,
        also across a disable, each strobe taken with cmd_tready of its own
        cycle
-     - ``test_accept_after_long_backpressure_expires`` (top); ``smoke``,
+     - ``test_accept_after_long_backpressure_expires``,
+       ``test_stall_count_at_the_limit_across_an_enable``,
+       ``test_stall_count_edges_in_plain_traffic`` (top, fault16a, fault16b
+       and fault4a); ``smoke``,
        ``stall_through_datapath_reset``, ``stall_strobes_by_their_own_cycle``,
        ``stall_strobes_by_their_own_cycle_short_orbit`` (directory unit);
        ``test_stall_limit_is_exact_for_an_accept`` (model); ``trigger-held``
@@ -491,7 +503,9 @@ build, and the register unit's monitor tests run at 16, 8 and 4 links.
        ``akt_matcher_cover.c_builder_held``
    * - F38
      - Spy share of the matcher set by SPY_WEIGHT
-     - ``test_spy_weight``, ``test_spy_weight_lowered`` (matcher unit)
+     - ``test_spy_weight``, ``test_spy_weight_lowered`` (matcher unit);
+       ``test_spy_weight_lowered_while_both_contexts_read`` (top, fault16g
+       and fault4c)
      - ``akt_matcher_cover.c_both_contexts_busy``,
        ``akt_trigger_unit_cover.c_both_classes_ready``
    * - F39
@@ -949,7 +963,10 @@ build, and the register unit's monitor tests run at 16, 8 and 4 links.
        takes the port); ``nomination_across_map_clear`` (monitor unit, the
        second hit of a pixel in the words of B - 2 to B, the first 1 to 8
        words ahead of it); ``test_map_clear_mid_burst`` (top, with the
-       nominations that the restart moves); ``test_map_counts_and_clear``
+       nominations that the restart moves);
+       ``test_map_clear_meets_a_nominating_hit`` (top, fault16e and fault4a,
+       the second hit in B - 2, B - 1 and B, BREADY high and held);
+       ``test_map_counts_and_clear``
        (top); ``test_map_clear_is_exact`` (model)
      - ``akt_pixel_monitor_cover.c_clear_at_tap``,
        ``akt_pixel_monitor_cover.c_clear_in_add``,
