@@ -247,10 +247,11 @@ the map clear.
    * - The whole block past crossing 65,536, with no stall and after a
        stall of 65,600 crossings
      - With no stall, 334,459 cycles with 6 fragments, no hit lost and
-       every fragment matches the model (xing65k, about 42 minutes). After
+       every fragment matches the model (xing65k, about 24 minutes). After
        the stall, 555,771 cycles with 16 fragments, every fragment matches
-       the model (stall65k, about 61 minutes, close to the 3,600 s limit
-       that ``make test-long`` gives a run)
+       the model (stall65k, about 30 minutes, and 61 minutes on a more
+       heavily loaded machine, close to the 3,600 s limit that
+       ``make test-long`` gives a run)
      - ``make test-long`` (xing65k, stall65k)
    * - Fair sharing: all links at full rate, shared pool exhausted (target:
        within 5 %)
@@ -1034,6 +1035,7 @@ limits of the specification, none of them hangs the block or corrupts data.
   passed, 0 failed), and was stopped once coverage had started. A whole
   run on two cores therefore takes well over the 120 minutes that a
   two-core CI machine allows.
-* stall65k (``make test-long``) took 3,531 s of simulation in its last
-  run, close to the 3,600 s wall-clock limit that ``make test-long`` gives
-  each run, so it can time out on a more heavily loaded machine.
+* stall65k (``make test-long``) took 1,767 s of simulation on the final
+  tree and 3,531 s on a more heavily loaded machine before, against the
+  3,600 s wall-clock limit that ``make test-long`` gives each run, so it
+  can time out on a heavily loaded machine.
