@@ -452,12 +452,7 @@ async def test_cluster_bank_errors_on_pairs(dut):
         if env is None:
             env = await configured_clusters(dut, name, scenario, None, clustered)
         else:
-            env.rename(name)
-            env.budget = 0
-            await env.reset(4, scenario)
-            env.budget = scenario.cycles
-            await env.configure(scenario.orbit_len, scenario.latency, scenario.window, scenario.offset,
-                                scenario.late_margin, ((CLUSTER_ENABLE_ADDR, link_mask(clustered)),))
+            await env.next_round(name, scenario, ((CLUSTER_ENABLE_ADDR, link_mask(clustered)),))
         await env.write("ECC_INJECT", word, expect=OKAY)
         await env.enable(at_cycle=enable_cycle)
         if env.epoch.enable_xings[-1] != first:

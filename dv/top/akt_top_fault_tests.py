@@ -226,12 +226,28 @@ def busy_scenario(links, seed):
     return scenario, enable_cycle
 
 
-async def check_idle_epoch(env, what, first_read):
-    """The first-cycle read, and every counter and register 30 cycles into an idle epoch, against the model."""
+async def reset_round(env, watch, name, scenario, start):
+    """The first round starts the testbench through start, a later one resets into a new epoch. Gives the
+    testbench, its reset watch and the number of problems found before the round."""
+    if env is None:
+        env = await start()
+        return env, ResetWatch(env), 0
+    mark = len(env.problems)
+    await env.next_round(name, scenario)
+    return env, watch, mark
+
+
+async def check_first_read(env, what, first_read):
+    """The read requested for the first cycle after reset is taken then and returns 0."""
     access, value, resp = await env.first_access_response()
     if access["ar"] != 0 or value != 0 or resp != OKAY:
         env.problems.append(f"{what}: the read of {first_read} in the first cycle after reset was taken in cycle "
                             f"{access['ar']} and returned {value:#x} with response {resp}")
+
+
+async def check_idle_epoch(env, what, first_read):
+    """The first-cycle read, and every counter and register 30 cycles into an idle epoch, against the model."""
+    await check_first_read(env, what, first_read)
     await env.wait_until_cycle(30)
     await env.finish(final=False)
 
@@ -249,13 +265,9 @@ async def test_short_reset_clears_every_counter(dut):
     for index, length in enumerate(lengths):
         scenario, enable_cycle = busy_scenario(links, seed_of(310 + index))
         name = f"short_reset_{length}_round_{index}"
-        mark = len(env.problems) if env is not None else 0
-        if env is None:
-            env = await configured(dut, name, scenario, enable_cycle)
-            watch = ResetWatch(env)
-        else:
-            await env.next_round(name, scenario)
-            await env.enable(at_cycle=enable_cycle)
+        env, watch, mark = await reset_round(env, watch, name, scenario,
+                                             lambda: configured(dut, name, scenario, None))
+        await env.enable(at_cycle=enable_cycle)
         moment = enable_cycle + (500 + 97 * index) * BUSY_PERIOD // PERIOD
         await env.wait_until_cycle(moment)
         counter = link_counter_addr(index % links, "HITS_STORED")
@@ -291,12 +303,8 @@ async def test_short_reset_while_a_bank_reads_an_error(dut):
         traffic.build()
         enable_cycle = scenario.bc0_cycle + 20
         name = f"reset_during_bank_read_{delay}"
-        mark = len(env.problems) if env is not None else 0
-        if env is None:
-            env = await configured(dut, name, scenario, None)
-            watch = ResetWatch(env)
-        else:
-            await env.next_round(name, scenario)
+        env, watch, mark = await reset_round(env, watch, name, scenario,
+                                             lambda: configured(dut, name, scenario, None))
         await env.write("ECC_INJECT", arm, expect=OKAY)
         await env.enable(at_cycle=enable_cycle)
         await wait_used(env, "the double error", 300)
@@ -347,15 +355,11 @@ async def test_masked_pixel_through_a_short_reset(dut):
                 stimulus.sent_hits[link] += 1
         writes = detection(mask_links=bit) + entry_writes(link, [pixel])
         name = f"masked_pixel_reset_{length}_round_{index}"
-        mark = len(env.problems) if env is not None else 0
-        if env is None:
-            env = await monitored(dut, name, scenario, enable_cycle, writes)
-            watch = ResetWatch(env)
-        else:
-            await env.next_round(name, scenario)
-            for addr, value in writes:
-                await env.write(addr, value, expect=OKAY)
-            await env.enable(at_cycle=enable_cycle)
+        env, watch, mark = await reset_round(env, watch, name, scenario,
+                                             lambda: monitored(dut, name, scenario, None))
+        for addr, value in writes:
+            await env.write(addr, value, expect=OKAY)
+        await env.enable(at_cycle=enable_cycle)
         env.free_pixels = {pixel}
         await env.wait_until_cycle(enable_cycle + 400 + 13 * index)
 
@@ -380,10 +384,7 @@ async def test_masked_pixel_through_a_short_reset(dut):
         finally:
             env.idle_inputs = plain_inputs
         env.check_epoch(env.epochs[-1], None, None, drained=False, partial=True)
-        access, value, resp = await env.first_access_response()
-        if access["ar"] != 0 or value != 0 or resp != OKAY:
-            env.problems.append(f"round {index}: the first-cycle read of MASK_COUNT[{link}][0] was taken in cycle "
-                                f"{access['ar']} and returned {value:#x} with response {resp}")
+        await check_first_read(env, f"round {index}", f"MASK_COUNT[{link}][0]")
         await env.wait_until_cycle(30)
         values = await read_all(env, [mask_addr(link, 0), mask_count_addr(link, 0),
                                       monitor_counter_addr(link, "MASKED_HITS")])

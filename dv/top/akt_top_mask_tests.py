@@ -1856,12 +1856,7 @@ async def test_masking_with_bank_errors(dut):
         if env is None:
             env = await monitored(dut, name, scenario, None)
         else:
-            env.rename(name)
-            env.budget = 0
-            await env.reset(4, scenario)
-            env.budget = scenario.cycles
-            await env.configure(scenario.orbit_len, scenario.latency, scenario.window, scenario.offset,
-                                scenario.late_margin)
+            await env.next_round(name, scenario)
         # the planned hits name no crossing of the run, so the window checks leave them out
         env.free_pixels = {hit >> 9 for hits in lists.values() for hit in hits}
         await env.write(mask_addr(0, 11), mask_entry_word(masked_pixel), expect=OKAY)

@@ -246,7 +246,11 @@ def check_babbler_parts(env, scenario, kind, need_hits=True):
                 env.problems.append(f"babbling link ({kind}): {trigger.describe()} carries cluster words, which "
                                     f"are not hits")
                 continue
+            # MASK_LINKS stays 0 in these runs, so a masked part can only be a fault
             masked = header["masked_links"] is not None and bool(header["masked_links"] >> BABBLER & 1)
+            if masked:
+                env.problems.append(f"babbling link ({kind}): {trigger.describe()} marks the link masked with "
+                                    f"MASK_LINKS at 0")
             checked += 1
             problems = unflagged_part_problems(word, hits, sent, trigger.first, trigger.last, masked)
             if problems is None:
