@@ -1410,9 +1410,9 @@ that gets SLVERR changes nothing at all, so a refused CTRL write with
 COUNTER_CLEAR set clears no counter. Responses come in request order. A read
 samples its register in the cycle after its address is taken, or in the first
 cycle in which the read before it has RVALID high when that comes later, so
-it can see a write taken after its own address. It raises RVALID two cycles
-after it samples, so three cycles after its address when no earlier read is
-open, or later while an earlier read response is still waiting for RREADY.
+it can see a write taken after its own address. Its RVALID rises three
+cycles after its address is taken, or two cycles after the response of the
+read before it is taken, when that comes later.
 ``MASK`` writes and the reads of ``MASK``, ``MASK_COUNT`` and ``OCC`` take
 longer (see Monitor registers).
 When a write and a read meet in one cycle, the order between them is free,
@@ -1821,9 +1821,9 @@ those of FRAGMENTS_PHYS and FRAGMENTS_SPY the transfers of last beats, and
 those of ORBIT_ERRORS strobes. CMD_ERRORS counts a command two cycles after
 its transfer. A read shows these events up to three cycles before it samples
 the counter. A clear takes away the events up to cycle B - 2 of its CTRL
-write and counts those from cycle B - 1 on, so no event is lost. The other
-counters count events made inside the block, at cycles not seen at the
-ports.
+write and counts those from cycle B - 1 on, so no event is lost. For the
+other counters, the cycles at which a clear or a read meets their events
+are not given.
 
 The counts of one command are not made in one cycle. EXPIRED counts it when
 the trigger is found expired, which can be as late as its admission. A clear
