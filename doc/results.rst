@@ -1,10 +1,6 @@
 Measured results
 ================
 
-This page keeps the figures of the block in full, the synthesis table by
-unit, the scope of every proof and the known issues with their reasons. The
-README gives the short form of each.
-
 Figures
 -------
 
@@ -162,7 +158,7 @@ the map clear.
      - ``make test`` (matcher unit test)
    * - Matcher output, fragments of 48 lists of 20 hits (16 links, window 3),
        port always ready (target 1.8 words a cycle)
-     - 2.00 words per cycle; lists of 8 hits give 1.99
+     - 2.00 words per cycle, and 1.99 with lists of 8 hits
      - ``make test`` (matcher unit test)
    * - Bank errors in the matcher: corrected and uncorrectable pointers and
        hits, early and late in a part, with banks refusing reads (60
@@ -440,7 +436,7 @@ worst slow-corner path that ends in the unit, with ideal clocks and before
 layout. The cells and registers are those of the final tree of this
 release. The twelve slack columns are the release before (its RTL and
 constraints), that RTL under this release's design rules and a setup
-uncertainty of 150 ps (one run while the constraints were chosen; the final
+uncertainty of 150 ps (one run while the constraints were chosen, where the final
 constraints have 200 ps), this release's tree before its last three changes
 (the tree of the release's first eight-link layout), the tree before the
 lanes' check stage was rebuilt, the tree just after it, the tree once the
@@ -457,8 +453,9 @@ the link ingress changed between the fourth and fifth columns, and only the
 close horizon and the matcher's output stage between the sixth and seventh,
 and only the lanes between the seventh and eighth, so the other units'
 figures there show how far a unit moves between runs. The same holds for
-the last three columns, where only the crossing counter and then only the
-lanes changed. A second run of the seventh column's tree gave -126.5 ps in
+the ninth to eleventh columns, where only the crossing counter and then
+only the lanes changed, and for the last two, where only the trigger
+intake, the register block and the pixel map changed. A second run of the seventh column's tree gave -126.5 ps in
 the link ingress instead of -42.0 ps, and the unchanged lanes gave -45.6 ps
 and +9.5 ps in the ninth and tenth columns and -14.3 ps and -75.9 ps in the
 last two, so a single run of the lanes can be off by more than 50 ps.
@@ -719,7 +716,7 @@ fails below 90 % of lines or of branches, when a cover point is never hit,
 and when a run fails, crashes, times out or does not build. A run whose only
 failures are listed in ``dv/known_failures.txt`` passes and counts, as in
 ``make test``. Exclusions, each with its reason, are kept in
-``dv/coverage/exclusions.txt`` (none so far).
+``dv/coverage/exclusions.txt``, which holds none.
 The table per file, the lines of missed branches and the count of every
 cover point are written to ``coverage/coverage.txt`` in the build folder.
 
@@ -771,73 +768,31 @@ limits of the specification, none of them hangs the block or corrupts data.
   210,577.0 um2 and 133,008 registers. Synthesis's own layout estimate
   meets the clock by 8 ps. Every failing path lies inside a link lane, from
   the word (``check_data``) or the open bcid (``open_bcid``) through a
-  successor case's sums into ``open_back`` and ``entry``. The lanes' RTL is
-  the same as in the tree before the mends of the stall count, the event
-  reset and the map clear, which missed by 14.3 ps in the same lanes, so
-  the 61.6 ps between the two runs shows how far the lanes' figure moves
-  when other units change. Synthesis builds a case's step as a chain of
-  full adders, because it trades the clock's spare time for area.
-  The tree before the lanes formed a header's lag once per successor case
-  missed by 2.1 ps in a cell allocator with unchanged RTL and met in the link ingress by
-  9.5 ps. Without the crossing counter's registered NOW + 1 as well, the
-  same tree missed by 45.6 ps in the lanes, from ``pending_header``
-  through the fold of a header's step into the lag ahead of the order
-  test. The lanes now form the lag that a header leaves once per successor
-  case, so the order test compares the case's step with a register.
-  The tree before the pixel monitors' tap-side change had missed by
-  37.0 ps on NOW's top bit, from the strobe's input port through the
-  counter's increment, which the counter now holds ready so that the
-  strobe only selects it. Before the lanes formed the open crossing's
-  distance once per case, the build missed by 42.0 ps in the lanes' check
-  stage, from the word (``check_data``) through the successor's case sums
-  and the pick of one case into ``open_back`` and ``entry``.
-  The tree before that had missed by 119.2 ps on the close horizon's distance
-  of the lanes' minimum, and by 1.3 ps in the trigger unit. The horizon now
-  subtracts each group's minimum from NOW beside the compares, in kept
-  halves (a first attempt without the keep was merged back into one
-  subtract behind the select and gave -216.7 ps), and the matcher's second
-  patch takes the head item's lists from a register. Earlier, the matcher's
-  output patch (``rot_stop_q``) had missed by 72.7 ps with unchanged RTL,
-  and the close horizon by 38.8 ps. The lanes' check stage was rebuilt so that the deciding cycle holds compares
-  of registers only (see Link ingress in ``doc/architecture.rst``). Before
-  that, the build missed by 85.1 ps on a path from a lane's
-  ``check_lock_back`` through the lock test's 15-bit sum and compare into
-  the select of ``open_xing``. Runs on the rebuilt stage while it was
-  being worked on gave between -196.1 ps and -38.8 ps in the link ingress,
-  and the lanes themselves met by +37.2 ps in one of them. On the tree
-  before the lanes' change to NOW of a word's own cycle, the whole build
-  met with +8.5 ps (the link ingress +8.5 ps, the queues +81.0 ps, the
-  cluster finders +71.9 ps), which is the best figure of this release. The
-  change that checks every word against NOW of its own cycle is a
-  correction of the specification's rule, and it put the lane's lock test
-  back into the decision's cycle, from which the rebuilt stage takes it
-  out again. The figures of a unit move by more than 150 ps between runs
-  when other units change: the matcher, with unchanged RTL, gave +319.4,
-  +281.2, +51.6, +192.6 and -72.7 ps in five runs while the lanes were
-  rebuilt, and the queues gave +79.8, +28.1, -51.9 and -96.5 ps in four
-  runs before their steering view was rebuilt, and +91.5 ps after it.
+  successor case's sums into ``open_back`` and ``entry``. Synthesis builds
+  a case's step as a chain of full adders, because it trades the clock's
+  spare time for area. The lanes' RTL is the same as in the tree before the
+  mends of the stall count, the event reset and the map clear, which missed
+  by 14.3 ps in the same lanes, and as in the tree before that, which
+  missed by 2.1 ps in a cell allocator and met in the link ingress by
+  9.5 ps. The best figure of this release, +8.5 ps for the whole build,
+  came before the lanes checked every word against NOW of its own cycle.
+  That change corrects the lanes to the specification's rule and puts the
+  lock test back into the decision's cycle, from which the rebuilt check
+  stage takes it out again (see Link ingress in ``doc/architecture.rst``).
+  A unit's figure moves by more than 150 ps between runs when other units
+  change. The matcher, with unchanged RTL, gave +319.4, +281.2, +51.6,
+  +192.6 and -72.7 ps in five runs, so a single run of the lanes can be
+  off by more than 50 ps.
 
-  Three kinds of change moved the figures. The constraints give synthesis
-  design-rule limits on transition (250 ps) and fan-out (16), so that it
-  builds the buffer trees that its report had timed as bare nets of twenty
-  loads, and a setup uncertainty of 200 ps (150 ps of skew before the
-  clock tree and 50 ps of jitter). On the RTL of the release before, the
-  limits with 150 ps took the worst slack from -194.2 ps to -105.7 ps and
-  the queues, collector and trigger unit out of the failing set. The RTL
-  changes of the release before took the lane's lock path to about
-  +276 ps, the matcher's dropped-count sums to +1,022 ps between
-  registers, the collector to +164.8 ps and the trigger unit to +45.9 ps.
-  This release's RTL changes took the cluster finders from -245.6 ps to
-  +38.4 ps (an entry register, one cycle more of latency), the link lane's
-  check stage from -51.5 ps to +8.5 ps before the NOW change, the
-  matcher's fetch decision from -24.6 ps to +319.4 ps (a registered head
-  match) and the queues' steering to +91.5 ps (bank tests formed from the
-  window registers). The layout flow keeps the jitter alone once the clock
-  tree exists (``pnr/clock_tree_post.tcl``). The flow runs that script
-  after the clock tree's own timing repair and its report, which therefore
-  still use 200 ps; the global route and every stage after it use 50 ps.
+  The constraints set design-rule limits on transition (250 ps) and
+  fan-out (16) and a setup uncertainty of 200 ps (150 ps of skew before the
+  clock tree and 50 ps of jitter). Once the clock tree exists, the layout
+  flow keeps only the jitter (``pnr/clock_tree_post.tcl``), so the global
+  route and every later stage use 50 ps, while the clock tree's own timing
+  repair and report use 200 ps.
 * The full-size build (``make pnr-full-grt``) was taken through global
-  routing only, on the final tree, where it gave +273.1 ps at WC on
+  routing only, on the tree before the mends of the stall count, the event
+  reset and the map clear, where it gave +273.1 ps at WC on
   global-route wires. Detailed routing and extracted timing of the
   full-size build have not been run. Its global route ends with 624
   tracks of demand over the router's derated capacity on 615 gcell edges,
@@ -872,7 +827,7 @@ limits of the specification, none of them hangs the block or corrupts data.
   cases apart, so the specification limits it and the test stays as a
   record.
 * ``test_spy_stall_alone`` (top, small4_ring) expects at least five physics
-  fragments to leave while the spy port is stalled. The spy window now holds
+  fragments to leave while the spy port is stalled. The spy window holds
   g until its last beat, so only physics windows below its first crossing +
   RING_DEPTH - 3 can leave during the stall. At RING_DEPTH 64 those are the
   accepts of about the first 600 cycles of the stall, about five at the
@@ -893,15 +848,14 @@ limits of the specification, none of them hangs the block or corrupts data.
   or reset. The ingress queues still compare a crossing with g modulo
   2^32, so after a stall of 2^32 crossings (about 107 s) new hits can reach
   the lists of crossings 2^32 earlier. The specification lists this as a
-  limit. The reference model now has the lag limit and the lag stop, with
-  its own cases at both limits (``make test``, model/pytest). The directory
-  unit testbench runs them at 16-bit crossings (run stall_wrap), which the
-  coverage runs do not include, and the new logic has no cover point or
-  mutant row. The top-level run lag16 (``make run/top/lag16``) builds the
-  whole block with 16-bit crossings at 4 links and a 64-crossing ring and
-  stalls the physics port until the lag passes 2^15 - 16 (100,772 cycles),
-  and passes with no assertion failure. It is not among the coverage runs
-  either.
+  limit. The reference model has the lag limit and the lag stop, with its
+  own cases at both limits (``make test``, model/pytest). The directory
+  unit testbench runs them at 16-bit crossings (run stall_wrap, also a
+  coverage run). The top-level run lag16 (``make run/top/lag16``) builds
+  the whole block with 16-bit crossings at 4 links and a 64-crossing ring
+  and stalls the physics port until the lag passes 2^15 - 16 (100,772
+  cycles), and passes with no assertion failure. It is not among the
+  coverage runs.
 * The network's delivery bound is proved for the 4x4 network only.
 * The trigger proof runs at 4 triggers and an 8-slot ring, and
   leaves the time base, the collector and the matcher free, so it proves
@@ -939,10 +893,7 @@ limits of the specification, none of them hangs the block or corrupts data.
   lossless100k) gives a readout 99.9th percentile of 223 cycles (median
   104) on this release's RTL, against 206 cycles (median 98) on the RTL
   before the hold, and the shortened run gives 132 cycles against 118.
-  Two top-level tests with large fragments
-  (``test_relock_of_the_slowest_link_at_every_strobe_phase`` and
-  ``test_stalled_port_narrow_trigger_keeps_its_window``) needed more cycles
-  in their watchdog budgets to drain. The matcher holds 11,902 registers
+  The matcher holds 11,902 registers
   in the final full-size synthesis, over the 8,000 it was built to,
   because each list slot keeps its error state and its directory answer
   has a register stage.
@@ -967,12 +918,8 @@ limits of the specification, none of them hangs the block or corrupts data.
   16-link proof of M39 and the proofs of M50 were made before the bank's
   pair handling and the matcher's timing and clustering changes moved
   their lines, with the same text.
-* Mutant rows M60 to M64 were chosen by hand on the matcher's cluster lines
-  with faults outside the draw script's operator list, and were withdrawn
-  before any CI run. Rows M65 to M74 were drawn by the script on the new
-  lines of the matcher, banks, queues and registers. M72 (the queue's view
-  of the next load) is caught by the view check of the 16-link queue run
-  and not by the 4-link run.
+* Mutant M72 (the queue's view of the next load) is caught by the view
+  check of the 16-link queue run and not by the 4-link run.
 * Region-of-interest accepts: the masked long and shortened runs draw masks
   uniformly from the non-empty sets of links, so masks average eight links
   and one-link masks are rare there (they are tested directly at 16, 8 and
@@ -988,6 +935,12 @@ limits of the specification, none of them hangs the block or corrupts data.
   the RAM wrapper as a black box.
 * The register block's read answer comes three cycles after the address,
   and up to three reads can be open.
+* The top-level tests check that busy rises with the triggers in flight
+  and the buffer level, but not that it is low while ``STATUS.IDLE`` is
+  set. The first idle cycle after a drain, where the specification lets
+  busy show the level of the last active cycle, is therefore not checked at
+  the ports (the register block's unit test drives ``STATUS.BUSY`` from its
+  input only).
 * Design-review rows 20 and 22 are tested in the directory unit testbench
   only, where the collector's commit and splices can be seen and timed. From
   the top-level ports neither case can be timed or told apart.
