@@ -14,7 +14,10 @@ banks and one crossing can be read in a single pass.
 
     link ports -> link ingress -> cluster finders -> ingress queues -> network -> banks (x N)
                   extend, lock,   open clusters,     deskew, markers,   omega,     data and link RAMs,
-                  police, close   drain ring         steering           priority   allocator, quota
+                  mask, police,   drain ring         steering           priority   allocator, quota
+                  close   |
+                          v taps and masked hits
+                  pixel monitors (map, mask table, candidates) <--> registers
                                                                                         |
     command -----> trigger unit --> matcher <-- walk reads -----------------------------+
                    expiry, pins       |  <-- directory reads -- crossing directory
@@ -87,10 +90,11 @@ Resets
 ------
 
 The block has two synchronous resets. The block reset is ``rst`` itself. The
-data path's reset (``datapath_rst``) is a register loaded with
-``rst || !cfg.active``, so it is held while the block is idle and rises one
-cycle after ``rst`` or after ``cfg.active`` falls at the end of a disable
-drain.
+data path's reset (``datapath_rst``) is a register in ``akt_top`` loaded
+with ``rst || !cfg.active``, so it is held while the block is idle and rises
+one cycle after ``rst`` or after ``cfg.active`` falls at the end of a disable
+drain. The register block also derives an event reset from ``rst`` and its
+registered copy, which is high while ``rst`` is high and in the cycle after.
 
 .. list-table::
    :header-rows: 1
@@ -98,26 +102,34 @@ drain.
    * - Reset
      - Clears
    * - Block reset (``rst``)
-     - Register block with its counters, event stages and bank error
-       registers, pixel monitors, crossing counter, the trigger intake's
-       held command word and stall count, the banks' injection match and
-       used flag
+     - Register block with its bank error counters, ``ECC_INJECT`` and
+       ``ECC_CAPTURE``, pixel monitors, crossing counter, the trigger
+       intake's held command word and stall count, the banks' injection
+       match and used flag
+   * - Event reset (``rst`` or ``rst`` a cycle before)
+     - The register block's three event stages: the counters with their
+       staged events, the staged bank error outcomes, and the monitor
+       counters with their staged steps
    * - Data path reset (``datapath_rst``)
-     - Every other register of the lanes, finders, queues, network, banks,
+     - The control registers of the lanes, finders, queues, network, banks,
        buffer manager, directory, collector, trigger unit, matcher and
-       fragment builder
+       fragment builder, and the pixel monitors' candidates. Data registers
+       that travel beside a valid bit, such as the lane's ``masked_entry``
+       and ``tap_data``, have no reset
 
-In the cycle after ``rst`` rises the data path still runs from its state
-before the reset, and the events it reports then belong before the reset.
-The top holds the stream ports and ``busy`` low on both resets. The register
-block derives an event reset from ``rst`` and its registered copy, and its
-three event stages (the counters, the staged bank error outcomes and the
-monitor counter steps) clear on it. No event from before a reset is counted
-or reaches ``ECC_CAPTURE``, whatever the length of ``rst``. For example, with
-``rst`` high in cycle 100 alone, the data path resets at the end of cycle
-101, and the events of cycles 100 and 101 are dropped. The event reset
-follows ``rst`` alone, so the events of the last cycles of a drain, before
+In the first cycle of ``rst`` and the next, while ``datapath_rst`` takes
+effect, the data path still runs from its state before the reset, and the
+events it reports then belong before the reset. The event reset covers both
+cycles, so no event from before a reset is counted or reaches
+``ECC_CAPTURE``, whatever the length of ``rst``. For example, with ``rst``
+high in cycle 100 alone, the data path resets at the end of cycle 101, and
+the events of cycles 100 and 101 are dropped. The event reset follows
+``rst`` alone, so the events of the last cycles of a drain, before
 ``datapath_rst`` rises after ``cfg.active`` falls, are all counted.
+
+The top ignores the link ports while ``rst`` is high and holds the stream
+ports and ``busy`` low on both resets, and the lanes take no word while the
+data path is in reset.
 
 The pixel monitors need nothing more, because a lane holds ``masked`` and
 ``tap_valid`` low while it is in reset. The lane's ``masked_entry`` register
@@ -231,18 +243,17 @@ back (on 1010) is not before e, since 30 is not above 40. If the distance
 of the open crossing is 25 (crossing 1015), the same header is refused as
 already closed.
 
-The successor and order test of the check stage is summed once per case
-and chosen at the end. The order test takes its own copy of each step, so
-that the sums that build the new crossing do not load its carries.
-The distance that a header's move loads into ``open_back`` is formed once
-per case as well, beside the case sums, so the pick selects a finished
-distance instead of feeding a subtract. These nets are not kept, since a
-build with them kept was slower. The next-orbit case takes ORBIT_LEN plus
-the header's low byte from a register filled in the extension stage
+The successor and order test of the check stage is summed once per case and
+chosen at the end. The order test takes its own copy of each step, so that the
+sums that build the new crossing do not load its carries. The distance that a
+header's move loads into ``open_back`` is formed once per case as well, beside
+the case sums, so the pick selects a finished distance instead of feeding a
+subtract. These nets are not kept, since synthesis would build them as ripple
+adders (see Lane stages). The next-orbit case takes ORBIT_LEN plus the
+header's low byte from a register filled in the extension stage
 (``check_orbit_low``), which leaves it one subtract of the open bcid.
-ORBIT_LEN only changes while the block is idle, so the register always
-equals the sum it replaces, and the lane checker asserts that on every
-word.
+ORBIT_LEN only changes while the block is idle, so the register always equals
+the sum it replaces, and the lane checker asserts that on every word.
 
 A lane counts the hits it drops while unlocked and hands them to a close
 (see Closes, late hits and list flags in the interface specification). One
@@ -268,16 +279,15 @@ open crossing. The moves are decoded once into one enable each
 (``move_next``, ``move_step``, ``move_lock``, ``move_horizon``, all low for a
 hold), and each enable drives the selects of the state registers directly.
 
-The enables' fan-out takes about a quarter of the cycle in the timing
-report, so whatever decides them must be short. Earlier forms of this stage
-missed the clock in the full build for that reason: a sum in the deciding
-cycle (a header's pending step added to the steps back) ahead of the
-enables, and later a second copy of the open crossing's distance that added
-load to them. Synthesis also builds a sum whose result net is kept
-(``keep``) as a ripple adder, since logic is not merged across it, so the stage keeps no
-such net. A change to the lane should keep the enables' inputs to compares
-of registers and the successor's order test, and add no load to the enables
-beyond the registers in the table below.
+The enables' fan-out takes about a quarter of the cycle in the timing report,
+so whatever decides them must be short. A sum in the deciding cycle ahead of
+the enables (a header's pending step added to the steps back), or a second
+copy of the open crossing's distance that adds load to them, makes the stage
+miss the clock in the full build. Synthesis also builds a sum whose result net
+is kept (``keep``) as a ripple adder, since logic is not merged across it, so
+the stage keeps no such net. A change to the lane should keep the enables'
+inputs to compares of registers and the successor's order test, and add no
+load to the enables beyond the registers in the table below.
 
 Let a word be presented in cycle P. The lane's registers then hold the
 following.
@@ -349,8 +359,8 @@ following.
 
 The other input of the decision is whether the open crossing is before h.
 It is the sign of the horizon's registered distance less ``open_back``, a
-compare of two registers in the check cycle. An earlier form registered the
-test a cycle ahead from the horizon's next candidates, which put the
+compare of two registers in the check cycle. The test is not registered a
+cycle ahead from the horizon's next candidates, because that would put the
 horizon's own 32-bit compares, the selects they drive and a subtract in
 series from the lanes' minimum into every lane.
 
@@ -365,11 +375,10 @@ selected distance against the sums they replace.
 Mask compare and map tap
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each lane compares a hit's pixel (bits 31:9) with the 16 entries of its
-link's mask table in parallel, in the extension stage. That stage has
-nothing to do for a hit, so no cycle is added and enable, disable, resync
-and the NOW of every word act as before. The 16 matches, cleared when the
-link's ``mask_on`` is low, are registered with the word
+Each lane compares a hit's pixel (bits 31:9) with the 16 entries of its link's
+mask table in parallel, in the extension stage. That stage has nothing to do
+for a hit, so the compare adds no cycle to the lane. The 16 matches, cleared
+when the link's ``mask_on`` is low, are registered with the word
 (``check_mask_match``), and the check stage decides with them.
 
 A hit of a link that is locked in the check stage (not aborted by a resync
@@ -403,14 +412,13 @@ For a word presented in cycle P the lane does the following.
        ``now`` holds NOW of cycle P in the same cycle
 
 So a table change that is on the interface from cycle C on applies to every
-word presented in cycle C - 1 and later, and to no word before. The rule of
-the specification asks that a change apply to every word presented in or
-after the cycle B in which BVALID of its write is first raised. The
-monitors therefore show a change from cycle B + 1 on, and not earlier. For
-example, with BVALID first high in cycle 100, the new entry must be on the
-interface in cycle 101, and the word of cycle 99 is compared in cycle 100
-with the old table. The same holds for ``mask_on`` (MASK_LINKS) and for
-HOT_CLEAR.
+word presented in cycle C - 1 and later, and to no word before. To meet When a
+change applies in the interface specification, the monitors show a change from
+cycle B + 1 on, with B the first cycle of the write's BVALID, and not earlier.
+For example, with BVALID first high in cycle 100, the entry written is on the
+interface in cycle 101, and the word of cycle 99 is compared in cycle 100 with
+the table as it was before the write. The same holds for ``mask_on``
+(MASK_LINKS) and for HOT_CLEAR.
 
 ``now`` is the crossing counter's copy for the lanes (``word_now``), two
 cycles later, so a tap and the NOW that the monitor files it under come
@@ -727,9 +735,9 @@ than the credit.
 A trigger's read_done is raised once the sequencer has handed out the
 trigger's last list and no slot of the trigger has a read left or in flight.
 This includes a fragment with no lists at all, so the packer never waits for
-it on an empty or expired fragment. The trigger unit no longer unpins on
-read_done. Its only purpose now is to let the packer send a fragment's last
-word, which ensures every read of the window has finished before frag_done
+it on an empty or expired fragment. The trigger unit does not unpin on
+read_done, which only lets the packer send a fragment's last word. This
+ensures that every read of the window has finished before frag_done
 releases the pins.
 
 A hit counts for the fetch from the cycle after its hit RAM write, and the
@@ -740,10 +748,11 @@ The spy scheduler shares the banks between the two contexts. In a cycle where
 both contexts have reads ready, spy gets the banks only while it had fewer
 than SPY_WEIGHT of the last 15 such cycles. The compare with SPY_WEIGHT is
 made a cycle ahead on the count the history will hold, which keeps it out of
-the walk offers. A write of SPY_WEIGHT therefore governs from cycle B + 1,
-with B the first cycle of its BVALID, and the grant in cycle B is still made
-on the old weight. For example, with SPY_WEIGHT 8 and spy at 7 of the last 15
-such cycles, spy can take the banks in cycle B of a write of 4. The matcher's
+the walk offers. Each grant therefore uses the weight that the register held
+in the cycle before, which gives a write of SPY_WEIGHT the timing that
+Registers in ``doc/interface.rst`` states. For example, with SPY_WEIGHT 8
+and spy at 7 of the last 15 such cycles, spy can still take the banks in the
+first cycle in which the register holds a new weight of 4. The matcher's
 checker holds each cycle to the weight in force in that cycle in the same way.
 
 Region-of-interest accepts
@@ -780,20 +789,20 @@ per slot. Triggers only enter at a command's last beat, so the in-flight
 count cannot rise between the two beats and a mask beat never meets a full
 set of slots that its command word did not.
 
-The matcher's front end reads the window from the directory as before, one
-crossing a cycle with every link side by side, and builds the entry table
-and link words for every link. The mask is applied where the list masks and
-the hit total are made: a link outside the mask takes no list, so none of its
-lists is handed to a slot and its banks see no reads, and its stored count
-is left out of header word 3. The sequencer adds a header step for the mask
-word after header word 3. Instead of stepping through every link it keeps the
-masked links not yet sequenced in a register and goes to the lowest of them,
-so the last link of the fragment is the one that empties the register. For an
-expired trigger the register starts empty and the fragment ends at its last
-header item. An
-accept's register starts with every link, which gives the order of
-release 1.0. The output stage and the builder are unchanged, because they
-handle items and words, and the mask word is a header item with no lists.
+The matcher's front end reads the window from the directory as for any
+trigger, one crossing a cycle with every link side by side, and builds the
+entry table and link words for every link. The mask is applied where the list
+masks and the hit total are made: a link outside the mask takes no list, so
+none of its lists is handed to a slot and its banks see no reads, and its
+stored count is left out of header word 3. The sequencer adds a header step
+for the mask word after header word 3. Instead of stepping through every link
+it keeps the masked links not yet sequenced in a register and goes to the
+lowest of them, so the last link of the fragment is the one that empties the
+register. For an expired trigger the register starts empty and the fragment
+ends at its last header item. An accept's register starts with every link, so
+its fragment holds every link, lowest first. The output stage and the builder
+need nothing for the mask, because they handle items and words, and the mask
+word is a header item with no lists.
 
 A fragment of m links and L lists takes 3 + m + L - (links with lists)
 sequencer steps, against 2 + NUM_LINKS + L - (links with lists) for an accept,
@@ -827,12 +836,12 @@ encoder (akt_secded_encode) and one decoder (akt_secded_decode) serve both
 codes, with the data width, the check width and the column table as
 parameters.
 
-The codes fill bits that are there today and unused. The data macro is 39
-bits wide and holds a 32-bit hit with bits 38:32 written as zero, and each
-16-bit lane of a link-RAM row holds an 11-bit pointer with bits 15:11 never
-written. So the macro count does not change: per bank one 2048x39 SRAM and
-four 128x64 register files, 80 macros over the 16 banks, before and after.
-The lane write mask grows from 11 to 16 bits.
+The check bits fit the RAMs' own widths. The data macro is 39 bits wide and
+holds a 32-bit hit with its seven check bits in bits 38:32, and each 16-bit
+lane of a link-RAM row holds an 11-bit pointer with its five check bits in
+bits 15:11. So the codes need no macro of their own: per bank one 2048x39
+SRAM and four 128x64 register files, 80 macros over the 16 banks. The lane
+write mask is 16 bits wide.
 
 Where the code sits
 ~~~~~~~~~~~~~~~~~~~
@@ -878,7 +887,8 @@ uncorrectable. A request whose source is ``rsp_link`` is also void when the
 bank accepted no walk read of the same context and slot in the cycle before,
 because ``rsp_link`` then carries the link of another read (a pop, or the
 other context's walk). This is the case of an offer the bank refused, which
-today costs the slot a cycle, and the rule makes the bank itself enforce it. A corrected ``rsp_next`` is a good pointer. A void read is
+costs the slot a cycle (see Matcher), and the rule makes the bank itself
+enforce it. A corrected ``rsp_next`` is a good pointer. A void read is
 answered with ``rsp_void`` at the usual time, its hit and next cell are
 meaningless, and it counts no error.
 
@@ -1029,12 +1039,12 @@ The allocator keeps a 12-bit count of retired cells per bank, and the cell
 invariant of the allocator's checker becomes free + held + in flight
 (prefetch, confirmed or not, and the pending splice) + retired = 2048.
 
-Retiring is coarse. Since the free list is one chain, an uncorrectable link
-in it retires every free cell behind it, including cells spliced in later,
-which can be most of a bank. The bank then stores hits only in cells that the
+Retiring is coarse. Since the free list is one chain, an uncorrectable link in
+it retires every free cell behind it, including cells spliced in later, which
+can be most of a bank. The bank then stores hits only in cells that the
 collector returns afterwards. A hit that finds no free cell at all is dropped
-as a quota drop, as today, so the bank never waits on a cell that will not
-come, and the links are never stalled.
+as a quota drop, so the bank never waits on a cell that will not come, and the
+links are never stalled.
 
 Injection
 ~~~~~~~~~
@@ -1069,34 +1079,33 @@ bank, the data RAM first.
 Cost
 ~~~~
 
-Estimated before synthesis, to be measured by ``make synth``: per bank the
-data encoder and decoder are about 330 XOR2 equivalents plus 39 syndrome
-compares, the pointer code about 120, and the injection, void and status
-stages some 20 flops. The register block adds 64 counters of 32 bits (about
-2,000 flops with their incrementers) and the capture and injection
-registers, and the matcher a few flops per slot for the stop, the void drops
-and the hold. Together this is about 15,000 to 20,000 cells on the 404,722 of
-the full build, with no new macro.
+Estimated before synthesis: per bank the data encoder and decoder are about
+330 XOR2 equivalents plus 39 syndrome compares, the pointer code about 120,
+and the injection, void and status stages some 20 flops. The register block
+adds 64 counters of 32 bits (about 2,000 flops with their incrementers) and
+the capture and injection registers, and the matcher a few flops per slot for
+the stop, the void drops and the hold. Together this is about 15,000 to 20,000
+cells, with no macro of its own.
 
-For the bank side alone, ``make synth`` measured the 16 front ends at
-34,679 cells (28,508 before) and the 16 allocators at 47,723 cells (45,080
-before), with no new macro. The front ends' share is the codes and the
-void and status stages, and the allocators' the replay, the confirmation
-count and the retired count.
+In the full build (``make synth``) the 16 front ends come to 44,368 cells
+with the banks' 80 macros, and the 16 allocators to 62,938 cells. The front
+ends hold the codes and the void and status stages, and the allocators the
+replay, the confirmation and the retired count.
 
-Without errors the cycles are those of today, except the link word's hold,
-which delays the first link of a fragment after an idle matcher by the time
-its lists take to be read (a few cycles at the lossless load) and a long
-list's link word until its first 48 hits have been read. The walk rates are
-unchanged. The new timing paths are the data decode behind the 2048x39
-macro's read data, and the void decision, which adds the syndrome's non-zero
-test of the link RAM's read data to the bank's void register.
+Without errors the codes add no cycle, except the link word's hold, which
+delays the first link of a fragment after an idle matcher by the time its
+lists take to be read (a few cycles at the lossless load) and a long list's
+link word until its first 48 hits have been read. The walk rates are those
+given in Matcher. The codes lengthen two timing paths, the data decode
+behind the 2048x39 macro's read data, and the void decision, which puts the
+syndrome's non-zero test of the link RAM's read data in front of the bank's
+void register.
 
 Interfaces
 ~~~~~~~~~~
 
-The bank and the matcher and register block are built against these
-changes. Widths are from ``akt_pkg``.
+The bank, the matcher and the register block share these names for the
+codes. Widths are from ``akt_pkg``.
 
 .. list-table::
    :header-rows: 1
@@ -1168,7 +1177,7 @@ changes. Widths are from ``akt_pkg``.
    * - akt_walk_if
      - ``rsp_next_status`` (bank out)
      - ecc_status_e per bank
-     - Status of ``rsp_next``, which is now corrected
+     - Status of ``rsp_next``, which carries the corrected pointer
    * - akt_alloc_if
      - ``link_fixed``, ``link_status`` (frontend out)
      - cell_t, ecc_status_e
@@ -1183,7 +1192,7 @@ changes. Widths are from ``akt_pkg``.
      - ``retired`` (allocator out)
      - logic [RetiredW-1:0]
      - Retired cells of the bank
-   * - akt_ecc_if (new, modports ``regs`` and ``banks``)
+   * - akt_ecc_if (modports ``regs`` and ``banks``)
      - ``inject_valid``, ``inject_bank``, ``inject_ram``, ``inject_mask``
        (regs out)
      - 1, link_idx_t, ecc_ram_e, data_code_t
@@ -1222,9 +1231,9 @@ changes. Widths are from ``akt_pkg``.
      - Hold, link-word patch, pad count and trailer mask (internal to the
        matcher)
 
-``list_flags_t``, the directory entry and the marker do not change. The bank
-top ``akt_banks`` and ``akt_top`` gain the ``akt_ecc_if`` connection to
-``akt_regs``.
+The codes add nothing to ``list_flags_t``, the directory entry or the
+marker. The bank top ``akt_banks`` and ``akt_top`` carry the ``akt_ecc_if``
+connection to ``akt_regs``.
 
 Clustering
 ----------
@@ -1240,25 +1249,24 @@ cluster word is a ``LANE_HIT`` entry whose crossing field holds the low 16
 bits of its list's crossing, with the upper bits zero, because the queue
 keeps only those 16 bits of a hit's crossing. The lock, the order check, the
 policer and the late check therefore act on hits, and the queues, markers,
-directory and collector see the stream they see today, in the same crossing
-order.
+directory and collector see the same kinds of entry, in the same crossing
+order, as from a link that is not clustered.
 
 The finders sit in ``akt_top`` between the link ingress and the ingress
 queues, on two ``akt_lane_if`` instances (``ingress_lanes`` and
 ``queue_lanes``). The register block has ``CLUSTER_ENABLE`` and the cluster
 counters, and the ingress queue keeps a cluster's two words together. The
-bank, quota and matcher changes that do the same further on come later, so
-until then a clustered link can lose the pairing after the queue.
+banks, the buffer manager and the matcher keep them together further on (see
+Downstream units).
 
-A link that is not clustered bypasses its finder through a multiplexer with
-no register. The entry comes from the lane's entry register and goes into the
-queue's input register, so the bypass adds a select to that path and the
-link keeps its timing. ``CLUSTER_ENABLE`` reaches the finders and queues as
-the level ``cluster_enable`` on ``akt_cfg_if``, and the banks and matcher
-will take it from there too. It changes only while the
-block is idle, when the data path is held in reset, so no unit has to handle
-a change in mid-stream. The finders' checker asserts that the level is
-stable while the data path is out of reset.
+A link that is not clustered bypasses its finder through a multiplexer with no
+register. The entry comes from the lane's entry register and goes into the
+queue's input register, so the bypass adds a select to that path and the link
+keeps its timing. ``CLUSTER_ENABLE`` reaches the finders and queues as the
+level ``cluster_enable`` on ``akt_cfg_if``, and the banks and matcher take it
+from there too. It changes only while the block is idle, when the data path is
+held in reset, so no unit has to handle a change in mid-stream. The finders'
+checker asserts that the level is stable while the data path is out of reset.
 
 Ports
 ~~~~~
@@ -1486,8 +1494,8 @@ The entry register costs one of those cycles. We need it because the lane's
 entry reaches the finder through the lane's reset mask and then fans out to
 the compare of every slot, which is too long for one cycle in the full build.
 The register also holds column + 1 and row + 1 of the hit, so the compares
-need no add. A link that is not clustered still bypasses the finder with no
-register, so its timing does not change.
+need no add. A link that is not clustered bypasses the finder with no
+register and takes none of these cycles.
 
 The finder adds up to 11 cycles to readout, and only where the window
 completes after the accept. A window completes at the strobe at which
@@ -1517,25 +1525,26 @@ never carries the code, so the two tests agree on words read without errors.
    :widths: 22 78
 
    * - Unit
-     - Change
+     - Cluster words
    * - Ingress queue
      - A registered flag says that the queue has room for two more words,
        worked out like ``full`` with the pop last. An origin word of a
        clustered lane is written only with that flag set, and a pair flag
        writes its size word in the next cycle. The pair flag, not the code,
        marks the size word. Both are dropped otherwise, and the sticky
-       truncation drops the size word without a new rule. The pending close
-       and its merge do not change, because a close never comes between the
-       two words. The origin flag is registered beside the input register,
-       from the lane's word and the flag of the word before it, which acts
-       as the pair flag. This keeps the code compare out of the admission.
+       truncation drops the size word without a rule of its own. The pending
+       close and its merge need nothing for clusters, because a close never
+       comes between the two words. The origin flag is registered beside the
+       input register, from the lane's word and the flag of the word before
+       it, which acts as the pair flag. This keeps the code compare out of the
+       admission.
    * - Network
      - None. The head window's same-bank rule keeps a link's words for one
        bank in stream order, and the two words go to the same bank.
    * - Bank front end and allocator
      - The decide stage takes an origin word of a clustered link as a pair.
        It asks for two cells, needs two confirmed cells in the prefetch queue
-       (waiting, as a hit does today, while fewer are confirmed and more are
+       (waiting, as a single hit does, while fewer are confirmed and more are
        coming), appends the origin word and keeps the second cell in the
        link's pair register (11 bits and a valid bit, 16 a bank). The next
        word of that link is the size word, whatever its code, and goes into
@@ -1591,12 +1600,13 @@ never carries the code, so the two tests agree on words read without errors.
      - None. The closes arrive in the same order, and a region-of-interest
        mask picks whole links.
 
-The matcher's read-ahead credit counts words and does not change. A pair can
-straddle two hit RAM rows or the 64-word credit, because a slot delivers its
-words in order. The hold can now end 15 words short of the credit instead of
-16, which still lets a long list alone in its bank be read while its link
-word waits. The link word already counts words, so the stored and dropped
-counts need no new hardware.
+The matcher's read-ahead credit counts words, on a clustered link as on any
+other. A pair can straddle two hit RAM rows or the 64-word credit, because a
+slot delivers its words in order. On a clustered link the hold can end 15
+words short of the credit, when the word at place 47 is an origin word,
+which still lets a long list alone in its bank be read while its link word
+waits. The link word counts words, so the stored and dropped counts need no
+hardware of their own.
 
 Cost
 ~~~~
@@ -1606,20 +1616,20 @@ updates of the ten slots about 3,500 cells, the head select about 600 and
 the control about 300, so 4,000 to 5,500 cells a link and 65,000 to 90,000
 over 16 links. The banks' pair registers are 3,072 flops over 16 banks, and
 the 48 counters about 3,000 cells with their incrementers. The queue, buffer
-manager and matcher changes are a few hundred cells each. Together this is
-about 75,000 to 100,000 cells on the 404,722 of the full build, with no new
-macro. The slot count follows ``OpenClusters``, so the finder's cost grows
-with the number of open clusters.
+manager and matcher parts are a few hundred cells each. Together this is
+about 75,000 to 100,000 cells, with no macro of its own. The slot count
+follows ``OpenClusters``, so the finder's cost grows with the number of open
+clusters.
 
 ``make synth-cluster`` measured one finder at 5,366 cells with 988
 flip-flops, inside the estimate. Every input goes into a register, so every
-path is between registers. The worst, with 620 ps of slack in the 2,500 ps
+path is between registers. The worst, with 619.6 ps of slack in the 2,500 ps
 cycle, runs from a row bit of the entry register, which has about 65 loads,
 through a slot's compare, the match and the pick into the write select of a
 slot. That run has no setup uncertainty, where the full build has 200 ps.
-In the full build (``make synth``) the 16 finders come to 90,116 cells and
-15,824 registers, and their worst path meets the clock with 102.6 ps to
-spare, so the loop fits in one cycle as planned.
+In the full build (``make synth``) the 16 finders come to 91,083 cells and
+15,824 registers, and their worst path meets the clock with 126.8 ps to
+spare, so the loop fits in one cycle.
 
 Verification hooks
 ~~~~~~~~~~~~~~~~~~
@@ -1670,7 +1680,7 @@ Interfaces
      - the lane stream, in two instances: link ingress to finders, and
        finders to queues
      - ``lane_entry_t``
-     - Unchanged
+     - The same entries on both
    * - akt_cfg_if
      - ``cluster_enable`` (regs out)
      - NUM_LINKS
@@ -1707,38 +1717,37 @@ Each link has a pixel monitor (``akt_pixel_monitor``, one per link under
 occupancy map and its hot-pixel candidates, and the lane keeps the one piece
 that has to sit in the word's path, the compare against the mask table. The
 rules seen at the ports are in Hot-pixel masking and occupancy maps in
-``doc/interface.rst``. The rest of the data path carries one more flag bit
-per list and is otherwise unchanged.
+``doc/interface.rst``. The rest of the data path carries a masked flag per
+list and nothing else for the monitors.
 
 The compare in the lane
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The lane's extension stage works out where a header would lock and has
-nothing to do for a hit, so we put the mask compare there. The hit's pixel
-is compared with the 16 entries of its link in parallel, and the result
-goes to the check stage with the word. No cycle is added, so enable,
-disable, resync and every close keep the cycles they have today. The check
-stage treats a masked hit as taken. It takes no policer token, does not
-count as late and does not reach the lane's entry register, and it sets the
-open list's masked bit, which goes out with the list's close as the
-``masked`` bit of ``close_info_t``. The bit belongs to the first crossing of
-a close's run, like the dropped count. A hit that is not masked is tapped to
-the monitor (``tap_valid``, ``tap_data``) in the same cycle as it goes on,
-with ``tap_held`` set when a valid entry held its pixel at the compare (an
-entry can hold a pixel while MASK_LINKS is off).
+The lane's extension stage works out where a header would lock and has nothing
+to do for a hit, so we put the mask compare there. The hit's pixel is compared
+with the 16 entries of its link in parallel, and the result goes to the check
+stage with the word. The compare adds no cycle to the lane. The check stage
+treats a masked hit as taken. It takes no policer token, does not count as
+late and does not reach the lane's entry register, and it sets the open list's
+masked bit, which goes out with the list's close as the ``masked`` bit of
+``close_info_t``. The bit belongs to the first crossing of a close's run, like
+the dropped count. A hit that is not masked is tapped to the monitor
+(``tap_valid``, ``tap_data``) in the same cycle as it goes on, with
+``tap_held`` set when a valid entry held its pixel at the compare (an entry
+can hold a pixel while MASK_LINKS is off).
 
 The monitors drive the tables to the lanes on ``akt_mask_if`` as levels
 (``mask_on`` and ``entry``), and the lanes return ``masked`` with the entry
 that matched (``masked_entry``, one-hot) for the entry's count and
 ``MASKED_HITS``. A word presented in cycle t is compared in cycle t + 1, so
-a change that must apply from the word presented in cycle B reaches the
-table registers at the end of cycle B, one cycle after the edge that raises
-``BVALID``.
+a write reaches the table registers at the end of cycle B, one cycle after
+the edge that raises ``BVALID`` (see When a change applies in the interface
+specification).
 
 Should the compare not meet the clock in the extension stage, a stage may be
 added in front of it only if every control that the lane samples (ENABLE,
 RESYNC, LOADED, NOW and the register values) is delayed with the word, so
-that the controls still act on the same words as today.
+that the controls act on the same words as they do without the stage.
 
 Inside the monitor
 ~~~~~~~~~~~~~~~~~~
@@ -1761,22 +1770,22 @@ is ever held twice, even for one cycle.
 
 The map runs every tapped hit through three stages: the tap stage reads the
 region's row from the register file, the add stage picks the newest copy of
-the row and adds one, and the write stage writes it back. The newest copy
-is the write stage's row when the hit just ahead has the same region, the
-row written one cycle before when the hit two ahead has it, and otherwise
-the register file's word, or zero when the row's valid bit is clear. The
-second case matters because the register file gives an undefined word when
-a row is read in the cycle it is written. The region compares are made one
-stage early and registered. A clear zeroes the valid vector and keeps the
-hits in the tap, add and write stages out of the register file, so none of
-the hits tapped up to the clear's cycle reaches the map. Those hits still add
-to their old interval counts and nominate as usual. For this the write stage
-and the row written one cycle before carry a second valid bit, which lets
-their row be forwarded to every hit tapped up to the first clear from their
-own tap cycle on. The hit tapped in the clear's cycle therefore still sees
-the two hits ahead of it, while the first hit after the clear sees neither.
-The map sees MAP_CLEAR two cycles after the register block presents it (see
-below).
+the row and adds one, and the write stage writes it back. The newest copy is
+the write stage's row when the hit just ahead has the same region, the row
+written one cycle before when the hit two ahead has it, and otherwise the
+register file's word, or zero when the row's valid bit is clear. The second
+case matters because the register file gives an undefined word when a row is
+read in the cycle it is written. The region compares are made one stage early
+and registered. A clear zeroes the valid vector and keeps the hits in the tap,
+add and write stages out of the register file, so none of the hits tapped up
+to the clear's cycle reaches the map. Those hits still take part in the
+interval counts and nominations as Occupancy map in the interface
+specification asks. For this the write stage and the row written one cycle
+before carry a second valid bit, which lets their row be forwarded to every
+hit tapped up to the first clear from their own tap cycle on. The hit tapped
+in the clear's cycle therefore still sees the two hits ahead of it, while the
+first hit after the clear sees neither. The map sees MAP_CLEAR two cycles
+after the register block presents it (see below).
 
 A map read waits in a register until a cycle with no tap, and after 16
 cycles of waiting it takes the port anyway, and the tap of that cycle is
@@ -1799,24 +1808,21 @@ lowest candidate whose end NOW (two cycles late, to match the hits in
 flight) has reached is freed each cycle. Its pixel goes to the table in the
 next cycle when its count reached the threshold.
 
-The register block presents a new HOT_INTERVAL, HOT_NOMINATE,
-HOT_THRESHOLD or AUTO_LINKS value, with its restart, in the write's BVALID
-cycle B, and MAP_CLEAR's pulse in the same cycle. The lane taps a word three
-cycles after it is presented, so the taps of cycles B to B + 2 still carry
-words from before B. The monitor therefore passes the settings through
-three registers, and the tap of cycle B + 3, which carries the first word
-presented in B, is the first to see them. MAP_CLEAR is delayed by two
-cycles and acts at the end of B + 2, so the map counts exactly the hits of
-words presented from B on, and those are the first to start from an
-interval count of zero. A nomination is made two cycles after its tap, so
-the restart is delayed by five cycles and frees the candidates at the end
-of B + 5, after the nomination of the word of B - 1 and at the same edge as
-that of the word of B, which is applied after the free even when a freed
-candidate held its pixel. For example, with BVALID first high
-in cycle 100, a MAP_CLEAR keeps the word of cycle 99, which is tapped in
-cycle 102, out of the map, but that word still adds to its region's old
-interval count and can nominate its pixel. The word of cycle 100, which is
-tapped in cycle 103, is the first that the map counts.
+The register block presents a new HOT_INTERVAL, HOT_NOMINATE, HOT_THRESHOLD or
+AUTO_LINKS value, with its restart, in the write's BVALID cycle B, and
+MAP_CLEAR's pulse in the same cycle. The lane taps a word three cycles after
+it is presented, so the taps of cycles B to B + 2 still carry words from
+before B. The monitor therefore passes the settings through three registers,
+and the tap of cycle B + 3, which carries the first word presented in B, is
+the first to see them. MAP_CLEAR is delayed by two cycles and acts at the end
+of B + 2, between the taps of the words presented in B - 1 and in B. A
+nomination is made two cycles after its tap, so the restart is delayed by five
+cycles and frees the candidates at the end of B + 5, after the nomination of
+the word of B - 1 and at the same edge as that of the word of B, which is
+applied after the free even when a freed candidate held its pixel. For
+example, with BVALID first high in cycle 100, a MAP_CLEAR acts at the end of
+cycle 102. The word of cycle 99 is tapped in cycle 102, the clear's own cycle,
+and the word of cycle 100 in cycle 103, the first tap after the clear.
 
 Synthesized alone at 2.5 ns (``make synth-monitor``), one monitor is 8,604
 cells with 1,626 registers and one register-file macro, and its worst
@@ -1839,7 +1845,7 @@ masked-links word, and its link word counts A and B as stored.
    :widths: 22 78
 
    * - Unit
-     - Change
+     - Masked flag
    * - Link ingress
      - The mask compare in the extension stage, the masked hit in the check
        stage, the tap, and the ``masked`` bit of ``close_info_t``
@@ -1855,7 +1861,7 @@ masked-links word, and its link word counts A and B as stored.
      - A closing marker's masked bit goes into the list's directory entry
        unchanged. The bank's own drops never set it
    * - Crossing directory
-     - One more flag bit per list entry
+     - A masked flag bit per list entry
    * - Matcher front end
      - ORs the masked bits of the lists of each carried link over the
        window into the masked-links word, also from the lists read after the
@@ -1867,7 +1873,7 @@ masked-links word, and its link word counts A and B as stored.
      - The detection registers, ``MASK_LINKS``, ``AUTO_LINKS``,
        ``HOT_CLEAR``, ``MAP_CLEAR``, the ``MASK``, ``MASK_COUNT`` and
        ``OCC`` windows on ``akt_mon_if``, and six counters a link stepped by
-       ``counter_step``. The address grows to 16 bits
+       ``counter_step``. The register address is 16 bits wide
 
 Cost
 ~~~~
@@ -1880,13 +1886,13 @@ Estimated before synthesis:
    * - Item
      - Figure
    * - RAM
-     - One 128 x 64 register file per link, 16 more macros at 16 links
+     - One 128 x 64 register file per link, 16 macros at 16 links
    * - Flops per link
      - About 650 in the mask table, 250 in the candidates, 128 valid bits
        and 190 in the six counters and the pipelines, about 1,400 in all
        (22,000 at 16 links)
    * - Directory
-     - One more flag bit per list entry
+     - A masked flag bit per list entry
    * - Compares per link word
      - 16 pixel compares in the lane's extension stage and 4 in the
        candidates
