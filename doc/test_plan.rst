@@ -7,15 +7,19 @@ runs the same stimulus through the reference model (``dv/model``) and compares
 every fragment, every counter and the register reads. Each unit also has a
 testbench of its own (``dv/unit/NAME``) with a small model of that unit, which
 reaches cases the top level can only reach slowly or not at all. The
-assertions in the bound checker modules run in every test. The network's
-delivery bound is proved formally (``formal/network``), as are the pin rules,
-the hand-off order and the hand-off progress of the trigger unit
-(``formal/directory``), and the trigger unit's framing of one- and
-two-beat commands for any command stream (``formal/trigger``), and the
-cluster finder's pixel count and close order at a small size
-(``formal/cluster``). The crossing
-lifecycle and the link-RAM pipeline, with the matcher's pointer chase, are
-checked as Murphi models (``model/``).
+assertions in the bound checker modules run in every test. Formal proofs, most
+of them on a build cut down in size, cover the network's delivery bound
+(``formal/network``), the cell ownership of one bank front end and its
+allocator (``formal/bank``), both bank codes (``formal/secded``), one ingress
+lane queue (``formal/queue``), the fragment builder's beat order
+(``formal/fragment``), the bank closes against the collector and the pin
+rules, hand-off order and hand-off progress of the trigger unit
+(``formal/directory``), the trigger unit's framing of one- and two-beat
+commands for any command stream and its expiry of a held command word
+(``formal/trigger``), the cluster finder's pixel count and close order
+(``formal/cluster``), and the pixel monitor's unique entries and map counts
+(``formal/monitor``). The crossing lifecycle and the link-RAM pipeline, with
+the matcher's pointer chase, are checked as Murphi models (``model/``).
 
 Where each set runs:
 
@@ -30,8 +34,9 @@ Where each set runs:
      - ``make test`` on the simulator and ``make coverage`` on Verilator
    * - Unit tests
      - (NAME unit), in ``dv/unit/NAME/runs.txt``
-     - ``make test``, and for the directory, regs, network and cluster units
-       also ``make coverage``
+     - ``make test``, and for the bank, cluster, directory, matcher,
+       monitor, network, queues and regs units also ``make coverage`` (the
+       runs in ``dv/coverage/runs.txt``)
    * - Reference model checks
      - (model), ``dv/model/test_*.py``
      - ``make test``
@@ -1069,7 +1074,7 @@ build, and the register unit's monitor tests run at 16, 8 and 4 links.
    * - F86
      - With every monitor register at its reset value, fragments and
        counters are as without the monitors
-     - Every existing top-level test, unchanged;
+     - Every top-level test that leaves the monitor registers at reset;
        ``test_monitors_at_reset_change_nothing`` (top, hot pixels and a
        stuck pixel at 75 % load against the model without the monitors);
        ``test_hand_cases_unchanged_with_the_monitors_at_reset`` (model)
