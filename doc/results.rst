@@ -965,6 +965,17 @@ limits of the specification, none of them hangs the block or corrupts data.
   have no top-level test, because an injection armed while the block is
   idle lands on a list's first word. The banks assert, and do not handle, a
   close between a cluster's two words, which the queue never sends.
+* Some clustering cases have no top-level test. No top-level test resyncs
+  a clustered link or relocks one on the crossing in which it unlocked, and
+  the lists that the babbling clustered link's unlocks close carry the error
+  flag, which the model checks for their framing only (test plan row C19).
+  No top-level test drops a clustered link's hits before the finder in a
+  list that the model follows, because the cluster tests leave the policer
+  at its reset rate and hold back late hits (design-review row 49). No run
+  measures the readout time that the finder adds where a window completes
+  after its accept (row 54), and no test, in a unit or at the top, lets a
+  double error change a cluster word's kind, which the specification lists
+  as a limit (row 52).
 * The changes of this release were checked for equivalence as follows.
   The queues' steering view was proved equal to the one before it
   (both reduced to generic gates, register by register). For the lane's

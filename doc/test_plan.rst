@@ -839,7 +839,7 @@ build, and the register unit's monitor tests run at 16, 8 and 4 links.
        ``test_cluster_order_error_in_strobe_cycle`` (top, cluster16, cluster8
        and cluster4);
        ``test_akt_model_cluster_top.py`` (model)
-     - None at the top level yet
+     - None, because the cluster runs are not among the coverage runs
    * - F70
      - With every link clustered and clusters of 1 to 6 pixels (mean 2.58)
        at the lossless run's load, nothing is lost and the readout time's
@@ -1382,8 +1382,19 @@ specification of ``doc/interface.rst``.
        ``unlock_and_closes_by_horizon``, ``late_close``,
        ``disable_and_drain``, ``reset_in_mid_crossing``,
        ``entry_in_the_first_cycle_after_reset`` (cluster unit, each as it
-       reaches the finder); the top level is not yet covered: top-level tests
-       come with the downstream changes
+       reaches the finder); ``test_cluster_disable_with_clusters_open`` (top,
+       cluster16, cluster8 and cluster4, a disable in mid-crossing planned
+       with clusters held on every clustered link, and the cluster counters
+       and both enables' fragments exact against the model);
+       ``test_cluster_reset_in_mid_traffic_and_first_cycle`` (top, the same
+       runs, a reset in clustered traffic with fragments in flight, and the
+       next enable's fragments and cluster counters against the model). An
+       unlock, relock or resync with clusters held is not covered at the top
+       level. ``test_cluster_babbling_link`` unlocks and relocks a clustered
+       link, but the lists that its unlocks close carry the error flag, which
+       the model checks for their framing only, the clustered link of
+       ``test_cluster_order_error_in_strobe_cycle`` sends no hits, and no
+       top-level test resyncs a clustered link
      - ``akt_cluster_finder_cover.c_reset_with_words``
    * - C20
      - On a clustered link a lone hit with the code is sent with ToT 14, the
@@ -1751,30 +1762,61 @@ Row R1 maps case 1 of ``doc/design_review.rst``, R2 maps case 2, and so on.
    * - R48
      - A size word never carries the cluster code, and a cluster's second
        word is taken by its place
-     - ``a_size_word_without_code`` (cluster finder checker);
-       ``test_size_word_never_carries_the_code`` (model); the units
-       downstream are not yet covered: top-level tests come with the
-       downstream changes
+     - ``a_size_word_without_code`` (cluster finder checker, in the cluster
+       unit tests and every top-level test with a clustered link);
+       ``test_size_word_never_carries_the_code`` (model);
+       ``clustered_random_traffic`` (queues unit, one size word in twenty
+       with the code, against the lane model); ``test_cluster_pointer_errors``,
+       ``test_cluster_random_errors`` (matcher unit, a third of the size
+       words with the code, against the fragment model). The place rule is
+       tested in these units only, because no size word with the code
+       reaches the queues, banks or matcher at the top level. The bank
+       unit's size words never carry the code
      - None
    * - R49
      - The stored words of a clustered list are a whole-cluster prefix of the
        clusters of the hits that reached the finder
      - ``test_policed_third_hit_leaves_a_pair``,
-       ``test_part_of_whole_and_truncated_lists`` (model); the top level is
-       not yet covered: top-level tests come with the downstream changes
+       ``test_part_of_whole_and_truncated_lists`` (model);
+       ``test_cluster_quota_drops_and_truncation``,
+       ``test_cluster_queue_overflow_behind_stalled_port`` (top, cluster16,
+       cluster8 and cluster4, quota and overflow drops after the finder,
+       every clustered part checked as a whole-cluster prefix of its lists
+       and by the pixel accounting). Drops before the finder are not covered
+       at the top level, because the cluster tests leave the policer at its
+       reset rate and hold back late hits, and the model checks the
+       babbling link's lists with the error flag for their framing only
      - None
    * - R50
      - Filler words of a clustered link are set aside by the trailer bit
        before the code is read
-     - Not yet covered: top-level tests come with the downstream changes
+     - ``test_cluster_bank_errors_on_pairs`` (top, cluster16, cluster8 and
+       cluster4, where a late pointer error in an origin word's cell leaves
+       that word, its size word and the next hit as three filler words in
+       place, with the link's trailer bit, checked word for word against the
+       model); ``test_cluster_first_origin_pointer_errors`` (matcher unit,
+       a bad pointer in an origin word that opens its list at place 48,
+       which leaves the list as filler words in place);
+       ``test_late_pointer_error_in_an_origin_cell_fills_from_the_origin``
+       (model). No testbench decodes a part by the reader's rule itself
      - None
    * - R51
      - A fragment with a clustered link carries the cluster mask word
-     - Not yet covered: top-level tests come with the downstream changes
+     - ``test_cluster_mixed_links_with_roi_accepts`` (top, cluster16,
+       cluster8 and cluster4, fragments with and without header bit 24,
+       every cluster mask word equal to CLUSTER_ENABLE, and
+       region-of-interest masks of plain links only, clustered links only
+       and both); ``test_cluster_mask_word`` (matcher unit);
+       ``a_cluster_mask_word`` (matcher front end checker)
      - None
    * - R52
      - A double error in bits 8:0 of a cluster's word changes its framing
-     - Not yet covered: top-level tests come with the downstream changes
+     - ``test_cluster_pointer_errors``, ``test_cluster_random_errors``
+       (matcher unit, size words that carry the code framed by place). No
+       test changes a word's kind with a double error, in a unit or at the
+       top level, where ``test_cluster_bank_errors_on_pairs`` flips bit 12
+       or 20 of an origin word's data with a check bit and leaves bits 8:0
+       alone
      - None
    * - R53
      - Hits at column 0, row 0, column 511 and row 1023 join clusters
@@ -1785,11 +1827,27 @@ Row R1 maps case 1 of ``doc/design_review.rst``, R2 maps case 2, and so on.
    * - R54
      - The finder adds up to 11 cycles to readout only where the window
        completes after the accept
-     - Not yet covered: top-level tests come with the downstream changes
+     - ``a_close_latency`` (cluster finder checker, in the cluster unit
+       tests and every top-level test with a clustered link) holds the
+       finder's delay of a close to 11 cycles. The readout this adds is not
+       covered at the top level. ``test_cluster_readout_shortened`` (top,
+       targets_cluster) runs at LATENCY 400, where every window completes
+       before its accept, and no run compares the readout of clustered and
+       plain links where the window completes after the accept
      - None
    * - R55
      - A pair grant moves the link count, pool and used total by two
-     - Not yet covered: top-level tests come with the downstream changes
+     - ``test_pair_quota_against_model``,
+       ``test_pair_refused_with_one_cell_left`` (bank unit, USED_CELLS
+       checked in every cycle); the buffer manager checker, in every
+       top-level test with a clustered link, among them
+       ``test_cluster_quota_drops_and_truncation`` (top, cluster16, cluster8
+       and cluster4, pairs taken from the reserve and the pool and dropped
+       by the quota). In every cycle it holds USED_CELLS and the sum of each
+       bank's link counts, the grant being written back included, to the
+       grants less the releases with a pair counted as two, and each bank's
+       pool to the cells over the links' reserves while no release is under
+       way. Every top-level test also ends with USED_CELLS 0 after the drain
      - None
    * - R56
      - A lone hit with the code is sent with ToT 14
