@@ -491,8 +491,8 @@ covers it.
      - ``a_size_word_without_code`` (cluster finder checker, in every
        cluster unit test); ``test_size_word_never_carries_the_code``
        (model); ``test_cluster_pointer_errors`` (matcher unit, pointer and
-       hit errors in a size word's cell, size words that carry the code);
-       the top level is not yet covered
+       hit errors in a size word's cell, size words that carry the code).
+       No size word with the code reaches the matcher at the top level
    * - 49
      - Policer, lock and late drops happen before the finder, so the stored
        words of a list are not a prefix of the clusters of the hits the link
@@ -504,8 +504,9 @@ covers it.
        drops after it count words, and the specification gives the model's
        rule for a truncated clustered list.
      - ``test_policed_third_hit_leaves_a_pair``,
-       ``test_part_of_whole_and_truncated_lists`` (model); the top level is
-       not yet covered: top-level tests come with the downstream changes
+       ``test_part_of_whole_and_truncated_lists`` (model);
+       ``test_cluster_quota_drops_and_truncation`` (top, drops after the
+       finder). Drops before the finder have no top-level test
    * - 50
      - A filler word in place reads as an origin word, and the trailer does
        not say where the fillers are, so an odd run of fillers takes the
@@ -514,7 +515,9 @@ covers it.
      - On a link whose trailer bit is set, every 0xFFFFFFFF word is a filler
        and is set aside before the code is looked at. The origin word
        0xFFFFFFFF, which needs one pixel hit twice, is listed as a limit.
-     - Not yet covered: top-level tests come with the downstream changes
+     - ``test_cluster_bank_errors_on_pairs`` (top, filler words in place
+       of an origin word, its size word and the next hit);
+       ``test_cluster_first_origin_pointer_errors`` (matcher unit)
    * - 51
      - Nothing in a fragment says which links are clustered, so a reader
        without a register dump cannot tell an origin word from a hit.
@@ -522,8 +525,8 @@ covers it.
      - Header word 0 bit 24 says that a cluster mask word with the
        ``CLUSTER_ENABLE`` bits in force follows header word 3 and the mask
        word.
-     - ``test_cluster_mask_word`` (matcher unit); the top level is not yet
-       covered
+     - ``test_cluster_mask_word`` (matcher unit);
+       ``test_cluster_mixed_links_with_roi_accepts`` (top)
    * - 52
      - A double error in bits 8:0 of an origin word or a hit changes its
        kind, so one data error can spoil the framing of two or three words,
@@ -549,9 +552,11 @@ covers it.
        20, WINDOW 3, OFFSET 0 and LATE_MARGIN 16, where the accept leads the
        window-complete strobe by only 10 cycles.
      - low
-     - The finder adds up to 10 cycles where the window completes after the
+     - The finder adds up to 11 cycles where the window completes after the
        accept, and nothing when LATENCY >= LATE_MARGIN + WINDOW - OFFSET + 3.
-     - Not yet covered: top-level tests come with the downstream changes
+     - ``a_close_latency`` (cluster finder checker, in the cluster unit
+       tests and every top-level test with a clustered link). The readout
+       this adds has no top-level test
    * - 55
      - A pair grant's effect on the link count, the pool count and
        ``USED_CELLS`` is not given, and a total that counts grant events
@@ -561,8 +566,9 @@ covers it.
        pool by the cells it gave, and the write-back bypass carries the +2.
      - ``test_pair_quota_against_model``,
        ``test_pair_refused_with_one_cell_left`` (bank unit, with
-       ``used_cells`` checked every cycle); the top level is not yet
-       covered: top-level tests come with the downstream changes
+       ``used_cells`` checked every cycle); the buffer manager checker in
+       every top-level test with a clustered link, among them
+       ``test_cluster_quota_drops_and_truncation``
    * - 56
      - A lone hit with ToT 15 and all flags set is said to leave unchanged
        and also to leave with ToT 14.

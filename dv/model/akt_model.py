@@ -452,7 +452,7 @@ class Model:
     quota and used-cell bounds count a crossing as certainly retained only that far from collection.
     Once the model loses track of a link in wild_links, it no longer knows which crossing the link
     filed each hit under, so that link's later parts are checked for their count and flags only.
-    cluster_links are the links clustered by CLUSTER_ENABLE, given here until the register block has it. Their
+    cluster_links are the links clustered by CLUSTER_ENABLE. Their
     hits go through the cluster rule, and their lists are followed up to the finder only: the queue and the
     quota drop words after it, which the model leaves to the whole-cluster prefix rule.
     xing_width is the width of a crossing in the build (AKT_XING_W), which sets the lag limits.
