@@ -61,7 +61,7 @@ help:
 	@echo "make test    every test folder with a run list (TEST_DIRS=dv/unit/NAME/ for one)"
 	@echo "make elab    synthesis front-end check of every unit and of the 16-link build"
 	@echo "make coverage  line, branch and cover-point coverage on Verilator (runs in dv/coverage/runs.txt)"
-	@echo "make formal-mutants  equivalence proofs of the waived mutants"
+	@echo "make formal-mutants  equivalence proofs of the surviving mutants"
 	@echo "make model   the Murphi protocol models"
 	@echo "make synth   synthesis and timing of the full-size build, outside CI (output in build/synth)"
 	@echo "make synth-cluster  synthesis and timing of one cluster finder alone, outside CI (output in $(BUILD)/synth-cluster)"
@@ -303,7 +303,7 @@ formal-%:
 	echo "formal $(call formal_name,$*) $(call formal_task,$*): $${status:-no status}"; \
 	case "$$status" in PASS*) ;; *) exit 1 ;; esac
 
-# Equivalence proofs of the waived mutants at the 4, 8 and 16-link builds
+# Equivalence proofs of the surviving mutants at the 4, 8 and 16-link builds
 .PHONY: formal-mutants
 formal-mutants:
 	python3 formal/mutants/prove.py --build $(BUILD)/formal/mutants

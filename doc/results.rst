@@ -185,15 +185,14 @@ the map clear.
        read data (two slots walking closed lists in order)
      - 465,499 states, no error, all 11 cover points reached, 63 s
      - ``make model``
-   * - Mutants (deliberate one-line faults, 30 drawn across the units, 10
-       more on the lines of error correction, 8 on those of
-       region-of-interest accepts, 5 on the cluster finder's, 10 on the
-       other new lines of clustering and 2 on the collector's lag)
-     - 108 rows, 3 waived as equivalent with their proofs (M39 and M50 at
-       4, 8 and 16 links on older line numbers, M80 at 4, 8 and 16 links on
-       the final lane). In the CI pre-check on a clean clone of the final tree,
-       105 killed and the 3 waived rows survived, none timed out or failed
-       to build
+   * - Mutants (deliberate one-line faults, 30 drawn across the units and
+       the rest on the lines of each later feature and timing change, at
+       most two survivors waived)
+     - 108 rows. M39 and M50 are proved equivalent at 4, 8 and 16 links on
+       their current lines, and M80 is waived as equivalent with its proof
+       at 4, 8 and 16 links on the final lane. In the CI pre-check on a
+       clean clone of the final tree, 105 killed and these 3 survived, none
+       timed out or failed to build
      - ``make mutants``
    * - Full-size synthesis (16 links, 512 crossings, 16 triggers) at
        2,500 ps (target: no negative setup slack at the slow corner)
@@ -905,19 +904,17 @@ limits of the specification, none of them hangs the block or corrupts data.
   splice write, the capture register's same-cycle cases and an arm in the
   cycle of a write to its RAM have no top-level test. ``ECC_CAPTURE.CELL``
   is not checked at the top, where the cell of a hit cannot be seen.
-* Mutants M39 and M50 survive and are waived as equivalent, each proved by
-  ``make formal-mutants`` at 4, 8 and 16 links (a SymbiYosys induction on
-  the RTL and the mutant side by side, every net of the same name asserted
-  equal, the RAM macros cut out so that both copies read the same data).
-  eqy was not used, because it starts each unpaired register from any
-  state and cannot state M39's rule that the used flags may differ only
-  while the match register is low. The proofs take both copies from the
-  same start state, and run outside ``make formal`` because they take
-  about 18 minutes. On the final RTL, M39 was proved again at 4 and 8 links
-  (190 s and 584 s), and its 16-link run was stopped unfinished. The
-  16-link proof of M39 and the proofs of M50 were made before the bank's
-  pair handling and the matcher's timing and clustering changes moved
-  their lines, with the same text.
+* Mutants M39 and M50 survive and are proved equivalent by
+  ``make formal-mutants`` at 4, 8 and 16 links on the final RTL (a
+  SymbiYosys induction on the RTL and the mutant side by side, every net of
+  the same name asserted equal, the RAM macros cut out so that both copies
+  read the same data). eqy was not used, because it starts each unpaired
+  register from any state and cannot state M39's rule that the used flags
+  may differ only while the match register is low. The proofs take both
+  copies from the same start state, and run outside ``make formal``
+  because, with M80's, they take over an hour. M39 took 165 s, 161 s and
+  1,252 s at 4, 8 and 16 links, and M50 8 s, 42 s and 107 s, on a loaded
+  machine.
 * Mutant M72 (the queue's view of the next load) is caught by the view
   check of the 16-link queue run and not by the 4-link run.
 * Region-of-interest accepts: the masked long and shortened runs draw masks
