@@ -122,11 +122,21 @@ module akt_pixel_monitor_checker
   a_read_known :
   assert property (disable iff (rst) read_done |-> !$isunknown(read_data));
 
-  // Lane side. The lane's entry register has no reset, so while the data
-  // path is in reset it can hold a compare from before that reset with masked
-  // held low. It is checked only while the data path runs.
+  // Lane side. The lane's entry register has no reset, while masked is low
+  // all through the lane's reset. The entry keeps its last compare in the
+  // cycle datapath_rst rises and takes one more at that edge, so we leave
+  // just that cycle and the next unchecked.
+  logic [1:0] datapath_rst_last;
+  logic entry_stale;
+
+  always_ff @(posedge clk) begin
+    datapath_rst_last <= {datapath_rst_last[0], datapath_rst};
+  end
+
+  assign entry_stale = (datapath_rst || datapath_rst_last[0]) && !datapath_rst_last[1];
+
   a_masked_one_entry :
-  assert property (disable iff (rst || datapath_rst) masked ? $onehot(
+  assert property (disable iff (rst) !entry_stale |-> masked ? $onehot(
       masked_entry
   ) : masked_entry == '0);
 
