@@ -158,8 +158,8 @@ module akt_pixel_map
 
   // A clear keeps every hit tapped up to its cycle out of the register file,
   // but those hits still add to their old interval counts and may nominate.
-  // So a row in flight is forwarded to the hits tapped up to the first clear
-  // from its own tap cycle on.
+  // So a row in flight is forwarded only to hits tapped no later than the
+  // first clear at or after its own tap.
   always_ff @(posedge clk) begin
     if (rst) begin
       c_tap     <= 1'b0;
