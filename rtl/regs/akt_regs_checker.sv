@@ -149,9 +149,9 @@ module akt_regs_checker
   a_read_answered :
   assert property (@(posedge clk) disable iff (rst) read_wait <= WaitW'(ReadWaitMax));
 
-  // A read of the block's own registers taken with nothing else open is
-  // answered exactly two cycles later. Mask and map words are read from the
-  // monitors.
+  // A read of the block's own registers taken with nothing else open raises
+  // RVALID exactly three cycles after its address is taken. Mask and map
+  // words are read from the monitors.
   localparam int MaskWindowLsb = 11;
   localparam int MapWindowLsb = 13;
 
