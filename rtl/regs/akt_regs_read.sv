@@ -1,9 +1,12 @@
 // Read side of the register block. A read samples its sources in the cycle
-// after its address is taken and raises RVALID two cycles later. The sampling
-// cycle registers one word per group of sources (link and cluster counters,
-// bank counters, monitor counters, the rest), and the next merges the words
-// into RDATA. A mask or map read is passed on to the monitors instead and
-// waits in the second stage for their answer, and the reads behind it wait.
+// after its address is taken, or, if the read ahead of it still holds the
+// second stage then, in the first cycle of that read's RVALID. Its RVALID
+// rises two cycles after sampling, or later while the response ahead waits
+// for RREADY. The sampling cycle registers one word per group of sources
+// (link and cluster counters, bank counters, monitor counters, the rest),
+// and the next merges the words into RDATA. A mask or map read is passed on
+// to the monitors instead and holds the second stage until their answer, so
+// its RVALID can come later and the reads behind it wait.
 module akt_regs_read
   import akt_pkg::*;
 #(
