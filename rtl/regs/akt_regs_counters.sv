@@ -1,9 +1,9 @@
 // Event counters, 32-bit saturating. We register the events first and add
-// them a cycle later, so a counter read reflects events up to two cycles
-// before the register block samples it. A clear drops the staged events too, so nothing
-// sampled at or before the clear edge survives it. The event reset covers rst
-// and the cycle after it, whose events the data path makes from its state
-// before the reset.
+// them a cycle later, so a read that samples the counters in cycle S shows
+// the stat inputs of cycles up to S - 2. A clear drops the staged events
+// too, so nothing sampled at or before the clear edge survives it. The event
+// reset covers rst and the cycle after it, whose events the data path makes
+// from its state before the reset.
 module akt_regs_counters
   import akt_pkg::*;
 #(
