@@ -592,7 +592,8 @@ async def test_register_map_rules(dut):
     if not await env.read("CTRL") & 1:
         env.problems.append("CTRL.ENABLE reads 0 while enabled")
 
-    # a counter read shows events up to two cycles before it, and a refused write clears nothing
+    # a counter read shows the command transfers up to three cycles before it samples the counter,
+    # and a refused write clears nothing
     env.add_commands([(env.cycle, command_word(0x77, 5, PHYS, opcode=3))])
     await env.wait_for(lambda: env.epoch.transfers, "the unknown command", poll=1)
     await env.wait_until_cycle(env.epoch.transfers[-1][0] + 3)
