@@ -16,7 +16,7 @@ module akt_pixel_monitor_cover
     input logic b_count,
     input logic b_read,
     input logic c_count,
-    input logic d_count,
+    input logic d_written,
     input logic forward_c,
     input logic forward_d,
     input logic from_ram,
@@ -121,7 +121,7 @@ module akt_pixel_monitor_cover
   cover property (disable iff (rst) map_clear && c_count);
 
   c_clear_after_write :
-  cover property (disable iff (rst) map_clear && d_count);
+  cover property (disable iff (rst) map_clear && d_written);
 
   c_clear_meets_read :
   cover property (disable iff (rst) map_clear && (port_read || b_read));
@@ -171,7 +171,7 @@ bind akt_pixel_monitor akt_pixel_monitor_cover u_cover (
     .b_count(u_map.b_count),
     .b_read(u_map.b_read),
     .c_count(u_map.c_count),
-    .d_count(u_map.d_forward && u_map.b_fresh),
+    .d_written(u_map.d_forward && u_map.b_fresh),
     .forward_c(u_map.b_near_c && u_map.c_forward),
     .forward_d(u_map.b_near_d && u_map.d_forward && !(u_map.b_near_c && u_map.c_forward)),
     .from_ram(u_map.b_row_valid && !(u_map.b_near_c && u_map.c_forward) &&
