@@ -211,13 +211,13 @@ module akt_bank_frontend_checker
   // void, and so is every chase from a void read.
   a_chase_after_refused_void :
   assert property (@(posedge clk) disable iff (rst)
-      !rst && walk_accept && walk_source == WALK_FROM_LINK && !(last_accept_q && last_tag_q == walk_tag)
-      |-> ##2 rsp_void);
+      !rst && walk_accept && walk_source == WALK_FROM_LINK &&
+      !(last_accept_q && last_tag_q == walk_tag) |-> ##2 rsp_void);
   assert property (@(posedge clk) disable iff (rst)
       !rst && walk_accept && walk_source == WALK_FROM_SLOT |-> ##2 !rsp_void);
   assert property (@(posedge clk) disable iff (rst)
-      !rst && walk_accept && walk_source == WALK_FROM_LINK && last_accept_q && last_tag_q == walk_tag &&
-      last_void_q |-> ##2 rsp_void);
+      !rst && walk_accept && walk_source == WALK_FROM_LINK && last_accept_q &&
+      last_tag_q == walk_tag && last_void_q |-> ##2 rsp_void);
   a_next_source_answered :
   assert property (@(posedge clk) disable iff (rst)
       walk_accept && walk_source == WALK_FROM_NEXT |-> rsp_valid && rsp_tag == walk_tag);

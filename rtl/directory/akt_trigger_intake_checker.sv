@@ -64,7 +64,8 @@ module akt_trigger_intake_checker
 
   a_pending_after_word :
   assert property (@(posedge clk) disable iff (block_rst)
-      !block_rst && take && !roi_pending && opcode == CMD_ROI_ACCEPT |=> roi_pending && hold_word == $past(
+      !block_rst && take && !roi_pending && opcode == CMD_ROI_ACCEPT |=>
+      roi_pending && hold_word == $past(
       port_word
   ));
 
@@ -131,7 +132,8 @@ module akt_trigger_intake_checker
   ));
 
   a_hold_stale_on_disable :
-  assert property (@(posedge clk) disable iff (block_rst) !block_rst && roi_pending && !take && !run |=> hold_stale);
+  assert property (@(posedge clk) disable iff (block_rst)
+      !block_rst && roi_pending && !take && !run |=> hold_stale);
 
   a_hold_stale_cause :
   assert property (@(posedge clk) disable iff (block_rst)
@@ -142,7 +144,8 @@ module akt_trigger_intake_checker
 
   // Stall test at the command's last beat
   a_mask_stall_test :
-  assert property (@(posedge clk) disable iff (rst) !rst && take && roi_pending |=> s1_expired == $past(
+  assert property (@(posedge clk) disable iff (rst)
+      !rst && take && roi_pending |=> s1_expired == $past(
       mask_over
   ));
 

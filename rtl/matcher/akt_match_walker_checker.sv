@@ -61,7 +61,8 @@ module akt_match_walker_checker #(
   for (genvar slot = 0; slot < LIST_SLOTS; slot++) begin : g_slot
     // The answer of an accepted read arrives two cycles later
     a_answer_after_two :
-    assert property (@(posedge clk) disable iff (rst) !rst && accept[slot] |-> ##2 slot_arrive[slot]);
+    assert property (@(posedge clk) disable iff (rst)
+        !rst && accept[slot] |-> ##2 slot_arrive[slot]);
 
     a_arrive_accepted :
     assert property (@(posedge clk) disable iff (rst) slot_arrive[slot] |-> $past(accept[slot], 2));

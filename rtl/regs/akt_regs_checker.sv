@@ -161,8 +161,8 @@ module akt_regs_checker
       || s_axil_araddr[RegAddrW-1:MapWindowLsb] == RegOccBase[RegAddrW-1:MapWindowLsb];
 
   a_read_latency :
-  assert property (@(posedge clk) disable iff (rst) !rst && ar_fire && ar_open == '0 && !ar_monitor |=>
-      !s_axil_rvalid [* 2] ##1 s_axil_rvalid);
+  assert property (@(posedge clk) disable iff (rst)
+      !rst && ar_fire && ar_open == '0 && !ar_monitor |=> !s_axil_rvalid [* 2] ##1 s_axil_rvalid);
 
   // Run control. The drain condition is registered, so it is checked two
   // cycles before active falls. A fall caused by reset is told apart by the

@@ -117,7 +117,8 @@ module akt_regs_monitor_checker
   // A mask write is answered on the write channel in the cycle after
   // write_done, and not before
   a_mask_response_after_done :
-  assert property (@(posedge clk) disable iff (rst) !rst && (write_open || write_valid) && write_done |=>
+  assert property (@(posedge clk) disable iff (rst)
+      !rst && (write_open || write_valid) && write_done |=>
       s_axil_bvalid && s_axil_bresp == ($past(
       write_refused
   ) ? AxiRespSlvErr : AxiRespOkay));
