@@ -29,7 +29,11 @@ module akt_regs_checker
     input logic  [TrigCountW-1:0] in_flight,
     input logic  [NumClasses-1:0] port_idle,
     input logic  [  MaxLinks-1:0] cluster_enable,
-    input logic                   monitor_pending
+    input logic                   monitor_pending,
+
+    input logic counted_event,
+    input logic counts_zero,
+    input logic capture_valid
 );
 
   // A write answer can wait for the consistency check, and a mask write also
@@ -205,6 +209,30 @@ module akt_regs_checker
   assert property (@(posedge clk) disable iff (rst)
       active_last && active |-> cluster_enable == cluster_enable_last);
 
+  // Counters and the capture after the event reset, which drops the events
+  // of rst and of the cycle after it. An event reaches a count or the
+  // capture two cycles after it is made, so each reads zero until two cycles
+  // after the first counted event that follows.
+  logic rst_last;
+  logic event_rst;
+  logic quiet;
+  logic quiet_last;
+
+  assign event_rst = rst || rst_last;
+
+  always_ff @(posedge clk) begin
+    rst_last <= rst;
+    if (event_rst) begin
+      quiet <= 1'b1;
+    end else if (counted_event) begin
+      quiet <= 1'b0;
+    end
+    quiet_last <= quiet;
+  end
+
+  a_zero_after_reset :
+  assert property (@(posedge clk) !event_rst && quiet_last |-> counts_zero && !capture_valid);
+
 endmodule
 
 bind akt_regs akt_regs_checker u_akt_regs_checker (
@@ -233,5 +261,14 @@ bind akt_regs akt_regs_checker u_akt_regs_checker (
     .in_flight(stat.in_flight),
     .port_idle(stat.port_idle),
     .cluster_enable(MaxLinks'(cluster_enable_q)),
-    .monitor_pending(monitor_pending)
+    .monitor_pending(monitor_pending),
+    .counted_event(stat.accept || stat.roi_accept || stat.expired || stat.cmd_error ||
+        stat.cmd_unknown || stat.orbit_error || stat.fragment != '0 || stat.late_hit != '0 ||
+        stat.police_drop != '0 || stat.unlocked_drop != '0 || stat.link_error != '0 ||
+        stat.overflow_drop != '0 || stat.cluster_sent != '0 || stat.split_full != '0 ||
+        stat.split_size != '0 || stat.stored != '0 || stat.quota_drop != '0 ||
+        mon.counter_step != '0 || ecc.data_status != '0 || ecc.pointer_status != '0),
+    .counts_zero(global_count == '0 && link_count == '0 && cluster_count == '0 &&
+        bank_count == '0 && monitor_count == '0),
+    .capture_valid(u_ecc_regs.capture_valid_q)
 );

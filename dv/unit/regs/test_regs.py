@@ -792,6 +792,15 @@ async def counters_follow_events(dut):
             expected[f"LINK{link}_CNT_STORED"]
 
 
+async def count_an_event(dut):
+    """One accept, counted ahead of a deposit into the counter flops, because the register checker
+    expects every counter to stay at zero from a reset to the first event after it."""
+    dut.stat_accept.value = 1
+    await RisingEdge(dut.clk)
+    dut.stat_accept.value = 0
+    await ClockCycles(dut.clk, 3)
+
+
 @cocotb.test()
 async def counters_saturate(dut):
     """Counters stop at 0xFFFFFFFF, including several increments in one cycle."""
@@ -800,6 +809,7 @@ async def counters_saturate(dut):
     links = env.num_links
     counters = dut.u_regs.u_counters
     near = 0xFFFFFFFF - 5
+    await count_an_event(dut)
     # Preload every counter close to the top (testbench deposit into the counter flops)
     globals_count = env.h["AKT_NUM_GLOBAL_COUNTERS"]
     per_link = env.h["AKT_NUM_LINK_COUNTERS"]
@@ -1195,6 +1205,7 @@ async def reads_in_a_row(dut):
     assert unmapped < 0x100
 
     # Distinct counter values, so that a wrong select shows (testbench deposit into the counter flops)
+    await count_an_event(dut)
     globals_count = env.h["AKT_NUM_GLOBAL_COUNTERS"]
     per_link = env.h["AKT_NUM_LINK_COUNTERS"]
     global_values = [0x1000_0000 + 17 * index for index in range(globals_count)]
