@@ -2,8 +2,8 @@
 // the four check counters of every bank. The register block decodes the
 // address and hands us the checked write. The banks report their outcomes
 // registered, and we stage them once more, as the other counters do, so a
-// read reflects errors up to two cycles before the register block samples
-// it.
+// read that samples the bank counters or ECC_CAPTURE in cycle S shows the
+// bank outcomes of cycles up to S - 2.
 module akt_ecc_regs
   import akt_pkg::*;
 #(
