@@ -379,7 +379,7 @@ the map clear.
        Worst slow-corner setup slack -32.8 ps in the timing report (in the
        link ingress, with the 200 ps setup uncertainty of the constraints),
        +1 ps in synthesis's layout estimate, on the final tree. Synthesis
-       took 344 s on four threads of a loaded machine
+       took 527 s on four threads of a loaded machine
      - ``make pnr-synth``
    * - Layout of the same build at 2,500 ps, slow (WC) and fast (BC) corners
        (target: every net routed, no router DRC violation, no negative setup
@@ -388,13 +388,14 @@ the map clear.
        violation. On extracted wires the worst setup slack is +265.4 ps at
        WC and +619.7 ps at BC, and the worst hold slack +24.0 ps at WC and
        +12.8 ps at BC. 487,796 standard cells and 80 macros, 106,697 um2 at
-       36.9 % utilization. Layout took 560 s on four cores of a loaded
-       machine
+       36.9 % utilization. Layout took 897 s on four cores of a loaded
+       machine, of which detailed routing took 347 s with a peak of 5.9 GB.
+       A second run of the final tree from synthesis gave the same figures
      - ``make pnr``
    * - Equivalence of the routed netlist with the RTL
      - Equivalent on the final tree (registers not paired one to one, x in
        the RTL taken as don't care, the 80 macros compared at their pins),
-       237 s
+       271 s
      - ``make pnr-eq``
    * - Register-file macro test: four ``fakeregfile_128x64`` macros placed
        off the M5 track grid, with the block's pin-strip blockage

@@ -194,7 +194,10 @@ build, and the register unit's monitor tests run at 16, 8 and 4 links.
        ``reset_in_mid_access`` (regs unit); ``reset_drops_events_in_flight``
        (regs unit, regs_reset_16 and regs_reset_4);
        ``short_reset_while_the_lane_masks`` (monitor unit); the reset tests
-       of the ingress, queues, network, bank and matcher units
+       of the ingress, queues, network, bank and matcher units;
+       ``akt_regs_checker.a_zero_after_reset`` (counters and ECC capture at
+       zero after the event reset until an event, in every run with the
+       register block)
      - ``akt_regs_cover.c_address_before_data``
    * - F2
      - Crossing counter. NOW counts strobes, BC0 loads bcid 0, the bcid wraps
