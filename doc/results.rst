@@ -418,7 +418,7 @@ the map clear.
        netlist from unknown values
      - Passes on the final tree: 33 fragments in 3,719 cycles, each
        matching the reference model, 4,639 hits stored, no hit lost. The
-       simulation took 584 s
+       simulation took 943 s on a loaded machine
      - ``make gls`` (gls-main)
    * - Reset from unknown values, synthesized netlist: ready and valid
        outputs, ``busy`` and AXI4-Lite handshakes
