@@ -125,9 +125,9 @@ the map clear.
        mask beat. So is a region-of-interest accept whose command word was
        held through a disable. Proved unbounded (k-induction, depth 4)
      - ``make formal`` (trigger-held)
-   * - Formal proofs (target about 5 minutes)
+   * - Formal proofs
      - All 31 tasks pass in the CI pre-check on a clean clone of the final
-       tree (eight cores, the longest the pins proof at 173 s)
+       tree (eight cores, the longest the pins proof at 147 s)
      - ``make formal``
    * - Pixel monitor table and candidates, one link, every input free
      - No pixel is held by two mask entries or by two candidates. Proved
@@ -369,8 +369,8 @@ the map clear.
    * - Coverage of the shipped RTL on Verilator, from random start values
        (target: 90 % of lines, 90 % of branches, every cover point of the
        test plan hit)
-     - 99.4 % of lines (1,742 of 1,753), 99.2 % of branches (1,087 of
-       1,096), 246 of 246 cover points hit, no exclusion, in the CI
+     - 99.5 % of lines (1,747 of 1,756), 99.2 % of branches (1,091 of
+       1,100), 250 of 250 cover points hit, no exclusion, in the CI
        pre-check on a clean clone of the final tree
      - ``make coverage``
    * - Synthesis of the layout build (8 links, 128 crossings, 16 triggers)
