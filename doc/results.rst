@@ -987,9 +987,9 @@ limits of the specification, none of them hangs the block or corrupts data.
   word in place, which was argued from the code and not proved. The
   equivalence scripts are not part of the project.
 * CI (``bash .ci/run``) passed on a clean clone of the final tree on
-  eight cores in 3,924 s, while the layout and the long runs shared the
-  machine (849 test cases passed, 0 failed, 4 listed known failures;
-  coverage, 31 formal tasks and 108 mutant rows as above). CI aims at
+  eight cores in 3,146 s, with the machine otherwise idle (908 test cases
+  passed, 0 failed, 4 listed known failures, with coverage, 31 formal tasks
+  and 108 mutant rows as above). CI aims at
   half an hour and misses it. On two cores of the same machine (the run
   held to them with ``taskset``), a tree a few test changes and the
   crossing counter's change before the final one took 89 minutes for the
