@@ -130,6 +130,11 @@ module akt_monitor_map_formal
   assign write_right = !c_tracked || u_map.c_row.count == counted - MapCountW'(b_tracked);
   assign read_right  = !(read_expect_valid[1] && read_done) || read_count == read_expect[1];
 
+  // Row written to the register file a cycle before
+  logic d_written;
+
+  assign d_written = u_map.d_forward && u_map.b_fresh;
+
 `ifdef LEMMAS
   // Lemmas of the pipeline: the register file's row (zero while its valid bit
   // is clear) holds every counted hit not in the add or write stage, the row
@@ -153,12 +158,12 @@ module akt_monitor_map_formal
   assign stored = u_map.u_rows.g_tiles.g_tile[0].u_macro.mem[tracked];
   assign stored_right = (u_map.row_valid[tracked] ? stored.count : '0) ==
       counted - MapCountW'(b_tracked) - MapCountW'(c_tracked);
-  assign last_write_right = !((u_map.d_forward && u_map.b_fresh) && d_region == tracked) ||
+  assign last_write_right = !(d_written && d_region == tracked) ||
       (u_map.row_valid[tracked] && u_map.d_row == stored);
   assign near_right = u_map.b_near_c == (u_map.b_region == u_map.c_region) &&
       u_map.b_near_d == (u_map.b_region == d_region);
   assign b_reads = (b_tracked || (u_map.b_read && u_map.b_fresh && u_map.b_region == tracked)) &&
-      !(u_map.b_near_d && (u_map.d_forward && u_map.b_fresh));
+      !(u_map.b_near_d && d_written);
   assign b_source_right = !b_reads || (u_map.b_row_valid == u_map.row_valid[tracked] &&
       (!u_map.b_row_valid || u_map.ram_row == stored));
   assign read_expect_right = read_expect_valid[0] == (u_map.b_read && u_map.b_region == tracked) &&
@@ -182,7 +187,7 @@ module akt_monitor_map_formal
 `endif
 `ifdef REACH
       c_forward_one : cover (u_map.b_count && u_map.b_near_c && u_map.c_count);
-      c_forward_two : cover (u_map.b_count && u_map.b_near_d && (u_map.d_forward && u_map.b_fresh));
+      c_forward_two : cover (u_map.b_count && u_map.b_near_d && d_written);
       c_from_ram : cover (u_map.b_count && u_map.b_row_valid && !u_map.b_near_c && !u_map.b_near_d);
       c_clear_in_write : cover (map_clear && u_map.c_count);
       c_read_tracked : cover (read_expect_valid[1] && read_done && read_expect[1] > 2);
