@@ -212,7 +212,8 @@ module akt_regs_checker
   // Counters and the capture after the event reset, which drops the events
   // of rst and of the cycle after it. An event reaches a count or the
   // capture two cycles after it is made, so each reads zero until two cycles
-  // after the first counted event that follows.
+  // after the first counted event that follows. The event reset is derived
+  // here rather than taken from the block, so that a wrong one fails the check.
   logic rst_last;
   logic event_rst;
   logic quiet;
