@@ -7,7 +7,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
 from ingress_model import (LANE_CLOSE, LANE_HIT, MASK_ENTRIES, PIXEL_LSB, TRUNCATED, XING_MASK,
-                           IngressModel, Inputs, close_masked, precedes, split_close_info)
+                           IngressModel, Inputs, close_masked, precedes, split_close_info,
+                           successor)
 
 ENTRY_BITS = 65
 MASK_ENTRY_BITS = 25
@@ -143,6 +144,379 @@ class Link:
         return 1, 0, 0, value, ("hit", xing)
 
 
+IDLE = (0, 0, 0, 0, None)
+
+# Step kinds a stepping link chooses from, with their weights
+STEP_WEIGHTS = {"one": 45, "small": 20, "any": 15, "limit": 8, "burst": 12}
+
+# Order errors a stepping link can inject: the header's successor is NOW + 1
+# (next), a few after NOW (near), 256 after the current crossing or in the
+# next orbit (repeat, the current crossing's own low bits), up to 300 after
+# NOW (far), or none at all (outside: low bits at or above an ORBIT_LEN
+# below 256). Each is weighted by how often it appears here.
+ORDER_ERRORS = ("next", "next", "near", "repeat", "repeat", "far", "outside")
+
+
+class StepLink:
+    """A link whose successive headers step by chosen amounts instead of one
+    a crossing: by one, by a few, up to the most that still beats the close
+    horizon, or as a run of headers in consecutive cycles with no hit between
+    them (empty crossings). Its next header goes out once NOW has reached the
+    header's crossing plus the link's skew, so it is always in order, and
+    hits of the current crossing fill the cycles before it.
+
+    It can also send link_error words and headers whose successor lies after
+    NOW (order errors), the latter only while its lane is locked on its own
+    current crossing, so that each is an order error by the specification
+    alone. After such a header it sends no hit until its next true header.
+
+    At an ORBIT_LEN whose low byte is under 25 the specification leaves a
+    skip across the orbit end undefined, so there every step that passes a
+    bcid 0 is a single crossing."""
+
+    def __init__(self, bench, index, skew=0, hits=1.0, send=0.7):
+        self.bench = bench
+        self.index = index
+        self.rng = bench.rng
+        self.truth = bench.truth
+        # The bench reads these of every link
+        self.delay = 0
+        self.queue = collections.deque()
+        self.sent = {}
+        self.tainted = False
+        self.skew = skew
+        self.max_skew = skew
+        self.hits = hits
+        self.send = send
+        self.weights = dict(STEP_WEIGHTS)
+        # How steps meet page boundaries and the orbit start: "land" on
+        # them, step "over" them, or None for either by chance
+        self.boundary = None
+        # Share of steps that go one to three crossings past the safe limit
+        # and so meet the horizon (a late close or a normal close, by timing)
+        self.race = 0.0
+        # Chances, each time a header is due, of an order error first, and
+        # of a link_error word
+        self.error_rate = 0.0
+        self.error_kinds = ORDER_ERRORS
+        self.word_error_rate = 0.0
+        self.paused = 0
+        # A silence ends with a fresh start, as after an enable
+        self.fresh_after_pause = False
+        # Held: only the words the test puts in the queue go out
+        self.hold = False
+        self.cur = None
+        self.prev = None
+        # The crossing the link was in before a silence
+        self.before_silence = None
+        self.plan = []
+        self.burst = collections.deque()
+        self.hits_left = 0
+        self.quiet = False
+        self.tracked = False
+        self.sequence = 0
+        # What the link did, for the tests' own checks
+        self.transitions = set()
+        self.order_errors = 0
+        self.order_error_kinds = collections.Counter()
+        self.error_words = 0
+        self.headers = 0
+        self.back_to_back = 0
+        self.last_word_cycle = None
+        self.last_word_header = False
+
+    # Crossings and bcids
+
+    def crossing(self, xing, bcid):
+        """The bench tells every link of each strobe. This link times its
+        headers from NOW instead."""
+
+    def orbit_len(self):
+        return self.bench.machine.orbit_len
+
+    def bcid_of(self, xing):
+        """Bcid of a crossing, past or up to an orbit ahead of NOW."""
+        history = self.bench.history
+        if xing in history:
+            return history[xing]
+        now = self.bench.model.counter.now
+        return (history[now] + ((xing - now) & XING_MASK)) % self.orbit_len()
+
+    def short_wrap(self):
+        """The orbit's low byte is under 25, where the specification leaves
+        skips across the orbit end undefined."""
+        return self.orbit_len() & 0xFF < 25
+
+    def passes_wrap(self, start, end):
+        """A bcid 0 lies in (start, end]."""
+        xing = start
+        while xing != end:
+            xing = (xing + 1) & XING_MASK
+            if self.bcid_of(xing) == 0:
+                return True
+        return False
+
+    def allowed_step(self, start, end):
+        return not (self.short_wrap() and ((end - start) & XING_MASK) > 1
+                    and self.passes_wrap(start, end))
+
+    def unique(self, xing, now):
+        """No other crossing of the last 64 up to NOW has the header's low
+        bits, so both extensions can only find `xing` itself."""
+        low = self.bcid_of(xing) & 0xFF
+        for back in range(64):
+            other = (now - back) & XING_MASK
+            if other != xing and other in self.bench.history and \
+                    self.bench.history[other] & 0xFF == low:
+                return False
+        return True
+
+    # Planning
+
+    def _limit(self):
+        """Longest step that always beats the horizon: the header goes out
+        at NOW = next + skew and must find its lane's crossing at or above
+        NOW + 1 - LATE_MARGIN in its check stage."""
+        return max(1, self.bench.inp.late_margin - 1 - self.skew)
+
+    def _plan(self):
+        rng = self.rng
+        if self.max_skew and rng.random() < 0.1:
+            self.skew = min(self.max_skew, max(0, self.skew + rng.choice((-1, 1))))
+        limit = self._limit()
+        kind = rng.choices(list(self.weights), list(self.weights.values()))[0]
+        if self.race and rng.random() < self.race:
+            steps = [limit + rng.randint(1, 3)]
+        elif kind == "one":
+            steps = [1]
+        elif kind == "small":
+            steps = [rng.randint(1, min(4, limit))]
+        elif kind == "any":
+            steps = [rng.randint(1, limit)]
+        elif kind == "limit":
+            steps = [limit]
+        else:
+            total = rng.randint(min(2, limit), limit)
+            steps = []
+            while total > 0:
+                steps.append(min(total, rng.choice((1, 1, 1, 2, 3))))
+                total -= steps[-1]
+        if len(steps) == 1 and steps[0] <= limit and (self.boundary or kind != "one"):
+            # With a page boundary or the orbit start within reach, a link
+            # set to land on it does, one set to step over it does, and
+            # otherwise a third of the steps land on it and a third step
+            # over it
+            for step in range(1, limit + 1):
+                if self.bcid_of((self.cur + step) & XING_MASK) % 256 == 0:
+                    choice = {"land": 0, "over": 0.5}.get(self.boundary, rng.random())
+                    if choice < 1 / 3:
+                        steps = [step]
+                    elif choice < 2 / 3 and step < limit:
+                        steps = [rng.randint(step + 1, min(limit, step + 2))]
+                    break
+        plan, xing = [], self.cur
+        for step in steps:
+            nxt = (xing + step) & XING_MASK
+            if not self.allowed_step(xing, nxt):
+                break
+            plan.append(nxt)
+            xing = nxt
+        self.plan = plan or [(self.cur + 1) & XING_MASK]
+
+    # Words
+
+    def silence(self, cycles):
+        """Send nothing for a while, then start again from NOW less the
+        skew, as a link does after it was down."""
+        self.paused = cycles
+        self.fresh_after_pause = True
+
+    def _restart(self, silence=False):
+        self.before_silence = self.cur if silence else None
+        self.cur = self.prev = None
+        self.plan = []
+        self.burst.clear()
+        self.quiet = False
+        self.hits_left = 0
+
+    def tick(self):
+        """Returns (valid, header, error, data, record) for this cycle."""
+        bench = self.bench
+        word = self._tick(bench)
+        cycle = bench.cycle
+        if word[0]:
+            if word[1] and not word[2] and self.last_word_header and \
+                    self.last_word_cycle == cycle - 1:
+                self.back_to_back += 1
+            self.last_word_cycle = cycle
+            self.last_word_header = bool(word[1] and not word[2])
+        return word
+
+    def _tick(self, bench):
+        # Nothing while the lanes ignore words (the enable's own cycle too)
+        if not bench.inp.run or bench.inp.datapath_rst or not bench.model.counter.loaded:
+            self._restart()
+            return IDLE
+        now = bench.model.counter.now
+        if self.queue:
+            kind, value = self.queue.popleft()
+            return self._forced(kind, value, now)
+        if self.paused:
+            self.paused -= 1
+            if not self.paused and self.fresh_after_pause:
+                self.fresh_after_pause = False
+                self._restart(silence=True)
+            return IDLE
+        if self.hold:
+            return IDLE
+        if self.cur is None:
+            # Its first header names no crossing before e: those before the
+            # counter's last load have the bcids of another orbit
+            start = (now - self.skew) & XING_MASK
+            if precedes(start, bench.inp.enable_xing):
+                if precedes(now, bench.inp.enable_xing):
+                    return IDLE
+                start = bench.inp.enable_xing
+            before = self.before_silence
+            if before is not None and not self.allowed_step(before, start) and not precedes(
+                    before, (now - bench.inp.late_margin - 4) & XING_MASK):
+                # The lane may still be locked on the crossing before the
+                # silence: wait until h has passed it rather than skip
+                # across the end of a short orbit
+                return IDLE
+            return self._header(start, now)
+        if self.burst:
+            return self._header(self.burst.popleft(), now)
+        due = not precedes(now, (self.plan[-1] + self.skew) & XING_MASK)
+        if due and self.rng.random() < self.send:
+            if self.word_error_rate and self.rng.random() < self.word_error_rate:
+                return self._error_word()
+            if self.error_rate and self.rng.random() < self.error_rate:
+                kind = self.rng.choice(self.error_kinds)
+                if self.orbit_len() < 256 and "outside" in self.error_kinds and \
+                        self.rng.random() < 0.3:
+                    kind = "outside"
+                word = self.order_error(kind, now)
+                if word is not None:
+                    return word
+            self.burst.extend(self.plan[1:])
+            return self._header(self.plan[0], now)
+        if self.hits_left and not self.quiet and self.rng.random() < self.send:
+            return self._hit()
+        return IDLE
+
+    def _forced(self, kind, value, now):
+        if kind == "header":
+            return self._header(value, now)
+        if kind == "error":
+            return self._error_word()
+        if kind == "order_error":
+            word = self.order_error(value, now)
+            return word if word is not None else IDLE
+        if kind == "order_error_after":
+            # Right behind headers still on their way, which the test knows
+            # to be in order and in time
+            word = self.order_error(value, now, trust=True)
+            return word if word is not None else IDLE
+        if kind == "bad_header":
+            # Any low bits: its crossing is unknown, so the link has no true
+            # crossings from here on
+            self.tainted = True
+            self.quiet = True
+            return 1, 1, 0, (self.rng.getrandbits(24) << 8) | value, ("bad_header", None)
+        raise ValueError(kind)
+
+    def _header(self, xing, now):
+        self.prev, self.cur = self.cur, xing
+        if self.prev is None:
+            self.prev, self.before_silence = self.before_silence, None
+        if self.prev is not None:
+            self.transitions.add((self.prev, xing))
+        self.tracked = self.unique(xing, now)
+        self.quiet = False
+        self.headers += 1
+        self.hits_left = self._count()
+        if not self.burst:
+            self._plan()
+        data = (self.rng.getrandbits(24) << 8) | (self.bcid_of(xing) & 0xFF)
+        return 1, 1, 0, data, ("header", xing)
+
+    def _hit(self):
+        cur = self.cur
+        data = (self.index << 28) | ((cur & 0xFFF) << 16) | (self.sequence & 0xFFFF)
+        self.sequence += 1
+        if self.tracked:
+            self.truth[data] = cur
+        else:
+            self.truth.pop(data, None)
+        self.sent.setdefault(cur, []).append(data)
+        self.hits_left -= 1
+        return 1, 0, 0, data, ("hit", cur)
+
+    def _error_word(self):
+        self.error_words += 1
+        return 1, self.rng.getrandbits(1), 1, self.rng.getrandbits(32), ("error", None)
+
+    def _count(self):
+        if self.hits <= 0:
+            return 0
+        count, total = 0, self.rng.expovariate(1.0)
+        while total < self.hits:
+            count += 1
+            total += self.rng.expovariate(1.0)
+        return count
+
+    # Order errors
+
+    def lane_on_current(self):
+        """The lane will hold the link's current crossing, locked, when a
+        word sent now reaches its check stage: it holds it now, no header or
+        error word is on the way to it, and h cannot pass the crossing
+        before then."""
+        bench = self.bench
+        lane = bench.model.lanes[self.index]
+        if self.cur is None or not lane.locked or lane.open != self.cur:
+            return False
+        if any(word.resync or word.valid and (word.header or word.error)
+               for word in (lane.check, lane.sample)):
+            return False
+        if (bench.pending_resync >> self.index) & 1:
+            return False
+        now = bench.model.counter.now
+        return not precedes(self.cur, (now + 2 - bench.inp.late_margin) & XING_MASK)
+
+    def order_error(self, kind, now, trust=False):
+        """A header whose successor from the link's current crossing lies
+        after NOW, or None when the lane may not be on that crossing or the
+        kind does not apply here."""
+        if not trust and not self.lane_on_current():
+            return None
+        rng = self.rng
+        orbit_len = self.orbit_len()
+        if kind == "next":
+            low = self.bcid_of((now + 1) & XING_MASK) & 0xFF
+        elif kind == "near":
+            low = self.bcid_of((now + rng.randint(2, 6)) & XING_MASK) & 0xFF
+        elif kind == "repeat":
+            low = self.bcid_of(self.cur) & 0xFF
+        elif kind == "far":
+            low = self.bcid_of((now + rng.randint(7, 300)) & XING_MASK) & 0xFF
+        elif kind == "outside":
+            if orbit_len >= 256:
+                return None
+            low = rng.randint(orbit_len, 255)
+        else:
+            raise ValueError(kind)
+        found = successor(self.cur, self.bcid_of(self.cur), orbit_len, low)
+        if found is not None:
+            if not precedes(now, found[0]) or not self.allowed_step(self.cur, found[0]):
+                return None
+        self.order_errors += 1
+        self.order_error_kinds[kind] += 1
+        self.quiet = True
+        return 1, 1, 0, (rng.getrandbits(24) << 8) | low, ("order_error", kind)
+
+
 class LaneRecord:
     """What one lane sent, with the checks that need no model."""
 
@@ -223,6 +597,11 @@ class Bench:
         orbit_len = orbit_len or self.inp.orbit_len
         phase = self.rng.randrange(orbit_len) if phase is None else phase
         self.machine = Machine(self.rng, orbit_len, phase, period)
+
+    def add_step_links(self, skews=None, hits=1.0, send=0.7):
+        skews = skews or [self.rng.randint(0, 4) for _ in range(self.num_links)]
+        self.links = [StepLink(self, index, skews[index], hits, send)
+                      for index in range(self.num_links)]
 
     def add_links(self, delays=None, hits=3.0, send=0.6):
         delays = delays or [self.rng.randint(0, 8) for _ in range(self.num_links)]
@@ -392,7 +771,7 @@ class Bench:
 
     def _read(self, handle, name):
         text = str(handle.value)
-        if any(bit not in "01" for bit in text):
+        if text.strip("01"):
             self.problems.append(f"cycle {self.cycle}: {name} is {text}")
             return None
         return int(text, 2)
@@ -428,7 +807,7 @@ class Bench:
         total = len(bits)
         for lane, model_entry in expect["entries"].items():
             field = bits[total - (lane + 1) * ENTRY_BITS:total - lane * ENTRY_BITS]
-            if any(bit not in "01" for bit in field):
+            if field.strip("01"):
                 self.problems.append(f"cycle {self.cycle}: lane {lane} entry is {field}")
                 continue
             value = int(field, 2)

@@ -140,6 +140,8 @@ class Word:
     resync: int
     run: int
     now: int = 0
+    # Whether a strobe came in the word's own cycle
+    strobe: int = 0
     lock: tuple = None
     # Entries of its link that hold the word's pixel, one-hot, taken with the
     # table of the cycle after the word's own. held ignores MASK_LINKS.
@@ -149,6 +151,10 @@ class Word:
 
 class Lane:
     def __init__(self, enable_xing=0, police_burst=64):
+        # Where a locked lane's headers are logged, for the tests' coverage
+        # counts: a list that outlives the lane's resets, or None
+        self.header_log = None
+        self.index = 0
         self.reset(enable_xing, police_burst)
 
     def reset(self, enable_xing, police_burst):
@@ -210,6 +216,9 @@ class Lane:
             found = None
             if is_header:
                 found = successor(self.open, self.open_bcid, inp.orbit_len, low)
+                if self.header_log is not None:
+                    self.header_log.append((self.index, self.open, self.open_bcid, low, found,
+                                            word.now, word.strobe, inp.orbit_len))
             if is_error or (is_header and (found is None or precedes(word.now, found[0]))):
                 events["link_error"] = 1
                 self.locked = False
@@ -326,6 +335,13 @@ class IngressModel:
         self.counter = Counter()
         self.horizon = Horizon()
         self.lanes = [Lane() for _ in range(num_links)]
+        # Headers of locked lanes: (lane, open crossing, its bcid, low bits,
+        # successor and its bcid or None, NOW of the word, strobe of its
+        # cycle, ORBIT_LEN)
+        self.header_log = []
+        for index, lane in enumerate(self.lanes):
+            lane.index = index
+            lane.header_log = self.header_log
         self.datapath_rst = 1
         # NOW of the last three cycles, newest first
         self.now_pipe = [0, 0, 0]
@@ -363,7 +379,8 @@ class IngressModel:
                         data=inp.data[index],
                         resync=(inp.resync >> index) & 1,
                         run=inp.run,
-                        now=self.counter.now)
+                        now=self.counter.now,
+                        strobe=inp.strobe)
             if word.valid and word.header and not word.error and self.counter.loaded:
                 word.lock = locking_candidate(self.counter.now, self.counter.bcid,
                                               inp.orbit_len, word.data & 0xFF)
