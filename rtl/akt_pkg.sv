@@ -138,6 +138,27 @@ package akt_pkg;
   } cluster_slot_t;
 
   typedef logic [XingW-1:0] xing_t;
+  typedef logic [XingW-XingStepW-1:0] xing_high_t;
+  typedef logic signed [XingStepW+1:0] xing_delta_t;
+
+  // A crossing or distance moved by a delta below 2^(XingStepW+1) in size.
+  // The delta is added to the low bits alone, and their carry or borrow
+  // picks the high bits or their increment or decrement, which the caller
+  // forms from a register beside the sum.
+  function automatic xing_t xing_moved(input xing_t value, input xing_high_t high_up,
+                                       input xing_high_t high_down, input xing_delta_t delta);
+    logic [XingStepW+1:0] low;
+    xing_high_t high;
+    low = {2'b00, value[XingStepW-1:0]} + delta;
+    if (low[XingStepW+1]) begin
+      high = high_down;
+    end else if (low[XingStepW]) begin
+      high = high_up;
+    end else begin
+      high = value[XingW-1:XingStepW];
+    end
+    return {high, low[XingStepW-1:0]};
+  endfunction
 
   // Lag of the collector behind the crossing count (NOW - g). It is one bit
   // wider than a crossing so that it can also hold -1, and it stops at

@@ -183,7 +183,6 @@ module akt_link_lane
   xing_t check_lock_last;
   logic [StepW:0] check_alias_back;
   logic [StepW:0] check_lock_distance;
-  step_t check_orbit_low;
   logic [MaskEntries-1:0] check_mask_match;
   logic check_mask_held;
 
@@ -214,11 +213,8 @@ module akt_link_lane
   end
 
   // Lane state. The lag counts from the open crossing up to the NOW that
-  // the word in this stage was extended against, so the order test compares
-  // the successor's step with it instead of putting a 32-bit compare on the
-  // loop through the open crossing. Each successor case forms the lag it
-  // would leave beside its distance, so the order test reads a register and
-  // the lag's update waits only for the pick. The lock and horizon tests
+  // the word in this stage was extended against, and the successor's order
+  // test compares the header's step with it. The lock and horizon tests
   // need the same count at full width, without saturation and in every
   // state, which open_back keeps.
   logic late_mode;
@@ -257,136 +253,63 @@ module akt_link_lane
   assign word_hit    = check_valid && !check_error && !check_header;
 
   // Successor rule: the first crossing after the open one with the header's
-  // low bcid bits, stepping into the next orbit at the orbit length. The
-  // three cases (later in the open page, in the next page, in the next
-  // orbit) are summed and tested side by side and chosen at the end, which
-  // keeps the page and orbit compares out of the 32-bit sums.
-  localparam int Cases = 3;
-
-  page_t open_page;
-  logic later_in_page;
-  step_t [1:0] near_raw;
-  logic [1:0] near_fits;
-  step_t [Cases-1:0] case_step;
-  xing_t [Cases-1:0] case_xing;
-  xing_t [Cases-1:0] case_last;
-  logic [Cases-1:0] case_in_lag;
-  logic [Cases-1:0][LagW-1:0] case_lag;
-  logic [1:0] pick;
+  // low bcid bits, stepping into the next orbit at the orbit length
   logic next_found;
   bcid_t next_bcid;
-  step_t next_step;
   xing_t next_xing;
   xing_t next_last;
+  xing_t back_advanced;
+  logic [LagW-1:0] lag_advanced;
   logic in_order;
+  logic move_next;
+  logic move_lock;
 
-  assign open_page = open_bcid[BcidW-1:HeaderBcidW];
-  assign later_in_page = check_low > open_bcid[HeaderBcidW-1:0];
-  assign near_raw[0] = {1'b0, open_page, check_low};
-  assign near_raw[1] = {{1'b0, open_page} + 1'b1, check_low};
+  akt_lane_successor #(
+      .LagW(LagW)
+  ) u_successor (
+      .clk           (clk),
+      .sample_low    (sample_data[HeaderBcidW-1:0]),
+      .now_step      (now_step),
+      .orbit_len     (orbit_len),
+      .check_now_step(check_now_step),
+      .check_low     (check_low),
+      .open_bcid     (open_bcid),
+      .lag           (lag),
+      .lock_bcid     (check_lock_bcid),
+      .lock_xing     (check_lock_xing),
+      .lock_distance (check_lock_distance),
+      .move_next     (move_next),
+      .move_lock     (move_lock),
+      .next_found    (next_found),
+      .in_order      (in_order),
+      .next_bcid     (next_bcid),
+      .next_xing     (next_xing),
+      .next_last     (next_last),
+      .back_advanced (back_advanced),
+      .lag_advanced  (lag_advanced)
+  );
 
-  for (genvar near = 0; near < 2; near++) begin : g_near
-    assign near_fits[near] = near_raw[near] < step_t'(orbit_len);
-  end
-
-  // Within the page the step is the header's low bits less the open bcid's,
-  // and a page more into the next page
-  logic [HeaderBcidW:0] page_step;
-
-  assign page_step = {1'b0, check_low} - {1'b0, open_bcid[HeaderBcidW-1:0]};
-  assign case_step[0] = step_t'(page_step[HeaderBcidW-1:0]);
-  assign case_step[1] = step_t'({~page_step[HeaderBcidW], page_step[HeaderBcidW-1:0]});
-  assign case_step[2] = check_orbit_low - step_t'(open_bcid);
-
-  // Every step is below 2^13, so each sum adds it to the low bits of the
-  // open crossing alone and lets the carry choose between the high bits and
-  // their increment. A full 32-bit adder here would ripple behind the
-  // 13-bit step.
+  // The open crossing's own moves: a held distance follows NOW, and a late
+  // close steps to the next crossing
   high_t open_high;
   high_t open_high_up;
-
-  assign open_high = open_xing[XingW-1:StepW];
-  assign open_high_up = open_high + 1'b1;
-
-  // The distance back from NOW moves with the strobe and takes in the
-  // open crossing's step. As with the crossings, a narrow sum's carry picks
-  // the high bits or their increment or decrement.
-  typedef logic signed [StepW+1:0] delta_t;
-
-  function automatic xing_t distance_moved(xing_t distance, high_t high_up, high_t high_down,
-                                           delta_t delta);
-    logic [StepW+1:0] low;
-    high_t high;
-    low = {2'b00, distance[StepW-1:0]} + delta;
-    if (low[StepW+1]) begin
-      high = high_down;
-    end else if (low[StepW]) begin
-      high = high_up;
-    end else begin
-      high = distance[XingW-1:StepW];
-    end
-    return {high, low[StepW-1:0]};
-  endfunction
-
   high_t back_high;
   high_t back_high_up;
   high_t back_high_down;
   xing_t back_held;
   xing_t back_stepped;
-  xing_t back_advanced;
-  logic [LagW-1:0] lag_advanced;
 
+  assign open_high = open_xing[XingW-1:StepW];
+  assign open_high_up = open_high + 1'b1;
   assign back_high = open_back[XingW-1:StepW];
   assign back_high_up = back_high + 1'b1;
   assign back_high_down = back_high - 1'b1;
-  assign back_held = distance_moved(
-      open_back, back_high_up, back_high_down, delta_t'(check_now_step)
+  assign back_held = xing_moved(
+      open_back, back_high_up, back_high_down, xing_delta_t'(check_now_step)
   );
-  assign back_stepped = distance_moved(
-      open_back, back_high_up, back_high_down, delta_t'(check_now_step) - delta_t'(1)
+  assign back_stepped = xing_moved(
+      open_back, back_high_up, back_high_down, xing_delta_t'(check_now_step) - xing_delta_t'(1)
   );
-
-  // Each case moves the distance by its own step, so the pick below
-  // selects a finished distance. The nets are not kept, because a full
-  // build with them kept came out 133 ps slower in the lanes.
-  xing_t [Cases-1:0] case_back;
-
-  for (genvar index = 0; index < Cases; index++) begin : g_case
-    step_t span;
-    logic [StepW:0] low_sum;
-    logic [StepW:0] low_last;
-
-    assign span = case_step[index] - 1'b1;
-    assign low_sum = {1'b0, open_xing[StepW-1:0]} + {1'b0, case_step[index]};
-    assign low_last = {1'b0, open_xing[StepW-1:0]} + {1'b0, span};
-    assign case_xing[index] = {low_sum[StepW] ? open_high_up : open_high, low_sum[StepW-1:0]};
-    assign case_last[index] = {low_last[StepW] ? open_high_up : open_high, low_last[StepW-1:0]};
-    assign case_in_lag[index] = LagW'(case_step[index]) <= lag;
-    assign case_lag[index] = lag + LagW'(check_now_step) - LagW'(case_step[index]);
-    assign case_back[index] = distance_moved(
-        open_back,
-        back_high_up,
-        back_high_down,
-        delta_t'(check_now_step) - delta_t'(case_step[index])
-    );
-  end
-
-  always_comb begin
-    if (later_in_page) begin
-      pick = near_fits[0] ? 2'd0 : 2'd2;
-    end else begin
-      pick = near_fits[1] ? 2'd1 : 2'd2;
-    end
-    next_found = pick != 2'd2 || bcid_t'(check_low) < orbit_len;
-    next_bcid  = pick == 2'd2 ? bcid_t'(check_low) : near_raw[pick[0]][BcidW-1:0];
-    next_step  = case_step[pick];
-    next_xing  = case_xing[pick];
-    next_last  = case_last[pick];
-    in_order   = next_found && case_in_lag[pick];
-  end
-
-  assign back_advanced = case_back[pick];
-  assign lag_advanced  = case_lag[pick];
 
   // Horizon test. h's distance back from the same NOW comes registered from
   // the close horizon, and a - b equals (NOW - b) - (NOW - a) in modular
@@ -456,9 +379,7 @@ module akt_link_lane
   // distance and the pending step directly.
   logic abort;
   logic held;
-  logic move_next;
   logic move_step;
-  logic move_lock;
   logic move_horizon;
 
   assign abort = locked && (check_resync || !check_run);
@@ -646,12 +567,6 @@ module akt_link_lane
   always_ff @(posedge clk) begin
     check_alias_back <= (StepW + 1)'(lock_back) + (StepW + 1)'(alias_step);
     check_lock_distance <= (StepW + 1)'(lock_back) + (StepW + 1)'(now_step);
-  end
-
-  // The orbit length is fixed while the lane runs, so the next-orbit case
-  // takes its sum with the header's low bits a stage early
-  always_ff @(posedge clk) begin
-    check_orbit_low <= step_t'(orbit_len) + step_t'(sample_data[HeaderBcidW-1:0]);
   end
 
   always_ff @(posedge clk) begin

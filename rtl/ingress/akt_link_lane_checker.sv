@@ -23,8 +23,13 @@ module akt_link_lane_checker
 
     input bcid_t orbit_len,
     input logic [HeaderBcidW-1:0] check_low,
-    input logic [XingStepW-1:0] check_orbit_low,
-    input logic [XingStepW-1:0] next_step,
+    input logic locked,
+    input logic word_header,
+    input bcid_t open_bcid,
+    input logic next_found,
+    input logic in_order,
+    input xing_t next_xing,
+    input xing_t next_last,
     input xing_t back_advanced,
     input logic [LagW-1:0] lag,
     input logic [LagW-1:0] lag_advanced,
@@ -57,18 +62,58 @@ module akt_link_lane_checker
   assert property (disable iff (rst)
       check_valid |-> check_lock_distance == (StepW + 1)'(check_lock_back) + (StepW + 1)'(check_now_step));
 
-  // Next-orbit sum, per-case distances and lag against the sums they replace
-  a_orbit_low :
+  // Successor against the plain sums. The step is the header's low bits
+  // less the open bcid's within the page, a page more into the next page,
+  // and the orbit length more into the next orbit, from the open crossing.
+  logic [StepW-1:0] page_step;
+  logic [StepW-1:0] orbit_step;
+  logic [StepW-1:0] next_step;
+  bcid_t word_orbit_len;
+
+  always_ff @(posedge clk) begin
+    word_orbit_len <= orbit_len;
+  end
+
+  assign page_step = StepW'(check_low) - StepW'(open_bcid[HeaderBcidW-1:0]);
+  assign orbit_step = StepW'(word_orbit_len) + StepW'(check_low) - StepW'(open_bcid);
+
+  always_comb begin
+    if (check_low > open_bcid[HeaderBcidW-1:0]
+        && {1'b0, open_bcid[BcidW-1:HeaderBcidW], check_low} < StepW'(orbit_len)) begin
+      next_step = page_step;
+    end else if (check_low <= open_bcid[HeaderBcidW-1:0]
+        && StepW'({open_bcid[BcidW-1:HeaderBcidW], check_low}) + StepW'(1 << HeaderBcidW)
+        < StepW'(orbit_len)) begin
+      next_step = page_step + StepW'(1 << HeaderBcidW);
+    end else begin
+      next_step = orbit_step;
+    end
+  end
+
+  // A move takes the sums of the picked case
+  a_next_xing :
   assert property (disable iff (rst)
-      check_valid |-> check_orbit_low == StepW'(orbit_len) + StepW'(check_low));
+      move_next |-> next_xing == open_xing + xing_t'(next_step));
+
+  a_next_last :
+  assert property (disable iff (rst)
+      move_next |-> next_last == open_xing + xing_t'(next_step) - 1'b1);
 
   a_back_advanced :
   assert property (disable iff (rst)
-      check_valid |-> back_advanced == open_back + xing_t'(check_now_step) - xing_t'(next_step));
+      move_next |-> back_advanced == open_back + xing_t'(check_now_step) - xing_t'(next_step));
 
   a_lag_advanced :
   assert property (disable iff (rst)
-      check_valid |-> lag_advanced == lag + LagW'(check_now_step) - LagW'(next_step));
+      move_next |-> lag_advanced == lag + LagW'(check_now_step) - LagW'(next_step));
+
+  // The order test of every header of a locked lane. A locked lane's lag
+  // stays far below 2^(StepW-1), where a next-orbit step wrapped by an
+  // ORBIT_LEN write would reach.
+  a_in_order :
+  assert property (disable iff (rst)
+      locked && word_header && lag < LagW'(1 << (StepW - 1))
+      |-> in_order == (next_found && LagW'(next_step) <= lag));
 
   // The horizon test by distances against the plain modular compare of the
   // open crossing with h, which the lane registered a cycle ahead before
@@ -125,8 +170,13 @@ bind akt_link_lane akt_link_lane_checker #(
     .check_lock_distance(check_lock_distance),
     .orbit_len          (orbit_len),
     .check_low          (check_low),
-    .check_orbit_low    (check_orbit_low),
-    .next_step          (next_step),
+    .locked             (locked),
+    .word_header        (word_header),
+    .open_bcid          (open_bcid),
+    .next_found         (next_found),
+    .in_order           (in_order),
+    .next_xing          (next_xing),
+    .next_last          (next_last),
     .back_advanced      (back_advanced),
     .lag                (lag),
     .lag_advanced       (lag_advanced),
