@@ -12,20 +12,20 @@ module akt_lane_successor
     input logic clk,
 
     // Word in the extension stage
-    input logic [HeaderBcidW-1:0] sample_low,
-    input logic                   now_step,
-    input bcid_t                  orbit_len,
+    input logic  [HeaderBcidW-1:0] sample_low,
+    input logic                    now_step,
+    input bcid_t                   orbit_len,
 
     // Word in the check stage and the lane's open crossing
-    input logic                   check_now_step,
-    input logic [HeaderBcidW-1:0] check_low,
-    input bcid_t                  open_bcid,
-    input logic      [LagW-1:0]   lag,
+    input logic                    check_now_step,
+    input logic  [HeaderBcidW-1:0] check_low,
+    input bcid_t                   open_bcid,
+    input logic  [       LagW-1:0] lag,
 
     // Lock of the word in the check stage
-    input bcid_t                 lock_bcid,
-    input xing_t                 lock_xing,
-    input logic [XingStepW:0]    lock_distance,
+    input bcid_t               lock_bcid,
+    input xing_t               lock_xing,
+    input logic  [XingStepW:0] lock_distance,
 
     input logic move_next,
     input logic move_lock,
@@ -36,7 +36,7 @@ module akt_lane_successor
     output xing_t            next_xing,
     output xing_t            next_last,
     output xing_t            back_advanced,
-    output logic [LagW-1:0]  lag_advanced
+    output logic  [LagW-1:0] lag_advanced
 );
 
   localparam int StepW = XingStepW;

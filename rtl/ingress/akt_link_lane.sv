@@ -2,10 +2,10 @@
 // next cycle against NOW as it stood when the word arrived, and in the cycle
 // after that the late-check stage decides everything about it with the
 // registered horizon: lock and unlock, the successor extension, the policer,
-// and every close of the lane. The extension stage also forms each sum that
-// the lock tests need, so the deciding cycle holds compares and selects
-// alone. The closes and the stored hits leave on one registered entry per
-// cycle, in the order decided here.
+// and every close of the lane. The extension stage also forms the header's
+// terms for the lock tests and the successor cases, so the deciding cycle
+// holds single adds, compares and selects. The closes and the stored hits
+// leave on one registered entry per cycle, in the order decided here.
 module akt_link_lane
   import akt_pkg::*;
 (

@@ -74,7 +74,7 @@ module akt_link_lane_checker
     word_orbit_len <= orbit_len;
   end
 
-  assign page_step = StepW'(check_low) - StepW'(open_bcid[HeaderBcidW-1:0]);
+  assign page_step  = StepW'(check_low) - StepW'(open_bcid[HeaderBcidW-1:0]);
   assign orbit_step = StepW'(word_orbit_len) + StepW'(check_low) - StepW'(open_bcid);
 
   always_comb begin
@@ -92,8 +92,7 @@ module akt_link_lane_checker
 
   // A move takes the sums of the picked case
   a_next_xing :
-  assert property (disable iff (rst)
-      move_next |-> next_xing == open_xing + xing_t'(next_step));
+  assert property (disable iff (rst) move_next |-> next_xing == open_xing + xing_t'(next_step));
 
   a_next_last :
   assert property (disable iff (rst)
@@ -108,12 +107,14 @@ module akt_link_lane_checker
       move_next |-> lag_advanced == lag + LagW'(check_now_step) - LagW'(next_step));
 
   // The order test of every header of a locked lane. A locked lane's lag
-  // stays far below 2^(StepW-1), where a next-orbit step wrapped by an
-  // ORBIT_LEN write would reach.
+  // stays below 2^(StepW-1), short of any next-orbit step that an ORBIT_LEN
+  // write under the lane can leave, so the test may refuse such steps.
+  a_locked_lag :
+  assert property (disable iff (rst) locked |-> lag < LagW'(1 << (StepW - 1)));
+
   a_in_order :
   assert property (disable iff (rst)
-      locked && word_header && lag < LagW'(1 << (StepW - 1))
-      |-> in_order == (next_found && LagW'(next_step) <= lag));
+      locked && word_header |-> in_order == (next_found && LagW'(next_step) <= lag));
 
   // The horizon test by distances against the plain modular compare of the
   // open crossing with h, which the lane registered a cycle ahead before
