@@ -1,14 +1,12 @@
-// Successor extension of a locked lane's header. We keep the open crossing,
-// its distance back from NOW and its lag also as counted from the start of
-// the open page and of the open orbit, and take each header's step from those
-// starts a stage early. Each of the three cases (later in the open page, in
-// the next page, in the next orbit) is then one add of two registers, and the
-// lane's decision only picks among finished sums.
+// Successor extension of a locked lane's header. We keep the open crossing
+// and its distance back from NOW also as counted from the start of the open
+// page and of the open orbit, and take each header's step from those starts
+// a stage early. Each of the three cases (later in the open page, in the next
+// page, in the next orbit) is then one add of two registers, and the lane's
+// decision only picks among finished sums.
 module akt_lane_successor
   import akt_pkg::*;
-#(
-    parameter int LagW = 16
-) (
+(
     input logic clk,
 
     // Word in the extension stage
@@ -20,7 +18,6 @@ module akt_lane_successor
     input logic                    check_now_step,
     input logic  [HeaderBcidW-1:0] check_low,
     input bcid_t                   open_bcid,
-    input logic  [       LagW-1:0] lag,
 
     // Lock of the word in the check stage
     input bcid_t               lock_bcid,
@@ -30,13 +27,12 @@ module akt_lane_successor
     input logic move_next,
     input logic move_lock,
 
-    output logic             next_found,
-    output logic             in_order,
-    output bcid_t            next_bcid,
-    output xing_t            next_xing,
-    output xing_t            next_last,
-    output xing_t            back_advanced,
-    output logic  [LagW-1:0] lag_advanced
+    output logic  next_found,
+    output logic  in_order,
+    output bcid_t next_bcid,
+    output xing_t next_xing,
+    output xing_t next_last,
+    output xing_t back_advanced
 );
 
   localparam int StepW = XingStepW;
@@ -46,7 +42,8 @@ module akt_lane_successor
   typedef xing_high_t high_t;
   typedef logic [StepW-1:0] step_t;
   typedef xing_delta_t delta_t;
-  typedef logic [LagW:0] start_lag_t;
+  typedef logic [StepW:0] near_t;
+  typedef logic [StepW+1:0] near_sum_t;
 
   // Each step is below 2^StepW, so a sum adds it to the low bits alone and
   // lets the carry or borrow pick the high bits or their increment or
@@ -76,7 +73,7 @@ module akt_lane_successor
   step_t [Cases-1:0] check_span;
   delta_t [Cases-1:0] check_delta;
   bcid_t check_orbit_len;
-  delta_t check_orbit_delta;
+  near_t check_orbit_delta;
 
   always_ff @(posedge clk) begin
     for (int index = 0; index < Cases; index++) begin
@@ -85,39 +82,33 @@ module akt_lane_successor
       check_delta[index] <= delta_t'(now_step) - delta_t'(word_step[index]);
     end
     check_orbit_len   <= orbit_len;
-    check_orbit_delta <= delta_t'(now_step) - delta_t'(orbit_len);
+    check_orbit_delta <= near_t'(now_step) - near_t'(orbit_len);
   end
 
-  // Page and orbit starts of the open crossing, as crossings, as distances
-  // back from NOW and as lags. They are loaded by a lock and only read while
-  // the lane is locked, so they need no reset.
+  // Page and orbit starts of the open crossing, as crossings and as
+  // distances back from NOW. They are loaded by a lock and only read while
+  // the lane is locked, so they need no reset. A locked lane's open crossing
+  // is never behind h, which trails NOW by LATE_MARGIN and the horizon's lag
+  // at most, so the distances of the starts fit in the low bits.
   xing_t page_xing;
   xing_t orbit_xing;
-  xing_t page_back;
-  xing_t orbit_back;
-  start_lag_t page_lag;
-  start_lag_t orbit_lag;
+  near_t page_back;
+  near_t orbit_back;
 
   high_t page_xing_up;
   high_t orbit_xing_up;
-  high_t page_back_up;
-  high_t page_back_down;
-  high_t orbit_back_up;
-  high_t orbit_back_down;
 
-  assign page_xing_up = page_xing[XingW-1:StepW] + 1'b1;
+  assign page_xing_up  = page_xing[XingW-1:StepW] + 1'b1;
   assign orbit_xing_up = orbit_xing[XingW-1:StepW] + 1'b1;
-  assign page_back_up = page_back[XingW-1:StepW] + 1'b1;
-  assign page_back_down = page_back[XingW-1:StepW] - 1'b1;
-  assign orbit_back_up = orbit_back[XingW-1:StepW] + 1'b1;
-  assign orbit_back_down = orbit_back[XingW-1:StepW] - 1'b1;
 
-  // Case sums
+  // Case sums. A case is in order when its step from the start is within
+  // the start's distance back from NOW, and its new distance is then the
+  // start's distance less the step, moved by the word's strobe.
   xing_t [Cases-1:0] case_xing;
   xing_t [Cases-1:0] case_last;
-  xing_t [Cases-1:0] case_back;
-  logic [Cases-1:0][LagW-1:0] case_lag;
-  logic [Cases-1:0] case_in_lag;
+  near_t [Cases-1:0] case_base;
+  near_sum_t [Cases-1:0] case_back;
+  logic [Cases-1:0] case_in_order;
 
   assign case_xing[0] = step_up(page_xing, page_xing_up, check_step[0]);
   assign case_xing[1] = step_up(page_xing, page_xing_up, check_step[1]);
@@ -126,20 +117,20 @@ module akt_lane_successor
   assign case_last[1] = step_up(page_xing, page_xing_up, check_span[1]);
   assign case_last[2] = step_up(orbit_xing, orbit_xing_up, check_span[2]);
 
-  assign case_back[0] = xing_moved(page_back, page_back_up, page_back_down, check_delta[0]);
-  assign case_back[1] = xing_moved(page_back, page_back_up, page_back_down, check_delta[1]);
-  assign case_back[2] = xing_moved(orbit_back, orbit_back_up, orbit_back_down, check_delta[2]);
+  assign case_base[0] = page_back;
+  assign case_base[1] = page_back;
+  assign case_base[2] = orbit_back;
 
-  assign case_lag[0] = LagW'(page_lag + (LagW + 1)'(check_delta[0]));
-  assign case_lag[1] = LagW'(page_lag + (LagW + 1)'(check_delta[1]));
-  assign case_lag[2] = LagW'(orbit_lag + (LagW + 1)'(check_delta[2]));
+  for (genvar index = 0; index < Cases; index++) begin : g_case
+    assign case_back[index] = near_sum_t'(case_base[index]) + near_sum_t'(check_delta[index]);
+  end
 
   // A step to the next orbit from a bcid at or past the orbit length, which
   // only an ORBIT_LEN write under a locked lane leaves, is never in order
-  assign case_in_lag[0] = start_lag_t'(check_step[0]) <= page_lag;
-  assign case_in_lag[1] = start_lag_t'(check_step[1]) <= page_lag;
-  assign case_in_lag[2] = check_step[2] >= step_t'(open_bcid) &&
-      start_lag_t'(check_step[2]) <= orbit_lag;
+  assign case_in_order[0] = near_t'(check_step[0]) <= page_back;
+  assign case_in_order[1] = near_t'(check_step[1]) <= page_back;
+  assign case_in_order[2] = check_step[2] >= step_t'(open_bcid) &&
+      near_t'(check_step[2]) <= orbit_back;
 
   // Pick. The header lies later in the open page, in the next page, or in
   // the next orbit when the nearer page does not fit in it.
@@ -168,41 +159,20 @@ module akt_lane_successor
     next_bcid  = pick == 2'd2 ? bcid_t'(check_low) : near_raw[pick[0]][BcidW-1:0];
     next_xing  = case_xing[pick];
     next_last  = case_last[pick];
-    in_order   = next_found && case_in_lag[pick];
+    in_order   = next_found && case_in_order[pick];
   end
 
-  assign back_advanced = case_back[pick];
-  assign lag_advanced  = case_lag[pick];
+  assign back_advanced = xing_t'(case_back[pick]);
 
   // Starts after a header. The page start moves a page in the next-page
   // case, and both move to the next orbit's start in the next-orbit case.
   xing_t next_orbit_xing;
-  xing_t page_back_held;
-  xing_t orbit_back_held;
-  xing_t page_back_paged;
-  xing_t orbit_back_orbited;
-  start_lag_t page_lag_held;
-  start_lag_t orbit_lag_held;
-  start_lag_t page_lag_paged;
-  start_lag_t orbit_lag_orbited;
+  near_t page_back_held;
+  near_t orbit_back_held;
 
   assign next_orbit_xing = step_up(orbit_xing, orbit_xing_up, step_t'(check_orbit_len));
-  assign page_back_held = xing_moved(
-      page_back, page_back_up, page_back_down, delta_t'(check_now_step)
-  );
-  assign orbit_back_held = xing_moved(
-      orbit_back, orbit_back_up, orbit_back_down, delta_t'(check_now_step)
-  );
-  assign page_back_paged = xing_moved(
-      page_back, page_back_up, page_back_down, delta_t'(check_now_step) - delta_t'(PageSpan)
-  );
-  assign orbit_back_orbited = xing_moved(
-      orbit_back, orbit_back_up, orbit_back_down, check_orbit_delta
-  );
-  assign page_lag_held = page_lag + start_lag_t'(check_now_step);
-  assign orbit_lag_held = orbit_lag + start_lag_t'(check_now_step);
-  assign page_lag_paged = page_lag + start_lag_t'(check_now_step) - start_lag_t'(PageSpan);
-  assign orbit_lag_orbited = orbit_lag + (LagW + 1)'(check_orbit_delta);
+  assign page_back_held  = page_back + near_t'(check_now_step);
+  assign orbit_back_held = orbit_back + near_t'(check_now_step);
 
   // Starts of a lock, from the lock's crossing and distance
   high_t lock_xing_down;
@@ -211,42 +181,24 @@ module akt_lane_successor
   assign lock_xing_down = lock_xing[XingW-1:StepW] - 1'b1;
   assign lock_low = lock_bcid[HeaderBcidW-1:0];
 
-  // The lag holds at its top while no header moves the open crossing
-  logic lag_count;
-
-  assign lag_count = check_now_step && lag != '1;
-
   always_ff @(posedge clk) begin
     if (move_lock) begin
       page_xing  <= step_down(lock_xing, lock_xing_down, step_t'(lock_low));
       orbit_xing <= step_down(lock_xing, lock_xing_down, step_t'(lock_bcid));
-      page_back  <= xing_t'(lock_distance) + xing_t'(lock_low);
-      orbit_back <= xing_t'(lock_distance) + xing_t'(lock_bcid);
-      page_lag   <= start_lag_t'(lock_distance) + start_lag_t'(lock_low);
-      orbit_lag  <= start_lag_t'(lock_distance) + start_lag_t'(lock_bcid);
+      page_back  <= near_t'(lock_distance) + near_t'(lock_low);
+      orbit_back <= near_t'(lock_distance) + near_t'(lock_bcid);
     end else if (move_next && pick == 2'd2) begin
       page_xing  <= next_orbit_xing;
       orbit_xing <= next_orbit_xing;
-      page_back  <= orbit_back_orbited;
-      orbit_back <= orbit_back_orbited;
-      page_lag   <= orbit_lag_orbited;
-      orbit_lag  <= orbit_lag_orbited;
+      page_back  <= orbit_back + check_orbit_delta;
+      orbit_back <= orbit_back + check_orbit_delta;
     end else if (move_next && pick == 2'd1) begin
       page_xing  <= step_up(page_xing, page_xing_up, step_t'(PageSpan));
-      page_back  <= page_back_paged;
+      page_back  <= page_back_held - near_t'(PageSpan);
       orbit_back <= orbit_back_held;
-      page_lag   <= page_lag_paged;
-      orbit_lag  <= orbit_lag_held;
-    end else if (move_next) begin
-      page_back  <= page_back_held;
-      orbit_back <= orbit_back_held;
-      page_lag   <= page_lag_held;
-      orbit_lag  <= orbit_lag_held;
     end else begin
       page_back  <= page_back_held;
       orbit_back <= orbit_back_held;
-      page_lag   <= page_lag + start_lag_t'(lag_count);
-      orbit_lag  <= orbit_lag + start_lag_t'(lag_count);
     end
   end
 

@@ -62,7 +62,6 @@ module akt_link_lane
 );
 
   localparam int StepW = XingStepW;
-  localparam int LagW = 16;
   localparam int TokenFracW = 8;
   localparam int TokenW = PoliceBurstW + TokenFracW;
   localparam int PageSpan = 1 << HeaderBcidW;
@@ -212,15 +211,12 @@ module akt_link_lane
     check_mask_held  <= mask_match != '0;
   end
 
-  // Lane state. The lag counts from the open crossing up to the NOW that
-  // the word in this stage was extended against, and the successor's order
-  // test compares the header's step with it. The lock and horizon tests
-  // need the same count at full width, without saturation and in every
-  // state, which open_back keeps.
+  // Lane state. open_back is the open crossing's distance back from the NOW
+  // that the word in this stage was extended against, at full width and in
+  // every state, for the lock and horizon tests.
   logic late_mode;
   xing_t open_back;
   bcid_t open_bcid;
-  logic [LagW-1:0] lag;
   drop_t list_dropped;
   list_flags_t list_flags;
   logic list_masked;
@@ -234,7 +230,6 @@ module akt_link_lane
   xing_t open_back_next;
   xing_t open_xing_next;
   bcid_t open_bcid_next;
-  logic [LagW-1:0] lag_next;
   drop_t list_dropped_next;
   list_flags_t list_flags_next;
   logic list_masked_next;
@@ -254,19 +249,16 @@ module akt_link_lane
 
   // Successor rule: the first crossing after the open one with the header's
   // low bcid bits, stepping into the next orbit at the orbit length
-  logic next_found;
+  logic  next_found;
   bcid_t next_bcid;
   xing_t next_xing;
   xing_t next_last;
   xing_t back_advanced;
-  logic [LagW-1:0] lag_advanced;
-  logic in_order;
-  logic move_next;
-  logic move_lock;
+  logic  in_order;
+  logic  move_next;
+  logic  move_lock;
 
-  akt_lane_successor #(
-      .LagW(LagW)
-  ) u_successor (
+  akt_lane_successor u_successor (
       .clk           (clk),
       .sample_low    (sample_data[HeaderBcidW-1:0]),
       .now_step      (now_step),
@@ -274,7 +266,6 @@ module akt_link_lane
       .check_now_step(check_now_step),
       .check_low     (check_low),
       .open_bcid     (open_bcid),
-      .lag           (lag),
       .lock_bcid     (check_lock_bcid),
       .lock_xing     (check_lock_xing),
       .lock_distance (check_lock_distance),
@@ -285,8 +276,7 @@ module akt_link_lane
       .next_bcid     (next_bcid),
       .next_xing     (next_xing),
       .next_last     (next_last),
-      .back_advanced (back_advanced),
-      .lag_advanced  (lag_advanced)
+      .back_advanced (back_advanced)
   );
 
   // The open crossing's own moves: a held distance follows NOW, and a late
@@ -425,7 +415,6 @@ module akt_link_lane
     locked_next = held;
     late_mode_next = late_now;
     open_bcid_next = open_bcid;
-    lag_next = lag + LagW'(check_now_step && lag != '1);
     list_dropped_next = list_dropped;
     list_flags_next = flags_now;
     list_masked_next = list_masked;
@@ -455,7 +444,6 @@ module akt_link_lane
         close_info.flags = flags_now;
         close_info.dropped = list_dropped;
         open_bcid_next = next_bcid;
-        lag_next = lag_advanced;
         list_dropped_next = '0;
         list_flags_next = '0;
         list_masked_next = 1'b0;
@@ -488,7 +476,6 @@ module akt_link_lane
       locked_next = 1'b1;
       late_mode_next = 1'b0;
       open_bcid_next = check_lock_bcid;
-      lag_next = LagW'(check_lock_distance);
       unlocked_dropped_next = '0;
       if (lock_run) begin
         close_valid = 1'b1;
@@ -576,7 +563,6 @@ module akt_link_lane
       open_back <= horizon_terms.reset_distance;
       open_xing <= enable_xing;
       open_bcid <= '0;
-      lag <= '0;
       list_dropped <= '0;
       list_flags <= '0;
       list_masked <= 1'b0;
@@ -590,7 +576,6 @@ module akt_link_lane
       open_back <= open_back_next;
       open_xing <= open_xing_next;
       open_bcid <= open_bcid_next;
-      lag <= lag_next;
       list_dropped <= list_dropped_next;
       list_flags <= list_flags_next;
       list_masked <= list_masked_next;

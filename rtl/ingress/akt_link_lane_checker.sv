@@ -1,9 +1,7 @@
 // Link lane invariants: the registered operands of the check stage's tests
 module akt_link_lane_checker
   import akt_pkg::*;
-#(
-    parameter int LagW = 16
-) (
+(
     input logic clk,
     input logic rst,
 
@@ -31,8 +29,6 @@ module akt_link_lane_checker
     input xing_t next_xing,
     input xing_t next_last,
     input xing_t back_advanced,
-    input logic [LagW-1:0] lag,
-    input logic [LagW-1:0] lag_advanced,
 
     input logic move_next,
     input logic move_step,
@@ -102,19 +98,16 @@ module akt_link_lane_checker
   assert property (disable iff (rst)
       move_next |-> back_advanced == open_back + xing_t'(check_now_step) - xing_t'(next_step));
 
-  a_lag_advanced :
-  assert property (disable iff (rst)
-      move_next |-> lag_advanced == lag + LagW'(check_now_step) - LagW'(next_step));
-
-  // The order test of every header of a locked lane. A locked lane's lag
-  // stays below 2^(StepW-1), short of any next-orbit step that an ORBIT_LEN
-  // write under the lane can leave, so the test may refuse such steps.
-  a_locked_lag :
-  assert property (disable iff (rst) locked |-> lag < LagW'(1 << (StepW - 1)));
+  // The order test of every header of a locked lane. A locked lane's
+  // distance stays below 2^(StepW-1), because h trails NOW by LATE_MARGIN
+  // and the horizon's lag at most, which is what lets the successor keep
+  // the distances of its starts in the low bits.
+  a_locked_distance :
+  assert property (disable iff (rst) locked |-> open_back < xing_t'(1 << (StepW - 1)));
 
   a_in_order :
   assert property (disable iff (rst)
-      locked && word_header |-> in_order == (next_found && LagW'(next_step) <= lag));
+      locked && word_header |-> in_order == (next_found && xing_t'(next_step) <= open_back));
 
   // The horizon test by distances against the plain modular compare of the
   // open crossing with h, which the lane registered a cycle ahead before
@@ -153,9 +146,7 @@ module akt_link_lane_checker
 
 endmodule
 
-bind akt_link_lane akt_link_lane_checker #(
-    .LagW(LagW)
-) u_lane_checker (
+bind akt_link_lane akt_link_lane_checker u_lane_checker (
     .clk                (clk),
     .rst                (rst),
     .check_valid        (check_valid),
@@ -179,8 +170,6 @@ bind akt_link_lane akt_link_lane_checker #(
     .next_xing          (next_xing),
     .next_last          (next_last),
     .back_advanced      (back_advanced),
-    .lag                (lag),
-    .lag_advanced       (lag_advanced),
     .move_next          (move_next),
     .move_step          (move_step),
     .move_lock          (move_lock),
