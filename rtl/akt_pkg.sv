@@ -217,12 +217,10 @@ package akt_pkg;
 
   // Follows the close horizon. The lanes test crossings against h by their
   // distance back from the NOW of the word in their check stage. distance
-  // is registered, with the now of two cycles before. forced_distance and
-  // reset_distance use word_now, the now of the cycle before, for the next
-  // cycle's word.
+  // is registered, with the now of two cycles before. reset_distance uses
+  // word_now, the now of the cycle before, for the next cycle's word.
   typedef struct packed {
     xing_t distance;
-    xing_t forced_distance;
     xing_t reset_distance;
   } horizon_terms_t;
 

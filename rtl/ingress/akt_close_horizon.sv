@@ -256,7 +256,6 @@ module akt_close_horizon
   assign now_less_enable = word_now - enable_xing;
 
   assign horizon_terms.distance = horizon_distance;
-  assign horizon_terms.forced_distance = now_less_horizon;
   assign horizon_terms.reset_distance = now_less_enable;
 
   always_ff @(posedge clk) begin

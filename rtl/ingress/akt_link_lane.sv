@@ -533,6 +533,21 @@ module akt_link_lane
     end
   end
 
+  // A forced close moves the open crossing to h. h's registered distance
+  // counts from the NOW of the word in this stage, so the word's strobe moves
+  // it to the next word's NOW, and no subtract of h from NOW reaches the lane.
+  high_t horizon_high;
+  high_t horizon_high_up;
+  logic [StepW:0] horizon_low;
+  xing_t horizon_back;
+
+  assign horizon_high = horizon_terms.distance[XingW-1:StepW];
+  assign horizon_high_up = horizon_high + 1'b1;
+  assign horizon_low = {1'b0, horizon_terms.distance[StepW-1:0]} + (StepW + 1)'(check_now_step);
+  assign horizon_back = {
+    horizon_low[StepW] ? horizon_high_up : horizon_high, horizon_low[StepW-1:0]
+  };
+
   // Open crossing and its distance. At most one enable is set, so each
   // select is an AND-OR of its cases.
   always_comb begin
@@ -544,7 +559,7 @@ module akt_link_lane
     open_back_next = ({XingW{move_next}} & back_advanced)
         | ({XingW{move_step}} & back_stepped)
         | ({XingW{move_lock}} & xing_t'(check_lock_distance))
-        | ({XingW{move_horizon}} & horizon_terms.forced_distance)
+        | ({XingW{move_horizon}} & horizon_back)
         | ({XingW{!(move_next || move_step || move_lock || move_horizon)}} & back_held);
   end
 

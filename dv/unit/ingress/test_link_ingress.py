@@ -399,6 +399,33 @@ async def test_order_error(dut):
     await bench.disable()
 
 
+@cocotb.test()
+async def test_order_error_into_next_orbit(dut):
+    """Near the end of the orbit a header whose successor lies in the next
+    orbit, ahead of now, is an order error too, and the lane relocks on the
+    next good header."""
+    bench = new_bench(dut)
+    await bench.start(orbit_len=3000)
+    bench.add_machine()
+    bench.add_links(hits=2.0)
+    await load_counter(bench)
+    await fast_forward(bench, 2900)
+    await bench.enable()
+    await bench.run_to_bcid(2994)
+    lanes = bench.rng.sample(range(bench.num_links), 2)
+    for lane, ahead in zip(lanes, (8, 30)):
+        now = bench.model.counter.now
+        bench.links[lane].inject("bad_header", (bench.history[now] + ahead) % 3000 & 0xFF)
+    inject_cycle = bench.cycle
+    await bench.run_crossings(40)
+    for lane in lanes:
+        assert bench.event_counts["link_error"][lane] == 1
+        dropped, relock_xing = words_between(bench, lane, inject_cycle, ("hit",))
+        close = close_at(bench, lane, relock_xing - 1)
+        assert close[4] == RELOCK_FLAGS and close[5] == 1 and close[3] == dropped, close
+    await bench.disable()
+
+
 async def header_around_strobe(bench, lane, unlocked, in_strobe_cycle):
     """Send the link's header of the next crossing X alone, in the cycle of
     the strobe that starts X or in the cycle after it, with the lane locked
