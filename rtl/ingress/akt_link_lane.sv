@@ -2,10 +2,10 @@
 // next cycle against NOW as it stood when the word arrived, and in the cycle
 // after that the late-check stage decides everything about it with the
 // registered horizon: lock and unlock, the successor extension, the policer,
-// and every close of the lane. The extension stage also forms each sum that
-// the lock tests need, so the deciding cycle holds compares and selects
-// alone. The closes and the stored hits leave on one registered entry per
-// cycle, in the order decided here.
+// and every close of the lane. The extension stage also forms the header's
+// terms for the lock tests and the successor cases, so the deciding cycle
+// holds single adds, compares and selects. The closes and the stored hits
+// leave on one registered entry per cycle, in the order decided here.
 module akt_link_lane
   import akt_pkg::*;
 (
@@ -62,7 +62,6 @@ module akt_link_lane
 );
 
   localparam int StepW = XingStepW;
-  localparam int LagW = 16;
   localparam int TokenFracW = 8;
   localparam int TokenW = PoliceBurstW + TokenFracW;
   localparam int PageSpan = 1 << HeaderBcidW;
@@ -183,7 +182,6 @@ module akt_link_lane
   xing_t check_lock_last;
   logic [StepW:0] check_alias_back;
   logic [StepW:0] check_lock_distance;
-  step_t check_orbit_low;
   logic [MaskEntries-1:0] check_mask_match;
   logic check_mask_held;
 
@@ -213,18 +211,12 @@ module akt_link_lane
     check_mask_held  <= mask_match != '0;
   end
 
-  // Lane state. The lag counts from the open crossing up to the NOW that
-  // the word in this stage was extended against, so the order test compares
-  // the successor's step with it instead of putting a 32-bit compare on the
-  // loop through the open crossing. Each successor case forms the lag it
-  // would leave beside its distance, so the order test reads a register and
-  // the lag's update waits only for the pick. The lock and horizon tests
-  // need the same count at full width, without saturation and in every
-  // state, which open_back keeps.
+  // Lane state. open_back is the open crossing's distance back from the NOW
+  // that the word in this stage was extended against, at full width and in
+  // every state, for the lock and horizon tests.
   logic late_mode;
   xing_t open_back;
   bcid_t open_bcid;
-  logic [LagW-1:0] lag;
   drop_t list_dropped;
   list_flags_t list_flags;
   logic list_masked;
@@ -238,7 +230,6 @@ module akt_link_lane
   xing_t open_back_next;
   xing_t open_xing_next;
   bcid_t open_bcid_next;
-  logic [LagW-1:0] lag_next;
   drop_t list_dropped_next;
   list_flags_t list_flags_next;
   logic list_masked_next;
@@ -257,136 +248,58 @@ module akt_link_lane
   assign word_hit    = check_valid && !check_error && !check_header;
 
   // Successor rule: the first crossing after the open one with the header's
-  // low bcid bits, stepping into the next orbit at the orbit length. The
-  // three cases (later in the open page, in the next page, in the next
-  // orbit) are summed and tested side by side and chosen at the end, which
-  // keeps the page and orbit compares out of the 32-bit sums.
-  localparam int Cases = 3;
-
-  page_t open_page;
-  logic later_in_page;
-  step_t [1:0] near_raw;
-  logic [1:0] near_fits;
-  step_t [Cases-1:0] case_step;
-  xing_t [Cases-1:0] case_xing;
-  xing_t [Cases-1:0] case_last;
-  logic [Cases-1:0] case_in_lag;
-  logic [Cases-1:0][LagW-1:0] case_lag;
-  logic [1:0] pick;
-  logic next_found;
+  // low bcid bits, stepping into the next orbit at the orbit length
+  logic  next_found;
   bcid_t next_bcid;
-  step_t next_step;
   xing_t next_xing;
   xing_t next_last;
-  logic in_order;
+  xing_t back_advanced;
+  logic  in_order;
+  logic  move_next;
+  logic  move_lock;
 
-  assign open_page = open_bcid[BcidW-1:HeaderBcidW];
-  assign later_in_page = check_low > open_bcid[HeaderBcidW-1:0];
-  assign near_raw[0] = {1'b0, open_page, check_low};
-  assign near_raw[1] = {{1'b0, open_page} + 1'b1, check_low};
+  akt_lane_successor u_successor (
+      .clk           (clk),
+      .sample_low    (sample_data[HeaderBcidW-1:0]),
+      .now_step      (now_step),
+      .orbit_len     (orbit_len),
+      .check_now_step(check_now_step),
+      .check_low     (check_low),
+      .open_bcid     (open_bcid),
+      .lock_bcid     (check_lock_bcid),
+      .lock_xing     (check_lock_xing),
+      .lock_distance (check_lock_distance),
+      .move_next     (move_next),
+      .move_lock     (move_lock),
+      .next_found    (next_found),
+      .in_order      (in_order),
+      .next_bcid     (next_bcid),
+      .next_xing     (next_xing),
+      .next_last     (next_last),
+      .back_advanced (back_advanced)
+  );
 
-  for (genvar near = 0; near < 2; near++) begin : g_near
-    assign near_fits[near] = near_raw[near] < step_t'(orbit_len);
-  end
-
-  // Within the page the step is the header's low bits less the open bcid's,
-  // and a page more into the next page
-  logic [HeaderBcidW:0] page_step;
-
-  assign page_step = {1'b0, check_low} - {1'b0, open_bcid[HeaderBcidW-1:0]};
-  assign case_step[0] = step_t'(page_step[HeaderBcidW-1:0]);
-  assign case_step[1] = step_t'({~page_step[HeaderBcidW], page_step[HeaderBcidW-1:0]});
-  assign case_step[2] = check_orbit_low - step_t'(open_bcid);
-
-  // Every step is below 2^13, so each sum adds it to the low bits of the
-  // open crossing alone and lets the carry choose between the high bits and
-  // their increment. A full 32-bit adder here would ripple behind the
-  // 13-bit step.
+  // The open crossing's own moves: a held distance follows NOW, and a late
+  // close steps to the next crossing
   high_t open_high;
   high_t open_high_up;
-
-  assign open_high = open_xing[XingW-1:StepW];
-  assign open_high_up = open_high + 1'b1;
-
-  // The distance back from NOW moves with the strobe and takes in the
-  // open crossing's step. As with the crossings, a narrow sum's carry picks
-  // the high bits or their increment or decrement.
-  typedef logic signed [StepW+1:0] delta_t;
-
-  function automatic xing_t distance_moved(xing_t distance, high_t high_up, high_t high_down,
-                                           delta_t delta);
-    logic [StepW+1:0] low;
-    high_t high;
-    low = {2'b00, distance[StepW-1:0]} + delta;
-    if (low[StepW+1]) begin
-      high = high_down;
-    end else if (low[StepW]) begin
-      high = high_up;
-    end else begin
-      high = distance[XingW-1:StepW];
-    end
-    return {high, low[StepW-1:0]};
-  endfunction
-
   high_t back_high;
   high_t back_high_up;
   high_t back_high_down;
   xing_t back_held;
   xing_t back_stepped;
-  xing_t back_advanced;
-  logic [LagW-1:0] lag_advanced;
 
+  assign open_high = open_xing[XingW-1:StepW];
+  assign open_high_up = open_high + 1'b1;
   assign back_high = open_back[XingW-1:StepW];
   assign back_high_up = back_high + 1'b1;
   assign back_high_down = back_high - 1'b1;
-  assign back_held = distance_moved(
-      open_back, back_high_up, back_high_down, delta_t'(check_now_step)
+  assign back_held = xing_moved(
+      open_back, back_high_up, back_high_down, xing_delta_t'(check_now_step)
   );
-  assign back_stepped = distance_moved(
-      open_back, back_high_up, back_high_down, delta_t'(check_now_step) - delta_t'(1)
+  assign back_stepped = xing_moved(
+      open_back, back_high_up, back_high_down, xing_delta_t'(check_now_step) - xing_delta_t'(1)
   );
-
-  // Each case moves the distance by its own step, so the pick below
-  // selects a finished distance. The nets are not kept, because a full
-  // build with them kept came out 133 ps slower in the lanes.
-  xing_t [Cases-1:0] case_back;
-
-  for (genvar index = 0; index < Cases; index++) begin : g_case
-    step_t span;
-    logic [StepW:0] low_sum;
-    logic [StepW:0] low_last;
-
-    assign span = case_step[index] - 1'b1;
-    assign low_sum = {1'b0, open_xing[StepW-1:0]} + {1'b0, case_step[index]};
-    assign low_last = {1'b0, open_xing[StepW-1:0]} + {1'b0, span};
-    assign case_xing[index] = {low_sum[StepW] ? open_high_up : open_high, low_sum[StepW-1:0]};
-    assign case_last[index] = {low_last[StepW] ? open_high_up : open_high, low_last[StepW-1:0]};
-    assign case_in_lag[index] = LagW'(case_step[index]) <= lag;
-    assign case_lag[index] = lag + LagW'(check_now_step) - LagW'(case_step[index]);
-    assign case_back[index] = distance_moved(
-        open_back,
-        back_high_up,
-        back_high_down,
-        delta_t'(check_now_step) - delta_t'(case_step[index])
-    );
-  end
-
-  always_comb begin
-    if (later_in_page) begin
-      pick = near_fits[0] ? 2'd0 : 2'd2;
-    end else begin
-      pick = near_fits[1] ? 2'd1 : 2'd2;
-    end
-    next_found = pick != 2'd2 || bcid_t'(check_low) < orbit_len;
-    next_bcid  = pick == 2'd2 ? bcid_t'(check_low) : near_raw[pick[0]][BcidW-1:0];
-    next_step  = case_step[pick];
-    next_xing  = case_xing[pick];
-    next_last  = case_last[pick];
-    in_order   = next_found && case_in_lag[pick];
-  end
-
-  assign back_advanced = case_back[pick];
-  assign lag_advanced  = case_lag[pick];
 
   // Horizon test. h's distance back from the same NOW comes registered from
   // the close horizon, and a - b equals (NOW - b) - (NOW - a) in modular
@@ -456,9 +369,7 @@ module akt_link_lane
   // distance and the pending step directly.
   logic abort;
   logic held;
-  logic move_next;
   logic move_step;
-  logic move_lock;
   logic move_horizon;
 
   assign abort = locked && (check_resync || !check_run);
@@ -504,7 +415,6 @@ module akt_link_lane
     locked_next = held;
     late_mode_next = late_now;
     open_bcid_next = open_bcid;
-    lag_next = lag + LagW'(check_now_step && lag != '1);
     list_dropped_next = list_dropped;
     list_flags_next = flags_now;
     list_masked_next = list_masked;
@@ -534,7 +444,6 @@ module akt_link_lane
         close_info.flags = flags_now;
         close_info.dropped = list_dropped;
         open_bcid_next = next_bcid;
-        lag_next = lag_advanced;
         list_dropped_next = '0;
         list_flags_next = '0;
         list_masked_next = 1'b0;
@@ -567,7 +476,6 @@ module akt_link_lane
       locked_next = 1'b1;
       late_mode_next = 1'b0;
       open_bcid_next = check_lock_bcid;
-      lag_next = LagW'(check_lock_distance);
       unlocked_dropped_next = '0;
       if (lock_run) begin
         close_valid = 1'b1;
@@ -625,6 +533,21 @@ module akt_link_lane
     end
   end
 
+  // A forced close moves the open crossing to h. h's registered distance
+  // counts from the NOW of the word in this stage, so the word's strobe moves
+  // it to the next word's NOW, and no subtract of h from NOW reaches the lane.
+  high_t horizon_high;
+  high_t horizon_high_up;
+  logic [StepW:0] horizon_low;
+  xing_t horizon_back;
+
+  assign horizon_high = horizon_terms.distance[XingW-1:StepW];
+  assign horizon_high_up = horizon_high + 1'b1;
+  assign horizon_low = {1'b0, horizon_terms.distance[StepW-1:0]} + (StepW + 1)'(check_now_step);
+  assign horizon_back = {
+    horizon_low[StepW] ? horizon_high_up : horizon_high, horizon_low[StepW-1:0]
+  };
+
   // Open crossing and its distance. At most one enable is set, so each
   // select is an AND-OR of its cases.
   always_comb begin
@@ -636,7 +559,7 @@ module akt_link_lane
     open_back_next = ({XingW{move_next}} & back_advanced)
         | ({XingW{move_step}} & back_stepped)
         | ({XingW{move_lock}} & xing_t'(check_lock_distance))
-        | ({XingW{move_horizon}} & horizon_terms.forced_distance)
+        | ({XingW{move_horizon}} & horizon_back)
         | ({XingW{!(move_next || move_step || move_lock || move_horizon)}} & back_held);
   end
 
@@ -648,12 +571,6 @@ module akt_link_lane
     check_lock_distance <= (StepW + 1)'(lock_back) + (StepW + 1)'(now_step);
   end
 
-  // The orbit length is fixed while the lane runs, so the next-orbit case
-  // takes its sum with the header's low bits a stage early
-  always_ff @(posedge clk) begin
-    check_orbit_low <= step_t'(orbit_len) + step_t'(sample_data[HeaderBcidW-1:0]);
-  end
-
   always_ff @(posedge clk) begin
     if (rst) begin
       locked <= 1'b0;
@@ -661,7 +578,6 @@ module akt_link_lane
       open_back <= horizon_terms.reset_distance;
       open_xing <= enable_xing;
       open_bcid <= '0;
-      lag <= '0;
       list_dropped <= '0;
       list_flags <= '0;
       list_masked <= 1'b0;
@@ -675,7 +591,6 @@ module akt_link_lane
       open_back <= open_back_next;
       open_xing <= open_xing_next;
       open_bcid <= open_bcid_next;
-      lag <= lag_next;
       list_dropped <= list_dropped_next;
       list_flags <= list_flags_next;
       list_masked <= list_masked_next;
