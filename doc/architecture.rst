@@ -227,6 +227,9 @@ no time for the rest. The tests work in two ways.
   (NOW - b) - (NOW - a) in modular arithmetic, the sign of the difference of
   the distances is exactly the modular order of the two crossings, however
   far NOW has run. The horizon's candidates and selects never reach a lane.
+  A close forced by h moves the open crossing to h and loads h's registered
+  distance moved by the word's strobe, so no subtract of h from NOW reaches
+  the lane either.
   The close horizon registers the distances of its two candidates (the
   lanes' minimum and the floor) in the stage that finds them, so its own
   distance register only selects among registers after its compares. The
@@ -243,17 +246,45 @@ back (on 1010) is not before e, since 30 is not above 40. If the distance
 of the open crossing is 25 (crossing 1015), the same header is refused as
 already closed.
 
-The successor and order test of the check stage is summed once per case and
-chosen at the end. The order test takes its own copy of each step, so that the
-sums that build the new crossing do not load its carries. The distance that a
-header's move loads into ``open_back`` is formed once per case as well, beside
-the case sums, so the pick selects a finished distance instead of feeding a
-subtract. These nets are not kept, since synthesis would build them as ripple
-adders (see Lane stages). The next-orbit case takes ORBIT_LEN plus the
-header's low byte from a register filled in the extension stage
-(``check_orbit_low``), which leaves it one subtract of the open bcid.
-ORBIT_LEN only changes while the block is idle, so the register always equals
-the sum it replaces, and the lane checker asserts that on every word.
+The successor of a header is one of three cases: later in the open page of
+256 bcids, in the next page, or in the next orbit. Each case's crossing, the
+crossing before it and the distance it leaves in ``open_back`` are formed
+side by side, and the pick selects finished sums. Counted from the open
+crossing, a case's step depends on the open bcid, which would put a subtract
+ahead of every 13-bit add. The successor module (``akt_lane_successor``)
+counts from the start of the open page and of the open orbit instead. Beside
+the open crossing it keeps the crossings at which that page and that orbit
+start (``page_xing``, ``orbit_xing``) and their distances back from NOW
+(``page_back``, ``orbit_back``). From those starts a case's step depends on
+the header alone: the low byte in the open page, a page more in the next
+page, and ORBIT_LEN plus the low byte in the next orbit. The extension stage
+registers the steps, the steps less one for the crossing before, and the
+word's strobe less each step for the distances, so every case sum in the
+check stage is one add of two registers. A case is in order when its step
+from the start is not above the start's distance back from NOW, which is a
+compare of two registers beside the sums.
+
+The distances of the starts are kept in 14 bits. A locked lane's open
+crossing is never behind h, and h trails NOW by at most LATE_MARGIN and the
+horizon's lag of a few cycles, so the open crossing lies within about 30
+crossings of NOW, and its page or orbit start within another 4,095. The lane
+checker asserts that a locked lane's distance stays below 4,096.
+
+A header that moves the open crossing moves the starts too: the page start by
+a page in the next-page case, and both starts to the next orbit's start in
+the next-orbit case. A lock loads them from the locking crossing, its bcid and
+its distance. They are read only while the lane is locked, so they have no
+reset.
+
+For example, with ORBIT_LEN 3000 a lane open on bcid 2990 at crossing 9000
+has its page start at crossing 8826 (bcid 2816) and its orbit start at
+crossing 6010. A header with low byte 0 does not fit in the next page,
+because bcid 3072 is past the orbit, so it takes the next-orbit case and
+moves to crossing 6010 + 3000 + 0 = 9010, bcid 0, where both starts now lie.
+
+A next-orbit step from an open bcid at or above ORBIT_LEN is refused as an
+order error. Only an ORBIT_LEN write under a locked lane could leave such a
+bcid, and ORBIT_LEN only changes while the block is idle.
 
 A lane counts the hits it drops while unlocked and hands them to a close
 (see Closes, late hits and list flags in the interface specification). One
@@ -325,12 +356,17 @@ following.
      - ``check_lock_back`` plus the step back to the alias
    * -
      - ``check_lock_distance``
-     - ``check_lock_back`` plus ``check_now_step``, the distance and lag that
-       a lock loads
+     - ``check_lock_back`` plus ``check_now_step``, the distance that a lock
+       loads
    * -
-     - ``check_orbit_low``
-     - ORBIT_LEN plus the header's low byte, from which the next-orbit case
-       of the successor takes only the open bcid
+     - ``check_step``, ``check_span``, ``check_delta`` (successor)
+     - Each case's step from its page or orbit start (the header's low byte,
+       plus a page, or plus ORBIT_LEN), the step less one, and the strobe of
+       cycle P less the step
+   * -
+     - ``check_orbit_len``, ``check_orbit_delta`` (successor)
+     - ORBIT_LEN as the steps were formed, and the strobe less it, for the
+       starts' move into the next orbit
    * - P + 3 (lane state)
      - ``locked``, ``late_mode``
      - Lock state after the word, and whether hits are late
@@ -342,10 +378,10 @@ following.
      - Distance of the open crossing back from NOW of the next word's cycle,
        for the lock and horizon tests
    * -
-     - ``lag``
-     - Lag of the open crossing behind NOW, for the order test. Each
-       successor case forms the lag it would leave (``case_lag``) beside its
-       distance, and a header in order loads the picked one
+     - ``page_xing``, ``orbit_xing``, ``page_back``, ``orbit_back``
+       (successor)
+     - Starts of the open crossing's page and orbit, as crossings and as
+       distances back from NOW, for the successor cases and the order test
    * -
      - ``list_dropped``, ``list_flags``, ``truncated``,
        ``unlocked_dropped``, ``carry_drops``, ``tokens``
@@ -369,8 +405,12 @@ registered operands against the sums they replace on every word, checks in
 every cycle that ``open_back`` and the open crossing add up to the NOW that
 the stage works against and that the horizon test equals the modular
 compare of the open crossing with h, and checks that at most one move
-enable is set. It also checks the registered next-orbit sum and the
-selected distance against the sums they replace.
+enable is set. At every header that moves the open crossing it checks the
+new crossing, the crossing before it and the distance against the open
+crossing and its distance moved by the plain step, which the checker works
+out from the open bcid. At every header of a locked lane it checks the
+order test against the plain step and ``open_back``, and it checks that a
+locked lane's distance stays below 4,096.
 
 Mask compare and map tap
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -13,7 +13,7 @@ bank_16, bank_16r and bank_8. The eight-link layout, its equivalence check
 and the gate-level tests (``make pnr``, ``make pnr-eq`` and ``make gls``)
 ran on the final tree. The full-size global route (``make pnr-full-grt``)
 ran on the tree before the mends of the stall count, the event reset and
-the map clear.
+the map clear and before the lanes' successor rework.
 
 .. list-table::
    :header-rows: 1
@@ -127,7 +127,7 @@ the map clear.
      - ``make formal`` (trigger-held)
    * - Formal proofs
      - All 31 tasks pass in the CI pre-check on a clean clone of the final
-       tree (eight cores, the longest the pins proof at 147 s)
+       tree (eight cores, the longest the pins proof at 170 s)
      - ``make formal``
    * - Pixel monitor table and candidates, one link, every input free
      - No pixel is held by two mask entries or by two candidates. Proved
@@ -188,21 +188,20 @@ the map clear.
    * - Mutants (deliberate one-line faults, 30 drawn across the units and
        the rest on the lines of each later feature and timing change, at
        most two survivors waived)
-     - 108 rows. M39 and M50 are proved equivalent at 4, 8 and 16 links on
+     - 112 rows. M39 and M50 are proved equivalent at 4, 8 and 16 links on
        their current lines, and M80 is waived as equivalent with its proof
-       at 4, 8 and 16 links on the final lane. In the CI pre-check on a
-       clean clone of the final tree, 105 killed and these 3 survived, none
-       timed out or failed to build
+       at 4, 8 and 16 links on the final lane. M109 is waived as equivalent
+       with no proof. In the CI pre-check on a clean clone of the final
+       tree, 108 killed and these 4 survived, none timed out or failed to
+       build
      - ``make mutants``
    * - Full-size synthesis (16 links, 512 crossings, 16 triggers) at
        2,500 ps (target: no negative setup slack at the slow corner)
-     - 807,046 cells (198 macros), 210,577.0 um2, 133,008 registers, of
+     - 814,219 cells (198 macros), 211,788.8 um2, 134,943 registers, of
        which the matcher holds 11,902. Worst slow-corner setup slack
-       -75.9 ps in the timing report, in a link lane from the word and the
-       open bcid through a successor case's sums into the lane's
-       ``open_back`` and ``entry``. Every other unit met, the least (the
-       matcher) by +23.9 ps. Synthesis's layout estimate has +8 ps. Not met
-       on the final tree. The table by unit is below
+       +7.1 ps in the timing report, in the trigger unit, and +21.4 ps in
+       the link ingress. Every unit meets. Synthesis's layout estimate has
+       +5 ps. The table by unit is below
      - ``make synth``
    * - Lossless matching: 16 links at 75 % load, skew up to 8 crossings,
        latency 400, window 3, Poisson triggers at 1 MHz, 100,000 cycles
@@ -369,33 +368,37 @@ the map clear.
    * - Coverage of the shipped RTL on Verilator, from random start values
        (target: 90 % of lines, 90 % of branches, every cover point of the
        test plan hit)
-     - 99.5 % of lines (1,747 of 1,756), 99.2 % of branches (1,091 of
+     - 98.9 % of lines (1,763 of 1,783), 99.2 % of branches (1,091 of
        1,100), 250 of 250 cover points hit, no exclusion, in the CI
-       pre-check on a clean clone of the final tree
+       pre-check on a clean clone of the final tree. Of the 20 lines
+       missed, 15 are the lines of three package functions
+       (``cluster_origin``, ``xing_moved`` and ``dir_tag``), which the
+       simulator counts in the package and does not see hit there,
+       although the RTL calls them
      - ``make coverage``
    * - Synthesis of the layout build (8 links, 128 crossings, 16 triggers)
-     - 407,513 cells (80 macros, 72 of them register files), 100,612.2 um2,
-       67,107 registers, with the cluster finders and the pixel monitors.
-       Worst slow-corner setup slack -32.8 ps in the timing report (in the
-       link ingress, with the 200 ps setup uncertainty of the constraints),
-       +1 ps in synthesis's layout estimate, on the final tree. Synthesis
-       took 527 s on four threads of a loaded machine
+     - 413,098 cells (80 macros, 72 of them register files), 101,312.8 um2,
+       68,087 registers, with the cluster finders and the pixel monitors.
+       Worst slow-corner setup slack -81.9 ps in the timing report (in a
+       lane's successor, from ORBIT_LEN through the pick into the page
+       start, with the 200 ps setup uncertainty of the constraints), +23 ps
+       in synthesis's layout estimate, on the final tree. Synthesis took
+       778 s on four threads of a loaded machine
      - ``make pnr-synth``
    * - Layout of the same build at 2,500 ps, slow (WC) and fast (BC) corners
        (target: every net routed, no router DRC violation, no negative setup
        or hold slack at either corner)
-     - Met on the final tree. All 475,661 signal nets routed, no router DRC
-       violation. On extracted wires the worst setup slack is +265.4 ps at
-       WC and +619.7 ps at BC, and the worst hold slack +24.0 ps at WC and
-       +12.8 ps at BC. 487,796 standard cells and 80 macros, 106,697 um2 at
-       36.9 % utilization. Layout took 897 s on four cores of a loaded
-       machine, of which detailed routing took 347 s with a peak of 5.9 GB.
-       A second run of the final tree from synthesis gave the same figures
+     - Met on the final tree. All 487,604 signal nets routed, no router DRC
+       violation. On extracted wires the worst setup slack is +257.9 ps at
+       WC and +632.8 ps at BC, and the worst hold slack +44.5 ps at WC and
+       +12.5 ps at BC. 505,944 standard cells and 80 macros, 108,124 um2 at
+       37.1 % utilization. Layout took 1,227 s on four cores of a loaded
+       machine, of which detailed routing took 124 s with a peak of 6.3 GB
      - ``make pnr``
    * - Equivalence of the routed netlist with the RTL
      - Equivalent on the final tree (registers not paired one to one, x in
        the RTL taken as don't care, the 80 macros compared at their pins),
-       271 s
+       1,394 s on a loaded machine
      - ``make pnr-eq``
    * - Register-file macro test: four ``fakeregfile_128x64`` macros placed
        off the M5 track grid, with the block's pin-strip blockage
@@ -408,7 +411,8 @@ the map clear.
      - +273.1 ps at WC (+564.9 ps at BC), hold +34.1 ps at WC and +15.3 ps
        at BC, 1,072,306 instances (198 macros), 231,560 um2 at 38.2 %
        utilization, on the tree before the mends of the stall count, the
-       event reset and the map clear (806,801 cells from synthesis). The
+       event reset and the map clear and before the lanes' successor rework
+       (806,801 cells from synthesis). The
        global route leaves 624 tracks over the router's derated capacity
        on 615 gcell edges (see the known issues). Detailed routing and
        extraction were not run. Synthesis took 529 s and layout 4,666 s on
@@ -418,7 +422,7 @@ the map clear.
        netlist from unknown values
      - Passes on the final tree: 33 fragments in 3,719 cycles, each
        matching the reference model, 4,639 hits stored, no hit lost. The
-       simulation took 943 s on a loaded machine
+       simulation took 1,120 s on a loaded machine
      - ``make gls`` (gls-main)
    * - Reset from unknown values, synthesized netlist: ready and valid
        outputs, ``busy`` and AXI4-Lite handshakes
@@ -434,7 +438,7 @@ macros belong to the unit named in their instance, and each gate is counted
 with the unit of the register or macro it feeds. The slack is that of the
 worst slow-corner path that ends in the unit, with ideal clocks and before
 layout. The cells and registers are those of the final tree of this
-release. The twelve slack columns are the release before (its RTL and
+release. The fifteen slack columns are the release before (its RTL and
 constraints), that RTL under this release's design rules and a setup
 uncertainty of 150 ps (one run while the constraints were chosen, where the final
 constraints have 200 ps), this release's tree before its last three changes
@@ -446,19 +450,39 @@ tree in which the lanes form the open crossing's new distance once per
 successor case and take the next-orbit sum from a register, that tree once
 the pixel monitors' tap side had joined it, the tree in which the crossing
 counter keeps NOW + 1 in a register, the tree in which the lanes also form
-the lag that a header leaves once per successor case, and the final tree,
-which mends the trigger intake's stall count, the register block's event
-reset and the pixel map's clear and leaves the lanes as they were. Only
-the link ingress changed between the fourth and fifth columns, and only the
-close horizon and the matcher's output stage between the sixth and seventh,
-and only the lanes between the seventh and eighth, so the other units'
-figures there show how far a unit moves between runs. The same holds for
-the ninth to eleventh columns, where only the crossing counter and then
-only the lanes changed, and for the last two, where only the trigger
-intake, the register block and the pixel map changed. A second run of the seventh column's tree gave -126.5 ps in
-the link ingress instead of -42.0 ps, and the unchanged lanes gave -45.6 ps
-and +9.5 ps in the ninth and tenth columns and -14.3 ps and -75.9 ps in the
-last two, so a single run of the lanes can be off by more than 50 ps.
+the lag that a header leaves once per successor case, the tree that mends
+the trigger intake's stall count, the register block's event reset and the
+pixel map's clear and leaves the lanes as they were, and three trees of the
+lanes' successor rework. In the first of those the successor counts from
+the open page and orbit starts, in the second the lane's lag is dropped and
+the starts' distances are kept in 14 bits, and the third, the final tree,
+also moves a close forced by h to h's registered distance. Only the link
+ingress changed between the fourth and fifth columns, and only the close
+horizon and the matcher's output stage between the sixth and seventh, and
+only the lanes between the seventh and eighth. The same holds for the ninth
+to eleventh columns, where only the crossing counter and then only the
+lanes changed, for the twelfth and thirteenth, where only the trigger
+intake, the register block and the pixel map changed, and for the last
+four, where only the link ingress changed.
+
+Synthesis draws its cells anew on any change of the RTL text, and it trades
+the spare time that its own layout estimate shows for area, so a unit's
+figure moves from one tree to the next even where its own RTL is unchanged.
+The pixel monitors, unchanged through the successor rework, gave +235.5 ps,
+-84.4 ps and +159.2 ps in its three trees. Their -84.4 ps came from ``rst``
+through seven levels of its buffer tree into a mask table's counters, a
+path that the report times before design-rule repair. The same tree gives
+the same figures when it is synthesized again. The tree before the rework
+gave -75.9 ps in two runs, and the final tree gave +7.1 ps in two runs. An
+earlier record has a second run of the seventh column's tree at -126.5 ps in
+the link ingress instead of -42.0 ps.
+
+The constraints set design-rule limits on transition (250 ps) and
+fan-out (16) and a setup uncertainty of 200 ps (150 ps of skew before the
+clock tree and 50 ps of jitter). Once the clock tree exists, the layout
+flow keeps only the jitter (``pnr/clock_tree_post.tcl``), so the global
+route and every later stage use 50 ps, while the clock tree's own timing
+repair and report use 200 ps.
 
 .. list-table::
    :header-rows: 1
@@ -477,10 +501,13 @@ last two, so a single run of the lanes can be off by more than 50 ps.
      - With the monitors' tap change (ps)
      - Registered count (ps)
      - Before the fault mends (ps)
+     - Fault mends (ps)
+     - Successor starts (ps)
+     - Starts in 14 bits (ps)
      - Final (ps)
    * - Link ingress
-     - 56,171
-     - 8,121
+     - 64,507
+     - 10,058
      - -194.2
      - -105.7
      - 8.5
@@ -493,8 +520,11 @@ last two, so a single run of the lanes can be off by more than 50 ps.
      - 9.5
      - -14.3
      - -75.9
+     - 29.1
+     - 111.8
+     - 21.4
    * - Cluster finders
-     - 91,083
+     - 90,848
      - 15,824
      - not built
      - not built
@@ -508,8 +538,11 @@ last two, so a single run of the lanes can be off by more than 50 ps.
      - 132.0
      - 131.6
      - 126.8
+     - 147.8
+     - 81.5
+     - 113.0
    * - Ingress queues
-     - 115,683 and 16 macros
+     - 116,034 and 16 macros
      - 12,378
      - 161.5
      - 19.5
@@ -523,8 +556,11 @@ last two, so a single run of the lanes can be off by more than 50 ps.
      - 212.0
      - 174.4
      - 226.7
+     - 235.0
+     - 161.4
+     - 178.9
    * - Network
-     - 32,371
+     - 32,298
      - 7,424
      - 544.3
      - 652.9
@@ -538,8 +574,11 @@ last two, so a single run of the lanes can be off by more than 50 ps.
      - 682.2
      - 597.3
      - 731.7
+     - 615.2
+     - 731.9
+     - 752.6
    * - Bank front ends (16)
-     - 44,368 and 80 macros
+     - 44,293 and 80 macros
      - 5,913
      - 301.3
      - 335.9
@@ -553,8 +592,11 @@ last two, so a single run of the lanes can be off by more than 50 ps.
      - 334.1
      - 387.8
      - 251.2
+     - 311.1
+     - 467.9
+     - 378.3
    * - Cell allocators (16)
-     - 62,938
+     - 60,546
      - 17,552
      - 238.1
      - 59.9
@@ -568,8 +610,11 @@ last two, so a single run of the lanes can be off by more than 50 ps.
      - -2.1
      - 123.0
      - 78.2
+     - 91.2
+     - 111.9
+     - 94.7
    * - Buffer manager
-     - 34,440
+     - 36,170
      - 5,318
      - 260.3
      - 311.3
@@ -583,8 +628,11 @@ last two, so a single run of the lanes can be off by more than 50 ps.
      - 197.4
      - 83.2
      - 151.8
+     - 162.4
+     - 193.6
+     - 243.0
    * - Crossing directory
-     - 30,204 and 64 macros
+     - 30,148 and 64 macros
      - 4,404
      - 143.7
      - 74.6
@@ -598,9 +646,12 @@ last two, so a single run of the lanes can be off by more than 50 ps.
      - 176.0
      - 222.2
      - 110.7
+     - 42.9
+     - 101.1
+     - 34.5
    * - Garbage collector
-     - 14,106
-     - 3,955
+     - 14,168
+     - 3,956
      - -41.0
      - 151.6
      - 239.2
@@ -613,8 +664,11 @@ last two, so a single run of the lanes can be off by more than 50 ps.
      - 207.7
      - 199.8
      - 132.3
+     - 36.3
+     - 217.3
+     - 12.5
    * - Trigger unit
-     - 19,469
+     - 19,422
      - 4,208
      - -27.5
      - 118.6
@@ -628,8 +682,11 @@ last two, so a single run of the lanes can be off by more than 50 ps.
      - 192.5
      - 155.0
      - 31.1
+     - 206.7
+     - 96.8
+     - 7.1
    * - Matcher
-     - 99,558 and 22 macros
+     - 99,841 and 22 macros
      - 11,902
      - -108.4
      - -60.7
@@ -643,8 +700,11 @@ last two, so a single run of the lanes can be off by more than 50 ps.
      - 193.5
      - 200.0
      - 23.9
+     - 152.4
+     - 218.7
+     - 183.7
    * - Fragment builder
-     - 1,054
+     - 1,060
      - 272
      - 684.5
      - 689.3
@@ -658,9 +718,12 @@ last two, so a single run of the lanes can be off by more than 50 ps.
      - 791.1
      - 710.7
      - 925.3
+     - 852.8
+     - 885.3
+     - 812.9
    * - Registers and counters
-     - 66,999
-     - 12,795
+     - 66,708
+     - 12,792
      - 413.4
      - 177.2
      - 216.1
@@ -673,8 +736,11 @@ last two, so a single run of the lanes can be off by more than 50 ps.
      - 219.6
      - 205.3
      - 162.4
+     - 208.8
+     - 175.3
+     - 157.9
    * - Pixel monitors
-     - 138,402 and 16 macros
+     - 137,976 and 16 macros
      - 22,941
      - not built
      - not built
@@ -688,9 +754,12 @@ last two, so a single run of the lanes can be off by more than 50 ps.
      - 268.5
      - 210.7
      - 267.8
+     - 235.5
+     - -84.4
+     - 159.2
    * - Block
-     - 806,848 and 198 macros
-     - 133,008
+     - 814,021 and 198 macros
+     - 134,943
      - -194.2
      - -105.7
      - 8.5
@@ -703,6 +772,9 @@ last two, so a single run of the lanes can be off by more than 50 ps.
      - -2.1
      - -14.3
      - -75.9
+     - 29.1
+     - -84.4
+     - 7.1
 
 How coverage is counted
 -----------------------
@@ -759,40 +831,28 @@ limits of the specification, none of them hangs the block or corrupts data.
   at three entries.
 * Mutant M80 is waived as equivalent (``dv/mutants/waivers.txt``). It is
   proved equal to the RTL at 4, 8 and 16 links on the final lane
-  (``make formal-mutants``, 162 s, 386 s and 1,972 s), for every input
-  sequence in which ORBIT_LEN changes only with its write strobe, as the
-  register block has it.
+  (``make formal-mutants``, 351 s, 763 s and 795 s on a loaded machine),
+  for every input sequence in which ORBIT_LEN changes only with its write
+  strobe, as the register block has it.
+* Mutant M109 is waived as equivalent, with no proof. It turns the
+  decrement of the lane's distance high bits into an increment, which only
+  a late close's step back of one reads when the distance's low 13 bits
+  are zero. A late close needs h after the open crossing, and h is never
+  after the NOW the distance counts from, so the distance is at least 1,
+  and the lane checker asserts that a locked lane's distance stays below
+  4,096. An induction would also need the close horizon's bound on h.
+* Four of the rows drawn on the lanes' successor module (M127, M129, M130
+  and M131) were retired with their lines, when the lane's lag and the
+  full-width distances of the successor's starts were dropped. M127, M130
+  and M131 had survived there, each on logic that no reachable state uses,
+  which is what led to the simplification. Four rows were then drawn on the
+  new lines, and M134, the next-orbit case's order test, survived until
+  ``test_order_error_into_next_orbit`` was added.
 
-* Full-size synthesis misses 400 MHz in its timing report (``make synth``)
-  by 75.9 ps on the final tree, with 807,046 cells (198 macros),
-  210,577.0 um2 and 133,008 registers. Synthesis's own layout estimate
-  meets the clock by 8 ps. Every failing path lies inside a link lane, from
-  the word (``check_data``) or the open bcid (``open_bcid``) through a
-  successor case's sums into ``open_back`` and ``entry``. Synthesis builds
-  a case's step as a chain of full adders, because it trades the clock's
-  spare time for area. The lanes' RTL is the same as in the tree before the
-  mends of the stall count, the event reset and the map clear, which missed
-  by 14.3 ps in the same lanes, and as in the tree before that, which
-  missed by 2.1 ps in a cell allocator and met in the link ingress by
-  9.5 ps. The best figure of this release, +8.5 ps for the whole build,
-  came before the lanes checked every word against NOW of its own cycle.
-  That change corrects the lanes to the specification's rule and puts the
-  lock test back into the decision's cycle, from which the rebuilt check
-  stage takes it out again (see Link ingress in ``doc/architecture.rst``).
-  A unit's figure moves by more than 150 ps between runs when other units
-  change. The matcher, with unchanged RTL, gave +319.4, +281.2, +51.6,
-  +192.6 and -72.7 ps in five runs, so a single run of the lanes can be
-  off by more than 50 ps.
-
-  The constraints set design-rule limits on transition (250 ps) and
-  fan-out (16) and a setup uncertainty of 200 ps (150 ps of skew before the
-  clock tree and 50 ps of jitter). Once the clock tree exists, the layout
-  flow keeps only the jitter (``pnr/clock_tree_post.tcl``), so the global
-  route and every later stage use 50 ps, while the clock tree's own timing
-  repair and report use 200 ps.
 * The full-size build (``make pnr-full-grt``) was taken through global
   routing only, on the tree before the mends of the stall count, the event
-  reset and the map clear, where it gave +273.1 ps at WC on
+  reset and the map clear and before the lanes' successor rework, where it
+  gave +273.1 ps at WC on
   global-route wires. Detailed routing and extracted timing of the
   full-size build have not been run. Its global route ends with 624
   tracks of demand over the router's derated capacity on 615 gcell edges,
@@ -987,9 +1047,10 @@ limits of the specification, none of them hangs the block or corrupts data.
   word in place, which was argued from the code and not proved. The
   equivalence scripts are not part of the project.
 * CI (``bash .ci/run``) passed on a clean clone of the final tree on
-  eight cores in 3,146 s, with the machine otherwise idle (908 test cases
+  eight cores in 4,624 s, while the layout's equivalence check, the
+  gate-level tests and the long runs shared the machine (925 test cases
   passed, 0 failed, 4 listed known failures, with coverage, 31 formal tasks
-  and 108 mutant rows as above). CI aims at
+  and 112 mutant rows as above). CI aims at
   half an hour and misses it. On two cores of the same machine (the run
   held to them with ``taskset``), a tree a few test changes and the
   crossing counter's change before the final one took 89 minutes for the
@@ -997,7 +1058,8 @@ limits of the specification, none of them hangs the block or corrupts data.
   passed, 0 failed), and was stopped once coverage had started. A whole
   run on two cores therefore takes well over the 120 minutes that a
   two-core CI machine allows.
-* stall65k (``make test-long``) took 1,767 s of simulation on the final
-  tree and 3,531 s on a more heavily loaded machine before, against the
-  3,600 s wall-clock limit that ``make test-long`` gives each run, so it
-  can time out on a heavily loaded machine.
+* stall65k (``make test-long``) took 3,336 s of simulation on the final
+  tree, with four long runs at a time beside a CI run, and 1,767 s on the
+  tree before with less load, against the 3,600 s wall-clock limit that
+  ``make test-long`` gives each run, so it can time out on a heavily
+  loaded machine.

@@ -247,7 +247,11 @@ build, and the register unit's monitor tests run at 16, 8 and 4 links.
      - Successor extension across the orbit end, with skipped crossings closed
        as empty lists
      - ``test_orbit_wrap_non_power_of_two`` (top); ``test_orbit_wrap_3000``
-       (ingress unit)
+       (ingress unit); the seven tests of ``test_lane_successor`` (ingress
+       unit, successor_16 and successor_4), whose links step their headers
+       by random amounts within a page, across pages and into the next
+       orbit at ORBIT_LEN 200 to 4095, send them back to back and around the
+       strobe, and mix in order errors, error words, resyncs and late closes
      - ``akt_link_ingress_cover.c_close_skips_crossings``
    * - F9
      - An order error is counted in ERRORS and unlocks the link
@@ -255,7 +259,9 @@ build, and the register unit's monitor tests run at 16, 8 and 4 links.
        ``test_relock_refused_on_a_closed_crossing`` (top);
        ``test_cluster_order_error_in_strobe_cycle`` (top, cluster16, cluster8
        and cluster4, a header in the cycle of a strobe); ``test_order_error``,
-       ``test_header_in_strobe_cycle`` (ingress unit)
+       ``test_order_error_into_next_orbit`` (a successor in the next orbit,
+       ahead of NOW), ``test_header_in_strobe_cycle``,
+       ``test_order_errors_relock`` (ingress unit)
      - ``akt_link_ingress_cover.c_link_unlocks_running``
    * - F10
      - link_error words dropped, counted in ERRORS, unlock the link
