@@ -824,11 +824,10 @@ limits of the specification, none of them hangs the block or corrupts data.
   lacks the whole run of a header with a dropped count of 0. On recent
   crossings the model follows the link, and each part is also compared
   with the hits sent in its window.
-* Elaboration (``make elab``) warns that the lane's reads of its per-case
-  distance and lag (``case_back[pick]``, ``case_lag[pick]``) can pass the
-  end of their three entries. The pick never takes the fourth value, so
-  the warning stands for a read that cannot happen. The arrays were left
-  at three entries.
+* Elaboration (``make elab``) warns that the lane successor's read of its
+  per-case distance (``case_back[pick]``) can pass the end of its three
+  entries. The pick never takes the fourth value, so the warning stands
+  for a read that cannot happen. The array was left at three entries.
 * Mutant M80 is waived as equivalent (``dv/mutants/waivers.txt``). It is
   proved equal to the RTL at 4, 8 and 16 links on the final lane
   (``make formal-mutants``, 351 s, 763 s and 795 s on a loaded machine),
