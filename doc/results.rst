@@ -11,9 +11,8 @@ machine, and every run passed and met its targets. Besides the runs named
 below, these include stall650, spystall512, monitor_long and the bank runs
 bank_16, bank_16r and bank_8. The eight-link layout, its equivalence check
 and the gate-level tests (``make pnr``, ``make pnr-eq`` and ``make gls``)
-ran on the final tree. The full-size global route (``make pnr-full-grt``)
-ran on the tree before the mends of the stall count, the event reset and
-the map clear and before the lanes' successor rework.
+and the full-size global route (``make pnr-full-grt``) ran on the final
+tree.
 
 .. list-table::
    :header-rows: 1
@@ -408,15 +407,17 @@ the map clear and before the lanes' successor rework.
      - ``make pnr-macro-test``
    * - Full-size build (16 links, 512 crossings) through global routing,
        worst setup slack at WC on global-route wires (target: zero or more)
-     - +273.1 ps at WC (+564.9 ps at BC), hold +34.1 ps at WC and +15.3 ps
-       at BC, 1,072,306 instances (198 macros), 231,560 um2 at 38.2 %
-       utilization, on the tree before the mends of the stall count, the
-       event reset and the map clear and before the lanes' successor rework
-       (806,801 cells from synthesis). The
-       global route leaves 624 tracks over the router's derated capacity
-       on 615 gcell edges (see the known issues). Detailed routing and
-       extraction were not run. Synthesis took 529 s and layout 4,666 s on
-       three cores of a loaded machine
+     - +8.6 ps at WC (+431.6 ps at BC), hold +45.8 ps at WC and +0.5 ps
+       at BC, 1,078,811 instances (198 macros), 232,308 um2 at 38.1 %
+       utilization (814,219 cells from synthesis). The worst path at WC
+       runs port to port from the input ``rst``, through three hold
+       buffers, a chain of 23 inverters across the die and an AND gate, to
+       the output ``phys_tvalid``, in the 950 ps that the input and output
+       delays and the clock uncertainty leave it. The global route leaves
+       1,978 tracks over the router's derated capacity on 1,845 gcell
+       edges (see the known issues). Detailed routing and extraction were
+       not run. Synthesis took 116 s and layout 557 s on four cores of an
+       otherwise idle machine
      - ``make pnr-full-grt``
    * - Gate-level main-path test, 8 links, 128 crossings, synthesized
        netlist from unknown values
@@ -849,18 +850,18 @@ limits of the specification, none of them hangs the block or corrupts data.
   ``test_order_error_into_next_orbit`` was added.
 
 * The full-size build (``make pnr-full-grt``) was taken through global
-  routing only, on the tree before the mends of the stall count, the event
-  reset and the map clear and before the lanes' successor rework, where it
-  gave +273.1 ps at WC on
-  global-route wires. Detailed routing and extracted timing of the
-  full-size build have not been run. Its global route ends with 624
-  tracks of demand over the router's derated capacity on 615 gcell edges,
-  every edge still within its raw track count, and with the tightest spot
-  at 109 % of what detailed routing can fill. Most of that overflow is on
-  M6 (911 of 1,123 tracks before the router's last repair passes). The
-  eight-link global route ends with 20 such tracks, which detailed routing
-  cleared, so whether the full-size build routes without DRC violations
-  is open.
+  routing only, where it gives +8.6 ps at WC on global-route wires, on the
+  path from the input ``rst`` to the output ``phys_tvalid``, and +0.5 ps of
+  hold at BC. Detailed routing and extracted timing of the full-size build
+  have not been run, so whether those margins hold on routed wires is
+  open. Its global route ends with 1,978 tracks of demand over the
+  router's derated capacity on 1,845 gcell edges, every edge still within
+  its raw track count. After the first route, before the router's repair
+  passes, the tightest spot was at 108 % of what detailed routing can fill
+  and most of the overflow was on M6 (1,720 of 2,361 tracks). The
+  eight-link global route (``make pnr``) ends with 32 such tracks on 32
+  edges, which detailed routing cleared, so whether the full-size build
+  routes without DRC violations is open.
 * A check of the final eight-link layout of the release before with the
   router's own DRC checker (``drt::check_drc``, not part of ``make pnr``)
   lists three M5 spacing markers, each between a VDD or VSS stripe and one
